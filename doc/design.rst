@@ -1,0 +1,507 @@
+Ermine-DPAS design
+==================
+
+Ermine-DPAS keeps B stationary in an array of 8 stages by 16 lanes and streams
+rows of A and C through it, one row per cycle. The array never stalls. Every
+row travels with a sideband that names it, and every check on the way marks the
+row as failed and sends a record to the checker, which either restarts the
+instruction from its held operands or poisons the row. The drain puts rows back
+into command order, waits for each row's last verdict, and writes the result
+beats.
+
+The binary64 build uses the same top, control, staging, checker, drain and
+registers. Only the lane cell and the port widths differ. Shared constants live
+in ``rtl/erm_dpas_defs.vh``, which every module includes inside its body.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``erm_dpas``
+     - Top level, reset synchronizer, wiring of the stage chain
+   * - ``erm_seq``
+     - Command queue, decode, slots, operand fill pointers, credits, issue,
+       segments and preload marks, restart, retire
+   * - ``erm_stage_buf``
+     - Operand skid buffers, byte parity, TID and TLAST framing, A and C hold
+       RAMs, routing of B beats
+   * - ``erm_bhold``
+     - Held B store of one stage and its two B banks with slot tags
+   * - ``erm_stage``
+     - One stage across all lanes: A skew, sideband pipeline and parity, bank
+       select and tag check, step controls, detection records
+   * - ``erm_cell_lp``
+     - One LP lane of one stage: unpack, multiplier, align and add, round
+   * - ``erm_unpack_lp``, ``erm_mul_lp``, ``erm_align_lp``, ``erm_round_lp``
+     - Parts of the LP cell
+   * - ``erm_chk``
+     - Issue history, detection filtering, restart and poison decisions, error
+       log events
+   * - ``erm_drain``
+     - Arrival check, acceptance, result FIFO, output register, credits, retire
+   * - ``erm_apb_regs``
+     - Registers, counters, error log, interrupt
+   * - ``erm_ram_1r1w``, ``erm_rst_sync``
+     - RAM and reset synchronizer wrappers
+
+Cycle numbering
+---------------
+
+All timing is counted from the issue cycle t0 of a row copy, the cycle in which
+the sequencer presents the row's hold RAM address (``seq_iss_*``). The LP
+numbers are below. M_LAT is 2 for LP and 3 for DP, and every other figure
+follows from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - t0
+     - ``seq_iss_*`` valid, the address is at the A and C hold RAMs, the row
+       enters the issue history
+   * - t0 + 1
+     - RAM read data registered
+   * - X = t0 + 2
+     - Row sideband ``seq_sb`` and A beat at stage 0, step M0
+   * - X + 4s + j
+     - Stage s, step j (M0 = 0, M1 = 1, P0 = 2, P1 = 3, P2 = 4, P3 = 5)
+   * - X + 2
+     - C (or zero) at stage 0 as its incoming partial, step P0
+   * - X + 4s + 6
+     - Stage s output partial, which is stage s+1's P0
+   * - X + 32 = t0 + 34
+     - Stage 7 sideband output at the drain
+   * - X + 34 = t0 + 36
+     - Stage 7 partial at the drain (arrival, A0)
+   * - t0 + 38
+     - Acceptance decision (A2)
+   * - t0 + 39
+     - Result beat valid on the port when the FIFO is bypassed
+
+A record registered at the end of stage s step j is seen by the checker in
+cycle t0 + 3 + 4s + j, and the drain's record in t0 + 37. The issue history
+(below) is a shift register in which entry h[d] holds the row issued d cycles
+ago, so each record is matched to its row by the fixed tap
+``ERM_REC_BASE + 4s + j``, and the drain uses taps 36 (arrival) and 38
+(acceptance). For reduced ``STAGES`` the drain taps become
+``ERM_RD_LAT + 4(STAGES-1) + M_LAT + L`` and two more.
+
+Row sideband
+------------
+
+The sideband is 34 bits with even parity in bit 33. Field positions are the
+``ERM_SB_*`` constants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 0
+     - A row is present
+   * - ``slot``, ``row``, ``isn``
+     - 4:1, 7:5, 15:8
+     - Identity of the row copy, ISN counts issued copies modulo 256
+   * - ``fmt``, ``in_flush``, ``out_flush``, ``a_signed``, ``b_signed``
+     - 19:16, 20 to 23
+     - Modes from the command
+   * - ``bsel``
+     - 24
+     - B bank used by the row's segment
+   * - ``first``, ``last``
+     - 25, 26
+     - First and last row of the instruction
+   * - ``pre_valid``, ``pre_slot``, ``pre_bank``
+     - 27, 31:28, 32
+     - Preload mark, independent of the row fields in the same cycle
+   * - ``par``
+     - 33
+     - Even parity over bits 32:0
+
+Parity is checked at the input of every stage in every cycle, whether or not a
+row or preload is present, and at the drain. A sideband with a parity error is
+never trusted: the record goes to the checker, which names the row from the
+issue history.
+
+Sequencer
+---------
+
+Commands enter a 4-entry queue. The head is decoded and allocated the next
+slot when one is free. Slots are allocated and retired in order, so they form a
+circular queue of ten and the age order of two slots follows from the head
+pointer. At allocation the slot records the modes, M, tag, C = 0, and a slot
+poison bit that is set for an illegal command, all under parity
+(``seq_state_err`` reports a parity error and the sequencer treats the slot as
+poisoned). The allocation is announced on ``seq_alloc_*`` to the drain and the
+checker.
+
+For each operand port the sequencer points at the oldest allocated slot that
+lacks the operand (``seq_Xfill_*``, with the beat count and tag). The staging
+unit answers with ``sbuf_Xdone`` when the packet has been taken and
+``sbuf_Xbad`` when it was short or long, which sets the slot poison bit. A C
+pointer skips slots with C = 0, which are complete for C at allocation.
+
+An instruction becomes issuable when its slot holds A, B and C, it is the
+oldest instruction not yet fully issued, and the drain shows at least M free
+credits (``drn_cred_avail``). Credits are taken once per instruction
+(``seq_cred_take`` with ``seq_cred_num`` = M) in the cycle its first row
+issues and are never taken again by a replay.
+
+Rows issue one per cycle in command order, in segments. A segment is a run of
+consecutive rows of one instruction: the whole instruction, or after a restart
+its rows from the failing one on. Each segment uses one B bank (``bsel``),
+and segments alternate banks. A segment's preload mark (``pre_valid``,
+``pre_slot``, ``pre_bank``) enters stage 0 exactly ``ERM_B_LOAD`` = 2 cycles
+before the segment's first row, so it is on ``seq_sb`` in the cycle the first
+row is presented on ``seq_iss_*``. Two rules keep the banks consistent:
+
+* A preload into bank x is never earlier than the last row of the previous
+  segment that used bank x (the same cycle is allowed).
+* A normal segment starts at least max(rows of the previous segment,
+  ``ERM_B_LOAD``) cycles after the previous segment's start.
+
+The row copy gets the next ISN and the slot poison bit (``seq_iss_poison``).
+
+A restart (``chk_restart_*``) arrives registered, in cycle R. The row that the
+sequencer presents in cycle R is dropped (the checker kills its history entry),
+and the sequencer moves its issue pointer to the restart row. In cycle R + 1 it
+presents the restart row and sends the new segment's preload mark on
+``seq_sb``, exactly as for the first row of a normal segment. A segment counts
+for bank alternation from the cycle its preload mark is sent, even when a
+restart cuts it before its first row. With ``chk_restart_poison`` set, the slot
+poison bit of the restart slot is set before the rows are reissued. Younger
+instructions already issued simply issue again after it.
+
+``drn_retire_*`` frees the oldest slot. ``seq_idle`` is high with an empty queue
+and no slot in use.
+
+Operand staging
+---------------
+
+Each port has a two-entry skid buffer, and byte parity is generated as a beat
+enters it. A byte parity bit is the XOR of its byte's eight bits, and parity
+bit k covers data bits 8k+7:8k of its word. The same rule holds for every byte
+parity in the block. ``TREADY`` is high only when the fill pointer is valid, the skid
+buffer has room and the block is out of reset. The first beat of a packet is
+compared with the slot's tag. A stray packet is dropped to its TLAST and
+reported in ``sbuf_pe_evt``. Beats of a matching packet are written to the hold
+RAM at address slot * 8 + row (A and C), or passed to the held B stores with
+the beat number (B). An early TLAST ends the operand with ``sbuf_Xbad``. Beats
+past the count are dropped up to TLAST, and then the operand ends with
+``sbuf_Xbad``.
+
+The A and C hold RAMs have 80 rows of data and byte parity. They are read with
+the issue address at t0. The A beat reaches stage 0 at t0 + 2, and C, or zero
+with good parity for C = 0, at t0 + 2 + M_LAT.
+
+Held B and banks
+----------------
+
+Every stage has a held B store of one entry per slot (LP 16 lanes of 32 bits
+plus byte parity, kept as two half-lane flop arrays of 2,880 bits each) and two
+banks. B beat s is written to stage s's store (DP: beat b to stages 2b and
+2b+1). When a preload mark is at the stage's M0, the store entry of
+``pre_slot`` is read and registered in that cycle and written into bank
+``pre_bank`` at the end of the next cycle, together with the slot number and its
+parity as the bank tag. A row at M0 uses the bank named by ``bsel``, and the
+stage compares the bank tag with the row's slot. A mismatch or tag parity error
+is a ``BTAG`` detection, so a lost or misdirected preload can never pass
+silently.
+
+Stage
+-----
+
+A stage takes the row sideband and the A beat at M0 and passes both to the next
+stage four cycles later through its skew registers, which keep the beat's byte
+parity. It takes the incoming partial at P0 and registers its output at the end
+of P3.
+
+.. list-table:: LP stage steps
+   :header-rows: 1
+
+   * - Step
+     - Work
+     - Checks
+   * - M0
+     - Bank select, unpack of A and B, Booth encoding, partial products, first
+       compressor levels
+     - A parity, B parity, bank tag, sideband parity
+   * - M1
+     - Remaining compressor levels, carry-save product registered
+     - Multiplier residue
+   * - P0
+     - Unpack of the partial, product resolve, exponents, largest exponent
+     - Partial parity, flags parity, residue
+   * - P1
+     - Alignment with sticky
+     - Alignment residue
+   * - P2
+     - Carry-save adder tree, carry-propagate add, leading-zero count
+     - Adder residue
+   * - P3
+     - Normalize, round, flush, flags, pack, parity
+     - Rounding residue, control parity
+
+The stage keeps one pipeline of the sideband's control fields for steps M0 to
+P3 with parity, and drives each step's control (valid, format, modes) to all
+lanes as ``cell_ctl_*``. Step registers load only when the step holds a valid
+row, and the idle multiplier slices of 16-bit formats are held.
+
+Each cell returns a vector of check types per step. The stage ORs every check
+of a row into the row's ``failed`` bit, which travels with the partial, and
+registers one record per step: detected, the lowest failing lane, and the
+lowest check type in that lane. Sideband parity records report lane 0. A
+detection in a step without a valid row still makes a record, and the checker
+ignores it when the history shows no live row.
+
+The partial between stages is the lanes' packed values with byte parity, the
+row's flags (OR over the lanes and over earlier stages) and ``failed``, with
+one parity bit over flags and ``failed``.
+
+Arithmetic
+----------
+
+LP stage
+~~~~~~~~
+
+A stage computes, for one lane, the fused sum of n exact products and the
+incoming FP32 partial c, rounded once to FP32 with round to nearest even::
+
+    p(s) = round( a0*b0 + ... + a(n-1)*b(n-1) + c )
+
+Element formats follow ml-dtypes (``float8_e4m3fn``, ``float8_e5m2``) and
+IEEE 754 (BF16 with 8 exponent bits, FP16, FP32).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Exponent bits
+     - Fraction bits F
+     - Bias
+     - Special values
+   * - BF16
+     - 8
+     - 7
+     - 127
+     - IEEE infinities and NaNs
+   * - FP16
+     - 5
+     - 10
+     - 15
+     - IEEE infinities and NaNs
+   * - E4M3
+     - 4
+     - 3
+     - 7
+     - No infinity. S.1111.111 is NaN (quiet). Exponent 1111 is otherwise
+       normal, so the largest value is 448.
+   * - E5M2
+     - 5
+     - 2
+     - 15
+     - IEEE infinities and NaNs
+   * - FP32 partial
+     - 8
+     - 23
+     - 127
+     - IEEE infinities and NaNs
+
+A NaN is signaling when its top fraction bit is zero (all formats except E4M3,
+whose one NaN is quiet).
+
+Addends. A finite element has significand m = 2^F + fraction and exponent
+e = biased exponent when normal, and m = fraction, e = 1 when denormal. With
+``in_flush`` a denormal element, c included, is read as zero of the same sign.
+Product k has sign sa xor sb, significand ma*mb (exact, 2F+2 bits) and field
+top T = ea + eb - 2*bias + 2. The partial c has significand mc (24 bits) and
+field top T = ec - 126. Its value is below 2^T in every case. An addend whose
+significand is zero is a zero addend.
+
+Window. Let E be the largest T over the non-zero addends. Every non-zero addend
+is scaled to units of 2^(E-48), so the window is W = 48 bits wide
+(``ERM_LP_WIN``). The scaled magnitude v is truncated to t = floor(v), and the
+addend's own sticky bit s is set when v is not an integer. The addend enters
+the sum as j = t OR s, with the sticky bit ORed into bit 0 of the window. The
+signed sum S' of the n+1 values j is exact (``ERM_LP_SUM_W`` = 52 bits).
+
+Rounding. The value S' * 2^(E-48) is rounded to FP32 with round to nearest
+even, with unbounded exponent range first, then:
+
+* A result above the FP32 range is infinity of the sum's sign, with overflow
+  and inexact.
+* A value below 2^-126 before rounding is tiny, and is rounded on the denormal
+  grid of 2^-149.
+* Inexact is raised when rounding drops a non-zero bit or any addend's sticky
+  bit is set.
+* Underflow is raised when the value is tiny and inexact.
+* With ``out_flush``, a result that is denormal after rounding is written as
+  zero of the same sign, with underflow and inexact.
+
+Zero. When S' is zero the result is zero. Its sign is negative only when every
+addend is a zero addend and every one of them is negative (products take the
+sign sa xor sb). In every other case it is +0. Inexact follows the sticky rule
+above.
+
+Special values, checked before the finite path:
+
+* Any NaN among the used elements of A and B and c gives the canonical quiet
+  NaN 0x7FC00000. Invalid is raised if one of them is signaling.
+* A product of an infinity and a zero (zero after input flush included) is
+  invalid and gives the canonical NaN.
+* Otherwise, infinite addends (infinity times a finite non-zero value, or an
+  infinite c) give that infinity. Infinities of both signs are invalid and
+  give the canonical NaN.
+* No other flag is raised with a NaN or infinite result.
+
+INT8. Elements are sign or zero extended by ``a_signed`` and ``b_signed``, the
+products are exact, and the result is (c + sum of products) modulo 2^32 as an
+INT32 bit pattern. INT8 raises no flags and ignores the denormal modes.
+
+Error bound. For a finite result R without output flush, with S the exact
+rational sum of the addends after input flush, the window rule guarantees::
+
+    |R - S| <= ulp(R)/2 + (n + 1) * 2^(E - 48)
+
+where ulp(R) is the FP32 unit in the last place of R (2^-149 for denormals and
+zero). When all addends fit in the window without sticky bits the result is the
+correctly rounded sum.
+
+DP stage
+~~~~~~~~
+
+A DP stage computes one fused multiply-add, p(s) = fma(a_s, b_s, p(s-1)), in
+binary64 or binary32 with one rounding, bit for bit as SoftFloat's
+``f64_mulAdd`` and ``f32_mulAdd`` with round to nearest even and the tininess
+and NaN rules of the SoftFloat build used by the reference model. The DP build
+is not yet built, so its rules are settled when its cell is.
+
+Issue history and checker
+-------------------------
+
+The checker keeps the issue history, a shift register of ``ERM_HIST_DEPTH``
+entries. Each cycle the row at ``seq_iss_*`` enters h[0], and every entry moves
+one place. An entry holds valid, slot, row, ISN, a live bit, a poison bit
+(initially ``seq_iss_poison``) and parity over them. Because the array never
+stalls, tap h[d] always names the row copy that a check point d cycles after
+issue is looking at. The history replaces the row table of 80 entries in the
+architecture. It names a row without trusting any field that the row carried,
+and it needs no lookup by slot and row.
+
+Every record is matched to its tap. A record whose entry is empty or dead is
+ignored. Among the remaining failing live rows of one cycle:
+
+1. The restart candidate is the oldest row (the largest tap) whose slot has not
+   been replayed. Live copies are always in command order, so the oldest is the
+   one furthest along.
+2. Every failing live row older than the candidate is poisoned. With no
+   candidate, every failing live row is poisoned.
+3. On a restart every entry at the candidate's tap and younger is killed in the
+   same cycle, the slot is marked replayed, and ``chk_restart_*`` is
+   registered. In the next cycle the entry entering h[0] is killed too, because
+   the sequencer had already presented it.
+
+Poisoning sets the poison bit of the history entry, raises ``chk_uncorr_evt``
+and produces an error log event with the row, stage, lane, type and the slot's
+tag. The replayed bits clear when the slot is allocated again.
+
+A parity error in a history entry at any tap means the row cannot be named. The
+checker then restarts at the drain's expected row (``drn_exp_*``) and kills
+the whole history. If that slot was already replayed the restart carries
+``chk_restart_poison``, so the remaining rows of the instruction leave
+poisoned rather than restart forever.
+
+A result FIFO parity failure is reported by the drain with the row it belonged
+to. The drain poisons that beat itself, and the checker only logs it and
+raises ``chk_uncorr_evt``.
+
+Drain
+-----
+
+At arrival (tap 36) the drain compares the stage 7 row with the history. When
+the history holds a live row and the arriving sideband is invalid, has a parity
+error, or names another slot, row or ISN, the drain registers a ``LOST``
+record, and the checker restarts or poisons that row like any other detection.
+This is the drain's watchdog: a row whose valid bit or identity was lost in
+flight is known to be missing in the very cycle it should have arrived.
+
+At acceptance (tap 38) the row is written when the history entry is valid,
+live, and is the drain's expected (slot, row), and either the row did not fail
+(its ``failed`` bit and the arrival check are clear) or the entry is poisoned. A
+poisoned beat has zero data and adds no flags. Anything else is dropped. A row
+whose slot was already replayed and which was lost in flight is therefore
+written as a poisoned beat in its own place, and the drain moves on.
+
+Accepted rows go to the 64-row result FIFO, which holds data, byte parity and
+the TUSER fields, or straight to the output register when the FIFO is empty and
+the register is free. Parity is checked at the FIFO read. The drain keeps the
+per-slot M and tag from ``seq_alloc_*`` under parity, accumulates the
+instruction's flags in row order, sets TLAST on row M-1, and retires the slot
+when the TLAST beat is taken. Credits (64 at reset) are taken by
+``seq_cred_take`` and returned one per beat taken on the result port.
+
+Budgets
+-------
+
+.. list-table:: Replay latency, LP
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Check fires, record registered
+     - 1
+   * - Checker decision, restart registered
+     - 1
+   * - Sequencer presents the restart row
+     - 1
+   * - Hold RAM read to stage 0
+     - 2
+   * - Multiplier ahead of the partial (M_LAT)
+     - 2
+   * - Eight stages (8L)
+     - 32
+   * - Arrival to acceptance
+     - 2
+   * - Output register
+     - 1
+   * - Total, requirement 48
+     - 42
+
+.. list-table:: Slot lifetime at repeat count 8, LP
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Operand arrival
+     - 8
+   * - Allocation and issue decision
+     - 2
+   * - Issue of eight rows
+     - 8
+   * - Issue to last beat
+     - 39
+   * - Retire and reallocation
+     - 2
+   * - Total, ten slots cover 80
+     - 59
+
+The result FIFO of 64 rows covers the 39 cycles from issue to output plus a
+full instruction, so issue never waits for credit while the result port is
+ready.
+
+Registers and reset
+-------------------
+
+The registers are specified in the interface document, section "Registers".
+The reset synchronizer ``erm_rst_sync`` releases the internal reset two edges
+after ``rst_n`` rises. Every control register is reset. Datapath registers are
+not, because their contents are ignored until a valid row loads them. The ready
+outputs are gated by a registered out-of-reset flag, so they stay low in the
+cycle the internal reset is released.

@@ -1,0 +1,487 @@
+Ermine-DPAS interface
+=====================
+
+Ermine-DPAS computes R = A*B + C for one instruction of M rows, where M is
+1 to 8. B is held in an array of 8 stages by 16 lanes (4 lanes in the binary64
+build), rows of A stream through the stages, and every row of R leaves as one
+512-bit beat on the result port. This document gives everything that can be
+seen at the ports and registers. The arithmetic of one stage is in the design
+document, section "Arithmetic".
+
+The top module is ``erm_dpas``. It is built in two variants from one source.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - LP build
+     - DP build
+     - Meaning
+   * - ``VARIANT``
+     - 0
+     - 1
+     - Low-precision array or binary64 array
+   * - ``LANES``
+     - 16
+     - 4
+     - Lanes per stage (columns of R)
+   * - ``STAGES``
+     - 8
+     - 8
+     - Stages (K-slices of B)
+   * - ``A_W``, ``C_W``
+     - 256, 512
+     - 512, 256
+     - Derived from ``VARIANT``, never set by hand
+
+``LANES`` and ``STAGES`` take smaller values only for proofs and layout. Port
+widths and beat counts do not change with them. Lane fields beyond the last
+lane are ignored on input and driven to zero on output, and A fields beyond the
+last stage are ignored.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``. Reset is released inside the block through a two-flop synchronizer,
+so the block leaves reset two clock edges after ``rst_n`` rises.
+
+Reset discards every instruction and operand in flight, the queues, the
+counters and the registers. While ``rst_n`` is low, and until the first cycle in
+which the block is out of reset, every ``ready`` output (``s_cmd_ready``,
+``s_a_tready``, ``s_b_tready``, ``s_c_tready``, ``pready``) and every ``valid``
+output (``m_r_tvalid``) is low, and ``irq`` is low. The first command, operand
+beat and APB access presented once the ready signals rise are accepted
+normally. The execution unit must resend every instruction whose last result
+beat it had not received before the reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - LP width
+     - DP width
+     - Protocol
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - 1
+     - Clock, active-low asynchronous reset
+   * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_data``
+     - in, out, in
+     - 64
+     - 64
+     - Valid/ready, one command per transfer
+   * - ``s_a_tvalid``, ``s_a_tready``, ``s_a_tdata``, ``s_a_tlast``, ``s_a_tid``
+     - in, out, in, in, in
+     - 256
+     - 512
+     - AXI4-Stream slave, M beats per instruction
+   * - ``s_b_tvalid``, ``s_b_tready``, ``s_b_tdata``, ``s_b_tlast``, ``s_b_tid``
+     - in, out, in, in, in
+     - 512
+     - 512
+     - AXI4-Stream slave, 8 beats (LP) or 4 beats (DP) per instruction
+   * - ``s_c_tvalid``, ``s_c_tready``, ``s_c_tdata``, ``s_c_tlast``, ``s_c_tid``
+     - in, out, in, in, in
+     - 512
+     - 256
+     - AXI4-Stream slave, M beats per instruction, none when C = 0
+   * - ``m_r_tvalid``, ``m_r_tready``, ``m_r_tdata``, ``m_r_tuser``, ``m_r_tlast``
+     - out, in, out, out, out
+     - 512, 16
+     - 512, 16
+     - AXI4-Stream master, M beats per instruction, in command order
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 12-bit address, 32-bit data
+     - same
+     - APB4 completer
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32
+     - 32
+     - APB4 completer
+   * - ``irq``
+     - out
+     - 1
+     - 1
+     - Level interrupt, active high
+
+``TID`` on the operand ports is 8 bits wide and carries the tag of the command
+the packet belongs to. The streams have no ``TKEEP`` or ``TSTRB``. Every beat is
+full.
+
+Command word
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``fmt``
+     - 0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8 (LP build); 8 binary64,
+       9 binary32 (DP build). Any other value is illegal.
+   * - 6:4
+     - ``rep``
+     - Repeat count minus one, so M = ``rep`` + 1
+   * - 7
+     - reserved
+     - Must be zero
+   * - 8
+     - ``in_flush``
+     - Denormal A, B, C and incoming partial values are read as zero of the same
+       sign
+   * - 9
+     - ``out_flush``
+     - A stage result that is denormal after rounding is written as zero of the
+       same sign
+   * - 10
+     - ``a_signed``
+     - INT8 only. A elements are signed (1) or unsigned (0)
+   * - 11
+     - ``b_signed``
+     - INT8 only. B elements are signed (1) or unsigned (0)
+   * - 12
+     - ``c_zero``
+     - C is zero and no C packet is sent
+   * - 15:13
+     - reserved
+     - Must be zero
+   * - 23:16
+     - ``tag``
+     - Returned in the result TUSER and expected in operand TID
+   * - 63:24
+     - reserved
+     - Must be zero
+
+A command is illegal if a reserved bit is set or ``fmt`` names a format that the
+build does not have. The modes of the INT8 fields are ignored for the floating
+formats, and the denormal modes are ignored for INT8.
+
+Operand layouts
+---------------
+
+Stage s holds K-slice s of B. In the LP build a slice is one 32-bit dword per
+lane, which holds two 16-bit elements or four 8-bit elements. Element i of a
+dword is bits ``16i+15:16i`` (16-bit formats) or ``8i+7:8i`` (8-bit formats).
+In the DP build a slice is one 64-bit value per lane (a binary32 value sits in
+the low half).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Beat
+     - LP layout
+     - DP layout
+   * - B
+     - beat s, s = 0 to 7 (LP), b = 0 to 3 (DP)
+     - bits ``32l+31:32l`` are lane l of stage s
+     - bits ``64l+63:64l`` are lane l of stage 2b, bits ``256+64l+63:256+64l``
+       lane l of stage 2b+1
+   * - A
+     - beat r is row r
+     - bits ``32s+31:32s`` are the dword of stage s
+     - bits ``64s+63:64s`` are the value of stage s
+   * - C
+     - beat r is row r
+     - bits ``32l+31:32l`` are lane l (FP32 or INT32)
+     - bits ``64l+63:64l`` are lane l (binary64 or binary32)
+   * - R
+     - beat r is row r
+     - bits ``32l+31:32l`` are lane l (FP32 or INT32)
+     - bits ``64l+63:64l`` are lane l, bits 511:256 zero
+
+For row r and lane l the result is the chain of eight stage operations in
+stage order::
+
+    p(-1) = C[r][l]            (0 when c_zero)
+    p(s)  = stage_s(p(s-1), A[r].slice(s), B.slice(s)[l])
+    R[r][l] = p(7)
+
+In the LP build ``stage_s`` is the fused DPn.5 of the design document, section
+"Arithmetic", with n = 2 for BF16 and FP16 and n = 4 for E4M3, E5M2 and INT8. In
+the DP build it is one fused multiply-add, ``fma(a, b, p)``.
+
+Result TUSER
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``poison``
+     - The beat's data must not be used. Its data bits are zero.
+   * - 1
+     - ``nv``
+     - Invalid operation
+   * - 2
+     - ``of``
+     - Overflow
+   * - 3
+     - ``uf``
+     - Underflow
+   * - 4
+     - ``nx``
+     - Inexact
+   * - 7:5
+     - ``row``
+     - Row index r of the beat
+   * - 15:8
+     - ``tag``
+     - The command's tag
+
+The flags of beat r are the OR of the flags of rows 0 to r of the instruction
+over every lane and stage, so the TLAST beat holds the flags of the whole
+instruction. A poisoned row adds no flags. INT8 rows raise no flags. ``m_r_tlast``
+is set on the beat of row M-1.
+
+Operand flow and ordering
+-------------------------
+
+The block accepts up to four commands ahead of the ten instruction slots, so up
+to fourteen commands may be accepted before any result leaves. A command owns a
+slot from its allocation until its last result beat is taken. Each operand port
+fills the oldest slot that still lacks that operand, in command order, and holds
+``TREADY`` low while no slot needs it. The ports are independent, so A, B and C
+for one instruction may arrive in any order relative to each other, and the
+operands of a later instruction may arrive before a result of an earlier one
+leaves. Results leave in command order.
+
+Each packet is checked against the slot it fills:
+
+* The ``TID`` of the first beat must equal the slot's tag. A packet whose first
+  beat has another ``TID`` is a stray. It is discarded up to and including its
+  TLAST beat, the slot keeps waiting, and the port's stray bit is set in
+  ``PROTO_STATUS``. Commands in flight must therefore have tags that differ from
+  those of their neighbours.
+* A packet whose TLAST comes before the command's beat count (M for A and C, 8
+  or 4 for B) is short. It closes the operand, the missing rows hold stale data,
+  and every row of the instruction leaves poisoned.
+* A packet with more beats than the count is long. The extra beats are
+  discarded up to and including TLAST, and every row of the instruction leaves
+  poisoned.
+
+Short and long packets set their bits in ``PROTO_STATUS``. Later instructions
+are not affected, because each port realigns on TLAST.
+
+An illegal command is allocated a slot and consumes its operands by the beat
+counts above (C only when ``c_zero`` is clear). Every row of it leaves poisoned,
+and ``PROTO_STATUS.illegal`` is set.
+
+A C packet sent for a ``c_zero`` command is taken by the next command that needs
+C. It is discarded as a stray when the tags differ.
+
+Errors, replay and poison
+-------------------------
+
+Parity and residue checks cover the datapath from the ports to the result FIFO.
+When a check fails on a row, the row and every row issued after it are
+reissued from the held operands. An instruction is replayed at most once. A
+failure in an instruction that has already been replayed, or in storage that
+replay cannot correct, poisons the failing row, which leaves with TUSER poison
+set and zero data. The first such event is captured in the error log, the
+uncorrected counter counts it, and ``INT_STATUS.uncorr`` is set. An instruction
+that was replayed and retires with no poisoned row counts as corrected.
+
+.. list-table:: Correctability by replay
+   :header-rows: 1
+
+   * - Storage
+     - Protection
+     - A transient flip ends as
+   * - Pipeline registers of the array, sideband, skew registers, B banks
+     - Parity, residue, slot tag
+     - Corrected by one replay
+   * - Issue history
+     - Parity
+     - Corrected by one replay of the oldest row not yet written
+   * - A and C hold RAMs, held B store
+     - Byte parity
+     - Poisoned, because the replay rereads the same data
+   * - Result FIFO
+     - Byte parity
+     - Poisoned, the beat leaves with poison set
+   * - Result port register
+     - None
+     - Not detected (about 530 bits)
+
+A replayed row's beat leaves within 48 cycles of the cycle the check fired,
+provided the result port is ready.
+
+Registers
+---------
+
+The APB completer has zero wait states. An access to an unmapped address
+completes with ``PSLVERR`` high, a read returns zero, and a write has no effect.
+Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x44504153
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major 31:16, minor 15:0
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - build
+     - ``variant`` 1:0, ``lanes`` 12:8, ``stages`` 19:16, ``slots`` 27:24
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0x1
+     - ``enable`` 0. While clear, no command is accepted. Instructions already
+       accepted complete.
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x1
+     - ``idle`` 0 (no command queued, no slot in use, no result beat pending),
+       ``slots`` 11:8 (slots in use)
+   * - 0x018
+     - ``INT_STATUS``
+     - W1C
+     - 0x0
+     - ``uncorr`` 0, ``proto`` 1, ``corr`` 2
+   * - 0x01C
+     - ``INT_ENABLE``
+     - RW
+     - 0x0
+     - Same bits as ``INT_STATUS``
+   * - 0x020
+     - ``PROTO_STATUS``
+     - W1C
+     - 0x0
+     - ``illegal`` 0, ``a_short`` 1, ``a_long`` 2, ``a_stray`` 3, ``b_short`` 4,
+       ``b_long`` 5, ``b_stray`` 6, ``c_short`` 7, ``c_long`` 8, ``c_stray`` 9
+   * - 0x024
+     - ``FLAGS``
+     - W1C
+     - 0x0
+     - Sticky IEEE flags of retired instructions: ``nv`` 0, ``of`` 1, ``uf`` 2,
+       ``nx`` 3
+   * - 0x030
+     - ``ERRLOG0``
+     - RO, W1C on bit 0
+     - 0x0
+     - ``valid`` 0, ``overflow`` 1, ``type`` 11:8, ``slot`` 19:16, ``row``
+       22:20, ``tag`` 31:24
+   * - 0x034
+     - ``ERRLOG1``
+     - RO
+     - 0x0
+     - ``stage`` 3:0 (8 drain, 9 control), ``lane`` 11:8
+   * - 0x040
+     - ``CNT_CORR``
+     - RO, write clears
+     - 0x0
+     - Instructions corrected by replay, saturating at 0xFFFFFFFF
+   * - 0x044
+     - ``CNT_UNCORR``
+     - RO, write clears
+     - 0x0
+     - Cycles in which the checker poisoned one or more rows, saturating
+   * - 0x048
+     - ``CNT_RETIRED``
+     - RO, write clears
+     - 0x0
+     - Instructions retired, saturating
+
+``INT_STATUS.proto`` is set whenever a bit of ``PROTO_STATUS`` is set, and
+``INT_STATUS.corr`` whenever ``CNT_CORR`` counts. ``irq`` is high while
+``INT_STATUS & INT_ENABLE`` is non-zero.
+
+The error log holds the first uncorrected event. While ``valid`` is set a later
+event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
+``valid`` and ``overflow`` together.
+
+.. list-table:: Check types in the error log
+   :header-rows: 1
+
+   * - Type
+     - Check
+   * - 1
+     - A parity
+   * - 2
+     - B bank parity
+   * - 3
+     - B bank slot tag
+   * - 4
+     - Partial or C parity
+   * - 5
+     - Row sideband parity
+   * - 6 to 9
+     - Residue of the multiplier, alignment, adder and rounding
+   * - 10
+     - Stage control parity
+   * - 11
+     - Flags parity
+   * - 12
+     - Row lost before the drain
+   * - 13
+     - Result FIFO parity
+   * - 14
+     - Issue history parity
+   * - 15
+     - Control state parity
+
+Same-cycle outcomes
+-------------------
+
+Where a hardware update and an APB write meet on one register in one cycle, the
+outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Hardware update
+     - APB write in the same cycle
+     - Outcome
+   * - ``INT_STATUS``, ``PROTO_STATUS``, ``FLAGS``
+     - Sets a bit
+     - Writes 1 to the same bit
+     - The bit stays set
+   * - ``ERRLOG0``
+     - A new uncorrected event
+     - Writes 1 to bit 0
+     - The log is cleared and then captures the new event (``valid`` set,
+       ``overflow`` clear)
+   * - ``CNT_*``
+     - Counts one
+     - Any write
+     - The counter reads 1 afterwards
+   * - ``CTRL.enable``
+     - A command is accepted
+     - Writes 0
+     - The command in that cycle is accepted, later ones are not
+
+A read in the same cycle as a hardware update returns the value before the
+update. When several uncorrected events meet in one cycle, the error log
+captures the oldest row and sets ``overflow``.
+
+Software sees these registers through the C header ``rtl/erm_dpas_regs.h``.

@@ -1,0 +1,188 @@
+// Ermine-DPAS shared definitions, included inside each module body
+
+// Build variants
+localparam integer ERM_VARIANT_LP = 0;
+localparam integer ERM_VARIANT_DP = 1;
+
+// Array geometry and budgets
+localparam integer ERM_STAGES_MAX = 8;
+localparam integer ERM_LANES_LP = 16;
+localparam integer ERM_LANES_DP = 4;
+localparam integer ERM_SLOTS = 10;
+localparam integer ERM_SLOT_W = 4;
+localparam integer ERM_ROWS_MAX = 8;
+localparam integer ERM_ROW_W = 3;
+localparam integer ERM_HOLD_ROWS = 80;
+localparam integer ERM_HOLD_AW = 7;
+localparam integer ERM_CMDQ_DEPTH = 4;
+localparam integer ERM_FIFO_ROWS = 64;
+localparam integer ERM_CRED_W = 7;
+localparam integer ERM_ISN_W = 8;
+localparam integer ERM_TAG_W = 8;
+localparam integer ERM_LANE_IDX_W = 4;
+localparam integer ERM_STAGE_IDX_W = 4;
+
+// Pipeline timing, cycles
+localparam integer ERM_L = 4;
+localparam integer ERM_M_LAT_LP = 2;
+localparam integer ERM_M_LAT_DP = 3;
+localparam integer ERM_B_LOAD = 2;
+localparam integer ERM_RD_LAT = 2;
+localparam integer ERM_REC_BASE = 3;
+localparam integer ERM_HIST_DEPTH = 40;
+
+// Check steps of the LP stage, counted in cycles from M0 (P0 is step M_LAT)
+localparam integer ERM_STEP_M0 = 0;
+localparam integer ERM_STEP_M1 = 1;
+localparam integer ERM_STEP_P0 = 2;
+localparam integer ERM_STEP_P1 = 3;
+localparam integer ERM_STEP_P2 = 4;
+localparam integer ERM_STEP_P3 = 5;
+
+// Port widths
+localparam integer ERM_CMD_W = 64;
+localparam integer ERM_B_W = 512;
+localparam integer ERM_A_W_LP = 256;
+localparam integer ERM_A_W_DP = 512;
+localparam integer ERM_C_W_LP = 512;
+localparam integer ERM_C_W_DP = 256;
+localparam integer ERM_R_W = 512;
+localparam integer ERM_RUSER_W = 16;
+localparam integer ERM_B_BEATS_LP = 8;
+localparam integer ERM_B_BEATS_DP = 4;
+localparam integer ERM_APB_AW = 12;
+localparam integer ERM_APB_DW = 32;
+
+// Command word fields
+localparam integer ERM_CMD_FMT_LSB = 0;
+localparam integer ERM_CMD_FMT_W = 4;
+localparam integer ERM_CMD_REP_LSB = 4;
+localparam integer ERM_CMD_REP_W = 3;
+localparam integer ERM_CMD_INFLUSH_BIT = 8;
+localparam integer ERM_CMD_OUTFLUSH_BIT = 9;
+localparam integer ERM_CMD_ASIGNED_BIT = 10;
+localparam integer ERM_CMD_BSIGNED_BIT = 11;
+localparam integer ERM_CMD_CZERO_BIT = 12;
+localparam integer ERM_CMD_TAG_LSB = 16;
+localparam [63:0] ERM_CMD_RSVD_MASK = 64'hFFFF_FFFF_FF00_E080;
+
+// Formats
+localparam [3:0] ERM_FMT_BF16 = 4'd0;
+localparam [3:0] ERM_FMT_FP16 = 4'd1;
+localparam [3:0] ERM_FMT_E4M3 = 4'd2;
+localparam [3:0] ERM_FMT_E5M2 = 4'd3;
+localparam [3:0] ERM_FMT_INT8 = 4'd4;
+localparam [3:0] ERM_FMT_FP64 = 4'd8;
+localparam [3:0] ERM_FMT_FP32 = 4'd9;
+
+// Result TUSER fields
+localparam integer ERM_RU_POISON_BIT = 0;
+localparam integer ERM_RU_FLAGS_LSB = 1;
+localparam integer ERM_RU_ROW_LSB = 5;
+localparam integer ERM_RU_TAG_LSB = 8;
+
+// IEEE flag bits
+localparam integer ERM_FLAG_W = 4;
+localparam integer ERM_FLAG_NV = 0;
+localparam integer ERM_FLAG_OF = 1;
+localparam integer ERM_FLAG_UF = 2;
+localparam integer ERM_FLAG_NX = 3;
+
+// Row sideband layout, parity is even over bits SB_PAR-1..0
+localparam integer ERM_SB_VALID = 0;
+localparam integer ERM_SB_SLOT_LSB = 1;
+localparam integer ERM_SB_ROW_LSB = 5;
+localparam integer ERM_SB_ISN_LSB = 8;
+localparam integer ERM_SB_FMT_LSB = 16;
+localparam integer ERM_SB_INFLUSH = 20;
+localparam integer ERM_SB_OUTFLUSH = 21;
+localparam integer ERM_SB_ASIGNED = 22;
+localparam integer ERM_SB_BSIGNED = 23;
+localparam integer ERM_SB_BSEL = 24;
+localparam integer ERM_SB_FIRST = 25;
+localparam integer ERM_SB_LAST = 26;
+localparam integer ERM_SB_PRE_VALID = 27;
+localparam integer ERM_SB_PRE_SLOT_LSB = 28;
+localparam integer ERM_SB_PRE_BANK = 32;
+localparam integer ERM_SB_PAR = 33;
+localparam integer ERM_SB_W = 34;
+
+// Step control bus from the stage wrapper to its cells
+localparam integer ERM_CTL_VALID = 0;
+localparam integer ERM_CTL_FMT_LSB = 1;
+localparam integer ERM_CTL_INFLUSH = 5;
+localparam integer ERM_CTL_OUTFLUSH = 6;
+localparam integer ERM_CTL_ASIGNED = 7;
+localparam integer ERM_CTL_BSIGNED = 8;
+localparam integer ERM_CTL_W = 9;
+
+// Check types, one bit each in a cell check vector
+localparam integer ERM_CHK_W = 16;
+localparam integer ERM_CHK_TYPE_W = 4;
+localparam integer ERM_CHK_NONE = 0;
+localparam integer ERM_CHK_APAR = 1;
+localparam integer ERM_CHK_BPAR = 2;
+localparam integer ERM_CHK_BTAG = 3;
+localparam integer ERM_CHK_PPAR = 4;
+localparam integer ERM_CHK_SBPAR = 5;
+localparam integer ERM_CHK_MULRES = 6;
+localparam integer ERM_CHK_ALNRES = 7;
+localparam integer ERM_CHK_ADDRES = 8;
+localparam integer ERM_CHK_RNDRES = 9;
+localparam integer ERM_CHK_CTLPAR = 10;
+localparam integer ERM_CHK_FLGPAR = 11;
+localparam integer ERM_CHK_LOST = 12;
+localparam integer ERM_CHK_FIFOPAR = 13;
+localparam integer ERM_CHK_HISTPAR = 14;
+localparam integer ERM_CHK_STATEPAR = 15;
+
+// Stage numbers used in the error log outside the array
+localparam [3:0] ERM_LOG_STAGE_DRAIN = 4'd8;
+localparam [3:0] ERM_LOG_STAGE_CTRL = 4'd9;
+
+// Protocol error bits
+localparam integer ERM_PE_ILLEGAL = 0;
+localparam integer ERM_PE_A_SHORT = 1;
+localparam integer ERM_PE_A_LONG = 2;
+localparam integer ERM_PE_A_STRAY = 3;
+localparam integer ERM_PE_B_SHORT = 4;
+localparam integer ERM_PE_B_LONG = 5;
+localparam integer ERM_PE_B_STRAY = 6;
+localparam integer ERM_PE_C_SHORT = 7;
+localparam integer ERM_PE_C_LONG = 8;
+localparam integer ERM_PE_C_STRAY = 9;
+localparam integer ERM_PE_W = 10;
+
+// Register map
+localparam [11:0] ERM_REG_ID = 12'h000;
+localparam [11:0] ERM_REG_VERSION = 12'h004;
+localparam [11:0] ERM_REG_CONFIG = 12'h008;
+localparam [11:0] ERM_REG_CTRL = 12'h010;
+localparam [11:0] ERM_REG_STATUS = 12'h014;
+localparam [11:0] ERM_REG_INT_STATUS = 12'h018;
+localparam [11:0] ERM_REG_INT_ENABLE = 12'h01C;
+localparam [11:0] ERM_REG_PROTO_STATUS = 12'h020;
+localparam [11:0] ERM_REG_FLAGS = 12'h024;
+localparam [11:0] ERM_REG_ERRLOG0 = 12'h030;
+localparam [11:0] ERM_REG_ERRLOG1 = 12'h034;
+localparam [11:0] ERM_REG_CNT_CORR = 12'h040;
+localparam [11:0] ERM_REG_CNT_UNCORR = 12'h044;
+localparam [11:0] ERM_REG_CNT_RETIRED = 12'h048;
+
+localparam [31:0] ERM_ID_VALUE = 32'h4450_4153;
+localparam [31:0] ERM_VERSION_VALUE = 32'h0001_0000;
+
+// Interrupt status bits
+localparam integer ERM_INT_UNCORR = 0;
+localparam integer ERM_INT_PROTO = 1;
+localparam integer ERM_INT_CORR = 2;
+localparam integer ERM_INT_W = 3;
+
+// Canonical values
+localparam [31:0] ERM_FP32_QNAN = 32'h7FC0_0000;
+localparam [63:0] ERM_FP64_QNAN = 64'h7FF8_0000_0000_0000;
+
+// Low-precision alignment window
+localparam integer ERM_LP_WIN = 48;
+localparam integer ERM_LP_SUM_W = 52;
+
