@@ -1,0 +1,1390 @@
+// Unit testbench for erm_seq and erm_chk together
+// verilator lint_off BLKSEQ
+module tb_seq;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam int STAGES = 8;
+  localparam int M_LAT = ERM_M_LAT_LP;
+  localparam int STEPS = M_LAT + 4;
+  localparam int NREC = STAGES * STEPS;
+  localparam int TAP_REC = ERM_RD_LAT + 1;
+  localparam int TAP_ARR = ERM_RD_LAT + ERM_L * (STAGES - 1) + M_LAT + ERM_L;
+  localparam int TAP_DRN = TAP_ARR + 1;
+  localparam int TAP_ACC = TAP_ARR + 2;
+
+  localparam int MAXCMD = 256;
+  localparam int RING = 256;
+  localparam int RECQ = 4;
+  localparam int MAXTRIG = 8;
+  localparam int PHASE_CYCLES = 20000;
+  localparam int WATCHDOG = 400000;
+  localparam int NONE = -1000;
+
+  // ---------------------------------------------------------------------
+  // Clock, reset, cycle count
+
+  logic clk;
+  logic rst_n = 1'b0;
+  int   cyc;
+  int   errors = 0;
+
+  initial begin
+    clk = 1'b0;
+    cyc = 0;
+  end
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $display("ERROR watchdog at cycle %0d", cyc);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 40) $display("ERROR [%0d] %s", cyc, msg);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Design under test
+
+  logic cmd_valid;
+  logic cmd_ready;
+  logic [63:0] cmd_data;
+  logic reg_enable;
+
+  logic afill_valid, bfill_valid, cfill_valid;
+  logic [3:0] afill_slot, bfill_slot, cfill_slot;
+  logic [7:0] afill_tag, bfill_tag, cfill_tag;
+  logic [3:0] afill_beats, bfill_beats, cfill_beats;
+  logic adone, abad, bdone, bbad, cdone, cbad;
+
+  logic alloc_valid;
+  logic [3:0] alloc_slot;
+  logic [3:0] alloc_rows;
+  logic [7:0] alloc_tag;
+  logic [79:0] slot_tags;
+
+  logic [6:0] cred_avail;
+  logic cred_take;
+  logic [3:0] cred_num;
+
+  logic iss_valid;
+  logic [3:0] iss_slot;
+  logic [2:0] iss_row;
+  logic [7:0] iss_isn;
+  logic iss_poison;
+  logic iss_czero;
+  logic [33:0] sb;
+
+  logic rs_valid;
+  logic [3:0] rs_slot;
+  logic [2:0] rs_row;
+  logic rs_poison;
+
+  logic retire_valid;
+  logic [3:0] retire_slot;
+
+  logic seq_idle;
+  logic [3:0] slots_used;
+  logic illegal_evt;
+  logic state_err;
+
+  logic [NREC-1:0] rec_det;
+  logic [NREC*4-1:0] rec_lane;
+  logic [NREC*4-1:0] rec_type;
+  logic drn_det;
+  logic [3:0] drn_type;
+  logic [3:0] exp_slot;
+  logic [2:0] exp_row;
+  logic fifo_err;
+  logic [3:0] fifo_err_slot;
+  logic [2:0] fifo_err_row;
+
+  logic harr_valid, harr_live, harr_ok;
+  logic [3:0] harr_slot;
+  logic [2:0] harr_row;
+  logic [7:0] harr_isn;
+  logic hacc_valid, hacc_live, hacc_poison, hacc_ok;
+  logic [3:0] hacc_slot;
+  logic [2:0] hacc_row;
+  logic [9:0] replayed;
+  logic log_valid;
+  logic [7:0] log_tag;
+  logic [3:0] log_slot;
+  logic [2:0] log_row;
+  logic [3:0] log_stage;
+  logic [3:0] log_lane;
+  logic [3:0] log_type;
+  logic uncorr_evt;
+
+  erm_seq #(
+      .VARIANT(ERM_VARIANT_LP),
+      .LANES  (ERM_LANES_LP),
+      .STAGES (STAGES)
+  ) u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_cmd_valid     (cmd_valid),
+      .seq_cmd_ready     (cmd_ready),
+      .seq_cmd_data      (cmd_data),
+      .reg_enable        (reg_enable),
+      .seq_afill_valid   (afill_valid),
+      .seq_afill_slot    (afill_slot),
+      .seq_afill_tag     (afill_tag),
+      .seq_afill_beats   (afill_beats),
+      .sbuf_adone        (adone),
+      .sbuf_abad         (abad),
+      .seq_bfill_valid   (bfill_valid),
+      .seq_bfill_slot    (bfill_slot),
+      .seq_bfill_tag     (bfill_tag),
+      .seq_bfill_beats   (bfill_beats),
+      .sbuf_bdone        (bdone),
+      .sbuf_bbad         (bbad),
+      .seq_cfill_valid   (cfill_valid),
+      .seq_cfill_slot    (cfill_slot),
+      .seq_cfill_tag     (cfill_tag),
+      .seq_cfill_beats   (cfill_beats),
+      .sbuf_cdone        (cdone),
+      .sbuf_cbad         (cbad),
+      .seq_alloc_valid   (alloc_valid),
+      .seq_alloc_slot    (alloc_slot),
+      .seq_alloc_rows    (alloc_rows),
+      .seq_alloc_tag     (alloc_tag),
+      .seq_slot_tags     (slot_tags),
+      .drn_cred_avail    (cred_avail),
+      .seq_cred_take     (cred_take),
+      .seq_cred_num      (cred_num),
+      .seq_iss_valid     (iss_valid),
+      .seq_iss_slot      (iss_slot),
+      .seq_iss_row       (iss_row),
+      .seq_iss_isn       (iss_isn),
+      .seq_iss_poison    (iss_poison),
+      .seq_iss_czero     (iss_czero),
+      .seq_sb            (sb),
+      .chk_restart_valid (rs_valid),
+      .chk_restart_slot  (rs_slot),
+      .chk_restart_row   (rs_row),
+      .chk_restart_poison(rs_poison),
+      .drn_retire_valid  (retire_valid),
+      .drn_retire_slot   (retire_slot),
+      .seq_idle          (seq_idle),
+      .seq_slots_used    (slots_used),
+      .seq_illegal_evt   (illegal_evt),
+      .seq_state_err     (state_err)
+  );
+
+  erm_chk #(
+      .VARIANT(ERM_VARIANT_LP),
+      .LANES  (ERM_LANES_LP),
+      .STAGES (STAGES),
+      .STEPS  (STEPS)
+  ) u_chk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_iss_valid     (iss_valid),
+      .seq_iss_slot      (iss_slot),
+      .seq_iss_row       (iss_row),
+      .seq_iss_isn       (iss_isn),
+      .seq_iss_poison    (iss_poison),
+      .seq_alloc_valid   (alloc_valid),
+      .seq_alloc_slot    (alloc_slot),
+      .seq_slot_tags     (slot_tags),
+      .stg_rec_det       (rec_det),
+      .stg_rec_lane      (rec_lane),
+      .stg_rec_type      (rec_type),
+      .drn_rec_det       (drn_det),
+      .drn_rec_type      (drn_type),
+      .drn_exp_slot      (exp_slot),
+      .drn_exp_row       (exp_row),
+      .drn_fifo_err      (fifo_err),
+      .drn_fifo_err_slot (fifo_err_slot),
+      .drn_fifo_err_row  (fifo_err_row),
+      .chk_restart_valid (rs_valid),
+      .chk_restart_slot  (rs_slot),
+      .chk_restart_row   (rs_row),
+      .chk_restart_poison(rs_poison),
+      .chk_harr_valid    (harr_valid),
+      .chk_harr_live     (harr_live),
+      .chk_harr_slot     (harr_slot),
+      .chk_harr_row      (harr_row),
+      .chk_harr_isn      (harr_isn),
+      .chk_harr_ok       (harr_ok),
+      .chk_hacc_valid    (hacc_valid),
+      .chk_hacc_live     (hacc_live),
+      .chk_hacc_poison   (hacc_poison),
+      .chk_hacc_slot     (hacc_slot),
+      .chk_hacc_row      (hacc_row),
+      .chk_hacc_ok       (hacc_ok),
+      .chk_replayed      (replayed),
+      .chk_log_valid     (log_valid),
+      .chk_log_tag       (log_tag),
+      .chk_log_slot      (log_slot),
+      .chk_log_row       (log_row),
+      .chk_log_stage     (log_stage),
+      .chk_log_lane      (log_lane),
+      .chk_log_type      (log_type),
+      .chk_uncorr_evt    (uncorr_evt)
+  );
+
+  // ---------------------------------------------------------------------
+  // Phase setup
+
+  // Commands
+  int n_cmds;
+  logic [63:0] cmds[MAXCMD];
+  int cmd_m[MAXCMD];
+  bit cmd_czero[MAXCMD];
+  bit cmd_illegal[MAXCMD];
+  bit cmd_abad[MAXCMD];
+  bit cmd_cbad[MAXCMD];
+  bit cmd_parflip[MAXCMD];
+  bit exp_poison[MAXCMD][8];
+
+  // Knobs
+  int port_stall_pct;
+  int cmd_gap_pct;
+  int cred_delay;
+  bit a_hold;
+  bit check_rate;
+  int rate_from_cmd;
+  int rate_to_cmd;
+
+  // Record triggers on a live copy of (cmd, row) whose instruction is or is
+  // not yet replayed. A companion record may be placed on the copy issued
+  // comp_off cycles later (or earlier) so that both land together.
+  typedef struct {
+    int cmd;
+    int row;
+    bit want_rp;
+    int stage;
+    int step;
+    bit drain;
+    int comp_off;
+    int comp_stage;
+    int comp_step;
+    int hflip_delay;
+    bit used;
+  } trig_t;
+
+  trig_t trig[MAXTRIG];
+  int n_trig;
+
+  // Counters of one phase
+  int n_illegal_evt;
+  int n_state_err;
+  int n_restart;
+  int n_fifo;
+  int n_rs_unissued;
+  int n_log;
+  int n_beats;
+  int n_done_cmds;
+  int rate_first;
+  int rate_last;
+  int rate_rows;
+
+  // ---------------------------------------------------------------------
+  // Command driver, valid is held until the transfer
+
+  int cmd_sent;
+  logic cmd_go;
+
+  assign cmd_valid = rst_n && cmd_go && (cmd_sent < n_cmds);
+  assign cmd_data  = cmds[cmd_sent];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_sent <= 0;
+      cmd_go   <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        cmd_sent <= cmd_sent + 1;
+      end
+      if (!cmd_valid || cmd_ready) begin
+        cmd_go <= ($urandom_range(99) >= cmd_gap_pct);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Allocation order, slots are handed out 0, 1, ... 9, 0, ...
+
+  int n_alloc;
+  int alloc_cyc[MAXCMD];
+  int slot_cmd[16];
+
+  function automatic int cmd_slot(input int k);
+    return k % ERM_SLOTS;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      n_alloc <= 0;
+      for (int i = 0; i < 16; i++) slot_cmd[i] <= -1;
+    end else if (alloc_valid) begin
+      if (n_alloc >= n_cmds) fail("allocation without a command");
+      else begin
+        if (alloc_slot != 4'(cmd_slot(n_alloc)))
+          fail($sformatf("cmd %0d allocated slot %0d", n_alloc, alloc_slot));
+        if (alloc_rows != 4'(cmd_m[n_alloc]))
+          fail($sformatf("cmd %0d allocated %0d rows", n_alloc, alloc_rows));
+        if (alloc_tag != cmds[n_alloc][23:16]) fail($sformatf("cmd %0d allocation tag", n_alloc));
+        alloc_cyc[n_alloc]   <= cyc;
+        slot_cmd[alloc_slot] <= n_alloc;
+      end
+      n_alloc <= n_alloc + 1;
+      if (illegal_evt !== 1'b0 && illegal_evt !== 1'b1) fail("illegal_evt unknown");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Staging model: one beat per cycle while the pointer is valid and the
+  // port is not stalled, done with the last beat
+
+  int a_cnt, b_cnt, c_cnt;
+  logic a_en, b_en, c_en;
+  int a_next, b_next, c_next;  // oldest command still owed the operand
+  bit got_a[MAXCMD];
+  bit got_b[MAXCMD];
+  bit got_c[MAXCMD];
+
+  assign adone = afill_valid && a_en && (a_cnt == int'(afill_beats) - 1);
+  assign bdone = bfill_valid && b_en && (b_cnt == int'(bfill_beats) - 1);
+  assign cdone = cfill_valid && c_en && (c_cnt == int'(cfill_beats) - 1);
+  assign abad  = adone && cmd_abad[slot_cmd[afill_slot]];
+  assign bbad  = 1'b0;
+  assign cbad  = cdone && cmd_cbad[slot_cmd[cfill_slot]];
+
+  // Commands whose operand waits were released by a record parity error
+  bit skip_a[MAXCMD];
+  int a_hold_cmd;
+  int a_hold_until;
+
+  function automatic int next_a(input int k);
+    int j = k;
+    while (j < n_cmds && skip_a[j]) j++;
+    return j;
+  endfunction
+
+  function automatic int next_c(input int k);
+    int j = k;
+    while (j < n_cmds && (cmd_czero[j] || skip_a[j])) j++;
+    return j;
+  endfunction
+
+  // Pointer check: the slot of the oldest command owed the operand, valid
+  // from the cycle after its allocation notice
+  task automatic check_fill(input string port, input logic valid, input logic [3:0] slot,
+                            input logic [7:0] tag, input logic [3:0] beats, input int nxt,
+                            input int want_beats);
+    if (nxt < n_alloc && alloc_cyc[nxt] < cyc) begin
+      if (!valid) fail($sformatf("%s pointer idle while cmd %0d waits", port, nxt));
+      else begin
+        if (slot != 4'(cmd_slot(nxt)))
+          fail($sformatf("%s pointer slot %0d, cmd %0d", port, slot, nxt));
+        if (tag != cmds[nxt][23:16]) fail($sformatf("%s pointer tag", port));
+        if (beats != 4'(want_beats)) fail($sformatf("%s pointer beats %0d", port, beats));
+      end
+    end else if (valid && nxt >= n_alloc) begin
+      fail($sformatf("%s pointer valid with nothing allocated", port));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_cnt  <= 0;
+      b_cnt  <= 0;
+      c_cnt  <= 0;
+      a_en   <= 1'b0;
+      b_en   <= 1'b0;
+      c_en   <= 1'b0;
+      a_next <= 0;
+      b_next <= 0;
+      c_next <= next_c(0);
+    end else begin
+      check_fill("A", afill_valid, afill_slot, afill_tag, afill_beats, a_next,
+                 (a_next < n_cmds) ? cmd_m[a_next] : 0);
+      check_fill("B", bfill_valid, bfill_slot, bfill_tag, bfill_beats, b_next, ERM_B_BEATS_LP);
+      check_fill("C", cfill_valid, cfill_slot, cfill_tag, cfill_beats, c_next,
+                 (c_next < n_cmds) ? cmd_m[c_next] : 0);
+      if (afill_valid && a_en) a_cnt <= adone ? 0 : a_cnt + 1;
+      if (bfill_valid && b_en) b_cnt <= bdone ? 0 : b_cnt + 1;
+      if (cfill_valid && c_en) c_cnt <= cdone ? 0 : c_cnt + 1;
+      // A released command's packet is abandoned, as the staging unit
+      // would drop the rest of it as a stray
+      if (adone) begin
+        got_a[a_next] <= 1'b1;
+        a_next <= next_a(a_next + 1);
+      end else if (skip_a[a_next]) begin
+        a_next <= next_a(a_next);
+        a_cnt  <= 0;
+      end
+      if (bdone) begin
+        got_b[b_next] <= 1'b1;
+        b_next <= next_a(b_next + 1);
+      end else if (skip_a[b_next]) begin
+        b_next <= next_a(b_next);
+        b_cnt  <= 0;
+      end
+      if (cdone) begin
+        got_c[c_next] <= 1'b1;
+        c_next <= next_c(c_next + 1);
+      end else if (skip_a[c_next]) begin
+        c_next <= next_c(c_next);
+        c_cnt  <= 0;
+      end
+      a_en <= !a_hold && !(a_next == a_hold_cmd && cyc < a_hold_until) && ($urandom_range(
+          99
+      ) >= port_stall_pct);
+      b_en <= ($urandom_range(99) >= port_stall_pct);
+      c_en <= ($urandom_range(99) >= port_stall_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference of the issue history and the checker, kept per row copy by
+  // its issue cycle
+
+  typedef struct {
+    bit valid;
+    int cmd;
+    int row;
+    int isn;
+    bit live;
+    bit poison;
+    bit failed;
+  } copy_t;
+
+  copy_t cp[RING];
+  bit rp_ref[MAXCMD];
+  bit slot_poison_ref[MAXCMD];
+  bit cred_taken[MAXCMD];
+  bit kill_next;
+
+  // Records scheduled by landing cycle
+  typedef struct {
+    int t0;
+    int idx;    // stage record index, or -1 for the drain record
+    int rtype;
+    int lane;
+  } rec_t;
+
+  rec_t recq[RING][RECQ];
+  int recn[RING];
+
+  // Expected outputs of the checker for the next cycle
+  bit exp_rs;
+  int exp_rs_cmd;
+  int exp_rs_row;
+  bit exp_rs_poison;
+  bit exp_log;
+  int exp_log_cmd;
+  int exp_log_row;
+  int exp_log_stage;
+  int exp_log_type;
+  int exp_log_lane;
+  int hflip_at;
+
+  task automatic schedule(input int t0, input int idx, input int land);
+    int r = land % RING;
+    if (recn[r] >= RECQ) begin
+      fail("record queue full");
+      return;
+    end
+    recq[r][recn[r]].t0 = t0;
+    recq[r][recn[r]].idx = idx;
+    recq[r][recn[r]].rtype = (idx < 0) ? ERM_CHK_LOST : ERM_CHK_MULRES + (idx % 4);
+    recq[r][recn[r]].lane = (idx < 0) ? 0 : (idx % 16);
+    recn[r]++;
+    cp[t0%RING].failed = 1'b1;
+  endtask
+
+  task automatic schedule_stage(input int t0, input int s, input int j);
+    schedule(t0, s * STEPS + j, t0 + TAP_REC + ERM_L * s + j);
+  endtask
+
+  // Drain model state
+  int exp_cmd;
+  int exp_r;
+  int cred;
+  int cred_ret[RING];
+  int retire_q[$];
+  int comp_at;
+  int comp_stage;
+  int comp_step;
+
+  // FIFO error injection
+  int fifo_at;
+  int fifo_rel;
+  int fifo_cmd;
+  int fifo_row;
+
+  // Issue order reference
+  int ptr_cmd;
+  int ptr_row;
+  bit must_issue;
+  bit rs_prev;
+
+  // Segment reference
+  int seg_bank;
+  int seg_start;
+  int seg_rows;
+  int last_use[2];
+  bit prev_valid;
+  int prev_cmd;
+  int prev_row;
+  bit prev_last;
+  int iss_cmd_at[RING];
+  int iss_row_at[RING];
+  int iss_bank_at[RING];
+  bit iss_valid_at[RING];
+  int iss_isn_at[RING];
+  int isn_ref;
+
+  function automatic int ri(input int t);
+    return ((t % RING) + RING) % RING;
+  endfunction
+
+  function automatic logic [7:0] mode_bits(input int k);
+    logic [63:0] c = cmds[k];
+    return {c[11], c[10], c[9], c[8], c[3:0]};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < RING; i++) begin
+        cp[i] = '{default: 0};
+        recn[i] = 0;
+        cred_ret[i] = 0;
+        iss_valid_at[i] = 1'b0;
+      end
+      kill_next = 1'b0;
+      exp_rs = 1'b0;
+      exp_log = 1'b0;
+      exp_cmd = 0;
+      exp_r = 0;
+      exp_slot <= 4'd0;
+      exp_row  <= 3'd0;
+      rs_prev = 1'b0;
+      cred = 64;
+      retire_q.delete();
+      retire_valid <= 1'b0;
+      retire_slot  <= 4'd0;
+      cred_avail   <= 7'd64;
+      ptr_cmd = 0;
+      ptr_row = 0;
+      must_issue = 1'b0;
+      seg_bank = -1;
+      seg_start = -100;
+      seg_rows = 0;
+      last_use[0] = -100;
+      last_use[1] = -100;
+      prev_valid = 1'b0;
+      prev_last = 1'b0;
+      isn_ref = 0;
+      rec_det  <= '0;
+      rec_lane <= '0;
+      rec_type <= '0;
+      drn_det  <= 1'b0;
+      drn_type <= 4'd0;
+      fifo_err <= 1'b0;
+      comp_at  = -1;
+      hflip_at = -1;
+      fifo_at  = -1;
+    end else begin
+      automatic int c = cyc;
+      automatic int r = c % RING;
+      automatic bit seg_new;
+      automatic int k;
+      automatic int seen_exp_cmd = exp_cmd;
+      automatic int seen_exp_r = exp_r;
+
+      // Checker outputs against the reference decision of the last cycle
+      if (rs_valid !== exp_rs) fail($sformatf("restart %0b, expected %0b", rs_valid, exp_rs));
+      else if (exp_rs) begin
+        n_restart++;
+        if (rs_slot != 4'(cmd_slot(exp_rs_cmd)) || rs_row != 3'(exp_rs_row))
+          fail($sformatf(
+               "restart at %0d/%0d, expected cmd %0d row %0d",
+               rs_slot,
+               rs_row,
+               exp_rs_cmd,
+               exp_rs_row
+               ));
+        if (rs_poison != exp_rs_poison) fail("restart poison");
+      end
+      if (log_valid !== exp_log) fail($sformatf("log %0b, expected %0b", log_valid, exp_log));
+      else if (exp_log) begin
+        n_log++;
+        if (log_slot != 4'(cmd_slot(exp_log_cmd)) || log_row != 3'(exp_log_row))
+          fail($sformatf(
+               "log names %0d/%0d, expected cmd %0d row %0d",
+               log_slot,
+               log_row,
+               exp_log_cmd,
+               exp_log_row
+               ));
+        if (log_tag != cmds[exp_log_cmd][23:16]) fail("log tag");
+        if (log_stage != 4'(exp_log_stage) || log_type != 4'(exp_log_type) ||
+            log_lane != 4'(exp_log_lane))
+          fail($sformatf("log stage %0d type %0d lane %0d", log_stage, log_type, log_lane));
+      end
+      if (uncorr_evt !== exp_log) fail("uncorrected event");
+      if (must_issue && !(iss_valid && iss_slot == 4'(cmd_slot(ptr_cmd)) && iss_row == 3'(ptr_row)))
+        fail("restart row not presented in the cycle after the restart");
+      if (illegal_evt) n_illegal_evt++;
+      for (int sl = 0; sl < ERM_SLOTS; sl++) begin
+        if (slot_cmd[sl] >= 0 && replayed[sl] != rp_ref[slot_cmd[sl]])
+          fail($sformatf("replayed bit of slot %0d is %0b", sl, replayed[sl]));
+      end
+      if (state_err) n_state_err++;
+
+      // Row presented in this cycle
+      iss_valid_at[r] = iss_valid;
+      seg_new = 1'b0;
+      if (iss_valid) begin
+        k = slot_cmd[iss_slot];
+        if (iss_slot != 4'(cmd_slot(ptr_cmd)) || iss_row != 3'(ptr_row))
+          fail($sformatf(
+               "issued %0d/%0d, expected cmd %0d row %0d", iss_slot, iss_row, ptr_cmd, ptr_row));
+        k = ptr_cmd;
+        if (!(got_a[k] && got_b[k] && (got_c[k] || cmd_czero[k])))
+          fail($sformatf("cmd %0d issued before its operands", k));
+        if (iss_isn != 8'(isn_ref)) fail("ISN");
+        isn_ref++;
+        if (iss_poison != slot_poison_ref[k])
+          fail($sformatf("cmd %0d row %0d issue poison %0b", k, iss_row, iss_poison));
+        if (iss_czero != cmd_czero[k]) fail("issue czero");
+        seg_new = !(prev_valid && !prev_last && prev_cmd == k && prev_row + 1 == ptr_row) ||
+            rs_prev;
+        if (seg_new) begin
+          automatic int bank = (seg_bank < 0) ? int'(sb[ERM_SB_PRE_BANK]) : 1 - seg_bank;
+          if (!rs_prev && (c - seg_start) < ((seg_rows > 2) ? seg_rows : 2))
+            fail($sformatf("segment of cmd %0d starts %0d cycles after the last", k, c - seg_start
+                 ));
+          if (c < last_use[bank] + 2) fail("preload into a bank still in use");
+          seg_bank  = bank;
+          seg_start = c;
+          seg_rows  = cmd_m[k] - ptr_row;
+        end
+        last_use[seg_bank] = c;
+        iss_cmd_at[r] = k;
+        iss_row_at[r] = ptr_row;
+        iss_bank_at[r] = seg_bank;
+        iss_isn_at[r] = int'(iss_isn);
+        cp[r] = '{
+            valid: 1,
+            cmd: k,
+            row: ptr_row,
+            isn: int'(iss_isn),
+            live: !kill_next,
+            poison: slot_poison_ref[k],
+            failed: 0
+        };
+        if (cred_take) begin
+          if (ptr_row != 0 || cred_taken[k] || cred_num != 4'(cmd_m[k]))
+            fail($sformatf("credit take for cmd %0d row %0d", k, ptr_row));
+          cred_taken[k] = 1'b1;
+          cred -= cmd_m[k];
+          if (cred < 0) fail("credits overdrawn");
+        end else if (!cred_taken[k]) begin
+          fail($sformatf("cmd %0d issued without credits", k));
+        end
+        if (check_rate && k >= rate_from_cmd && k <= rate_to_cmd) begin
+          if (rate_first < 0) rate_first = c;
+          rate_last = c;
+          rate_rows++;
+        end
+        prev_cmd  = k;
+        prev_row  = ptr_row;
+        prev_last = (ptr_row == cmd_m[k] - 1);
+        if (ptr_row == cmd_m[k] - 1) begin
+          ptr_cmd++;
+          ptr_row = 0;
+        end else begin
+          ptr_row++;
+        end
+
+        // Triggers on live copies
+        for (int t = 0; t < n_trig; t++) begin
+          if (!trig[t].used && trig[t].cmd == k && trig[t].row == cp[r].row && cp[r].live &&
+              rp_ref[k] == trig[t].want_rp) begin
+            trig[t].used = 1'b1;
+            if (trig[t].hflip_delay != NONE) begin
+              hflip_at = c + trig[t].hflip_delay;
+            end else if (trig[t].drain) begin
+              schedule(c, -1, c + TAP_DRN);
+            end else begin
+              schedule_stage(c, trig[t].stage, trig[t].step);
+            end
+            if (trig[t].comp_off != NONE) begin
+              if (trig[t].comp_off < 0) begin
+                automatic int t1 = c + trig[t].comp_off;
+                if (!cp[t1%RING].valid) fail("companion copy missing");
+                schedule_stage(t1, trig[t].comp_stage, trig[t].comp_step);
+              end else begin
+                comp_at = c + trig[t].comp_off;
+                comp_stage = trig[t].comp_stage;
+                comp_step = trig[t].comp_step;
+              end
+            end
+          end
+        end
+        if (comp_at == c) begin
+          schedule_stage(c, comp_stage, comp_step);
+          comp_at = -1;
+        end
+      end else begin
+        cp[r] = '{default: 0};
+        if (prev_valid && !prev_last && !rs_prev) fail("bubble inside a segment");
+      end
+      if (comp_at == c && !iss_valid) fail("companion slot empty");
+      prev_valid = iss_valid;
+      kill_next = 1'b0;
+      must_issue = 1'b0;
+
+      // Restart registered in this cycle: the row above was dropped, the
+      // restart row follows in the next cycle
+      rs_prev = exp_rs;
+      if (exp_rs) begin
+        if (exp_rs_cmd == ptr_cmd && exp_rs_row == ptr_row) n_rs_unissued++;
+        ptr_cmd = exp_rs_cmd;
+        ptr_row = exp_rs_row;
+        if (exp_rs_poison) slot_poison_ref[exp_rs_cmd] = 1'b1;
+        must_issue = got_a[exp_rs_cmd] && got_b[exp_rs_cmd] &&
+            (got_c[exp_rs_cmd] || cmd_czero[exp_rs_cmd]) && cred_taken[exp_rs_cmd];
+      end
+
+      // Sideband at this cycle: row fields of the row issued two cycles ago
+      if (^sb !== 1'b0) fail("sideband parity");
+      begin
+        automatic int r2 = ri(c - 2);
+        if (sb[ERM_SB_VALID] != iss_valid_at[r2]) fail("sideband valid");
+        else if (iss_valid_at[r2]) begin
+          automatic int k2 = iss_cmd_at[r2];
+          if (sb[ERM_SB_SLOT_LSB+:4] != 4'(cmd_slot(
+                  k2
+              )) || sb[ERM_SB_ROW_LSB+:3] != 3'(iss_row_at[r2]) ||
+                  sb[ERM_SB_ISN_LSB+:8] != 8'(iss_isn_at[r2]))
+            fail("sideband row identity");
+          if (sb[ERM_SB_FMT_LSB+:8] != mode_bits(k2)) fail("sideband modes");
+          if (sb[ERM_SB_BSEL] != iss_bank_at[r2][0]) fail("sideband bank select");
+          if (sb[ERM_SB_FIRST] != (iss_row_at[r2] == 0) ||
+              sb[ERM_SB_LAST] != (iss_row_at[r2] == cmd_m[k2] - 1))
+            fail("sideband first or last");
+        end else if (sb[ERM_SB_PRE_VALID-1:0] != '0) begin
+          fail("sideband fields without a row");
+        end
+        if (sb[ERM_SB_PRE_VALID] != seg_new) fail("preload mark");
+        else if (seg_new) begin
+          if (sb[ERM_SB_PRE_SLOT_LSB+:4] != iss_slot) fail("preload slot");
+          if (sb[ERM_SB_PRE_BANK] != seg_bank[0]) fail("preload bank");
+        end else if (sb[ERM_SB_PRE_BANK:ERM_SB_PRE_VALID] != '0) begin
+          fail("preload fields without a mark");
+        end
+      end
+
+      // Drain taps against the reference
+      begin
+        automatic int ra = ri(c - TAP_ARR);
+        automatic int rc = ri(c - TAP_ACC);
+        if (c >= TAP_ARR) begin
+          if (harr_valid != cp[ra].valid || !harr_ok) fail("arrival tap");
+          else if (cp[ra].valid && (harr_slot != 4'(cmd_slot(
+                  cp[ra].cmd
+              )) || harr_row != 3'(cp[ra].row) || harr_isn != 8'(cp[ra].isn) ||
+                  harr_live != cp[ra].live))
+            fail("arrival tap entry");
+        end
+        if (c >= TAP_ACC) begin
+          if (hacc_valid != cp[rc].valid || !hacc_ok) fail("acceptance tap");
+          else if (cp[rc].valid) begin
+            if (hacc_slot != 4'(cmd_slot(cp[rc].cmd)) || hacc_row != 3'(cp[rc].row))
+              fail("acceptance tap entry");
+            if (hacc_live != cp[rc].live)
+              fail($sformatf(
+                   "cmd %0d row %0d live %0b at acceptance", cp[rc].cmd, cp[rc].row, hacc_live));
+            if (hacc_live && hacc_poison != cp[rc].poison)
+              fail($sformatf(
+                   "cmd %0d row %0d poison %0b at acceptance", cp[rc].cmd, cp[rc].row, hacc_poison
+                   ));
+          end
+        end
+
+        // Acceptance in command order
+        if (c >= TAP_ACC && cp[rc].valid && cp[rc].live && cp[rc].cmd == exp_cmd &&
+            cp[rc].row == exp_r && (!cp[rc].failed || cp[rc].poison)) begin
+          n_beats++;
+          if (cp[rc].poison != exp_poison[exp_cmd][exp_r])
+            fail($sformatf("cmd %0d row %0d leaves with poison %0b", exp_cmd, exp_r, cp[rc].poison
+                 ));
+          cred_ret[(c+cred_delay)%RING]++;
+          if (exp_r == cmd_m[exp_cmd] - 1) begin
+            retire_q.push_back(exp_cmd);
+            exp_cmd++;
+            exp_r = 0;
+          end else begin
+            exp_r++;
+          end
+        end
+      end
+
+      // Reference decision over the records seen in this cycle
+      exp_rs  = 1'b0;
+      exp_log = 1'b0;
+      if (hflip_at == c) begin
+        // A history bit was flipped in this cycle: restart at the drain's
+        // expected row and clear everything in flight
+        hflip_at = -1;
+        exp_rs = 1'b1;
+        exp_rs_cmd = seen_exp_cmd;
+        exp_rs_row = seen_exp_r;
+        exp_rs_poison = rp_ref[seen_exp_cmd];
+        if (rp_ref[seen_exp_cmd]) begin
+          exp_log = 1'b1;
+          exp_log_cmd = seen_exp_cmd;
+          exp_log_row = seen_exp_r;
+          exp_log_stage = int'(ERM_LOG_STAGE_CTRL);
+          exp_log_type = ERM_CHK_HISTPAR;
+          exp_log_lane = 0;
+          if (exp_cmd == seen_exp_cmd) begin
+            for (int rr = exp_r; rr < cmd_m[exp_cmd]; rr++) exp_poison[exp_cmd][rr] = 1'b1;
+          end
+        end
+        rp_ref[seen_exp_cmd] = 1'b1;
+        for (int d = 0; d < TAP_ACC; d++) cp[ri(c-d)].valid = 1'b0;
+        kill_next = 1'b1;
+      end else begin
+        automatic int cand = -1;
+        automatic int cand_t0 = 0;
+        automatic int oldest_p = -1;
+        for (int q = 0; q < recn[r]; q++) begin
+          automatic int t0 = recq[r][q].t0;
+          automatic copy_t e = cp[t0%RING];
+          if (e.valid && e.live && !rp_ref[e.cmd] && (cand < 0 || t0 < cand_t0)) begin
+            cand = q;
+            cand_t0 = t0;
+          end
+        end
+        for (int q = 0; q < recn[r]; q++) begin
+          automatic int t0 = recq[r][q].t0;
+          automatic copy_t e = cp[t0%RING];
+          if (e.valid && e.live && (cand < 0 || t0 < cand_t0)) begin
+            cp[t0%RING].poison = 1'b1;
+            if (oldest_p < 0 || t0 < recq[r][oldest_p].t0 ||
+                (t0 == recq[r][oldest_p].t0 && recq[r][q].idx < recq[r][oldest_p].idx))
+              oldest_p = q;
+          end
+        end
+        if (oldest_p >= 0) begin
+          automatic int t0 = recq[r][oldest_p].t0;
+          exp_log = 1'b1;
+          exp_log_cmd = cp[t0%RING].cmd;
+          exp_log_row = cp[t0%RING].row;
+          exp_log_type = recq[r][oldest_p].rtype;
+          exp_log_lane = recq[r][oldest_p].lane;
+          exp_log_stage = (recq[r][oldest_p].idx < 0) ? int'(ERM_LOG_STAGE_DRAIN) :
+              recq[r][oldest_p].idx / STEPS;
+        end
+        if (cand >= 0) begin
+          exp_rs = 1'b1;
+          exp_rs_cmd = cp[cand_t0%RING].cmd;
+          exp_rs_row = cp[cand_t0%RING].row;
+          exp_rs_poison = 1'b0;
+          rp_ref[exp_rs_cmd] = 1'b1;
+          for (int t0 = cand_t0; t0 <= c; t0++) cp[ri(t0)].live = 1'b0;
+          kill_next = 1'b1;
+        end
+      end
+      recn[r] = 0;
+
+      // FIFO errors are logged ahead of any row in flight
+      if (fifo_err) begin
+        n_fifo++;
+        exp_log = 1'b1;
+        exp_log_cmd = fifo_cmd;
+        exp_log_row = fifo_row;
+        exp_log_stage = int'(ERM_LOG_STAGE_DRAIN);
+        exp_log_type = ERM_CHK_FIFOPAR;
+        exp_log_lane = 0;
+      end
+      fifo_err <= (fifo_at == c + 1);
+      fifo_err_slot <= 4'(cmd_slot(fifo_cmd));
+      fifo_err_row <= 3'(fifo_row);
+
+      // Records for the next cycle
+      begin
+        automatic int rn = (c + 1) % RING;
+        automatic logic [NREC-1:0] det = '0;
+        automatic logic [NREC*4-1:0] lane = '0;
+        automatic logic [NREC*4-1:0] typ = '0;
+        automatic logic dd = 1'b0;
+        automatic logic [3:0] dt = 4'd0;
+        for (int q = 0; q < recn[rn]; q++) begin
+          if (recq[rn][q].idx < 0) begin
+            dd = 1'b1;
+            dt = 4'(recq[rn][q].rtype);
+          end else begin
+            det[recq[rn][q].idx] = 1'b1;
+            lane[recq[rn][q].idx*4+:4] = 4'(recq[rn][q].lane);
+            typ[recq[rn][q].idx*4+:4] = 4'(recq[rn][q].rtype);
+          end
+        end
+        rec_det  <= det;
+        rec_lane <= lane;
+        rec_type <= typ;
+        drn_det  <= dd;
+        drn_type <= dt;
+      end
+
+      // Slot poison from bad packets, seen by rows issued afterwards
+      if (abad) slot_poison_ref[slot_cmd[afill_slot]] = 1'b1;
+      if (cbad) slot_poison_ref[slot_cmd[cfill_slot]] = 1'b1;
+
+      // Credits, expected row and retire
+      exp_slot <= 4'(cmd_slot(exp_cmd));
+      exp_row  <= 3'(exp_r);
+      cred += cred_ret[r];
+      cred_ret[r] = 0;
+      cred_avail <= 7'(cred);
+      if (retire_q.size() > 0) begin
+        automatic int kr = retire_q.pop_front();
+        retire_valid <= 1'b1;
+        retire_slot  <= 4'(cmd_slot(kr));
+        n_done_cmds++;
+      end else begin
+        retire_valid <= 1'b0;
+      end
+    end
+  end
+
+  // History flip in the middle of the cycle, so that the checker sees it
+  // before the next edge
+  always @(negedge clk) begin
+    if (rst_n && hflip_at == cyc) begin
+      u_chk.hist_q[20] = u_chk.hist_q[20] ^ 19'h4;
+    end
+  end
+
+  // Rows poisoned at issue
+  always @(posedge clk) begin
+    if (rst_n && alloc_valid && n_alloc < n_cmds) begin
+      if (cmd_illegal[n_alloc] || cmd_parflip[n_alloc]) slot_poison_ref[n_alloc] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Phases
+
+  int seed;
+
+  function automatic logic [63:0] make_cmd(input int k, input int m, input bit czero,
+                                           input int fmt);
+    logic [63:0] c = '0;
+    c[3:0] = 4'(fmt);
+    c[6:4] = 3'(m - 1);
+    c[8] = 1'($urandom_range(1));
+    c[9] = 1'($urandom_range(1));
+    c[10] = 1'($urandom_range(1));
+    c[11] = 1'($urandom_range(1));
+    c[12] = czero;
+    c[23:16] = 8'(k * 7 + 3);
+    return c;
+  endfunction
+
+  task automatic clear_phase();
+    n_cmds = 0;
+    n_trig = 0;
+    port_stall_pct = 0;
+    cmd_gap_pct = 0;
+    cred_delay = 1;
+    a_hold = 1'b0;
+    check_rate = 1'b0;
+    rate_first = -1;
+    rate_last = -1;
+    rate_rows = 0;
+    n_illegal_evt = 0;
+    n_state_err = 0;
+    n_restart = 0;
+    n_log = 0;
+    n_beats = 0;
+    n_done_cmds = 0;
+    n_fifo = 0;
+    n_rs_unissued = 0;
+    fifo_rel = -1;
+    a_hold_cmd = -1;
+    a_hold_until = 0;
+    for (int k = 0; k < MAXCMD; k++) begin
+      cmd_m[k] = 1;
+      cmd_czero[k] = 0;
+      cmd_illegal[k] = 0;
+      cmd_abad[k] = 0;
+      cmd_cbad[k] = 0;
+      cmd_parflip[k] = 0;
+      skip_a[k] = 0;
+      got_a[k] = 0;
+      got_b[k] = 0;
+      got_c[k] = 0;
+      rp_ref[k] = 0;
+      slot_poison_ref[k] = 0;
+      cred_taken[k] = 0;
+      for (int rr = 0; rr < 8; rr++) exp_poison[k][rr] = 0;
+    end
+  endtask
+
+  task automatic add_cmd(input int m, input bit czero, input int fmt, input logic [63:0] rsvd);
+    int k = n_cmds;
+    cmds[k] = make_cmd(k, m, czero, fmt) | rsvd;
+    cmd_m[k] = m;
+    cmd_czero[k] = czero;
+    cmd_illegal[k] = (fmt > 4) || (rsvd != 0);
+    if (cmd_illegal[k]) for (int rr = 0; rr < 8; rr++) exp_poison[k][rr] = 1'b1;
+    n_cmds++;
+  endtask
+
+  task automatic add_random(input int n);
+    for (int i = 0; i < n; i++)
+      add_cmd($urandom_range(1, 8), 1'($urandom_range(3) == 0), $urandom_range(4), 64'd0);
+  endtask
+
+  task automatic add_trig(input int cmd, input int row, input bit want_rp, input int stage,
+                          input int step);
+    trig[n_trig] = '{
+        cmd: cmd,
+        row: row,
+        want_rp: want_rp,
+        stage: stage,
+        step: step,
+        drain: 0,
+        comp_off: NONE,
+        comp_stage: 0,
+        comp_step: 0,
+        hflip_delay: NONE,
+        used: 0
+    };
+    n_trig++;
+  endtask
+
+  task automatic run_phase(input string name, input int exp_restarts, input int exp_logs);
+    int start = cyc;
+    int fails_before = errors;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    // Ready stays low in the cycle the reset is released
+    #1;
+    if (cmd_ready) fail("command ready in the first cycle out of reset");
+    if (fifo_rel >= 0) fifo_at = cyc + fifo_rel;
+    while (n_done_cmds < n_cmds && cyc - start < PHASE_CYCLES) @(posedge clk);
+    repeat (TAP_ACC + 4) @(posedge clk);
+    if (n_done_cmds != n_cmds)
+      fail($sformatf("%s: %0d of %0d commands retired", name, n_done_cmds, n_cmds));
+    if (!seq_idle || slots_used != 0) fail($sformatf("%s: not idle at the end", name));
+    for (int k = 0; k < n_cmds; k++) begin
+      if (!cred_taken[k]) fail($sformatf("%s: cmd %0d never took credits", name, k));
+    end
+    for (int t = 0; t < n_trig; t++) begin
+      if (!trig[t].used) fail($sformatf("%s: trigger %0d never fired", name, t));
+    end
+    if (exp_restarts >= 0 && n_restart != exp_restarts)
+      fail($sformatf("%s: %0d restarts, expected %0d", name, n_restart, exp_restarts));
+    if (exp_logs >= 0 && n_log != exp_logs)
+      fail($sformatf("%s: %0d log events, expected %0d", name, n_log, exp_logs));
+    $display("phase %-12s cycles %6d beats %4d restarts %0d logs %0d illegal %0d state %0d %s",
+             name, cyc - start, n_beats, n_restart, n_log, n_illegal_evt, n_state_err,
+             (errors == fails_before) ? "ok" : "FAILED");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 12345;
+    void'($urandom(seed));
+    reg_enable = 1'b1;
+    clear_phase();
+    fifo_err_slot = 4'd0;
+    fifo_err_row  = 3'd0;
+
+    // Random traffic with stalls, slots wrap many times
+    clear_phase();
+    add_random(60);
+    port_stall_pct = 30;
+    cmd_gap_pct = 20;
+    cred_delay = 5;
+    run_phase("random", 0, 0);
+
+    // Full rate: eight-row instructions back to back
+    clear_phase();
+    for (int i = 0; i < 40; i++) add_cmd(8, 1'b0, 0, 64'd0);
+    check_rate = 1'b1;
+    rate_from_cmd = 4;
+    rate_to_cmd = 35;
+    run_phase("rate", 0, 0);
+    if (rate_rows * 100 < (rate_last - rate_first + 1) * 97)
+      fail($sformatf("issue rate %0d rows in %0d cycles", rate_rows, rate_last - rate_first + 1));
+    $display("  rate %0d rows in %0d cycles", rate_rows, rate_last - rate_first + 1);
+
+    // Credits returned slowly hold issue back
+    clear_phase();
+    add_random(30);
+    cred_delay = 150;
+    run_phase("credits", 0, 0);
+
+    // Illegal commands and bad packets
+    clear_phase();
+    add_random(4);
+    add_cmd(3, 1'b0, 7, 64'd0);
+    add_cmd(2, 1'b1, 0, 64'h0000_0100_0000_0000);
+    add_random(3);
+    add_cmd(5, 1'b0, 2, 64'h80);
+    add_random(3);
+    cmd_abad[2]  = 1'b1;
+    cmd_czero[7] = 1'b0;
+    cmds[7][12]  = 1'b0;
+    cmd_cbad[7]  = 1'b1;
+    for (int rr = 0; rr < 8; rr++) begin
+      exp_poison[2][rr] = 1'b1;
+      exp_poison[7][rr] = 1'b1;
+    end
+    port_stall_pct = 10;
+    run_phase("illegal", 0, 0);
+    if (n_illegal_evt != 3) fail($sformatf("%0d illegal events, expected 3", n_illegal_evt));
+
+    // Command parity: a stored bit flips while the command waits in the queue
+    clear_phase();
+    add_random(16);
+    a_hold = 1'b1;
+    fork
+      begin
+        wait (rst_n && u_seq.cq_cnt_q == 3'd4);
+        @(negedge clk);
+        u_seq.cq_par_q[(u_seq.cq_rd_q+2'd2)] = !u_seq.cq_par_q[(u_seq.cq_rd_q+2'd2)];
+        cmd_parflip[12] = 1'b1;
+        for (int rr = 0; rr < 8; rr++) exp_poison[12][rr] = 1'b1;
+        repeat (5) @(posedge clk);
+        a_hold = 1'b0;
+      end
+    join_none
+    run_phase("cmdparity", 0, 0);
+    if (n_state_err != 1) fail($sformatf("%0d state errors, expected 1", n_state_err));
+
+    // Slot record flips: a tag bit and an operand done bit
+    clear_phase();
+    add_random(16);
+    a_hold = 1'b1;
+    fork
+      begin
+        wait (rst_n && u_seq.cq_cnt_q == 3'd4);
+        @(posedge clk);
+        #1;
+        u_seq.rec_stat_q[5*20+12] = !u_seq.rec_stat_q[5*20+12];
+        skip_a[5] = 1'b1;
+        got_a[5] = 1'b1;
+        got_b[5] = 1'b1;
+        got_c[5] = 1'b1;
+        for (int rr = 0; rr < 8; rr++) exp_poison[5][rr] = 1'b1;
+        slot_poison_ref[5] = 1'b1;
+        repeat (2) @(posedge clk);
+        #1;
+        u_seq.rec_dyn_q[7*5+1] = 1'b1;
+        skip_a[7] = 1'b1;
+        got_a[7] = 1'b1;
+        got_b[7] = 1'b1;
+        got_c[7] = 1'b1;
+        for (int rr = 0; rr < 8; rr++) exp_poison[7][rr] = 1'b1;
+        slot_poison_ref[7] = 1'b1;
+        repeat (5) @(posedge clk);
+        a_hold = 1'b0;
+      end
+    join_none
+    run_phase("recparity", 0, 0);
+    if (n_state_err != 2) fail($sformatf("%0d state errors, expected 2", n_state_err));
+
+    // Enable low: no command is taken
+    clear_phase();
+    add_random(20);
+    fork
+      begin
+        repeat (60) @(posedge clk);
+        @(negedge clk);
+        reg_enable = 1'b0;
+        repeat (40) begin
+          @(negedge clk);
+          if (cmd_ready) fail("command ready while disabled");
+        end
+        reg_enable = 1'b1;
+      end
+    join_none
+    run_phase("disable", 0, 0);
+
+    // History error while the drain waits for a row not issued yet
+    clear_phase();
+    for (int i = 0; i < 8; i++) add_cmd(4, 1'b0, 0, 64'd0);
+    a_hold_cmd = 4;
+    trig[0] = '{
+        cmd: 3,
+        row: 3,
+        want_rp: 0,
+        stage: 0,
+        step: 0,
+        drain: 0,
+        comp_off: NONE,
+        comp_stage: 0,
+        comp_step: 0,
+        hflip_delay: 60,
+        used: 0
+    };
+    n_trig = 1;
+    fork
+      begin
+        wait (rst_n);
+        a_hold_until = cyc + 400;
+      end
+    join_none
+    run_phase("histidle", 1, 0);
+    if (n_rs_unissued != 1) fail("restart did not name a row not yet issued");
+
+    // Single restart, younger instructions issue again
+    clear_phase();
+    for (int i = 0; i < 12; i++) add_cmd(8, 1'b0, 0, 64'd0);
+    add_trig(4, 3, 1'b0, 2, 1);
+    // A younger row fails in the cycle after the restart and must be ignored
+    trig[0].comp_off   = 5;
+    trig[0].comp_stage = 1;
+    trig[0].comp_step  = 1;
+    run_phase("restart", 1, 0);
+
+    // A failure in a replayed instruction poisons the row
+    clear_phase();
+    for (int i = 0; i < 12; i++) add_cmd(6, 1'b0, 1, 64'd0);
+    add_trig(3, 1, 1'b0, 4, 2);
+    add_trig(3, 4, 1'b1, 6, 3);
+    exp_poison[3][4] = 1'b1;
+    run_phase("replayfail", 1, 1);
+
+    // Two restartable rows fail together, the older one restarts
+    clear_phase();
+    for (int i = 0; i < 12; i++) add_cmd(8, 1'b0, 0, 64'd0);
+    add_trig(5, 6, 1'b0, 1, 0);
+    trig[0].comp_off   = -9;
+    trig[0].comp_stage = 3;
+    trig[0].comp_step  = 1;
+    run_phase("oldest", 1, 0);
+
+    // Replayed row fails at stage 7 while a new row fails at stage 0
+    clear_phase();
+    for (int i = 0; i < 14; i++) add_cmd(8, 1'b0, 0, 64'd0);
+    add_trig(2, 0, 1'b0, 0, 0);
+    add_trig(2, 5, 1'b1, 7, 0);
+    trig[1].comp_off   = 28;
+    trig[1].comp_stage = 0;
+    trig[1].comp_step  = 0;
+    exp_poison[2][5]   = 1'b1;
+    run_phase("pair", 2, 1);
+
+    // Two replayed rows fail together, both are poisoned
+    clear_phase();
+    for (int i = 0; i < 10; i++) add_cmd(8, 1'b1, 3, 64'd0);
+    add_trig(1, 2, 1'b0, 3, 3);
+    add_trig(1, 7, 1'b1, 2, 0);
+    trig[1].comp_off   = -4;
+    trig[1].comp_stage = 3;
+    trig[1].comp_step  = 0;
+    exp_poison[1][7]   = 1'b1;
+    exp_poison[1][3]   = 1'b1;
+    run_phase("allpoison", 1, 1);
+
+    // Back-to-back restarts, the second at an older row
+    clear_phase();
+    for (int i = 0; i < 12; i++) add_cmd(8, 1'b0, 4, 64'd0);
+    add_trig(5, 5, 1'b0, 0, 0);
+    trig[0].comp_off   = -11;
+    trig[0].comp_stage = 3;
+    trig[0].comp_step  = 0;
+    run_phase("backtoback", 2, 0);
+
+    // Row lost before the drain
+    clear_phase();
+    for (int i = 0; i < 10; i++) add_cmd(4, 1'b0, 0, 64'd0);
+    trig[0] = '{
+        cmd: 3,
+        row: 2,
+        want_rp: 0,
+        stage: 0,
+        step: 0,
+        drain: 1,
+        comp_off: NONE,
+        comp_stage: 0,
+        comp_step: 0,
+        hflip_delay: NONE,
+        used: 0
+    };
+    n_trig = 1;
+    fifo_rel = 100;
+    fifo_cmd = 1;
+    fifo_row = 2;
+    run_phase("lost", 1, 1);
+    if (n_fifo != 1) fail("FIFO error not seen");
+
+    // History parity error restarts at the drain's expected row
+    clear_phase();
+    for (int i = 0; i < 12; i++) add_cmd(8, 1'b0, 0, 64'd0);
+    trig[0] = '{
+        cmd: 6,
+        row: 0,
+        want_rp: 0,
+        stage: 0,
+        step: 0,
+        drain: 0,
+        comp_off: NONE,
+        comp_stage: 0,
+        comp_step: 0,
+        hflip_delay: 2,
+        used: 0
+    };
+    n_trig = 1;
+    run_phase("histpar", 1, 0);
+
+    // History parity error in an instruction that was already replayed
+    clear_phase();
+    for (int i = 0; i < 12; i++) add_cmd(8, 1'b0, 0, 64'd0);
+    add_trig(4, 1, 1'b0, 1, 1);
+    trig[1] = '{
+        cmd: 4,
+        row: 6,
+        want_rp: 1,
+        stage: 0,
+        step: 0,
+        drain: 0,
+        comp_off: NONE,
+        comp_stage: 0,
+        comp_step: 0,
+        hflip_delay: 33,
+        used: 0
+    };
+    n_trig = 2;
+    run_phase("histpoison", 2, 1);
+
+    // Random traffic with random single faults
+    clear_phase();
+    add_random(80);
+    port_stall_pct = 15;
+    cmd_gap_pct = 10;
+    for (int t = 0; t < 6; t++) begin
+      add_trig(5 + t * 12, $urandom_range(0, 7), 1'b0, $urandom_range(0, 7), $urandom_range(0, 5));
+      if (trig[t].row >= cmd_m[trig[t].cmd]) trig[t].row = 0;
+    end
+    run_phase("randfault", -1, 0);
+
+    $display("%0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Bound checker for erm_chk
+
+// The checker samples rst_n for disable iff, the design uses it as an
+// asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module erm_chk_sva #(
+    parameter int TAP_ACC = 38,
+    parameter int NTAP = 39
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic seq_iss_valid,
+    input logic seq_alloc_valid,
+    input logic [3:0] seq_alloc_slot,
+
+    input logic       chk_restart_valid,
+    input logic [3:0] chk_restart_slot,
+    input logic       chk_restart_poison,
+
+    input logic chk_hacc_valid,
+    input logic chk_hacc_live,
+    input logic chk_hacc_poison,
+    input logic chk_harr_valid,
+    input logic chk_harr_live,
+
+    input logic [9:0] chk_replayed,
+    input logic       chk_log_valid,
+    input logic       chk_uncorr_evt,
+    input logic       drn_fifo_err,
+
+    // Internal state
+    input logic            hist_err,
+    input logic            restart_go,
+    input logic            rec_restart,
+    input logic            rec_poison,
+    input logic [NTAP-1:0] pois_mask,
+    input logic [NTAP-1:0] tap_restartable,
+    input logic [NTAP-1:0] rs_above,
+    input logic            pois_any,
+    input logic            hist1_live
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // The history, with the issue outputs as tap 0, fits the budgeted depth
+  initial begin
+    a_hist_depth : assert (TAP_ACC < ERM_HIST_DEPTH);
+  end
+
+  // Restart
+  a_restart_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && !$past(
+      seq_alloc_valid && seq_alloc_slot == chk_restart_slot
+  ) |-> chk_replayed[chk_restart_slot]);
+  a_restart_poison_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_restart_poison |-> chk_restart_valid);
+  a_restart_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_go |=> chk_restart_valid);
+
+  // The row presented with a registered restart enters dead
+  a_restart_kills_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid && seq_iss_valid |=> !hist1_live);
+
+  // Selection: nothing restartable is poisoned, nothing younger than the
+  // candidate is poisoned, and the candidate is the oldest restartable row
+  a_no_poison_restartable :
+  assert property (@(posedge clk) disable iff (!rst_n) (pois_mask & tap_restartable) == '0);
+  a_poison_older_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (pois_mask & rs_above) == '0);
+  a_poison_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) pois_any == |pois_mask);
+  a_history_error_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_err |-> !rec_restart && !rec_poison);
+
+  // Events
+  a_log_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid == chk_uncorr_evt);
+  a_fifo_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) drn_fifo_err |=> chk_log_valid);
+
+  // Drain taps
+  a_hacc_live_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_hacc_live |-> chk_hacc_valid);
+  a_harr_live_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_harr_live |-> chk_harr_valid);
+
+  // Covers
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_restart);
+  c_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_poison);
+  c_restart_and_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_restart && rec_poison);
+  c_poison_two :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(pois_mask) > 1);
+  c_hist_err :
+  cover property (@(posedge clk) disable iff (!rst_n) hist_err);
+  c_hist_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
+  c_fifo_err :
+  cover property (@(posedge clk) disable iff (!rst_n) drn_fifo_err);
+  c_accept_poison :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_hacc_valid && chk_hacc_live && chk_hacc_poison);
+
+endmodule
+
+bind erm_chk erm_chk_sva #(
+    .TAP_ACC(TAP_ACC),
+    .NTAP(NTAP)
+) u_erm_chk_sva (
+    .hist1_live(hist_q[1][HE_LIVE]),
+    .*
+);

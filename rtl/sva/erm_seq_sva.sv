@@ -1,0 +1,286 @@
+// Bound checker for erm_seq
+
+// The checker samples rst_n for disable iff, the design uses it as an
+// asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module erm_seq_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        seq_cmd_valid,
+    input logic        seq_cmd_ready,
+    input logic [63:0] seq_cmd_data,
+
+    input logic       seq_afill_valid,
+    input logic [3:0] seq_afill_slot,
+    input logic       sbuf_adone,
+    input logic       seq_bfill_valid,
+    input logic [3:0] seq_bfill_slot,
+    input logic       sbuf_bdone,
+    input logic       seq_cfill_valid,
+    input logic [3:0] seq_cfill_slot,
+    input logic       sbuf_cdone,
+
+    input logic       seq_alloc_valid,
+    input logic [3:0] seq_alloc_slot,
+    input logic [3:0] seq_alloc_rows,
+
+    input logic       seq_cred_take,
+    input logic [3:0] seq_cred_num,
+
+    input logic        seq_iss_valid,
+    input logic [ 3:0] seq_iss_slot,
+    input logic [ 2:0] seq_iss_row,
+    input logic [ 7:0] seq_iss_isn,
+    input logic        seq_iss_poison,
+    input logic [33:0] seq_sb,
+
+    input logic       chk_restart_valid,
+    input logic [3:0] chk_restart_slot,
+    input logic [2:0] chk_restart_row,
+    input logic       chk_restart_poison,
+
+    input logic       drn_retire_valid,
+    input logic [3:0] drn_retire_slot,
+
+    input logic [3:0] seq_slots_used,
+    input logic       seq_illegal_evt,
+
+    // Internal state
+    input logic [2:0] cq_cnt_q,
+    input logic       cq_push,
+    input logic       cq_pop,
+    input logic [3:0] sl_head_q,
+    input logic [3:0] sl_tail_q,
+    input logic [9:0] sl_use_q,
+    input logic [9:0] rec_err,
+    input logic [3:0] sl_used_q,
+    input logic [3:0] is_age_q,
+    input logic       alloc_fire,
+    input logic [3:0] is_slot_q,
+    input logic [2:0] is_row_q,
+    input logic       iss_bsel_q,
+    input logic       iss_first_q,
+    input logic       iss_last_q,
+    input logic       cur_ready
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam int NSLOT = ERM_SLOTS;
+
+  // Shadow state: rows per slot, credits taken, last preload bank
+  logic [3:0] sva_rows[NSLOT];
+  logic [NSLOT-1:0] sva_taken;
+  logic sva_bank;
+  logic sva_bank_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_taken <= '0;
+      sva_bank <= 1'b0;
+      sva_bank_seen <= 1'b0;
+      for (int i = 0; i < NSLOT; i++) sva_rows[i] <= 4'd0;
+    end else begin
+      if (seq_alloc_valid) begin
+        sva_rows[seq_alloc_slot]  <= seq_alloc_rows;
+        sva_taken[seq_alloc_slot] <= 1'b0;
+      end
+      if (seq_cred_take) sva_taken[seq_iss_slot] <= 1'b1;
+      if (seq_sb[ERM_SB_PRE_VALID]) begin
+        sva_bank <= seq_sb[ERM_SB_PRE_BANK];
+        sva_bank_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Age order of a row from the oldest slot
+  function automatic int age_key(input logic [3:0] slot, input logic [2:0] row,
+                                 input logic [3:0] head);
+    return ((int'(slot) - int'(head) + NSLOT) % NSLOT) * ERM_ROWS_MAX + int'(row);
+  endfunction
+
+  // Ready stays low in the first cycle out of reset
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !seq_cmd_ready);
+
+  // Command handshake
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cmd_valid && !seq_cmd_ready |=> seq_cmd_valid && $stable(
+      seq_cmd_data
+  ));
+
+  // Queue bounds
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> cq_cnt_q != 3'd4);
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_pop |-> cq_cnt_q != 3'd0);
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_cnt_q <= 3'd4);
+
+  // Slots
+  a_slots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_slots_used <= 4'(NSLOT));
+  a_slots_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(seq_slots_used) == $countones(sl_use_q));
+  a_pointer_age :
+  assert property (@(posedge clk) disable iff (!rst_n) is_age_q <= sl_used_q);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !sl_use_q[sl_tail_q]);
+  a_retire_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_retire_valid |-> drn_retire_slot == sl_head_q && sl_use_q[sl_head_q]);
+
+  // Fill pointers hold their slot until the operand is done, or until a
+  // record parity error releases the slot
+  logic [3:0] afill_last;
+  logic [3:0] bfill_last;
+  logic [3:0] cfill_last;
+
+  always_ff @(posedge clk) begin
+    afill_last <= seq_afill_slot;
+    bfill_last <= seq_bfill_slot;
+    cfill_last <= seq_cfill_slot;
+  end
+
+  wire afill_kept = (seq_afill_valid && seq_afill_slot == afill_last) || rec_err[afill_last];
+  wire bfill_kept = (seq_bfill_valid && seq_bfill_slot == bfill_last) || rec_err[bfill_last];
+  wire cfill_kept = (seq_cfill_valid && seq_cfill_slot == cfill_last) || rec_err[cfill_last];
+
+  a_afill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_afill_valid && !sbuf_adone |=> afill_kept);
+  a_bfill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_bfill_valid && !sbuf_bdone |=> bfill_kept);
+  a_cfill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cfill_valid && !sbuf_cdone |=> cfill_kept);
+  a_adone_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sbuf_adone |-> seq_afill_valid);
+  a_bdone_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sbuf_bdone |-> seq_bfill_valid);
+  a_cdone_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sbuf_cdone |-> seq_cfill_valid);
+
+  // Credits once per instruction, with its first row
+  a_cred_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cred_take |-> !sva_taken[seq_iss_slot]);
+  a_cred_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cred_take |-> seq_iss_valid && seq_iss_row == 3'd0 &&
+          seq_cred_num == sva_rows[seq_iss_slot]);
+  a_cred_before_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid |-> sva_taken[seq_iss_slot] || seq_cred_take);
+
+  // Issued rows are of allocated slots and within M
+  a_issue_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid |-> sl_use_q[seq_iss_slot] && 4'(seq_iss_row) < sva_rows[seq_iss_slot]);
+
+  // One row per cycle, consecutive within a segment
+  a_issue_next_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid && !iss_last_q && !chk_restart_valid |=>
+          seq_iss_valid && seq_iss_slot == $past(
+      seq_iss_slot
+  ) && seq_iss_row == $past(
+      seq_iss_row
+  ) + 3'd1);
+  a_issue_isn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid ##1 seq_iss_valid |-> seq_iss_isn == $past(
+      seq_iss_isn
+  ) + 8'd1);
+
+  // Restart row in the next cycle, only toward rows issued or next in line
+  a_restart_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid && cur_ready |=>
+          seq_iss_valid && seq_iss_slot == $past(
+      chk_restart_slot
+  ) && seq_iss_row == $past(
+      chk_restart_row
+  ) && seq_sb[ERM_SB_PRE_VALID]);
+  a_restart_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid && !(seq_slots_used == 4'(NSLOT) && is_slot_q == sl_head_q &&
+                             is_row_q == 3'd0) |->
+          age_key(
+      chk_restart_slot, chk_restart_row, sl_head_q
+  ) <= age_key(
+      is_slot_q, is_row_q, sl_head_q
+  ));
+  a_restart_poison_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid && chk_restart_poison && cur_ready |=> seq_iss_poison);
+
+  // Sideband: parity, row fields two cycles after issue, preload marks
+  a_sb_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) ^seq_sb == 1'b0);
+  a_sb_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid |-> ##2 seq_sb[ERM_SB_VALID] &&
+          seq_sb[ERM_SB_SLOT_LSB+:4] == $past(
+      seq_iss_slot, 2
+  ) && seq_sb[ERM_SB_ROW_LSB+:3] == $past(
+      seq_iss_row, 2
+  ) && seq_sb[ERM_SB_ISN_LSB+:8] == $past(
+      seq_iss_isn, 2
+  ) && seq_sb[ERM_SB_BSEL] == $past(
+      iss_bsel_q, 2
+  ) && seq_sb[ERM_SB_FIRST] == $past(
+      iss_first_q, 2
+  ) && seq_sb[ERM_SB_LAST] == $past(
+      iss_last_q, 2
+  ));
+  a_sb_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_iss_valid |-> ##2 !seq_sb[ERM_SB_VALID]);
+  a_preload_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sb[ERM_SB_PRE_VALID] |-> seq_iss_valid &&
+          seq_sb[ERM_SB_PRE_SLOT_LSB+:4] == seq_iss_slot &&
+          seq_sb[ERM_SB_PRE_BANK] == iss_bsel_q);
+  a_preload_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid && iss_first_q |-> seq_sb[ERM_SB_PRE_VALID]);
+  a_bank_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sb[ERM_SB_PRE_VALID] && sva_bank_seen |-> seq_sb[ERM_SB_PRE_BANK] != sva_bank);
+  a_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sb[ERM_SB_PRE_VALID] |-> !($past(
+      seq_iss_valid
+  ) && $past(
+      iss_bsel_q
+  ) == seq_sb[ERM_SB_PRE_BANK]));
+
+  // Covers
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid);
+  c_restart_b2b :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid ##1 chk_restart_valid);
+  c_restart_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
+  c_restart_unissued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid && chk_restart_slot == is_slot_q && chk_restart_row == is_row_q);
+  c_poison_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && seq_iss_poison);
+  c_illegal :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_illegal_evt);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_cnt_q == 3'd4);
+  c_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_slots_used == 4'(NSLOT));
+  c_segment_b2b :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid && iss_last_q ##1 seq_iss_valid && iss_first_q);
+
+endmodule
+
+bind erm_seq erm_seq_sva u_erm_seq_sva (.*);
