@@ -348,7 +348,7 @@ even, with unbounded exponent range first, then:
 Zero. When S' is zero the result is zero. Its sign is negative only when every
 addend is a zero addend and every one of them is negative (products take the
 sign sa xor sb). In every other case it is +0. Inexact follows the sticky rule
-above.
+above, and underflow is never raised for a zero S'.
 
 Special values, checked before the finite path:
 
@@ -359,6 +359,8 @@ Special values, checked before the finite path:
 * Otherwise, infinite addends (infinity times a finite non-zero value, or an
   infinite c) give that infinity. Infinities of both signs are invalid and
   give the canonical NaN.
+* Invalid from an infinity times a zero is raised even when a quiet NaN is
+  also present. Infinities of both signs raise nothing when a NaN is present.
 * No other flag is raised with a NaN or infinite result.
 
 INT8. Elements are sign or zero extended by ``a_signed`` and ``b_signed``, the

@@ -1,3 +1,8 @@
+// One LP lane of one stage: the fused sum of n products of A and B elements and
+// the incoming FP32 partial (or the INT32 sum for INT8), rounded once. M0
+// unpacks the elements into the multiplier, M1 finishes the products, P0 and
+// P1 align every addend into the window, P2 adds, and P3 rounds and packs.
+// Operand parity is checked in M0 and partial parity in P0.
 module erm_cell_lp (
     input wire clk,
     input wire rst_n,
@@ -12,16 +17,16 @@ module erm_cell_lp (
 
     // Operands
     input wire [31:0] cell_a_m0,
-    input wire [3:0]  cell_apar_m0,
+    input wire [ 3:0] cell_apar_m0,
     input wire [31:0] cell_b_m0,
-    input wire [3:0]  cell_bpar_m0,
+    input wire [ 3:0] cell_bpar_m0,
     input wire [31:0] cell_c_p0,
-    input wire [3:0]  cell_cpar_p0,
+    input wire [ 3:0] cell_cpar_p0,
 
     // Result, registered at the end of P3
     output wire [31:0] cell_r_out,
-    output wire [3:0]  cell_rpar_out,
-    output wire [3:0]  cell_flags_out,
+    output wire [ 3:0] cell_rpar_out,
+    output wire [ 3:0] cell_flags_out,
 
     // Check vectors, combinational in their step
     output wire [15:0] cell_chk_m0,
@@ -31,5 +36,259 @@ module erm_cell_lp (
     output wire [15:0] cell_chk_p2,
     output wire [15:0] cell_chk_p3
 );
+
+  `include "erm_dpas_defs.vh"
+
+  localparam integer SLICES = 4;
+  localparam integer TOP_W = 10;
+  localparam integer TERM_W = ERM_LP_SUM_W;
+
+  wire cell_valid_m0 = cell_ctl_m0[ERM_CTL_VALID];
+  wire cell_valid_m1 = cell_ctl_m1[ERM_CTL_VALID];
+  wire cell_valid_p0 = cell_ctl_p0[ERM_CTL_VALID];
+
+  // Operand parity
+  wire [3:0] cell_apar_calc_m0;
+  wire [3:0] cell_bpar_calc_m0;
+  wire [3:0] cell_cpar_calc_p0;
+
+  genvar byte_idx;
+  generate
+    for (byte_idx = 0; byte_idx < 4; byte_idx = byte_idx + 1) begin : g_par
+      assign cell_apar_calc_m0[byte_idx] = ^cell_a_m0[8*byte_idx+:8];
+      assign cell_bpar_calc_m0[byte_idx] = ^cell_b_m0[8*byte_idx+:8];
+      assign cell_cpar_calc_p0[byte_idx] = ^cell_c_p0[8*byte_idx+:8];
+    end
+  endgenerate
+
+  wire cell_apar_err_m0 = cell_valid_m0 & |(cell_apar_calc_m0 ^ cell_apar_m0);
+  wire cell_bpar_err_m0 = cell_valid_m0 & |(cell_bpar_calc_m0 ^ cell_bpar_m0);
+  wire cell_ppar_err_p0 = cell_valid_p0 & |(cell_cpar_calc_p0 ^ cell_cpar_p0);
+
+  assign cell_chk_m0 = ({{(ERM_CHK_W - 1) {1'b0}}, cell_apar_err_m0} << ERM_CHK_APAR)
+      | ({{(ERM_CHK_W - 1) {1'b0}}, cell_bpar_err_m0} << ERM_CHK_BPAR);
+  assign cell_chk_m1 = {ERM_CHK_W{1'b0}};
+  assign cell_chk_p0 = {{(ERM_CHK_W - 1) {1'b0}}, cell_ppar_err_p0} << ERM_CHK_PPAR;
+  assign cell_chk_p1 = {ERM_CHK_W{1'b0}};
+  assign cell_chk_p2 = {ERM_CHK_W{1'b0}};
+  assign cell_chk_p3 = {ERM_CHK_W{1'b0}};
+
+  // M0 unpack
+  wire [SLICES*12-1:0] cell_mul_x_m0;
+  wire [SLICES*12-1:0] cell_mul_y_m0;
+  wire [SLICES-1:0] cell_slice_en_m0;
+  wire [SLICES*TOP_W-1:0] cell_prod_exp_m0;
+  wire [SLICES-1:0] cell_prod_sign_m0;
+  wire cell_nan_m0;
+  wire cell_snan_m0;
+  wire cell_inv_m0;
+  wire cell_inf_pos_m0;
+  wire cell_inf_neg_m0;
+  wire cell_zero_neg_m0;
+
+  erm_unpack_lp u_unpack (
+      .unp_fmt      (cell_ctl_m0[ERM_CTL_FMT_LSB+:4]),
+      .unp_in_flush (cell_ctl_m0[ERM_CTL_INFLUSH]),
+      .unp_a_signed (cell_ctl_m0[ERM_CTL_ASIGNED]),
+      .unp_b_signed (cell_ctl_m0[ERM_CTL_BSIGNED]),
+      .unp_a        (cell_a_m0),
+      .unp_b        (cell_b_m0),
+      .unp_mul_x    (cell_mul_x_m0),
+      .unp_mul_y    (cell_mul_y_m0),
+      .unp_slice_en (cell_slice_en_m0),
+      .unp_prod_exp (cell_prod_exp_m0),
+      .unp_prod_sign(cell_prod_sign_m0),
+      .unp_nan      (cell_nan_m0),
+      .unp_snan     (cell_snan_m0),
+      .unp_inv      (cell_inv_m0),
+      .unp_inf_pos  (cell_inf_pos_m0),
+      .unp_inf_neg  (cell_inf_neg_m0),
+      .unp_zero_neg (cell_zero_neg_m0)
+  );
+
+  // Slices in use in M1, decoded again from the step format
+  wire [3:0] cell_fmt_m1 = cell_ctl_m1[ERM_CTL_FMT_LSB+:4];
+  wire cell_half_m1 = (cell_fmt_m1 == ERM_FMT_BF16) | (cell_fmt_m1 == ERM_FMT_FP16);
+  wire cell_quad_m1 = (cell_fmt_m1 == ERM_FMT_E4M3) | (cell_fmt_m1 == ERM_FMT_E5M2)
+      | (cell_fmt_m1 == ERM_FMT_INT8);
+  wire [SLICES-1:0] cell_slice_en_m1 = {{2{cell_quad_m1}}, {2{cell_half_m1 | cell_quad_m1}}};
+
+  wire [SLICES-1:0] cell_mul_en_m0 = {SLICES{cell_valid_m0}} & cell_slice_en_m0;
+  wire [SLICES-1:0] cell_mul_en_m1 = {SLICES{cell_valid_m1}} & cell_slice_en_m1;
+
+  // Multiplier
+  wire [SLICES*24-1:0] cell_mul_s_p0;
+  wire [SLICES*24-1:0] cell_mul_c_p0;
+
+  erm_mul_lp u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mul_en_m0(cell_mul_en_m0),
+      .mul_en_m1(cell_mul_en_m1),
+      .mul_x_m0 (cell_mul_x_m0),
+      .mul_y_m0 (cell_mul_y_m0),
+      .mul_s_p0 (cell_mul_s_p0),
+      .mul_c_p0 (cell_mul_c_p0)
+  );
+
+  // Product side data beside the multiplier, M0 to M1 to P0
+  reg [SLICES*TOP_W-1:0] cell_prod_exp_m1;
+  reg [SLICES-1:0] cell_prod_sign_m1;
+  reg cell_nan_m1;
+  reg cell_snan_m1;
+  reg cell_inv_m1;
+  reg cell_inf_pos_m1;
+  reg cell_inf_neg_m1;
+  reg cell_zero_neg_m1;
+  reg [SLICES*TOP_W-1:0] cell_prod_exp_p0;
+  reg [SLICES-1:0] cell_prod_sign_p0;
+  reg cell_nan_p0;
+  reg cell_snan_p0;
+  reg cell_inv_p0;
+  reg cell_inf_pos_p0;
+  reg cell_inf_neg_p0;
+  reg cell_zero_neg_p0;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_side
+      always @(posedge clk) begin
+        if (cell_mul_en_m0[slice]) begin
+          cell_prod_exp_m1[TOP_W*slice+:TOP_W] <= cell_prod_exp_m0[TOP_W*slice+:TOP_W];
+          cell_prod_sign_m1[slice] <= cell_prod_sign_m0[slice];
+        end
+        if (cell_mul_en_m1[slice]) begin
+          cell_prod_exp_p0[TOP_W*slice+:TOP_W] <= cell_prod_exp_m1[TOP_W*slice+:TOP_W];
+          cell_prod_sign_p0[slice] <= cell_prod_sign_m1[slice];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (cell_valid_m0) begin
+      cell_nan_m1 <= cell_nan_m0;
+      cell_snan_m1 <= cell_snan_m0;
+      cell_inv_m1 <= cell_inv_m0;
+      cell_inf_pos_m1 <= cell_inf_pos_m0;
+      cell_inf_neg_m1 <= cell_inf_neg_m0;
+      cell_zero_neg_m1 <= cell_zero_neg_m0;
+    end
+    if (cell_valid_m1) begin
+      cell_nan_p0 <= cell_nan_m1;
+      cell_snan_p0 <= cell_snan_m1;
+      cell_inv_p0 <= cell_inv_m1;
+      cell_inf_pos_p0 <= cell_inf_pos_m1;
+      cell_inf_neg_p0 <= cell_inf_neg_m1;
+      cell_zero_neg_p0 <= cell_zero_neg_m1;
+    end
+  end
+
+  // P0 and P1 alignment
+  wire [5*TERM_W-1:0] cell_term_p2;
+  wire [4:0] cell_inc_p2;
+  wire cell_sticky_p2;
+  wire [TOP_W-1:0] cell_top_p2;
+  wire cell_nan_p2;
+  wire cell_inf_p2;
+  wire cell_inf_neg_p2;
+  wire cell_nv_p2;
+  wire cell_zero_neg_p2;
+
+  erm_align_lp u_align (
+      .clk             (clk),
+      .aln_ctl_p0      (cell_ctl_p0),
+      .aln_ctl_p1      (cell_ctl_p1),
+      .aln_mul_s_p0    (cell_mul_s_p0),
+      .aln_mul_c_p0    (cell_mul_c_p0),
+      .aln_prod_exp_p0 (cell_prod_exp_p0),
+      .aln_prod_sign_p0(cell_prod_sign_p0),
+      .aln_nan_p0      (cell_nan_p0),
+      .aln_snan_p0     (cell_snan_p0),
+      .aln_inv_p0      (cell_inv_p0),
+      .aln_inf_pos_p0  (cell_inf_pos_p0),
+      .aln_inf_neg_p0  (cell_inf_neg_p0),
+      .aln_zero_neg_p0 (cell_zero_neg_p0),
+      .aln_part_p0     (cell_c_p0),
+      .aln_term_p2     (cell_term_p2),
+      .aln_inc_p2      (cell_inc_p2),
+      .aln_sticky_p2   (cell_sticky_p2),
+      .aln_top_p2      (cell_top_p2),
+      .aln_nan_p2      (cell_nan_p2),
+      .aln_inf_p2      (cell_inf_p2),
+      .aln_inf_neg_p2  (cell_inf_neg_p2),
+      .aln_nv_p2       (cell_nv_p2),
+      .aln_zero_neg_p2 (cell_zero_neg_p2)
+  );
+
+  // P2 add
+  wire [TERM_W-2:0] cell_mag_p3;
+  wire cell_sign_p3;
+  wire cell_zero_p3;
+  wire [5:0] cell_lz_p3;
+  wire cell_normal_p3;
+  wire cell_below_p3;
+  wire [5:0] cell_lshift_p3;
+  wire [5:0] cell_rshift_p3;
+  wire [10:0] cell_exp_base_p3;
+  wire cell_sticky_p3;
+  wire cell_nan_p3;
+  wire cell_inf_p3;
+  wire cell_inf_neg_p3;
+  wire cell_nv_p3;
+  wire cell_zero_neg_p3;
+
+  erm_add_lp u_add (
+      .clk            (clk),
+      .add_ctl_p2     (cell_ctl_p2),
+      .add_term_p2    (cell_term_p2),
+      .add_inc_p2     (cell_inc_p2),
+      .add_sticky_p2  (cell_sticky_p2),
+      .add_top_p2     (cell_top_p2),
+      .add_nan_p2     (cell_nan_p2),
+      .add_inf_p2     (cell_inf_p2),
+      .add_inf_neg_p2 (cell_inf_neg_p2),
+      .add_nv_p2      (cell_nv_p2),
+      .add_zero_neg_p2(cell_zero_neg_p2),
+      .add_mag_p3     (cell_mag_p3),
+      .add_sign_p3    (cell_sign_p3),
+      .add_zero_p3    (cell_zero_p3),
+      .add_lz_p3      (cell_lz_p3),
+      .add_normal_p3  (cell_normal_p3),
+      .add_below_p3   (cell_below_p3),
+      .add_lshift_p3  (cell_lshift_p3),
+      .add_rshift_p3  (cell_rshift_p3),
+      .add_exp_base_p3(cell_exp_base_p3),
+      .add_sticky_p3  (cell_sticky_p3),
+      .add_nan_p3     (cell_nan_p3),
+      .add_inf_p3     (cell_inf_p3),
+      .add_inf_neg_p3 (cell_inf_neg_p3),
+      .add_nv_p3      (cell_nv_p3),
+      .add_zero_neg_p3(cell_zero_neg_p3)
+  );
+
+  // P3 round
+  erm_round_lp u_round (
+      .clk            (clk),
+      .rnd_ctl_p3     (cell_ctl_p3),
+      .rnd_mag_p3     (cell_mag_p3),
+      .rnd_sign_p3    (cell_sign_p3),
+      .rnd_zero_p3    (cell_zero_p3),
+      .rnd_lz_p3      (cell_lz_p3),
+      .rnd_normal_p3  (cell_normal_p3),
+      .rnd_below_p3   (cell_below_p3),
+      .rnd_lshift_p3  (cell_lshift_p3),
+      .rnd_rshift_p3  (cell_rshift_p3),
+      .rnd_exp_base_p3(cell_exp_base_p3),
+      .rnd_sticky_p3  (cell_sticky_p3),
+      .rnd_nan_p3     (cell_nan_p3),
+      .rnd_inf_p3     (cell_inf_p3),
+      .rnd_inf_neg_p3 (cell_inf_neg_p3),
+      .rnd_nv_p3      (cell_nv_p3),
+      .rnd_zero_neg_p3(cell_zero_neg_p3),
+      .rnd_r_out      (cell_r_out),
+      .rnd_rpar_out   (cell_rpar_out),
+      .rnd_flags_out  (cell_flags_out)
+  );
 
 endmodule

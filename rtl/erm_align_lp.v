@@ -1,0 +1,246 @@
+// LP addend preparation over steps P0 and P1. P0 resolves the carry-save
+// products, unpacks the incoming partial, merges the special values and finds
+// the largest field top E. P1 shifts every addend into the 48-bit window below
+// E, ORs its shifted-out bits into bit 0, and hands the adder two's complement
+// terms with their +1 carries kept apart.
+module erm_align_lp (
+    input wire clk,
+
+    // Step controls
+    input wire [8:0] aln_ctl_p0,
+    input wire [8:0] aln_ctl_p1,
+
+    // Carry-save products, P0
+    input wire [95:0] aln_mul_s_p0,
+    input wire [95:0] aln_mul_c_p0,
+
+    // Product side data, P0
+    input wire [39:0] aln_prod_exp_p0,
+    input wire [ 3:0] aln_prod_sign_p0,
+    input wire        aln_nan_p0,
+    input wire        aln_snan_p0,
+    input wire        aln_inv_p0,
+    input wire        aln_inf_pos_p0,
+    input wire        aln_inf_neg_p0,
+    input wire        aln_zero_neg_p0,
+
+    // Incoming partial, P0
+    input wire [31:0] aln_part_p0,
+
+    // Adder terms and row summary, registered at the end of P1
+    output reg [259:0] aln_term_p2,
+    output reg [  4:0] aln_inc_p2,
+    output reg         aln_sticky_p2,
+    output reg [  9:0] aln_top_p2,
+    output reg         aln_nan_p2,
+    output reg         aln_inf_p2,
+    output reg         aln_inf_neg_p2,
+    output reg         aln_nv_p2,
+    output reg         aln_zero_neg_p2
+);
+
+  `include "erm_dpas_defs.vh"
+
+  localparam integer PRODS = 4;
+  localparam integer TERMS = PRODS + 1;
+  localparam integer PROD_W = 24;
+  localparam integer TOP_W = 10;
+  localparam integer WIN = ERM_LP_WIN;
+  localparam integer SUM_W = ERM_LP_SUM_W;
+  localparam integer SHIFT_W = 6;
+
+  // Field top of the partial, T + 256 = ec + 130
+  localparam [TOP_W-1:0] PART_TOP_OFS = 10'd130;
+
+  // P0
+
+  wire aln_valid_p0 = aln_ctl_p0[ERM_CTL_VALID];
+  wire [3:0] aln_fmt_p0 = aln_ctl_p0[ERM_CTL_FMT_LSB+:4];
+  wire aln_in_flush_p0 = aln_ctl_p0[ERM_CTL_INFLUSH];
+  wire aln_int8_p0 = (aln_fmt_p0 == ERM_FMT_INT8);
+  wire aln_half_p0 = (aln_fmt_p0 == ERM_FMT_BF16) | (aln_fmt_p0 == ERM_FMT_FP16);
+  wire aln_byte_p0 = (aln_fmt_p0 == ERM_FMT_E4M3) | (aln_fmt_p0 == ERM_FMT_E5M2);
+  wire [PRODS-1:0] aln_used_p0 = {{2{aln_byte_p0}}, {2{aln_half_p0 | aln_byte_p0}}};
+
+  // Product resolve
+  wire [PRODS*PROD_W-1:0] aln_prod_p0;
+
+  genvar prod;
+  generate
+    for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_resolve
+      assign aln_prod_p0[PROD_W*prod+:PROD_W] = aln_mul_s_p0[PROD_W*prod+:PROD_W]
+          + aln_mul_c_p0[PROD_W*prod+:PROD_W];
+    end
+  endgenerate
+
+  // Partial unpack
+  wire aln_part_sign_p0 = aln_part_p0[31];
+  wire [7:0] aln_part_exp_p0 = aln_part_p0[30:23];
+  wire [22:0] aln_part_frac_p0 = aln_part_p0[22:0];
+  wire aln_part_denorm_p0 = ~|aln_part_exp_p0;
+  wire aln_part_max_p0 = &aln_part_exp_p0;
+  wire aln_part_zero_p0 = aln_part_denorm_p0 & (aln_in_flush_p0 | ~|aln_part_frac_p0);
+  wire aln_part_nan_p0 = aln_part_max_p0 & |aln_part_frac_p0;
+  wire aln_part_snan_p0 = aln_part_nan_p0 & ~aln_part_frac_p0[22];
+  wire aln_part_inf_p0 = aln_part_max_p0 & ~|aln_part_frac_p0;
+  wire [23:0] aln_part_sig_p0 = aln_part_zero_p0 ? 24'd0 : {~aln_part_denorm_p0, aln_part_frac_p0};
+  wire [TOP_W-1:0] aln_part_top_p0 = aln_part_zero_p0 ? {TOP_W{1'b0}}
+      : {2'd0, aln_part_denorm_p0 ? 8'd1 : aln_part_exp_p0} + PART_TOP_OFS;
+
+  // Largest field top, by pairwise compares so that the select is one level deep
+  wire [TERMS*TOP_W-1:0] aln_tops_p0;
+  wire [TERMS-1:0] aln_top_sel_p0;
+  wire [TOP_W-1:0] aln_top_pick_p0[0:TERMS];
+
+  generate
+    for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_prod_top
+      assign aln_tops_p0[TOP_W*prod+:TOP_W] = aln_used_p0[prod] ? aln_prod_exp_p0[TOP_W*prod+:TOP_W]
+          : {TOP_W{1'b0}};
+    end
+  endgenerate
+  assign aln_tops_p0[TOP_W*PRODS+:TOP_W] = aln_part_top_p0;
+
+  genvar term;
+  genvar other;
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_top_sel
+      wire [TOP_W-1:0] aln_mine_p0 = aln_tops_p0[TOP_W*term+:TOP_W];
+      wire [TERMS-1:0] aln_wins_p0;
+      for (other = 0; other < TERMS; other = other + 1) begin : g_cmp
+        if (other < term) begin : g_lower
+          assign aln_wins_p0[other] = aln_mine_p0 > aln_tops_p0[TOP_W*other+:TOP_W];
+        end else if (other > term) begin : g_upper
+          assign aln_wins_p0[other] = aln_mine_p0 >= aln_tops_p0[TOP_W*other+:TOP_W];
+        end else begin : g_self
+          assign aln_wins_p0[other] = 1'b1;
+        end
+      end
+      assign aln_top_sel_p0[term] = &aln_wins_p0;
+      assign aln_top_pick_p0[term+1] = aln_top_pick_p0[term]
+          | ({TOP_W{aln_top_sel_p0[term]}} & aln_mine_p0);
+    end
+  endgenerate
+  assign aln_top_pick_p0[0] = {TOP_W{1'b0}};
+
+  // Special values
+  wire aln_any_nan_p0 = aln_nan_p0 | aln_part_nan_p0;
+  wire aln_any_snan_p0 = aln_snan_p0 | aln_part_snan_p0;
+  wire aln_any_inf_pos_p0 = aln_inf_pos_p0 | (aln_part_inf_p0 & ~aln_part_sign_p0);
+  wire aln_any_inf_neg_p0 = aln_inf_neg_p0 | (aln_part_inf_p0 & aln_part_sign_p0);
+  wire aln_any_inf_both_p0 = aln_any_inf_pos_p0 & aln_any_inf_neg_p0;
+  wire aln_res_nan_p0 = ~aln_int8_p0 & (aln_any_nan_p0 | aln_inv_p0 | aln_any_inf_both_p0);
+  wire aln_res_inf_p0 = ~aln_int8_p0 & ~aln_res_nan_p0 & (aln_any_inf_pos_p0 | aln_any_inf_neg_p0);
+  wire aln_res_nv_p0 = ~aln_int8_p0
+      & (aln_any_snan_p0 | aln_inv_p0 | (~aln_any_nan_p0 & aln_any_inf_both_p0));
+  wire aln_res_zero_neg_p0 = aln_zero_neg_p0 & aln_part_zero_p0 & aln_part_sign_p0;
+
+  // P0 to P1 registers
+  reg [PRODS*PROD_W-1:0] aln_prod_p1;
+  reg [PRODS-1:0] aln_prod_neg_p1;
+  reg [PRODS*TOP_W-1:0] aln_prod_top_p1;
+  reg [31:0] aln_part_p1;
+  reg aln_part_sign_p1;
+  reg [TOP_W-1:0] aln_part_top_p1;
+  reg [TOP_W-1:0] aln_top_p1;
+  reg aln_nan_p1;
+  reg aln_inf_p1;
+  reg aln_inf_neg_p1;
+  reg aln_nv_p1;
+  reg aln_zero_neg_p1;
+
+  always @(posedge clk) begin
+    if (aln_valid_p0) begin
+      aln_prod_p1 <= aln_prod_p0;
+      aln_prod_neg_p1 <= aln_used_p0 & aln_prod_sign_p0;
+      aln_prod_top_p1 <= aln_tops_p0[PRODS*TOP_W-1:0];
+      aln_part_p1 <= aln_int8_p0 ? aln_part_p0 : {8'd0, aln_part_sig_p0};
+      aln_part_sign_p1 <= aln_part_sign_p0;
+      aln_part_top_p1 <= aln_part_top_p0;
+      aln_top_p1 <= aln_top_pick_p0[TERMS];
+      aln_nan_p1 <= aln_res_nan_p0;
+      aln_inf_p1 <= aln_res_inf_p0;
+      aln_inf_neg_p1 <= aln_any_inf_neg_p0;
+      aln_nv_p1 <= aln_res_nv_p0;
+      aln_zero_neg_p1 <= aln_res_zero_neg_p0;
+    end
+  end
+
+  // P1
+
+  wire aln_valid_p1 = aln_ctl_p1[ERM_CTL_VALID];
+  wire [3:0] aln_fmt_p1 = aln_ctl_p1[ERM_CTL_FMT_LSB+:4];
+  wire aln_int8_p1 = (aln_fmt_p1 == ERM_FMT_INT8);
+  wire aln_bf16_p1 = (aln_fmt_p1 == ERM_FMT_BF16);
+  wire aln_fp16_p1 = (aln_fmt_p1 == ERM_FMT_FP16);
+  wire aln_e4m3_p1 = (aln_fmt_p1 == ERM_FMT_E4M3);
+  wire aln_e5m2_p1 = (aln_fmt_p1 == ERM_FMT_E5M2);
+
+  // Significands placed with their field top at the window top
+  wire [TERMS*WIN-1:0] aln_sig_top_p1;
+  wire [TERMS*TOP_W-1:0] aln_term_top_p1 = {aln_part_top_p1, aln_prod_top_p1};
+  wire [TERMS-1:0] aln_term_neg_p1 = {aln_part_sign_p1, aln_prod_neg_p1};
+
+  generate
+    for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_place
+      wire [21:0] aln_prod_sig_p1 = aln_prod_p1[PROD_W*prod+:22];
+      wire aln_bf16_used_p1 = (prod < 2) & aln_bf16_p1;
+      wire aln_fp16_used_p1 = (prod < 2) & aln_fp16_p1;
+
+      assign aln_sig_top_p1[WIN*prod+:WIN] =
+          ({WIN{aln_bf16_used_p1}} & {aln_prod_sig_p1[15:0], 32'd0})
+          | ({WIN{aln_fp16_used_p1}} & {aln_prod_sig_p1[21:0], 26'd0})
+          | ({WIN{aln_e4m3_p1}} & {aln_prod_sig_p1[7:0], 40'd0})
+          | ({WIN{aln_e5m2_p1}} & {aln_prod_sig_p1[5:0], 42'd0});
+    end
+  endgenerate
+  assign aln_sig_top_p1[WIN*PRODS+:WIN] = {aln_part_p1[23:0], 24'd0};
+
+  // Alignment with per-term sticky
+  wire [TERMS-1:0] aln_sticky_p1;
+  wire [TERMS*SUM_W-1:0] aln_term_p1;
+  wire [TERMS-1:0] aln_inc_p1;
+
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_align
+      wire [WIN-1:0] aln_win_p1 = aln_sig_top_p1[WIN*term+:WIN];
+      wire [TOP_W-1:0] aln_shift_p1 = aln_top_p1 - aln_term_top_p1[TOP_W*term+:TOP_W];
+      wire aln_far_p1 = |aln_shift_p1[TOP_W-1:SHIFT_W];
+      wire [WIN-1:0] aln_lost_mask_p1 = ~({WIN{1'b1}} << aln_shift_p1[SHIFT_W-1:0]);
+      wire [WIN-1:0] aln_kept_p1 = aln_far_p1 ? {WIN{1'b0}}
+          : (aln_win_p1 >> aln_shift_p1[SHIFT_W-1:0]);
+      wire aln_lost_p1 = aln_far_p1 ? |aln_win_p1 : |(aln_win_p1 & aln_lost_mask_p1);
+      wire [SUM_W-1:0] aln_mag_p1 = {
+        {(SUM_W - WIN) {1'b0}}, aln_kept_p1[WIN-1:1], aln_kept_p1[0] | aln_lost_p1
+      };
+      wire [SUM_W-1:0] aln_fterm_p1 = aln_term_neg_p1[term] ? ~aln_mag_p1 : aln_mag_p1;
+      wire [SUM_W-1:0] aln_iterm_p1;
+
+      if (term < PRODS) begin : g_int_prod
+        wire [PROD_W-1:0] aln_raw_p1 = aln_prod_p1[PROD_W*term+:PROD_W];
+        assign aln_iterm_p1 = {{(SUM_W - PROD_W) {aln_raw_p1[PROD_W-1]}}, aln_raw_p1};
+      end else begin : g_int_part
+        assign aln_iterm_p1 = {{(SUM_W - 32) {aln_part_p1[31]}}, aln_part_p1};
+      end
+
+      assign aln_sticky_p1[term] = aln_lost_p1;
+      assign aln_term_p1[SUM_W*term+:SUM_W] = aln_int8_p1 ? aln_iterm_p1 : aln_fterm_p1;
+      assign aln_inc_p1[term] = ~aln_int8_p1 & aln_term_neg_p1[term];
+    end
+  endgenerate
+
+  // P1 to P2 registers
+  always @(posedge clk) begin
+    if (aln_valid_p1) begin
+      aln_term_p2 <= aln_term_p1;
+      aln_inc_p2 <= aln_inc_p1;
+      aln_sticky_p2 <= ~aln_int8_p1 & |aln_sticky_p1;
+      aln_top_p2 <= aln_top_p1;
+      aln_nan_p2 <= aln_nan_p1;
+      aln_inf_p2 <= aln_inf_p1;
+      aln_inf_neg_p2 <= aln_inf_neg_p1;
+      aln_nv_p2 <= aln_nv_p1;
+      aln_zero_neg_p2 <= aln_zero_neg_p1;
+    end
+  end
+
+endmodule

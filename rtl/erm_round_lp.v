@@ -1,0 +1,136 @@
+// LP normalize and round for step P3. The magnitude is shifted left by its
+// leading-zero count, or by less on the denormal grid, or right when E lies
+// below the grid altogether. Rounding is one increment of the packed exponent
+// and fraction, so a carry out of the fraction moves the exponent for free.
+// Special values, overflow, output flush and the INT8 result are selected last.
+module erm_round_lp (
+    input wire clk,
+
+    // Step control
+    input wire [8:0] rnd_ctl_p3,
+
+    // Sum and limits, P3
+    input wire [50:0] rnd_mag_p3,
+    input wire        rnd_sign_p3,
+    input wire        rnd_zero_p3,
+    input wire [ 5:0] rnd_lz_p3,
+    input wire        rnd_normal_p3,
+    input wire        rnd_below_p3,
+    input wire [ 5:0] rnd_lshift_p3,
+    input wire [ 5:0] rnd_rshift_p3,
+    input wire [10:0] rnd_exp_base_p3,
+
+    // Row summary, P3
+    input wire rnd_sticky_p3,
+    input wire rnd_nan_p3,
+    input wire rnd_inf_p3,
+    input wire rnd_inf_neg_p3,
+    input wire rnd_nv_p3,
+    input wire rnd_zero_neg_p3,
+
+    // Result, registered at the end of P3
+    output reg [31:0] rnd_r_out,
+    output reg [ 3:0] rnd_rpar_out,
+    output reg [ 3:0] rnd_flags_out
+);
+
+  `include "erm_dpas_defs.vh"
+
+  localparam integer MAG_W = 51;
+  localparam integer FRAC_W = 23;
+  localparam integer EXP_W = 11;
+  localparam integer GUARD = MAG_W - 25;
+  localparam [7:0] EXP_MAX = 8'hFF;
+
+  wire rnd_valid_p3 = rnd_ctl_p3[ERM_CTL_VALID];
+  wire rnd_int8_p3 = (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8);
+  wire rnd_out_flush_p3 = rnd_ctl_p3[ERM_CTL_OUTFLUSH];
+
+  // Normalize. The right shift is registered as one less than its amount, so
+  // that both shifters drop the hidden bit position, which the exponent select
+  // already accounts for.
+  localparam integer NORM_W = MAG_W - 1;
+
+  wire [NORM_W-1:0] rnd_left_p3 = rnd_mag_p3[NORM_W-1:0] << rnd_lshift_p3;
+  wire [NORM_W-1:0] rnd_right_p3 = rnd_mag_p3[MAG_W-1:1] >> rnd_rshift_p3;
+  wire [NORM_W-1:0] rnd_rlost_mask_p3 = ~({NORM_W{1'b1}} << rnd_rshift_p3);
+  wire rnd_rlost_p3 = rnd_mag_p3[0] | |(rnd_mag_p3[MAG_W-1:1] & rnd_rlost_mask_p3);
+  wire [NORM_W-1:0] rnd_norm_p3 = rnd_below_p3 ? rnd_right_p3 : rnd_left_p3;
+
+  wire [FRAC_W-1:0] rnd_frac_p3 = rnd_norm_p3[NORM_W-1-:FRAC_W];
+  wire rnd_guard_p3 = rnd_norm_p3[GUARD];
+  wire rnd_rest_p3 = |rnd_norm_p3[GUARD-1:0] | (rnd_below_p3 & rnd_rlost_p3);
+
+  // Round to nearest even on the packed exponent and fraction. Overflow and
+  // the denormal result are found from the carry, not from the sum, to keep
+  // them off the incrementer path.
+  wire [EXP_W-1:0] rnd_exp_p3 = rnd_exp_base_p3 - {{(EXP_W - 6) {1'b0}}, rnd_lz_p3};
+  wire rnd_exp_big_p3 = ~rnd_exp_p3[EXP_W-1] & |rnd_exp_p3[EXP_W-2:8];
+  wire rnd_exp_max_p3 = ~rnd_exp_big_p3 & (&rnd_exp_p3[7:0]);
+  wire rnd_exp_top_p3 = ~rnd_exp_big_p3 & (rnd_exp_p3[7:0] == 8'hFE);
+  wire [7:0] rnd_exp_pre_p3 = rnd_normal_p3 ? rnd_exp_p3[7:0] : 8'd0;
+  wire rnd_up_p3 = rnd_guard_p3 & (rnd_rest_p3 | rnd_frac_p3[0]);
+  wire rnd_carry_p3 = rnd_up_p3 & (&rnd_frac_p3);
+  wire [30:0] rnd_packed_p3 = {rnd_exp_pre_p3, rnd_frac_p3} + {30'd0, rnd_up_p3};
+
+  wire rnd_ovf_p3 = rnd_normal_p3 & (rnd_exp_big_p3 | rnd_exp_max_p3
+      | (rnd_exp_top_p3 & rnd_carry_p3));
+  wire rnd_inexact_p3 = rnd_guard_p3 | rnd_rest_p3 | rnd_sticky_p3;
+  wire rnd_denorm_out_p3 = ~rnd_normal_p3 & ~rnd_carry_p3 & (|rnd_frac_p3 | rnd_up_p3);
+  wire rnd_flush_p3 = rnd_out_flush_p3 & rnd_denorm_out_p3;
+
+  // Result select
+  reg [31:0] rnd_r_p3;
+  reg [3:0] rnd_flags_p3;
+
+  always @(*) begin
+    rnd_r_p3 = {rnd_sign_p3, rnd_packed_p3};
+    rnd_flags_p3 = 4'd0;
+    rnd_flags_p3[ERM_FLAG_NX] = rnd_inexact_p3;
+    rnd_flags_p3[ERM_FLAG_UF] = ~rnd_normal_p3 & rnd_inexact_p3;
+    if (rnd_int8_p3) begin
+      rnd_r_p3 = rnd_mag_p3[31:0];
+      rnd_flags_p3 = 4'd0;
+    end else if (rnd_nan_p3) begin
+      rnd_r_p3 = ERM_FP32_QNAN;
+      rnd_flags_p3 = 4'd0;
+      rnd_flags_p3[ERM_FLAG_NV] = rnd_nv_p3;
+    end else if (rnd_inf_p3) begin
+      rnd_r_p3 = {rnd_inf_neg_p3, EXP_MAX, {FRAC_W{1'b0}}};
+      rnd_flags_p3 = 4'd0;
+    end else if (rnd_zero_p3) begin
+      // A zero sum is never tiny, and only addend sticky bits make it inexact
+      rnd_r_p3 = {rnd_zero_neg_p3, 31'd0};
+      rnd_flags_p3 = 4'd0;
+      rnd_flags_p3[ERM_FLAG_NX] = rnd_sticky_p3;
+    end else if (rnd_ovf_p3) begin
+      rnd_r_p3 = {rnd_sign_p3, EXP_MAX, {FRAC_W{1'b0}}};
+      rnd_flags_p3 = 4'd0;
+      rnd_flags_p3[ERM_FLAG_OF] = 1'b1;
+      rnd_flags_p3[ERM_FLAG_NX] = 1'b1;
+    end else if (rnd_flush_p3) begin
+      rnd_r_p3 = {rnd_sign_p3, 31'd0};
+      rnd_flags_p3[ERM_FLAG_UF] = 1'b1;
+      rnd_flags_p3[ERM_FLAG_NX] = 1'b1;
+    end
+  end
+
+  // Result byte parity
+  wire [3:0] rnd_rpar_p3;
+
+  genvar byte_idx;
+  generate
+    for (byte_idx = 0; byte_idx < 4; byte_idx = byte_idx + 1) begin : g_rpar
+      assign rnd_rpar_p3[byte_idx] = ^rnd_r_p3[8*byte_idx+:8];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rnd_valid_p3) begin
+      rnd_r_out <= rnd_r_p3;
+      rnd_rpar_out <= rnd_rpar_p3;
+      rnd_flags_out <= rnd_flags_p3;
+    end
+  end
+
+endmodule

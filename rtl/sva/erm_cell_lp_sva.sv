@@ -1,0 +1,182 @@
+// Bound checker for erm_cell_lp
+module erm_cell_lp_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [8:0] cell_ctl_m0,
+    input logic [8:0] cell_ctl_p3,
+
+    input logic [3:0] cell_mul_en_m0,
+    input logic [3:0] cell_mul_en_m1,
+    input logic       cell_normal_p3,
+    input logic       cell_below_p3,
+
+    input logic [31:0] cell_r_out,
+    input logic [ 3:0] cell_rpar_out,
+    input logic [ 3:0] cell_flags_out,
+
+    input logic [15:0] cell_chk_m0,
+    input logic [15:0] cell_chk_m1,
+    input logic [15:0] cell_chk_p0,
+    input logic [15:0] cell_chk_p1,
+    input logic [15:0] cell_chk_p2,
+    input logic [15:0] cell_chk_p3,
+
+    input logic [8:0] cell_ctl_m1,
+    input logic [8:0] cell_ctl_p0,
+    input logic [8:0] cell_ctl_p1,
+    input logic [8:0] cell_ctl_p2
+);
+
+  `include "erm_dpas_defs.vh"
+
+  // Check types that belong to the stage, the checker or the drain
+  localparam logic [15:0] NOT_CELL_MASK = (16'd1 << ERM_CHK_NONE) | (16'd1 << ERM_CHK_BTAG)
+      | (16'd1 << ERM_CHK_SBPAR) | (16'd1 << ERM_CHK_CTLPAR) | (16'd1 << ERM_CHK_FLGPAR)
+      | (16'd1 << ERM_CHK_LOST) | (16'd1 << ERM_CHK_FIFOPAR) | (16'd1 << ERM_CHK_HISTPAR)
+      | (16'd1 << ERM_CHK_STATEPAR);
+
+  wire valid_m0 = cell_ctl_m0[ERM_CTL_VALID];
+  wire valid_p3 = cell_ctl_p3[ERM_CTL_VALID];
+  wire [3:0] fmt_m0 = cell_ctl_m0[ERM_CTL_FMT_LSB+:4];
+  wire [3:0] fmt_p3 = cell_ctl_p3[ERM_CTL_FMT_LSB+:4];
+  wire half_m0 = (fmt_m0 == ERM_FMT_BF16) || (fmt_m0 == ERM_FMT_FP16);
+  wire float_p3 = (fmt_p3 <= ERM_FMT_E5M2);
+  wire int8_p3 = (fmt_p3 == ERM_FMT_INT8);
+
+  wire [3:0] rpar_calc = {
+    ^cell_r_out[31:24], ^cell_r_out[23:16], ^cell_r_out[15:8], ^cell_r_out[7:0]
+  };
+  wire r_nan = (cell_r_out[30:23] == 8'hFF) && (cell_r_out[22:0] != 23'd0);
+  wire r_inf = (cell_r_out[30:0] == 31'h7F80_0000);
+  wire r_denorm = (cell_r_out[30:23] == 8'd0) && (cell_r_out[22:0] != 23'd0);
+
+  // Check vectors
+  a_chk_idle_m0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_m0 |-> cell_chk_m0 == 16'd0);
+  a_chk_idle_m1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cell_ctl_m1[ERM_CTL_VALID] |-> cell_chk_m1 == 16'd0);
+  a_chk_idle_p0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cell_ctl_p0[ERM_CTL_VALID] |-> cell_chk_p0 == 16'd0);
+  a_chk_idle_p1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cell_ctl_p1[ERM_CTL_VALID] |-> cell_chk_p1 == 16'd0);
+  a_chk_idle_p2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cell_ctl_p2[ERM_CTL_VALID] |-> cell_chk_p2 == 16'd0);
+  a_chk_idle_p3 :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_p3 |-> cell_chk_p3 == 16'd0);
+  a_chk_types :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((cell_chk_m0 | cell_chk_m1 | cell_chk_p0 | cell_chk_p1 | cell_chk_p2 | cell_chk_p3)
+       & NOT_CELL_MASK) == 16'd0);
+
+  // Multiplier slices run only for a valid row, and 16-bit formats hold the upper pair
+  a_mul_en_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (cell_mul_en_m0 != 4'd0) |-> valid_m0);
+  a_mul_en_m1_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cell_mul_en_m1 != 4'd0) |-> cell_ctl_m1[ERM_CTL_VALID]);
+  a_mul_half_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_m0 && half_m0 |-> cell_mul_en_m0[3:2] == 2'b00);
+
+  // Result register
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_p3 |=> $stable(
+      cell_r_out
+  ) && $stable(
+      cell_rpar_out
+  ) && $stable(
+      cell_flags_out
+  ));
+  a_rpar :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |=> cell_rpar_out == rpar_calc);
+  a_int8_no_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && int8_p3 |=> cell_flags_out == 4'd0);
+  a_nan_canonical :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && float_p3 |=> !r_nan || cell_r_out == ERM_FP32_QNAN);
+  a_nv_nan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && float_p3 |=> !cell_flags_out[ERM_FLAG_NV] || r_nan);
+  a_of_inf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && float_p3 |=> !cell_flags_out[ERM_FLAG_OF]
+      || (r_inf && cell_flags_out[ERM_FLAG_NX]));
+  a_uf_nx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && float_p3 |=> !cell_flags_out[ERM_FLAG_UF] || cell_flags_out[ERM_FLAG_NX]);
+  a_flush_no_denorm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && float_p3 && cell_ctl_p3[ERM_CTL_OUTFLUSH] |=> !r_denorm);
+  a_below_tiny :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 && cell_below_p3 |-> !cell_normal_p3);
+
+  // Coverage
+  c_bf16 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_BF16);
+  c_fp16 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_FP16);
+  c_e4m3 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E4M3);
+  c_e5m2 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E5M2);
+  c_int8 :
+  cover property (@(posedge clk) valid_p3 && int8_p3);
+  c_back_to_back :
+  cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3);
+  c_bubble :
+  cover property (@(posedge clk) valid_p3 ##1 !valid_p3 ##1 valid_p3);
+  c_nan :
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 r_nan);
+  c_nv :
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_NV]);
+  c_of :
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_OF]);
+  c_uf :
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_UF]);
+  c_denorm :
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 r_denorm);
+  c_neg_zero :
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_r_out == 32'h8000_0000);
+  c_below_grid :
+  cover property (@(posedge clk) valid_p3 && cell_below_p3);
+  c_tiny_on_grid :
+  cover property (@(posedge clk) valid_p3 && !cell_below_p3 && !cell_normal_p3);
+  c_apar :
+  cover property (@(posedge clk) cell_chk_m0[ERM_CHK_APAR]);
+  c_bpar :
+  cover property (@(posedge clk) cell_chk_m0[ERM_CHK_BPAR]);
+  c_ppar :
+  cover property (@(posedge clk) cell_chk_p0[ERM_CHK_PPAR]);
+
+endmodule
+
+bind erm_cell_lp erm_cell_lp_sva u_erm_cell_lp_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cell_ctl_m0   (cell_ctl_m0),
+    .cell_ctl_p3   (cell_ctl_p3),
+    .cell_mul_en_m0(cell_mul_en_m0),
+    .cell_mul_en_m1(cell_mul_en_m1),
+    .cell_normal_p3(cell_normal_p3),
+    .cell_below_p3 (cell_below_p3),
+    .cell_r_out    (cell_r_out),
+    .cell_rpar_out (cell_rpar_out),
+    .cell_flags_out(cell_flags_out),
+    .cell_chk_m0   (cell_chk_m0),
+    .cell_chk_m1   (cell_chk_m1),
+    .cell_chk_p0   (cell_chk_p0),
+    .cell_chk_p1   (cell_chk_p1),
+    .cell_chk_p2   (cell_chk_p2),
+    .cell_chk_p3   (cell_chk_p3),
+    .cell_ctl_m1   (cell_ctl_m1),
+    .cell_ctl_p0   (cell_ctl_p0),
+    .cell_ctl_p1   (cell_ctl_p1),
+    .cell_ctl_p2   (cell_ctl_p2)
+);
