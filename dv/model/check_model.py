@@ -1,0 +1,928 @@
+#!/usr/bin/env python3
+"""Self-checks of the Ermine-DPAS reference model against independent arithmetic."""
+
+import functools
+import math
+import multiprocessing
+import os
+import random
+import struct
+import sys
+import time
+from fractions import Fraction
+
+import ml_dtypes
+import numpy as np
+import softfloatpy as sf
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import erm_fp as fp  # noqa: E402
+import erm_gen as gen  # noqa: E402
+import erm_model as model  # noqa: E402
+
+SEED = 7
+MAX_REPORTED = 5
+FP32_MIN_NORMAL = 2.0**-126
+FP32_OVERFLOW = Fraction(2) ** 128 - Fraction(2) ** 103
+
+
+# Independent element decoding, from ml_dtypes and struct only
+class ElemOracle:
+    def __init__(self, fmt, dtype, width):
+        self.fmt = fmt
+        self.width = width
+        self.mask = (1 << width) - 1
+        info = ml_dtypes.finfo(dtype)
+        self.min_normal = float(info.smallest_normal)
+        self.emin = int(info.minexp)
+        codes = np.arange(1 << width, dtype=np.uint16 if width == 16 else np.uint8)
+        with np.errstate(invalid="ignore"):
+            self.values = [float(x) for x in codes.view(dtype).astype(np.float64)]
+        self.flushed = [math.copysign(0.0, x) if 0 < abs(x) < self.min_normal else x for x in self.values]
+        frac_msb = {16: {fp.FMT_BF16: 6, fp.FMT_FP16: 9}, 8: {fp.FMT_E4M3: None, fp.FMT_E5M2: 1}}[width][fmt]
+        self.signaling = [
+            math.isnan(x) and frac_msb is not None and not (code >> frac_msb) & 1 for code, x in enumerate(self.values)
+        ]
+        self.tops = [self.top(x) for x in self.values]
+
+    def top(self, value):
+        """Exponent just above the leading bit, floored at the normal range."""
+        if value == 0 or math.isnan(value) or math.isinf(value):
+            return None
+        return max(math.frexp(value)[1], self.emin + 1)
+
+
+ORACLES = {
+    fp.FMT_BF16: ElemOracle(fp.FMT_BF16, ml_dtypes.bfloat16, 16),
+    fp.FMT_FP16: ElemOracle(fp.FMT_FP16, np.float16, 16),
+    fp.FMT_E4M3: ElemOracle(fp.FMT_E4M3, ml_dtypes.float8_e4m3fn, 8),
+    fp.FMT_E5M2: ElemOracle(fp.FMT_E5M2, ml_dtypes.float8_e5m2, 8),
+}
+TERMS = {fp.FMT_BF16: 2, fp.FMT_FP16: 2, fp.FMT_E4M3: 4, fp.FMT_E5M2: 4, fp.FMT_INT8: 4}
+
+
+def f32_value(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+def f32_signaling(bits):
+    return (bits & 0x7F800000) == 0x7F800000 and (bits & 0x7FFFFF) != 0 and not (bits >> 22) & 1
+
+
+def f32_top(value):
+    return max(math.frexp(value)[1], -125)
+
+
+def f32_ulp(bits):
+    biased = (bits >> 23) & 0xFF
+    return Fraction(math.ldexp(1.0, max(biased, 1) - 150))
+
+
+SF_INVALID = int(sf.ExceptionFlag.INVALID)
+SF_OVERFLOW = int(sf.ExceptionFlag.OVERFLOW)
+SF_UNDERFLOW = int(sf.ExceptionFlag.UNDERFLOW)
+SF_INEXACT = int(sf.ExceptionFlag.INEXACT)
+
+
+def softfloat_flags():
+    raw = int(sf.get_exception_flags())
+    flags = 0
+    if raw & SF_INVALID:
+        flags |= fp.FLAG_NV
+    if raw & SF_OVERFLOW:
+        flags |= fp.FLAG_OF
+    if raw & SF_UNDERFLOW:
+        flags |= fp.FLAG_UF
+    if raw & SF_INEXACT:
+        flags |= fp.FLAG_NX
+    return flags
+
+
+def round_to_f32(value, out_flush):
+    """Correctly rounded FP32 of a binary64 value, tininess before rounding."""
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    sf.set_tininess_mode(sf.TininessMode.BEFORE_ROUNDING)
+    sf.set_exception_flags(0)
+    result = sf.f64_to_f32(sf.Float64.from_float(value))
+    bits = int.from_bytes(result.to_bytes(), "big")
+    flags = softfloat_flags()
+    if out_flush and (bits & 0x7F800000) == 0 and (bits & 0x7FFFFF):
+        bits &= 0x80000000
+        flags |= fp.FLAG_UF | fp.FLAG_NX
+    return bits, flags
+
+
+# Independent check of one LP stage result
+def check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result):
+    """None when the result obeys the specification, else a description."""
+    r_bits, r_flags = result
+    if fmt == fp.FMT_INT8:
+        a_vals = [int.from_bytes(bytes([(a_dword >> (8 * i)) & 0xFF]), "little", signed=bool(a_signed)) for i in range(4)]
+        b_vals = [int.from_bytes(bytes([(b_dword >> (8 * i)) & 0xFF]), "little", signed=bool(b_signed)) for i in range(4)]
+        expect = (c_bits + sum(x * y for x, y in zip(a_vals, b_vals))) % (1 << 32)
+        if (r_bits, r_flags) != (expect, 0):
+            return f"int8 expected {expect:08x} 0"
+        return None
+
+    oracle = ORACLES[fmt]
+    terms = TERMS[fmt]
+    table = oracle.flushed if in_flush else oracle.values
+    a_codes = [(a_dword >> (oracle.width * i)) & oracle.mask for i in range(terms)]
+    b_codes = [(b_dword >> (oracle.width * i)) & oracle.mask for i in range(terms)]
+    a_vals = [table[x] for x in a_codes]
+    b_vals = [table[x] for x in b_codes]
+    c_val = f32_value(c_bits)
+    if in_flush and 0 < abs(c_val) < FP32_MIN_NORMAL:
+        c_val = math.copysign(0.0, c_val)
+    inputs = a_vals + b_vals + [c_val]
+
+    # Specials, from binary64 arithmetic
+    if any(math.isnan(x) or math.isinf(x) for x in inputs):
+        products = [x * y for x, y in zip(a_vals, b_vals)]
+        reference = sum(products) + c_val
+        nan_input = any(math.isnan(x) for x in inputs)
+        invalid = any(oracle.signaling[x] for x in a_codes + b_codes) or f32_signaling(c_bits)
+        invalid |= any(math.isnan(p) and not math.isnan(x) and not math.isnan(y) for p, x, y in zip(products, a_vals, b_vals))
+        if math.isnan(reference):
+            if not nan_input and not any(math.isnan(p) for p in products):
+                invalid = True
+            expect = (fp.FP32_QNAN, fp.FLAG_NV if invalid else 0)
+        else:
+            expect = ((0x80000000 if reference < 0 else 0) | fp.FP32_INF, 0)
+        if (r_bits, r_flags) != expect:
+            return f"special expected {expect[0]:08x} {expect[1]:x}"
+        return None
+
+    # Exact terms, each product is exact in binary64
+    terms_f = [x * y for x, y in zip(a_vals, b_vals)]
+    terms_f.append(c_val)
+    tops = [oracle.tops[x] + oracle.tops[y] for x, y, p in zip(a_codes, b_codes, terms_f) if p]
+    if c_val != 0:
+        tops.append(f32_top(c_val))
+    if not tops:
+        negative = all(math.copysign(1.0, x) * math.copysign(1.0, y) < 0 for x, y in zip(a_vals, b_vals))
+        negative = negative and math.copysign(1.0, c_val) < 0
+        expect = (0x80000000 if negative else 0, 0)
+        if (r_bits, r_flags) != expect:
+            return f"zero expected {expect[0]:08x} 0"
+        return None
+    top = max(tops)
+    in_window = all(lowest_bit(term) >= top - fp.LP_WIN for term in terms_f if term)
+
+    # Correctly rounded when no addend reaches below the window. The sum then
+    # spans at most 51 bits, so fsum returns it exactly.
+    if in_window:
+        total = math.fsum(terms_f)
+        expect = round_to_f32(total, out_flush)
+        if (r_bits, r_flags) != expect:
+            return f"rounding expected {expect[0]:08x} {expect[1]:x}"
+        if (r_bits & 0x7F800000) != 0x7F800000 and not (out_flush and r_flags & fp.FLAG_UF):
+            if abs(Fraction(f32_value(r_bits)) - Fraction(total)) > f32_ulp(r_bits) / 2:
+                return "correctly rounded result outside half an ulp"
+        return None
+
+    total = sum(Fraction(term) for term in terms_f)
+    unit = Fraction(math.ldexp(1.0, top - fp.LP_WIN))
+    slack = (terms + 1) * unit
+
+    # Window rule restated with rational arithmetic
+    window_sum = 0
+    for term in terms_f:
+        if term:
+            scaled = abs(Fraction(term)) / unit
+            truncated = math.floor(scaled)
+            if scaled.denominator != 1:
+                truncated |= 1
+            window_sum += -truncated if term < 0 else truncated
+    if window_sum == 0:
+        expect = (0, fp.FLAG_NX)
+    else:
+        windowed = float(window_sum * unit)
+        bits, flags = round_to_f32(windowed, out_flush)
+        flags |= fp.FLAG_NX
+        if abs(windowed) < FP32_MIN_NORMAL and not flags & fp.FLAG_OF:
+            flags |= fp.FLAG_UF
+        expect = (bits, flags)
+    if (r_bits, r_flags) != expect:
+        return f"window rule expected {expect[0]:08x} {expect[1]:x}"
+
+    # Error bound, sticky set
+    if not r_flags & fp.FLAG_NX:
+        return "sticky addend without inexact"
+    if (r_bits & 0x7F800000) == 0x7F800000:
+        if r_bits & 0x7FFFFF:
+            return "NaN from finite addends"
+        if r_flags != fp.FLAG_OF | fp.FLAG_NX or abs(total) < FP32_OVERFLOW - slack:
+            return "unexpected overflow"
+        if (r_bits >> 31) != (total < 0):
+            return "overflow sign"
+        return None
+    if r_flags & fp.FLAG_OF:
+        return "overflow flag on a finite result"
+    r_val = Fraction(f32_value(r_bits))
+    if out_flush and r_val == 0 and total != 0 and abs(total) < Fraction(FP32_MIN_NORMAL) + slack:
+        if not r_flags & fp.FLAG_UF and abs(total) > slack:
+            return "flushed result without underflow"
+        return None
+    if abs(r_val - total) > f32_ulp(r_bits) / 2 + slack:
+        return f"error bound exceeded by {float(abs(r_val - total)):g}"
+    if r_val != 0 and abs(r_val) < Fraction(FP32_MIN_NORMAL) and not r_flags & fp.FLAG_UF:
+        return "denormal inexact result without underflow"
+    if abs(r_val) > Fraction(FP32_MIN_NORMAL) and r_flags & fp.FLAG_UF:
+        return "underflow on a normal result"
+    if out_flush and r_val != 0 and abs(r_val) < Fraction(FP32_MIN_NORMAL):
+        return "denormal result under output flush"
+    return None
+
+
+def lowest_bit(value):
+    """Exponent of the lowest set bit of a non-zero binary64 value."""
+    num, den = value.as_integer_ratio()
+    num = abs(num)
+    return (num & -num).bit_length() - den.bit_length()
+
+
+class StageChecker:
+    """Stage observer that checks every LP stage the model evaluates."""
+
+    def __init__(self):
+        self.count = 0
+        self.failures = []
+
+    def __call__(self, fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result):
+        self.count += 1
+        error = check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result)
+        if error and len(self.failures) < MAX_REPORTED:
+            args = f"fmt={fmt} modes={in_flush}{out_flush}{a_signed}{b_signed} a={a_dword:08x} b={b_dword:08x} c={c_bits:08x}"
+            self.failures.append(f"{args} got {result[0]:08x} {result[1]:x}: {error}")
+        elif error:
+            self.failures.append(None)
+
+
+def with_checker(func, *args):
+    checker = StageChecker()
+    fp.stage_observer = checker
+    try:
+        detail = func(*args)
+    finally:
+        fp.stage_observer = None
+    return checker, detail
+
+
+class Group:
+    def __init__(self, name):
+        self.name = name
+        self.checks = 0
+        self.failures = []
+        self.cpu = 0.0
+
+    def fail(self, text):
+        self.failures.append(text)
+
+
+# Products of every E4M3 and E5M2 pair
+def product_pair_failures(fmt, pairs):
+    oracle = ORACLES[fmt]
+    failures = []
+    count = 0
+    for in_flush in (0, 1):
+        table = oracle.flushed if in_flush else oracle.values
+        for code_a, code_b in pairs:
+            x = table[code_a]
+            y = table[code_b]
+            if math.isnan(x) or math.isnan(y) or math.isinf(x) or math.isinf(y):
+                continue
+            count += 1
+            sign, sig, top, width = fp.product_addend(
+                fmt, fp.decode_elem(fmt, code_a, in_flush), fp.decode_elem(fmt, code_b, in_flush)
+            )
+            # Products of these formats are exact in binary64
+            exact = x * y
+            value = math.ldexp(sig, top - width)
+            problem = None
+            if (-value if sign else value) != exact:
+                problem = f"value {value!r} expected {exact!r}"
+            elif sign != (math.copysign(1.0, x) * math.copysign(1.0, y) < 0):
+                problem = "sign"
+            elif sig >> width or sig < 0:
+                problem = "significand wider than the field"
+            elif sig and top != oracle.tops[code_a] + oracle.tops[code_b]:
+                problem = f"field top {top}"
+            elif abs(exact) >= math.ldexp(1.0, top):
+                problem = "value not below 2^top"
+            if problem:
+                failures.append(f"{fmt} {code_a:04x}*{code_b:04x} flush={in_flush}: {problem}")
+                if len(failures) >= MAX_REPORTED:
+                    return count, failures
+    return count, failures
+
+
+def all_pairs(width):
+    codes = range(1 << width)
+    return [(a, b) for a in codes for b in codes]
+
+
+def edge_codes16(fmt):
+    form = fp.ELEM_FORMATS[fmt]
+    top = (1 << form.exp_bits) - 1
+    fracs = (0, 1, 2, (1 << form.frac_bits) - 1, 1 << (form.frac_bits - 1))
+    codes = []
+    for sign in (0, 1):
+        for exp in (0, 1, 2, form.bias - 1, form.bias, form.bias + 1, top - 2, top - 1, top):
+            for frac in fracs:
+                codes.append((sign << 15) | (exp << form.frac_bits) | frac)
+    return codes
+
+
+def sampled_pairs(fmt, seed, count):
+    rng = random.Random(seed)
+    pairs = [(rng.getrandbits(16), rng.getrandbits(16)) for _ in range(count)]
+    edges = edge_codes16(fmt)
+    pairs += [(a, b) for a in edges for b in edges]
+    denormals = [(s << 15) | f for s in (0, 1) for f in range(1, 1 << fp.ELEM_FORMATS[fmt].frac_bits)]
+    pairs += [(a, rng.getrandbits(16)) for a in denormals for _ in range(4)]
+    pairs += [(a, b) for a in denormals for b in edges]
+    return pairs
+
+
+# INT8 chains against NumPy int32
+def int8_chain_failures(seed, rows):
+    rng = np.random.default_rng(seed)
+    failures = []
+    count = 0
+    geometry = model.Geometry()
+    for a_signed in (0, 1):
+        for b_signed in (0, 1):
+            a_bytes = rng.integers(0, 256, size=(rows, 8, 4), dtype=np.uint8)
+            b_bytes = rng.integers(0, 256, size=(8, 16, 4), dtype=np.uint8)
+            a_bytes[: rows // 8] = rng.choice(np.array([0x00, 0x7F, 0x80, 0xFF], dtype=np.uint8), size=(rows // 8, 8, 4))
+            b_bytes[:2] = rng.choice(np.array([0x00, 0x7F, 0x80, 0xFF], dtype=np.uint8), size=(2, 16, 4))
+            c_words = rng.integers(0, 1 << 32, size=(rows, 16), dtype=np.uint32)
+            c_words[0, :4] = np.array([0x7FFFFFFF, 0x80000000, 0xFFFFFFFF, 0], dtype=np.uint32)
+
+            a_int = (a_bytes.view(np.int8) if a_signed else a_bytes).astype(np.int32)
+            b_int = (b_bytes.view(np.int8) if b_signed else b_bytes).astype(np.int32)
+            expect = c_words.view(np.int32).copy()
+            with np.errstate(over="ignore"):
+                for stage in range(8):
+                    expect = expect + np.einsum("re,le->rl", a_int[:, stage, :], b_int[stage, :, :]).astype(np.int32)
+            expect = expect.view(np.uint32)
+
+            word = model.encode_command(fp.FMT_INT8, 1, 0, a_signed=a_signed, b_signed=b_signed, in_flush=1, out_flush=1)
+            cmd = model.Command(word, geometry)
+            b_beats = [gen.pack_words([int.from_bytes(b_bytes[s, l].tobytes(), "little") for l in range(16)], 32) for s in range(8)]
+            for row in range(rows):
+                a_row = gen.pack_words([int.from_bytes(a_bytes[row, s].tobytes(), "little") for s in range(8)], 32)
+                c_row = gen.pack_words([int(x) for x in c_words[row]], 32)
+                lanes, flags = model.lp_row(cmd, geometry, a_row, b_beats, c_row)
+                count += 1
+                if lanes != [int(x) for x in expect[row]] or flags:
+                    failures.append(f"int8 signed={a_signed}{b_signed} row {row}")
+    return count, failures[:MAX_REPORTED]
+
+
+# Single addends and sums that fit exactly, against SoftFloat
+def f32_bits_of(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def softfloat_fma32(a_bits, b_bits, c_bits):
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    sf.set_tininess_mode(sf.TininessMode.BEFORE_ROUNDING)
+    sf.set_exception_flags(0)
+    result = sf.f32_mul_add(
+        sf.Float32.from_bytes(a_bits.to_bytes(4, "big")),
+        sf.Float32.from_bytes(b_bits.to_bytes(4, "big")),
+        sf.Float32.from_bytes(c_bits.to_bytes(4, "big")),
+    )
+    return int.from_bytes(result.to_bytes(), "big"), softfloat_flags()
+
+
+def softfloat_add32(a_bits, b_bits):
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    sf.set_tininess_mode(sf.TininessMode.BEFORE_ROUNDING)
+    sf.set_exception_flags(0)
+    result = sf.f32_add(sf.Float32.from_bytes(a_bits.to_bytes(4, "big")), sf.Float32.from_bytes(b_bits.to_bytes(4, "big")))
+    return int.from_bytes(result.to_bytes(), "big"), softfloat_flags()
+
+
+def single_addend_failures(seed, count):
+    """One live addend (a product or c) against one SoftFloat operation."""
+    rng = random.Random(seed)
+    failures = []
+    checks = 0
+    for index in range(count):
+        fmt = rng.choice((fp.FMT_BF16, fp.FMT_FP16, fp.FMT_E4M3, fp.FMT_E5M2))
+        form = fp.ELEM_FORMATS[fmt]
+        oracle = ORACLES[fmt]
+        terms = TERMS[fmt]
+        width = oracle.width
+        zero_sign = rng.getrandbits(1)
+        zero_elem = zero_sign << (width - 1)
+        slot = rng.randrange(terms)
+        x = gen.random_value(form, rng, 0.0)
+        y = gen.random_value(form, rng, 0.0)
+        a_elems = [zero_elem] * terms
+        b_elems = [gen.random_value(form, rng, 0.0) for _ in range(terms)]
+        use_product = index % 2 == 0
+        if use_product:
+            a_elems[slot], b_elems[slot] = x, y
+            c_bits = rng.getrandbits(1) << 31
+        else:
+            c_bits = gen.random_value(fp.FP32_FORMAT, rng, 0.0)
+        a_dword = fp.join_dword(fmt, a_elems)
+        b_dword = fp.join_dword(fmt, b_elems)
+        got = fp.lp_stage(fmt, 0, 0, 0, 0, a_dword, b_dword, c_bits)
+        checks += 1
+
+        if use_product:
+            # Widening to FP32 is exact, so the fused result is one FMA
+            xa = f32_bits_of(oracle.values[x])
+            xb = f32_bits_of(oracle.values[y])
+            expect = softfloat_fma32(xa, xb, c_bits)
+            others_negative = all(
+                math.copysign(1.0, oracle.values[p]) * math.copysign(1.0, oracle.values[q]) < 0
+                for k, (p, q) in enumerate(zip(a_elems, b_elems))
+                if k != slot
+            )
+            if expect[0] in (0, 0x80000000) and oracle.values[x] * oracle.values[y] == 0:
+                sign = (expect[0] >> 31) and others_negative
+                expect = (0x80000000 if sign else 0, expect[1])
+        else:
+            expect = softfloat_add32(c_bits, 0)
+            negative_zeros = all(math.copysign(1.0, oracle.values[p]) * math.copysign(1.0, oracle.values[q]) < 0 for p, q in zip(a_elems, b_elems))
+            if c_bits == 0x80000000 and negative_zeros:
+                expect = (0x80000000, 0)
+        if got != expect:
+            failures.append(f"fmt={fmt} a={a_dword:08x} b={b_dword:08x} c={c_bits:08x} got {got[0]:08x} {got[1]:x} expected {expect[0]:08x} {expect[1]:x}")
+            if len(failures) >= MAX_REPORTED:
+                break
+    return checks, failures
+
+
+def exact_sum_failures(seed, count):
+    """Sums of clustered addends that fit the window, against SoftFloat rounding."""
+    rng = random.Random(seed)
+    failures = []
+    checks = 0
+    for _ in range(count):
+        fmt = rng.choice((fp.FMT_BF16, fp.FMT_FP16, fp.FMT_E4M3, fp.FMT_E5M2))
+        form = fp.ELEM_FORMATS[fmt]
+        terms = TERMS[fmt]
+        a, b, c = gen.scenario_cluster(fmt, form, rng, terms)
+        if rng.random() < 0.3:
+            a, b, c = gen.scenario_cancel(fmt, form, rng, terms)
+        out_flush = rng.getrandbits(1)
+        a_dword = fp.join_dword(fmt, a)
+        b_dword = fp.join_dword(fmt, b)
+        got = fp.lp_stage(fmt, 0, out_flush, 0, 0, a_dword, b_dword, c)
+        oracle = ORACLES[fmt]
+        total = sum(Fraction(oracle.values[x]) * Fraction(oracle.values[y]) for x, y in zip(a, b)) + Fraction(f32_value(c))
+        as_double = float(total)
+        if Fraction(as_double) != total:
+            continue
+        checks += 1
+        expect = round_to_f32(as_double, out_flush)
+        if got != expect:
+            failures.append(f"fmt={fmt} a={a_dword:08x} b={b_dword:08x} c={c:08x} got {got[0]:08x} {got[1]:x} expected {expect[0]:08x} {expect[1]:x}")
+            if len(failures) >= MAX_REPORTED:
+                break
+    return checks, failures
+
+
+# DP chains against SoftFloat
+def random_f64(rng):
+    pick = rng.random()
+    if pick < 0.05:
+        return rng.choice((0, 1 << 63, 0x7FF0000000000000, 0xFFF0000000000000, 0x7FF8000000000001, 0x0000000000000001))
+    exp = rng.choice((rng.randint(1, 2046), 1023 + rng.randint(-20, 20)))
+    return (rng.getrandbits(1) << 63) | (exp << 52) | rng.getrandbits(52)
+
+
+def random_f32_short(rng):
+    exp = 127 + rng.randint(-10, 10)
+    return (rng.getrandbits(1) << 31) | (exp << 23) | (rng.getrandbits(11) << 12)
+
+
+def f64_fraction(bits):
+    return Fraction(struct.unpack("<d", struct.pack("<Q", bits))[0])
+
+
+def dp_failures(seed, rows):
+    rng = random.Random(seed)
+    failures = []
+    checks = 0
+    geometry = model.Geometry(model.VARIANT_DP)
+    for fmt in (fp.FMT_FP64, fp.FMT_FP32):
+        for _ in range(rows):
+            if fmt == fp.FMT_FP64:
+                values = [random_f64(rng) for _ in range(8 + 32 + 4)]
+            else:
+                values = [random_f32_short(rng) for _ in range(8 + 32 + 4)]
+            a_vals, b_vals, c_vals = values[:8], values[8:40], values[40:]
+            a_row = gen.pack_words(a_vals, 64)
+            b_beats = [gen.pack_words(b_vals[8 * b : 8 * b + 8], 64) for b in range(4)]
+            c_row = gen.pack_words(c_vals, 64)
+            cmd = model.Command(model.encode_command(fmt, 1, 0), geometry)
+            lanes, flags = model.dp_row(cmd, geometry, a_row, b_beats, c_row)
+            expect_flags = 0
+            for lane in range(4):
+                partial = c_vals[lane]
+                for stage in range(8):
+                    b_val = b_vals[8 * (stage // 2) + lane + 4 * (stage % 2)]
+                    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+                    sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
+                    sf.set_exception_flags(0)
+                    if fmt == fp.FMT_FP64:
+                        result = sf.f64_mul_add(
+                            sf.Float64.from_bytes(a_vals[stage].to_bytes(8, "big")),
+                            sf.Float64.from_bytes(b_val.to_bytes(8, "big")),
+                            sf.Float64.from_bytes(partial.to_bytes(8, "big")),
+                        )
+                    else:
+                        result = sf.f32_mul_add(
+                            sf.Float32.from_bytes(a_vals[stage].to_bytes(4, "big")),
+                            sf.Float32.from_bytes(b_val.to_bytes(4, "big")),
+                            sf.Float32.from_bytes(partial.to_bytes(4, "big")),
+                        )
+                    partial = int.from_bytes(result.to_bytes(), "big")
+                    expect_flags |= softfloat_flags()
+                checks += 1
+                if lanes[lane] != partial:
+                    failures.append(f"dp fmt={fmt} lane {lane}: {lanes[lane]:x} expected {partial:x}")
+            if flags != expect_flags:
+                failures.append(f"dp fmt={fmt} flags {flags:x} expected {expect_flags:x}")
+
+    # Call wiring against rational arithmetic
+    for _ in range(rows):
+        a, b, c = (1023 + rng.randint(-30, 30) for _ in range(3))
+        a_bits = (rng.getrandbits(1) << 63) | (a << 52) | rng.getrandbits(52)
+        b_bits = (rng.getrandbits(1) << 63) | (b << 52) | rng.getrandbits(52)
+        c_bits = (rng.getrandbits(1) << 63) | (c << 52) | rng.getrandbits(52)
+        exact = f64_fraction(a_bits) * f64_fraction(b_bits) + f64_fraction(c_bits)
+        expect = struct.unpack("<Q", struct.pack("<d", float(exact)))[0]
+        got, _ = fp.dp_stage(fp.FMT_FP64, a_bits, b_bits, c_bits)
+        checks += 1
+        if got != expect:
+            failures.append(f"fp64 wiring a={a_bits:x} b={b_bits:x} c={c_bits:x}")
+        a32, b32, c32 = (random_f32_short(rng) for _ in range(3))
+        exact = Fraction(f32_value(a32)) * Fraction(f32_value(b32)) + Fraction(f32_value(c32))
+        # The exact value fits binary64, so one conversion rounds once
+        expect = f32_bits_of(float(exact))
+        got, _ = fp.dp_stage(fp.FMT_FP32, a32, b32, c32)
+        checks += 1
+        if got != expect:
+            failures.append(f"fp32 wiring a={a32:x} b={b32:x} c={c32:x}")
+    return checks, failures[:MAX_REPORTED]
+
+
+# Transaction model behaviour on hand-built streams
+def framing_failures():
+    failures = []
+    checks = 0
+    geometry = model.Geometry()
+    rng = random.Random(5)
+
+    def stream(specs):
+        """Commands and beats from (word, {port: [(tid, beats)]}) pairs."""
+        words = []
+        beats = {"a": [], "b": [], "c": []}
+        for word, packets in specs:
+            words.append(word)
+            for port, plist in packets.items():
+                for tid, count in plist:
+                    for i in range(count):
+                        beats[port].append(model.Beat(int(i == count - 1), tid, rng.getrandbits(256)))
+        return words, beats
+
+    def cmd(tag, rows=2, **kw):
+        return model.encode_command(fp.FMT_BF16, rows, tag, **kw)
+
+    def full(tag, rows=2, c=True):
+        packets = {"a": [(tag, rows)], "b": [(tag, 8)]}
+        if c:
+            packets["c"] = [(tag, rows)]
+        return packets
+
+    cases = []
+    cases.append(("clean", [(cmd(1), full(1)), (cmd(2, 3), full(2, 3))], [False, False], 0))
+    cases.append(("a short", [(cmd(1, 3), {"a": [(1, 2)], "b": [(1, 8)], "c": [(1, 3)]}), (cmd(2), full(2))], [True, False], 1 << 1))
+    cases.append(("b long", [(cmd(1), {"a": [(1, 2)], "b": [(1, 9)], "c": [(1, 2)]}), (cmd(2), full(2))], [True, False], 1 << 5))
+    cases.append(("c stray", [(cmd(1), {"a": [(1, 2)], "b": [(1, 8)], "c": [(7, 3), (1, 2)]}), (cmd(2), full(2))], [False, False], 1 << 9))
+    cases.append(("illegal", [(cmd(1, extra=1 << 7), full(1)), (cmd(2), full(2))], [True, False], 1))
+    cases.append(
+        ("c for c_zero", [(cmd(1, c_zero=1), {"a": [(1, 2)], "b": [(1, 8)], "c": [(1, 2)]}), (cmd(2), full(2))], [False, False], 1 << 9)
+    )
+    cases.append(("illegal c_zero", [(cmd(1, c_zero=1, extra=1 << 15), full(1, c=False)), (cmd(2), full(2))], [True, False], 1))
+    for name, specs, poisoned, proto in cases:
+        words, beats = stream(specs)
+        outcomes, got_proto, leftovers = model.run(words, beats["a"], beats["b"], beats["c"], geometry)
+        checks += 1
+        got_poison = [o.poisoned for o in outcomes]
+        if got_poison != poisoned or got_proto != proto or any(leftovers.values()):
+            failures.append(f"{name}: poison {got_poison} proto {got_proto:x} leftovers {leftovers}")
+        for outcome in outcomes:
+            for row, beat in enumerate(outcome.beats):
+                checks += 1
+                expect_tuser = (outcome.cmd.tag << 8) | (row << 5) | int(outcome.poisoned)
+                if outcome.poisoned and (beat.data or beat.tuser != expect_tuser):
+                    failures.append(f"{name}: poisoned beat {row}")
+                if (beat.tuser & 0xFFE1) != (expect_tuser & 0xFFE1) or beat.tlast != int(row == outcome.cmd.rows - 1):
+                    failures.append(f"{name}: tuser or tlast of beat {row}")
+    return checks, failures
+
+
+# Hand-computed results of directed cases
+DIRECTED_EXPECT = {
+    # label: {(row, lane): (data, cumulative tuser flags)}
+    "inf_times_zero": {(0, 0): (0x7FC00000, fp.FLAG_NV), (0, 5): (0x7F800000, None), (2, 3): (0x41000000, None), (2, 12): (0x41040000, None)},
+    "cancel_products": {(0, 0): (0x00000000, 0), (1, 0): (0x40500000, 0)},
+    "cancel_with_c": {(0, 0): (0x40000000, 0), (1, 3): (0x00000000, 0)},
+    "denormal_no_flush": {(0, 0): (0x00002000, fp.FLAG_NX), (0, 4): (0x1C800000, fp.FLAG_NX)},
+    "denormal_out_flush": {(0, 0): (0x00000000, fp.FLAG_UF | fp.FLAG_NX)},
+    "denormal_in_flush": {(0, 0): (0x00000000, 0)},
+    "overflow_products": {(0, 0): (0x7F800000, fp.FLAG_OF | fp.FLAG_NX), (1, 0): (0xFF800000, None)},
+    "no_overflow_below_half_ulp": {(0, 0): (0x7F7FFFFF, fp.FLAG_NX)},
+    "nan_with_inf_times_zero": {(0, 0): (0x7FC00000, fp.FLAG_NV)},
+    "zero_negative": {(0, 0): (0x80000000, 0), (1, 0): (0x00000000, 0), (1, 8): (0x80000000, 0)},
+    "zero_czero": {(0, 0): (0x00000000, 0)},
+    "zero_positive_products": {(0, 0): (0x00000000, 0)},
+    "zero_flushed_inputs": {(0, 0): (0x80000000, 0), (1, 0): (0x00000000, 0)},
+}
+
+
+def directed_failures():
+    failures = []
+    checks = 0
+    items = gen.top_items("bf16_directed", 1)
+    streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
+    outcomes, _, _ = model.run([item.word for item in items], streams["a"], streams["b"], streams["c"])
+    by_label = {item.comment: outcome for item, outcome in zip(items, outcomes)}
+    for label, expects in DIRECTED_EXPECT.items():
+        if label not in by_label:
+            failures.append(f"{label}: missing from the case file")
+            continue
+        outcome = by_label[label]
+        for (row, lane), (data, flags) in expects.items():
+            checks += 1
+            beat = outcome.beats[row]
+            got = (beat.data >> (32 * lane)) & 0xFFFFFFFF
+            got_flags = (beat.tuser >> 1) & 0xF
+            if got != data or (flags is not None and got_flags != flags):
+                failures.append(f"{label} row {row} lane {lane}: {got:08x} {got_flags:x}, expected {data:08x} {flags}")
+    return checks, failures
+
+
+# Cell cases worked by hand
+def hand_case_failures():
+    failures = []
+    checks = 0
+    cases_dir = os.path.join(gen.repo_root(), "dv", "tests", "cases")
+    for name in sorted(os.listdir(cases_dir)):
+        if not name.startswith("cell_") or not name.endswith(".txt"):
+            continue
+        with open(os.path.join(cases_dir, name), encoding="ascii") as handle:
+            for number, line in enumerate(handle, 1):
+                fields = line.split("#", 1)[0].split()
+                if not fields:
+                    continue
+                values = [int(x, 16) for x in fields]
+                checks += 1
+                got = fp.lp_stage(*values[:8])
+                if got != (values[8], values[9]):
+                    failures.append(f"{name}:{number}: model {got[0]:08x} {got[1]:x}, file {values[8]:08x} {values[9]:x}")
+    return checks, failures
+
+
+# Generated vector sets, every stage checked
+def run_items(items):
+    streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
+    model.run([item.word for item in items], streams["a"], streams["b"], streams["c"])
+
+
+@functools.lru_cache(maxsize=None)
+def cached_items(test):
+    return gen.top_items(test, 1)
+
+
+def top_chunk(task):
+    test, part, parts = task
+    items = cached_items(test)
+    if parts > 1:
+        size = (len(items) + parts - 1) // parts
+        items = items[part * size : (part + 1) * size]
+    checker, _ = with_checker(run_items, items)
+    return checker.count, checker.failures
+
+
+def cell_chunk(task):
+    fmt_name, seed, count = task
+    lines = gen.cell_vectors(fmt_name, seed, count)
+    checker = StageChecker()
+    for line in lines:
+        fields = [int(x, 16) for x in line.split()]
+        checker(*fields[:8], (fields[8], fields[9]))
+    return checker.count, checker.failures
+
+
+# Corners that every cell vector set must reach
+FP_BINS = (
+    "zero input",
+    "denormal input kept",
+    "denormal input flushed",
+    "infinity input",
+    "quiet NaN input",
+    "signaling NaN input",
+    "infinity times zero",
+    "exact cancellation",
+    "overflow",
+    "denormal result",
+    "flushed result",
+    "gap beyond the window",
+    "sticky-only addend",
+    "negative zero result",
+    "correct rounding",
+)
+INT_BINS = ("int8 extremes", "int32 wrap")
+
+# Products of these formats stay far below the FP32 overflow threshold, and
+# E4M3 has no infinity.
+UNREACHABLE_BINS = {
+    (fp.FMT_FP16, "overflow"),
+    (fp.FMT_E4M3, "overflow"),
+    (fp.FMT_E5M2, "overflow"),
+    (fp.FMT_E4M3, "infinity times zero"),
+}
+
+
+def cell_bins(fields):
+    fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, r_bits, r_flags = fields
+    hits = set()
+    if fmt == fp.FMT_INT8:
+        elems = fp.split_dword(fmt, a_dword) + fp.split_dword(fmt, b_dword)
+        if set(elems) & {0x7F, 0x80, 0xFF}:
+            hits.add("int8 extremes")
+        a_vals = [x - 256 if a_signed and x & 0x80 else x for x in fp.split_dword(fmt, a_dword)]
+        b_vals = [x - 256 if b_signed and x & 0x80 else x for x in fp.split_dword(fmt, b_dword)]
+        signed_c = c_bits - (1 << 32) if c_bits >> 31 else c_bits
+        total = signed_c + sum(x * y for x, y in zip(a_vals, b_vals))
+        if not -(1 << 31) <= total < (1 << 31):
+            hits.add("int32 wrap")
+        return hits
+    oracle = ORACLES[fmt]
+    codes = fp.split_dword(fmt, a_dword) + fp.split_dword(fmt, b_dword)
+    values = [oracle.values[x] for x in codes] + [f32_value(c_bits)]
+    for x in values:
+        if x == 0:
+            hits.add("zero input")
+        elif math.isinf(x):
+            hits.add("infinity input")
+        elif 0 < abs(x) < oracle.min_normal:
+            hits.add("denormal input flushed" if in_flush else "denormal input kept")
+    if any(math.isnan(oracle.values[x]) and not oracle.signaling[x] for x in codes):
+        hits.add("quiet NaN input")
+    if any(oracle.signaling[x] for x in codes) or f32_signaling(c_bits):
+        hits.add("signaling NaN input")
+    table = oracle.flushed if in_flush else oracle.values
+    pairs = zip([table[x] for x in fp.split_dword(fmt, a_dword)], [table[x] for x in fp.split_dword(fmt, b_dword)])
+    if any((math.isinf(x) and y == 0) or (math.isinf(y) and x == 0) for x, y in pairs):
+        hits.add("infinity times zero")
+    if r_flags & fp.FLAG_OF:
+        hits.add("overflow")
+    if r_bits & 0x7F800000 == 0 and r_bits & 0x7FFFFF:
+        hits.add("denormal result")
+    if out_flush and r_bits & 0x7FFFFFFF == 0 and r_flags & fp.FLAG_UF:
+        hits.add("flushed result")
+    if r_bits == 0x80000000:
+        hits.add("negative zero result")
+    trace = fp.StageTrace()
+    fp.lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace)
+    live = [t for t in trace.addends if t[1]]
+    if not trace.special and live:
+        if trace.sum == 0:
+            hits.add("exact cancellation")
+        if max(t[2] for t in live) - min(t[2] for t in live) > fp.LP_WIN:
+            hits.add("gap beyond the window")
+        if any(t[2] <= trace.top - fp.LP_WIN for t in live):
+            hits.add("sticky-only addend")
+        if not trace.sticky and r_flags & fp.FLAG_NX:
+            hits.add("correct rounding")
+    return hits
+
+
+def coverage_failures(fmt_name, seed, count):
+    counts = {}
+    formats = set()
+    for line in gen.cell_vectors(fmt_name, seed, count):
+        fields = [int(x, 16) for x in line.split()]
+        formats.add(fields[0])
+        for name in cell_bins(fields):
+            key = (fields[0], name)
+            counts[key] = counts.get(key, 0) + 1
+    failures = []
+    checks = 0
+    for fmt in sorted(formats):
+        bins = INT_BINS if fmt == fp.FMT_INT8 else FP_BINS
+        for name in bins:
+            if (fmt, name) in UNREACHABLE_BINS:
+                continue
+            checks += 1
+            if counts.get((fmt, name), 0) < 5:
+                failures.append(f"{fp.FMT_NAMES[fmt]}: {name} hit {counts.get((fmt, name), 0)} times")
+    return checks, failures
+
+
+def run_task(task):
+    kind, args = task
+    if kind == "top":
+        return top_chunk(args)
+    if kind == "cell":
+        return cell_chunk(args)
+    func = globals()[kind]
+    checker, detail = with_checker(func, *args)
+    count, failures = detail
+    return count, failures + checker.failures
+
+
+def worker(task):
+    start = time.process_time()
+    try:
+        count, failures = run_task(task)
+    except Exception as error:  # pylint: disable=broad-except
+        # A task that cannot run counts as a failed check
+        count, failures = 0, [f"{task[0]} raised {type(error).__name__}: {error}"]
+    return count, failures, time.process_time() - start
+
+
+def pair_tasks(fmt, pairs, parts=4):
+    size = (len(pairs) + parts - 1) // parts
+    return [("product_pair_failures", (fmt, pairs[i * size : (i + 1) * size])) for i in range(parts)]
+
+
+SELF_SPLIT = {"rate": 16, "bf16_random": 4, "bf16_stall": 3, "fmt_random": 4, "reset_traffic": 2}
+
+
+def main():
+    start = time.time()
+    groups = []
+    plan = []
+
+    def add(name, tasks):
+        group = Group(name)
+        groups.append(group)
+        for task in tasks:
+            plan.append((group, task))
+
+    add("e4m3 products, all pairs", pair_tasks(fp.FMT_E4M3, all_pairs(8)))
+    add("e5m2 products, all pairs", pair_tasks(fp.FMT_E5M2, all_pairs(8)))
+    add("bf16 products, sampled", pair_tasks(fp.FMT_BF16, sampled_pairs(fp.FMT_BF16, SEED + 1, 200000)))
+    add("fp16 products, sampled", pair_tasks(fp.FMT_FP16, sampled_pairs(fp.FMT_FP16, SEED + 2, 200000)))
+    add("int8 chains against numpy", [("int8_chain_failures", (SEED + 3, 64))])
+    add("single addends against softfloat", [("single_addend_failures", (SEED + 4, 20000))])
+    add("exact sums against softfloat", [("exact_sum_failures", (SEED + 5, 20000))])
+    add("dp chains against softfloat", [("dp_failures", (SEED + 6, 40))])
+    add("framing and tuser", [("framing_failures", ())])
+    add("directed results", [("directed_failures", ())])
+    add("hand-worked cell cases", [("hand_case_failures", ())])
+    for name in ("bf16", "mixed", "fp16", "e4m3", "e5m2", "int8"):
+        add(f"cell vectors {name}", [("cell", (name, 1, 20000))])
+    for name in ("bf16", "mixed"):
+        add(f"cell vector corners {name}", [("coverage_failures", (name, 1, 20000))])
+    for test in gen.TOP_TESTS:
+        parts = SELF_SPLIT.get(test, 1)
+        add(f"top vectors {test}, every stage", [("top", (test, part, parts)) for part in range(parts)])
+
+    # Items are made once here and inherited by the forked workers
+    for test in gen.TOP_TESTS:
+        cached_items(test)
+
+    # Heaviest tasks first
+    order = sorted(range(len(plan)), key=lambda i: plan[i][1][0] != "top")
+    with multiprocessing.get_context("fork").Pool(os.cpu_count()) as pool:
+        results = pool.map(worker, [plan[i][1] for i in order], chunksize=1)
+    for i, (count, failures, cpu) in zip(order, results):
+        group = plan[i][0]
+        group.checks += count
+        group.failures.extend(failures)
+        group.cpu += cpu
+
+    passed = 0
+    failed = 0
+    for group in groups:
+        if group.failures or group.checks == 0:
+            failed += 1
+            print(f"FAIL {group.name}: {len(group.failures)} failure(s) in {group.checks} checks, {group.cpu:.1f} s")
+            for text in group.failures[:MAX_REPORTED]:
+                if text:
+                    print(f"    {text}")
+        else:
+            passed += 1
+            print(f"PASS {group.name}: {group.checks} checks, {group.cpu:.1f} s")
+    print(f"# {time.time() - start:.1f} s elapsed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

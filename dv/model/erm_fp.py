@@ -1,0 +1,343 @@
+"""Bit-exact reference arithmetic of one Ermine-DPAS stage (LP and DP)."""
+
+from functools import lru_cache
+
+import softfloatpy as sf
+
+# Format codes of the command word
+FMT_BF16 = 0
+FMT_FP16 = 1
+FMT_E4M3 = 2
+FMT_E5M2 = 3
+FMT_INT8 = 4
+FMT_FP64 = 8
+FMT_FP32 = 9
+
+LP_FORMATS = (FMT_BF16, FMT_FP16, FMT_E4M3, FMT_E5M2, FMT_INT8)
+DP_FORMATS = (FMT_FP64, FMT_FP32)
+FMT_NAMES = {
+    FMT_BF16: "bf16",
+    FMT_FP16: "fp16",
+    FMT_E4M3: "e4m3",
+    FMT_E5M2: "e5m2",
+    FMT_INT8: "int8",
+    FMT_FP64: "fp64",
+    FMT_FP32: "fp32",
+}
+FMT_CODES = {name: code for code, name in FMT_NAMES.items()}
+
+# Flag bits, as in the TUSER flags field shifted down by one
+FLAG_NV = 1
+FLAG_OF = 2
+FLAG_UF = 4
+FLAG_NX = 8
+
+LP_WIN = 48
+LP_SUM_W = 52
+FP32_QNAN = 0x7FC00000
+FP32_INF = 0x7F800000
+MASK32 = 0xFFFFFFFF
+
+# Element kinds
+ZERO = 0
+FINITE = 1
+INF = 2
+QNAN = 3
+SNAN = 4
+
+
+class ElemFormat:
+    def __init__(self, name, width, exp_bits, frac_bits, fn_nan):
+        self.name = name
+        self.width = width
+        self.exp_bits = exp_bits
+        self.frac_bits = frac_bits
+        self.bias = (1 << (exp_bits - 1)) - 1
+        # Finite-only format with one quiet NaN per sign (E4M3)
+        self.fn_nan = fn_nan
+        self.mask = (1 << width) - 1
+
+
+ELEM_FORMATS = {
+    FMT_BF16: ElemFormat("bf16", 16, 8, 7, False),
+    FMT_FP16: ElemFormat("fp16", 16, 5, 10, False),
+    FMT_E4M3: ElemFormat("e4m3", 8, 4, 3, True),
+    FMT_E5M2: ElemFormat("e5m2", 8, 5, 2, False),
+}
+FP32_FORMAT = ElemFormat("fp32", 32, 8, 23, False)
+
+# Products per stage (n of DPn.5) and element width
+DOT_TERMS = {FMT_BF16: 2, FMT_FP16: 2, FMT_E4M3: 4, FMT_E5M2: 4, FMT_INT8: 4}
+ELEM_WIDTH = {FMT_BF16: 16, FMT_FP16: 16, FMT_E4M3: 8, FMT_E5M2: 8, FMT_INT8: 8}
+
+
+def split_dword(fmt, dword):
+    """Elements of a 32-bit dword, element 0 in the low bits."""
+    width = ELEM_WIDTH[fmt]
+    mask = (1 << width) - 1
+    return [(dword >> (width * i)) & mask for i in range(32 // width)]
+
+
+def join_dword(fmt, elems):
+    width = ELEM_WIDTH[fmt]
+    word = 0
+    for i, elem in enumerate(elems):
+        word |= (elem & ((1 << width) - 1)) << (width * i)
+    return word
+
+
+def _decode(form, bits, in_flush):
+    sign = (bits >> (form.width - 1)) & 1
+    exp = (bits >> form.frac_bits) & ((1 << form.exp_bits) - 1)
+    frac = bits & ((1 << form.frac_bits) - 1)
+    exp_max = (1 << form.exp_bits) - 1
+
+    # Specials
+    if form.fn_nan:
+        if exp == exp_max and frac == (1 << form.frac_bits) - 1:
+            return (QNAN, sign, 0, 0)
+    elif exp == exp_max:
+        if frac == 0:
+            return (INF, sign, 0, 0)
+        if frac >> (form.frac_bits - 1):
+            return (QNAN, sign, 0, 0)
+        return (SNAN, sign, 0, 0)
+
+    # Finite and zero
+    if exp == 0:
+        if frac == 0 or in_flush:
+            return (ZERO, sign, 0, 1)
+        return (FINITE, sign, frac, 1)
+    return (FINITE, sign, (1 << form.frac_bits) | frac, exp)
+
+
+@lru_cache(maxsize=None)
+def _decode_table(fmt, in_flush):
+    form = ELEM_FORMATS[fmt]
+    return tuple(_decode(form, bits, in_flush) for bits in range(1 << form.width))
+
+
+def decode_elem(fmt, bits, in_flush):
+    """Element as (kind, sign, significand, exponent field used for scaling)."""
+    return _decode_table(fmt, bool(in_flush))[bits]
+
+
+def decode_fp32(bits, in_flush):
+    return _decode(FP32_FORMAT, bits, in_flush)
+
+
+def product_addend(fmt, da, db):
+    """Exact product of two decoded finite or zero elements as an addend.
+
+    An addend is (sign, significand, field top, significand width), with the
+    value sign * significand * 2^(top - width).
+    """
+    form = ELEM_FORMATS[fmt]
+    return (da[1] ^ db[1], da[2] * db[2], da[3] + db[3] + 2 - 2 * form.bias, 2 * form.frac_bits + 2)
+
+
+def c_addend(dc):
+    return (dc[1], dc[2], dc[3] - 126, 24)
+
+
+def round_fp32(sign, mag, lsb_exp, sticky, out_flush):
+    """Round sign * mag * 2^lsb_exp to FP32 (RNE), returning (bits, flags).
+
+    Tininess is detected before rounding. A set sticky bit makes the result
+    inexact even when the rounding itself is exact.
+    """
+    if mag == 0:
+        return (sign << 31, FLAG_NX if sticky else 0)
+
+    # Unbounded exponent first
+    msb_exp = mag.bit_length() - 1 + lsb_exp
+    tiny = msb_exp < -126
+    keep_lsb = max(msb_exp - 23, -149)
+    shift = keep_lsb - lsb_exp
+    if shift <= 0:
+        sig = mag << -shift
+        dropped = False
+    else:
+        sig = mag >> shift
+        rem = mag & ((1 << shift) - 1)
+        half = 1 << (shift - 1)
+        dropped = rem != 0
+        if rem > half or (rem == half and (sig & 1)):
+            sig += 1
+    if sig >> 24:
+        sig >>= 1
+        keep_lsb += 1
+
+    flags = FLAG_NX if (dropped or sticky) else 0
+    if tiny and flags:
+        flags |= FLAG_UF
+
+    # Range
+    if sig >> 23:
+        biased = keep_lsb + 150
+        if biased >= 255:
+            return ((sign << 31) | FP32_INF, FLAG_OF | FLAG_NX)
+        return ((sign << 31) | (biased << 23) | (sig & 0x7FFFFF), flags)
+    if sig and out_flush:
+        return (sign << 31, flags | FLAG_UF | FLAG_NX)
+    return ((sign << 31) | sig, flags)
+
+
+class StageTrace:
+    """Internal values of one LP stage evaluation, kept for the self-checks."""
+
+    __slots__ = ("special", "addends", "top", "sum", "sticky")
+
+    def __init__(self):
+        self.special = False
+        self.addends = []
+        self.top = None
+        self.sum = 0
+        self.sticky = False
+
+
+def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None):
+    """Fused DPn.5 of one lane for a floating format, returning (bits, flags)."""
+    width = ELEM_WIDTH[fmt]
+    mask = (1 << width) - 1
+    table = _decode_table(fmt, bool(in_flush))
+    da = [table[(a_dword >> shift) & mask] for shift in range(0, 32, width)]
+    db = [table[(b_dword >> shift) & mask] for shift in range(0, 32, width)]
+    dc = decode_fp32(c_bits, in_flush)
+
+    # Specials
+    if dc[0] >= INF or max(d[0] for d in da) >= INF or max(d[0] for d in db) >= INF:
+        if trace is not None:
+            trace.special = True
+        return _lp_special(da, db, dc)
+
+    # Addends, as (sign, significand, field top, significand width)
+    form = ELEM_FORMATS[fmt]
+    top_base = 2 - 2 * form.bias
+    prod_w = 2 * form.frac_bits + 2
+    addends = [(x[1] ^ y[1], x[2] * y[2], x[3] + y[3] + top_base, prod_w) for x, y in zip(da, db)]
+    addends.append(c_addend(dc))
+    if trace is not None:
+        trace.addends = addends
+    live = [t for t in addends if t[1]]
+    if not live:
+        sign = 1 if all(t[0] for t in addends) else 0
+        return (sign << 31, 0)
+
+    # Window and exact signed sum
+    top = max(t[2] for t in live)
+    base = top - LP_WIN
+    total = 0
+    sticky = False
+    for sign, sig, term_top, term_w in live:
+        shift = term_top - term_w - base
+        if shift >= 0:
+            j = sig << shift
+        else:
+            j = sig >> -shift
+            if sig & ((1 << -shift) - 1):
+                j |= 1
+                sticky = True
+        total += -j if sign else j
+    if trace is not None:
+        trace.top = top
+        trace.sum = total
+        trace.sticky = sticky
+        assert abs(total) < 1 << (LP_SUM_W - 1)
+
+    # Round
+    if total == 0:
+        return (0, FLAG_NX if sticky else 0)
+    if total < 0:
+        return round_fp32(1, -total, base, sticky, out_flush)
+    return round_fp32(0, total, base, sticky, out_flush)
+
+
+def _lp_special(da, db, dc):
+    nan = False
+    invalid = False
+    inf_signs = set()
+    for ea, eb in zip(da, db):
+        if ea[0] >= QNAN or eb[0] >= QNAN:
+            nan = True
+            invalid |= ea[0] == SNAN or eb[0] == SNAN
+        elif ea[0] == INF or eb[0] == INF:
+            if ea[0] == ZERO or eb[0] == ZERO:
+                nan = True
+                invalid = True
+            else:
+                inf_signs.add(ea[1] ^ eb[1])
+    if dc[0] >= QNAN:
+        nan = True
+        invalid |= dc[0] == SNAN
+    elif dc[0] == INF:
+        inf_signs.add(dc[1])
+    if not nan and len(inf_signs) == 2:
+        nan = True
+        invalid = True
+    if nan:
+        return (FP32_QNAN, FLAG_NV if invalid else 0)
+    return ((inf_signs.pop() << 31) | FP32_INF, 0)
+
+
+def _int8_elems(dword, signed):
+    elems = split_dword(FMT_INT8, dword)
+    if signed:
+        return [x - 256 if x & 0x80 else x for x in elems]
+    return elems
+
+
+def lp_stage_int8(a_signed, b_signed, a_dword, b_dword, c_bits):
+    a_vals = _int8_elems(a_dword, a_signed)
+    b_vals = _int8_elems(b_dword, b_signed)
+    total = c_bits + sum(x * y for x, y in zip(a_vals, b_vals))
+    return (total & MASK32, 0)
+
+
+# Called with the arguments and the result of every LP stage evaluation
+stage_observer = None
+
+
+def lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, trace=None):
+    """One LP stage for one lane: p = round(sum of n products + c)."""
+    if fmt == FMT_INT8:
+        result = lp_stage_int8(a_signed, b_signed, a_dword, b_dword, c_bits)
+    else:
+        result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace)
+    if stage_observer is not None:
+        stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result)
+    return result
+
+
+def _softfloat_flags():
+    raw = sf.get_exception_flags()
+    flags = 0
+    if raw & sf.ExceptionFlag.INVALID:
+        flags |= FLAG_NV
+    if raw & sf.ExceptionFlag.OVERFLOW:
+        flags |= FLAG_OF
+    if raw & sf.ExceptionFlag.UNDERFLOW:
+        flags |= FLAG_UF
+    if raw & sf.ExceptionFlag.INEXACT:
+        flags |= FLAG_NX
+    return flags
+
+
+def dp_stage(fmt, a_bits, b_bits, c_bits):
+    """One DP stage, fma(a, b, c) in binary64 or binary32 (low half)."""
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
+    sf.set_exception_flags(0)
+    if fmt == FMT_FP64:
+        result = sf.f64_mul_add(
+            sf.Float64.from_bytes(a_bits.to_bytes(8, "big")),
+            sf.Float64.from_bytes(b_bits.to_bytes(8, "big")),
+            sf.Float64.from_bytes(c_bits.to_bytes(8, "big")),
+        )
+        return (int.from_bytes(result.to_bytes(), "big"), _softfloat_flags())
+    result = sf.f32_mul_add(
+        sf.Float32.from_bytes((a_bits & MASK32).to_bytes(4, "big")),
+        sf.Float32.from_bytes((b_bits & MASK32).to_bytes(4, "big")),
+        sf.Float32.from_bytes((c_bits & MASK32).to_bytes(4, "big")),
+    )
+    return (int.from_bytes(result.to_bytes(), "big"), _softfloat_flags())

@@ -1,0 +1,759 @@
+#!/usr/bin/env python3
+"""Vector generator for the Ermine-DPAS cell and top-level testbenches."""
+
+import argparse
+import os
+import random
+import sys
+from fractions import Fraction
+
+import erm_fp as fp
+import erm_model as model
+
+FP32_MAX_EXP = 254
+
+
+def pack(form, sign, exp, frac):
+    return (sign << (form.width - 1)) | (exp << form.frac_bits) | frac
+
+
+def exp_max(form):
+    """Largest biased exponent of a finite value."""
+    if form.fn_nan:
+        return (1 << form.exp_bits) - 1
+    return (1 << form.exp_bits) - 2
+
+
+def frac_max(form, exp):
+    if form.fn_nan and exp == (1 << form.exp_bits) - 1:
+        return (1 << form.frac_bits) - 2
+    return (1 << form.frac_bits) - 1
+
+
+def finite(form, rng, sign, exp):
+    """Finite value with the biased exponent clamped to the normal range."""
+    exp = min(max(exp, 1), exp_max(form))
+    return pack(form, sign, exp, rng.randint(0, frac_max(form, exp)))
+
+
+def denormal(form, rng, sign):
+    return pack(form, sign, 0, rng.randint(1, (1 << form.frac_bits) - 1))
+
+
+def qnan(form, rng, sign):
+    top = (1 << form.exp_bits) - 1
+    if form.fn_nan:
+        return pack(form, sign, top, (1 << form.frac_bits) - 1)
+    low = rng.randint(0, (1 << (form.frac_bits - 1)) - 1)
+    return pack(form, sign, top, (1 << (form.frac_bits - 1)) | low)
+
+
+def snan(form, rng, sign):
+    if form.fn_nan:
+        return qnan(form, rng, sign)
+    top = (1 << form.exp_bits) - 1
+    return pack(form, sign, top, rng.randint(1, (1 << (form.frac_bits - 1)) - 1))
+
+
+def infinity(form, sign):
+    # E4M3 has no infinity, so its largest value stands in
+    if form.fn_nan:
+        return pack(form, sign, exp_max(form), frac_max(form, exp_max(form)))
+    return pack(form, sign, (1 << form.exp_bits) - 1, 0)
+
+
+def largest(form, sign):
+    exp = exp_max(form)
+    return pack(form, sign, exp, frac_max(form, exp))
+
+
+def random_value(form, rng, special_rate=0.08):
+    """One value of a format from a mix weighted towards the corners."""
+    sign = rng.getrandbits(1)
+    pick = rng.random()
+    if pick < special_rate:
+        kind = rng.randrange(4)
+        if kind == 0:
+            return infinity(form, sign)
+        if kind == 1:
+            return qnan(form, rng, sign)
+        if kind == 2:
+            return snan(form, rng, sign)
+        return largest(form, sign)
+    pick = rng.random()
+    if pick < 0.08:
+        return pack(form, sign, 0, 0)
+    if pick < 0.18:
+        return denormal(form, rng, sign)
+    if pick < 0.26:
+        return finite(form, rng, sign, rng.choice((1, 2, exp_max(form), exp_max(form) - 1)))
+    if pick < 0.70:
+        return finite(form, rng, sign, form.bias + rng.randint(-3, 3))
+    return finite(form, rng, sign, rng.randint(1, exp_max(form)))
+
+
+def random_int8_elem(rng):
+    pick = rng.random()
+    if pick < 0.3:
+        return rng.choice((0x00, 0x01, 0x7F, 0x80, 0x81, 0xFF))
+    return rng.getrandbits(8)
+
+
+def random_int32(rng):
+    pick = rng.random()
+    if pick < 0.3:
+        return rng.choice((0, 1, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFF, 0x7FFF0000, 0xFFFF8000))
+    return rng.getrandbits(32)
+
+
+def fp32_exact_bits(value):
+    """FP32 bits of a rational value if it is exactly representable, else None."""
+    if value == 0:
+        return 0
+    sign = 1 if value < 0 else 0
+    mag = abs(value)
+    num, den = mag.numerator, mag.denominator
+    if den & (den - 1):
+        return None
+    lsb_exp = -(den.bit_length() - 1)
+    bits, flags = fp.round_fp32(sign, num, lsb_exp, False, False)
+    if flags:
+        return None
+    return bits
+
+
+def product_value(fmt, a_elem, b_elem):
+    da = fp.decode_elem(fmt, a_elem, False)
+    db = fp.decode_elem(fmt, b_elem, False)
+    sign, sig, top, width = fp.product_addend(fmt, da, db)
+    value = Fraction(sig) * Fraction(2) ** (top - width)
+    return -value if sign else value
+
+
+# Cell scenarios
+def scenario_random(fmt, form, rng, count):
+    a = [random_value(form, rng) for _ in range(count)]
+    b = [random_value(form, rng) for _ in range(count)]
+    return a, b, random_value(fp.FP32_FORMAT, rng, 0.05)
+
+
+def scenario_cluster(fmt, form, rng, count):
+    a = [finite(form, rng, rng.getrandbits(1), form.bias + rng.randint(-2, 2)) for _ in range(count)]
+    b = [finite(form, rng, rng.getrandbits(1), form.bias + rng.randint(-2, 2)) for _ in range(count)]
+    if rng.random() < 0.2:
+        c = pack(fp.FP32_FORMAT, rng.getrandbits(1), 0, 0)
+    else:
+        c = finite(fp.FP32_FORMAT, rng, rng.getrandbits(1), 127 + rng.randint(-3, 4))
+    return a, b, c
+
+
+def scenario_cancel(fmt, form, rng, count):
+    a, b, c = scenario_cluster(fmt, form, rng, count)
+    if rng.random() < 0.5:
+        # Pairwise cancelling products
+        for i in range(0, count, 2):
+            a[i + 1] = a[i] ^ (1 << (form.width - 1))
+            b[i + 1] = b[i]
+        c = pack(fp.FP32_FORMAT, rng.getrandbits(1), 0, 0)
+        return a, b, c
+    # C cancels the product sum
+    total = sum(product_value(fmt, x, y) for x, y in zip(a, b))
+    bits = fp32_exact_bits(-total)
+    if bits is None:
+        return a, b, c
+    return a, b, bits
+
+
+def scenario_infzero(fmt, form, rng, count):
+    a, b, c = scenario_random(fmt, form, rng, count)
+    pos = rng.randrange(count)
+    inf_elem = infinity(form, rng.getrandbits(1))
+    zero_elem = pack(form, rng.getrandbits(1), 0, 0) if rng.random() < 0.6 else denormal(form, rng, rng.getrandbits(1))
+    if rng.getrandbits(1):
+        a[pos], b[pos] = inf_elem, zero_elem
+    else:
+        a[pos], b[pos] = zero_elem, inf_elem
+    return a, b, c
+
+
+def scenario_overflow(fmt, form, rng, count):
+    sign = rng.getrandbits(1)
+    top = exp_max(form)
+    a = [finite(form, rng, sign if rng.random() < 0.8 else rng.getrandbits(1), top - rng.randint(0, 2)) for _ in range(count)]
+    b = [finite(form, rng, 0, top - rng.randint(0, 2)) for _ in range(count)]
+    c = finite(fp.FP32_FORMAT, rng, sign, fp32_top_exp(rng))
+    return a, b, c
+
+
+def fp32_top_exp(rng):
+    return FP32_MAX_EXP - rng.randint(0, 2)
+
+
+def scenario_tiny(fmt, form, rng, count):
+    a = []
+    b = []
+    for i in range(count):
+        sign = rng.getrandbits(1)
+        if fmt == fp.FMT_BF16:
+            # Product exponent near the bottom of the FP32 range
+            target = rng.randint(-160, -118)
+            ea = rng.randint(max(-126, target - 127), min(127, target + 126))
+            eb = target - ea
+            a.append(finite(form, rng, sign, form.bias + ea))
+            b.append(finite(form, rng, rng.getrandbits(1), form.bias + eb))
+        else:
+            a.append(random_value(form, rng, 0.0))
+            b.append(pack(form, rng.getrandbits(1), 0, 0))
+    if fmt != fp.FMT_BF16 and rng.random() < 0.5:
+        a[1] = a[0] ^ (1 << (form.width - 1))
+        b[0] = b[1] = finite(form, rng, 0, form.bias)
+    if rng.random() < 0.6:
+        c = denormal(fp.FP32_FORMAT, rng, rng.getrandbits(1))
+    else:
+        c = finite(fp.FP32_FORMAT, rng, rng.getrandbits(1), rng.randint(1, 3))
+    return a, b, c
+
+
+def scenario_gap(fmt, form, rng, count):
+    a = [finite(form, rng, rng.getrandbits(1), form.bias + rng.randint(-2, 2)) for _ in range(count)]
+    b = [finite(form, rng, rng.getrandbits(1), form.bias + rng.randint(-2, 2)) for _ in range(count)]
+    prod_top = 2
+    gap = rng.choice((46, 47, 48, 49, 50, 60, 80, 120))
+    pick = rng.randrange(3)
+    if pick == 0:
+        # C far above the products
+        c = finite(fp.FP32_FORMAT, rng, rng.getrandbits(1), min(prod_top + 126 + gap, FP32_MAX_EXP))
+    elif pick == 1:
+        # C far below the products
+        c = finite(fp.FP32_FORMAT, rng, rng.getrandbits(1), max(prod_top + 126 - gap, 1))
+    else:
+        # One product far above the rest
+        big = exp_max(form)
+        a[0] = finite(form, rng, rng.getrandbits(1), big)
+        b[0] = finite(form, rng, rng.getrandbits(1), big)
+        for i in range(1, count):
+            a[i] = finite(form, rng, rng.getrandbits(1), rng.randint(1, 3))
+        c = finite(fp.FP32_FORMAT, rng, rng.getrandbits(1), rng.randint(1, 100))
+    return a, b, c
+
+
+def scenario_zeros(fmt, form, rng, count):
+    a = []
+    b = []
+    for _ in range(count):
+        pick = rng.random()
+        if pick < 0.5:
+            a.append(pack(form, rng.getrandbits(1), 0, 0))
+            b.append(random_value(form, rng, 0.0))
+        elif pick < 0.8:
+            a.append(random_value(form, rng, 0.0))
+            b.append(pack(form, rng.getrandbits(1), 0, 0))
+        else:
+            a.append(denormal(form, rng, rng.getrandbits(1)))
+            b.append(denormal(form, rng, rng.getrandbits(1)))
+    if rng.random() < 0.7:
+        c = pack(fp.FP32_FORMAT, rng.getrandbits(1), 0, 0)
+    else:
+        c = denormal(fp.FP32_FORMAT, rng, rng.getrandbits(1))
+    return a, b, c
+
+
+def scenario_denormal(fmt, form, rng, count):
+    a = [denormal(form, rng, rng.getrandbits(1)) if rng.random() < 0.6 else random_value(form, rng, 0.0) for _ in range(count)]
+    b = [denormal(form, rng, rng.getrandbits(1)) if rng.random() < 0.6 else random_value(form, rng, 0.0) for _ in range(count)]
+    c = denormal(fp.FP32_FORMAT, rng, rng.getrandbits(1)) if rng.random() < 0.6 else random_value(fp.FP32_FORMAT, rng, 0.0)
+    return a, b, c
+
+
+SCENARIOS = (
+    (scenario_random, 25),
+    (scenario_cluster, 12),
+    (scenario_cancel, 12),
+    (scenario_infzero, 6),
+    (scenario_overflow, 8),
+    (scenario_tiny, 10),
+    (scenario_gap, 12),
+    (scenario_zeros, 7),
+    (scenario_denormal, 8),
+)
+
+
+def cell_operands(fmt, rng):
+    """One stage's operands (a dword, b dword, c) and modes for one lane."""
+    in_flush = rng.getrandbits(1)
+    out_flush = rng.getrandbits(1)
+    a_signed = rng.getrandbits(1)
+    b_signed = rng.getrandbits(1)
+    if fmt == fp.FMT_INT8:
+        a = fp.join_dword(fmt, [random_int8_elem(rng) for _ in range(4)])
+        b = fp.join_dword(fmt, [random_int8_elem(rng) for _ in range(4)])
+        return (in_flush, out_flush, a_signed, b_signed, a, b, random_int32(rng))
+    form = fp.ELEM_FORMATS[fmt]
+    count = fp.DOT_TERMS[fmt]
+    funcs = [f for f, _ in SCENARIOS]
+    weights = [w for _, w in SCENARIOS]
+    scenario = rng.choices(funcs, weights)[0]
+    a, b, c = scenario(fmt, form, rng, count)
+    return (in_flush, out_flush, a_signed, b_signed, fp.join_dword(fmt, a), fp.join_dword(fmt, b), c)
+
+
+def cell_vectors(fmt_name, seed, count):
+    rng = random.Random(seed)
+    lines = []
+    for _ in range(count):
+        if fmt_name == "mixed":
+            fmt = rng.choice(fp.LP_FORMATS)
+        else:
+            fmt = fp.FMT_CODES[fmt_name]
+        in_flush, out_flush, a_signed, b_signed, a, b, c = cell_operands(fmt, rng)
+        r, flags = fp.lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a, b, c)
+        lines.append(f"{fmt:x} {in_flush} {out_flush} {a_signed} {b_signed} {a:08x} {b:08x} {c:08x} {r:08x} {flags:x}")
+    return lines
+
+
+
+# Top-level operand data
+def moderate_value(form, rng, spread):
+    pick = rng.random()
+    sign = rng.getrandbits(1)
+    if pick < 0.03:
+        return pack(form, sign, 0, 0)
+    if pick < 0.04:
+        return denormal(form, rng, sign)
+    return finite(form, rng, sign, form.bias + rng.randint(-spread, spread))
+
+
+def lp_element(fmt, rng, spicy):
+    if fmt == fp.FMT_INT8:
+        return random_int8_elem(rng)
+    form = fp.ELEM_FORMATS[fmt]
+    if spicy and rng.random() < 0.03:
+        return random_value(form, rng, 0.5)
+    return moderate_value(form, rng, 4 if form.exp_bits > 4 else 2)
+
+
+def lp_c_value(fmt, rng, spicy):
+    if fmt == fp.FMT_INT8:
+        return random_int32(rng)
+    if spicy and rng.random() < 0.05:
+        return random_value(fp.FP32_FORMAT, rng, 0.3)
+    return moderate_value(fp.FP32_FORMAT, rng, 8)
+
+
+def lp_dword(fmt, rng, spicy):
+    width = fp.ELEM_WIDTH[fmt]
+    return fp.join_dword(fmt, [lp_element(fmt, rng, spicy) for _ in range(32 // width)])
+
+
+def pack_words(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= value << (index * width)
+    return word
+
+
+class Item:
+    """One instruction block of a vector file: its command and the packets sent with it."""
+
+    def __init__(self, word, comment=""):
+        self.word = word
+        self.comment = comment
+        self.packets = {"a": [], "b": [], "c": []}
+
+    def add_packet(self, port, tid, rows):
+        beats = [model.Beat(int(i == len(rows) - 1), tid, data) for i, data in enumerate(rows)]
+        self.packets[port].append(beats)
+
+
+def random_operands(fmt, rows, rng, spicy):
+    a_rows = [pack_words([lp_dword(fmt, rng, spicy) for _ in range(8)], 32) for _ in range(rows)]
+    b_beats = [pack_words([lp_dword(fmt, rng, spicy) for _ in range(16)], 32) for _ in range(8)]
+    c_rows = [pack_words([lp_c_value(fmt, rng, spicy) for _ in range(16)], 32) for _ in range(rows)]
+    return a_rows, b_beats, c_rows
+
+
+def good_item(rng, fmt, rows, tag, c_zero=0, spicy=None, comment=""):
+    """A legal instruction with random modes and data."""
+    if spicy is None:
+        spicy = rng.random() < 0.25
+    word = model.encode_command(
+        fmt,
+        rows,
+        tag,
+        in_flush=rng.getrandbits(1),
+        out_flush=rng.getrandbits(1),
+        a_signed=rng.getrandbits(1),
+        b_signed=rng.getrandbits(1),
+        c_zero=c_zero,
+    )
+    item = Item(word, comment)
+    a_rows, b_beats, c_rows = random_operands(fmt, rows, rng, spicy)
+    item.add_packet("a", tag, a_rows)
+    item.add_packet("b", tag, b_beats)
+    if not c_zero:
+        item.add_packet("c", tag, c_rows)
+    return item
+
+
+class TagCounter:
+    def __init__(self, start=0):
+        self.value = start
+
+    def next(self):
+        tag = self.value
+        self.value = (self.value + 1) & 0xFF
+        return tag
+
+
+def random_stream(seed, count, formats, c_zero_rate=0.2, rows=None):
+    rng = random.Random(seed)
+    tags = TagCounter(rng.randrange(256))
+    items = []
+    for _ in range(count):
+        fmt = rng.choice(formats)
+        m = rows if rows else rng.randint(1, 8)
+        c_zero = int(rng.random() < c_zero_rate)
+        items.append(good_item(rng, fmt, m, tags.next(), c_zero))
+    return items
+
+
+# Protocol error stream
+def proto_items(seed):
+    rng = random.Random(seed)
+    tags = TagCounter(0x40)
+    items = []
+
+    def good(count=1, rows=None):
+        for _ in range(count):
+            items.append(good_item(rng, fp.FMT_BF16, rows or rng.randint(1, 4), tags.next(), int(rng.random() < 0.2)))
+
+    def sized(port, tag, item, beats):
+        a_rows, b_beats, c_rows = random_operands(fp.FMT_BF16, 8, rng, False)
+        source = {"a": a_rows, "b": b_beats + b_beats, "c": c_rows}[port]
+        rows = (source * 2)[:beats]
+        item.add_packet(port, tag, rows)
+
+    def operands(item, tag, rows, c_zero, skip=()):
+        for port, count in (("a", rows), ("b", 8), ("c", 0 if c_zero else rows)):
+            if port in skip or count == 0:
+                continue
+            sized(port, tag, item, count)
+
+    good(2)
+
+    # Illegal commands
+    for extra, fmt, c_zero, comment in (
+        (1 << 7, fp.FMT_BF16, 0, "illegal, reserved bit 7"),
+        (0, 5, 0, "illegal, format 5"),
+        (0, fp.FMT_FP64, 1, "illegal, binary64 format in the LP build"),
+        (1 << 13, fp.FMT_INT8, 1, "illegal, reserved bit 13"),
+        (1 << 40, fp.FMT_E4M3, 0, "illegal, reserved bit 40"),
+        (0, 0xF, 0, "illegal, format 15"),
+    ):
+        tag = tags.next()
+        rows = rng.randint(1, 4)
+        item = Item(model.encode_command(fmt, rows, tag, c_zero=c_zero, extra=extra), comment)
+        operands(item, tag, rows, c_zero)
+        items.append(item)
+        good(2)
+
+    # Short and long packets
+    for port in ("a", "b", "c"):
+        for kind in ("short", "long"):
+            tag = tags.next()
+            rows = rng.randint(2, 6) if port != "b" else rng.randint(1, 4)
+            count = 8 if port == "b" else rows
+            beats = rng.randint(1, count - 1) if kind == "short" else count + rng.randint(1, 3)
+            item = Item(model.encode_command(fp.FMT_BF16, rows, tag), f"{port} {kind}, {beats} beats of {count}")
+            operands(item, tag, rows, 0, skip=(port,))
+            sized(port, tag, item, beats)
+            items.append(item)
+            good(2)
+
+    # Long packet of one beat with M = 1
+    tag = tags.next()
+    item = Item(model.encode_command(fp.FMT_BF16, 1, tag), "a long, 2 beats of 1")
+    operands(item, tag, 1, 0, skip=("a",))
+    sized("a", tag, item, 2)
+    items.append(item)
+    good(2)
+
+    # C packet sent for a c_zero command
+    for rows in (2, 5):
+        tag = tags.next()
+        item = Item(model.encode_command(fp.FMT_BF16, rows, tag, c_zero=1), "stray c packet with a c_zero command")
+        operands(item, tag, rows, 1)
+        sized("c", tag, item, rows)
+        items.append(item)
+        good(2)
+
+    # Stray packets with a wrong TID
+    for port in ("a", "b", "c", "a"):
+        tag = tags.next()
+        rows = rng.randint(1, 4)
+        stray_tid = tag ^ 0x80
+        stray_beats = rng.randint(1, 9)
+        item = Item(model.encode_command(fp.FMT_BF16, rows, tag), f"{port} stray, tid {stray_tid:02x}")
+        sized(port, stray_tid, item, stray_beats)
+        operands(item, tag, rows, 0)
+        items.append(item)
+        good(2)
+
+    # Errors back to back
+    tag = tags.next()
+    item = Item(model.encode_command(fp.FMT_BF16, 3, tag, extra=1 << 7), "illegal and a short")
+    operands(item, tag, 3, 0, skip=("a",))
+    sized("a", tag, item, 1)
+    items.append(item)
+    tag = tags.next()
+    item = Item(model.encode_command(fp.FMT_BF16, 2, tag), "b long after a short")
+    operands(item, tag, 2, 0, skip=("b",))
+    sized("b", tag, item, 10)
+    items.append(item)
+    good(4)
+    return items
+
+
+# Directed cases
+def parse_value(fmt, text, is_c):
+    """Bits of a value written in a case file."""
+    text = text.lower()
+    width = 32 if is_c else fp.ELEM_WIDTH[fmt]
+    if text.lstrip("-").startswith("0x"):
+        bits = int(text.lstrip("-"), 16) & ((1 << width) - 1)
+        return bits | (1 << (width - 1)) if text.startswith("-") else bits
+    if fmt == fp.FMT_INT8:
+        value = int(text, 0)
+        return value & (0xFFFFFFFF if is_c else 0xFF)
+    form = fp.FP32_FORMAT if is_c else fp.ELEM_FORMATS[fmt]
+    sign = 1 if text.startswith("-") else 0
+    name = text.lstrip("+-")
+    if name == "inf":
+        if form.fn_nan:
+            raise ValueError(f"{form.name} has no infinity")
+        return infinity(form, sign)
+    if name == "qnan":
+        return qnan(form, random.Random(0), sign)
+    if name == "snan":
+        if form.fn_nan:
+            raise ValueError(f"{form.name} has no signaling NaN")
+        return pack(form, sign, (1 << form.exp_bits) - 1, 1)
+    if name == "max":
+        return largest(form, sign)
+    if name == "min":
+        return pack(form, sign, 1, 0)
+    if name == "denorm":
+        return pack(form, sign, 0, 1)
+    if name == "maxdenorm":
+        return pack(form, sign, 0, (1 << form.frac_bits) - 1)
+    if "p" in name:
+        mantissa, power = name.split("p")
+        value = Fraction(mantissa) * Fraction(2) ** int(power)
+    else:
+        value = Fraction(name)
+    if value == 0:
+        return pack(form, sign, 0, 0)
+    exp = value.numerator.bit_length() - value.denominator.bit_length()
+    while Fraction(2) ** exp > value:
+        exp -= 1
+    while Fraction(2) ** (exp + 1) <= value:
+        exp += 1
+    biased = exp + form.bias
+    if biased >= 1:
+        frac = value / Fraction(2) ** exp - 1
+        scaled = frac * (1 << form.frac_bits)
+        field = biased
+    else:
+        scaled = value / Fraction(2) ** (1 - form.bias) * (1 << form.frac_bits)
+        field = 0
+    if scaled.denominator != 1 or field > exp_max(form) or scaled.numerator > frac_max(form, field):
+        raise ValueError(f"{text} is not exact in {form.name}")
+    return pack(form, sign, field, int(scaled))
+
+
+def index_range(text, limit):
+    if text == "*":
+        return range(limit)
+    if "-" in text:
+        low, high = text.split("-")
+        return range(int(low), int(high) + 1)
+    return [int(text)]
+
+
+class CaseInstr:
+    def __init__(self, label, fmt, rows, modes, rng):
+        self.label = label
+        self.fmt = fmt
+        self.rows = rows
+        self.modes = modes
+        self.per = 32 // fp.ELEM_WIDTH[fmt]
+        self.a = [[[0] * self.per for _ in range(8)] for _ in range(rows)]
+        self.b = [[[0] * self.per for _ in range(16)] for _ in range(8)]
+        self.c = [[0] * 16 for _ in range(rows)]
+        self.rng = rng
+
+    def fill(self, target, text):
+        for elems, is_c in self.cells(target, {}):
+            for index in range(len(elems)):
+                elems[index] = self.value(text, is_c)
+
+    def value(self, text, is_c):
+        if text == "random":
+            if is_c:
+                return lp_c_value(self.fmt, self.rng, False)
+            return lp_element(self.fmt, self.rng, False)
+        return parse_value(self.fmt, text, is_c)
+
+    def cells(self, target, where):
+        """Element lists selected by row, stage and lane."""
+        rows = index_range(where.get("row", "*"), self.rows)
+        stages = index_range(where.get("stage", "*"), 8)
+        lanes = index_range(where.get("lane", "*"), 16)
+        if target == "a":
+            return [(self.a[r][s], False) for r in rows for s in stages]
+        if target == "b":
+            return [(self.b[s][l], False) for s in stages for l in lanes]
+        return [(self.c[r], True) for r in rows]
+
+    def set(self, target, where, text):
+        elems = index_range(where.get("elem", "*"), self.per)
+        lanes = index_range(where.get("lane", "*"), 16)
+        for cell, is_c in self.cells(target, where):
+            for index in lanes if is_c else elems:
+                cell[index] = self.value(text, is_c)
+
+    def join(self, elems):
+        return fp.join_dword(self.fmt, elems)
+
+    def item(self, tag):
+        modes = {name: 1 for name in self.modes}
+        word = model.encode_command(self.fmt, self.rows, tag, **modes)
+        item = Item(word, self.label)
+        join = self.join
+        item.add_packet("a", tag, [pack_words([join(e) for e in row], 32) for row in self.a])
+        item.add_packet("b", tag, [pack_words([join(e) for e in beat], 32) for beat in self.b])
+        if not modes.get("c_zero"):
+            item.add_packet("c", tag, [pack_words(row, 32) for row in self.c])
+        return item
+
+
+MODE_NAMES = ("in_flush", "out_flush", "a_signed", "b_signed", "c_zero")
+
+
+def parse_cases(path, seed):
+    """Instructions of a directed case file."""
+    rng = random.Random(seed)
+    instrs = []
+    current = None
+    with open(path, encoding="ascii") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].split()
+            if not line:
+                continue
+            try:
+                keyword = line[0]
+                if keyword == "instr":
+                    opts = dict(word.split("=", 1) for word in line[2:] if "=" in word)
+                    modes = [word for word in line[2:] if "=" not in word]
+                    for mode in modes:
+                        if mode not in MODE_NAMES:
+                            raise ValueError(f"unknown mode {mode}")
+                    current = CaseInstr(line[1], fp.FMT_CODES[opts.get("fmt", "bf16")], int(opts.get("rows", "1")), modes, rng)
+                    instrs.append(current)
+                elif keyword == "fill":
+                    current.fill(line[1], line[2])
+                elif keyword == "set":
+                    where = dict(word.split("=", 1) for word in line[2:-1])
+                    current.set(line[1], where, line[-1])
+                else:
+                    raise ValueError(f"unknown keyword {keyword}")
+            except (ValueError, KeyError, IndexError, AttributeError) as error:
+                raise SystemExit(f"{path}:{number}: {error}") from error
+    return instrs
+
+
+def directed_items(path, seed):
+    tags = TagCounter(0x10)
+    return [instr.item(tags.next()) for instr in parse_cases(path, seed)]
+
+
+# Vector files
+def vec_lines(name, items, geometry=None):
+    geometry = geometry or model.Geometry()
+    streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
+    outcomes, proto, leftovers = model.run([item.word for item in items], streams["a"], streams["b"], streams["c"], geometry)
+    for port, count in leftovers.items():
+        if count:
+            raise SystemExit(f"{name}: {count} packet(s) left unconsumed on port {port}")
+    digits = {"a": geometry.a_w // 4, "b": 128, "c": geometry.c_w // 4}
+    lines = [f"T {name}", f"# PROTO_STATUS {proto:03x}"]
+    for item, outcome in zip(items, outcomes):
+        lines.append(f"I {item.word:016x}")
+        notes = [item.comment] if item.comment else []
+        notes += [note for note in outcome.notes if note not in notes]
+        for note in notes:
+            lines.append(f"# {note}")
+        for port in "abc":
+            for packet in item.packets[port]:
+                for beat in packet:
+                    lines.append(f"{port.upper()} {beat.tlast} {beat.tid:02x} {beat.data:0{digits[port]}x}")
+        for beat in outcome.beats:
+            lines.append(f"R {beat.tlast} {beat.tuser:04x} {beat.data:0128x}")
+    return lines
+
+
+def repo_root():
+    return os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+
+def top_items(test, seed):
+    formats_lp = [f for f in fp.LP_FORMATS]
+    if test == "bf16_directed":
+        return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "bf16_directed.txt"), seed)
+    if test == "bf16_random":
+        return random_stream(seed, 200, [fp.FMT_BF16])
+    if test == "bf16_stall":
+        return random_stream(seed + 1000, 150, [fp.FMT_BF16])
+    if test == "fmt_random":
+        return random_stream(seed + 2000, 200, formats_lp)
+    if test == "proto_errors":
+        return proto_items(seed + 3000)
+    if test == "reset_traffic":
+        return random_stream(seed + 4000, 100, [fp.FMT_BF16])
+    if test == "rate":
+        return random_stream(seed + 5000, 1000, [fp.FMT_BF16], c_zero_rate=0.0, rows=8)
+    raise SystemExit(f"unknown test {test}")
+
+
+TOP_TESTS = ("bf16_directed", "bf16_random", "bf16_stall", "fmt_random", "proto_errors", "reset_traffic", "rate")
+
+
+def write_lines(path, lines):
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines))
+        handle.write("\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    cell = sub.add_parser("cell", help="single-stage vectors for the LP cell")
+    cell.add_argument("--seed", type=int, default=1)
+    cell.add_argument("--count", type=int, default=20000)
+    cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "mixed"], default="mixed")
+    cell.add_argument("--out", required=True)
+    top = sub.add_parser("top", help="top-level vector file")
+    top.add_argument("--test", choices=TOP_TESTS, required=True)
+    top.add_argument("--seed", type=int, default=1)
+    top.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+
+    if args.command == "cell":
+        write_lines(args.out, cell_vectors(args.fmt, args.seed, args.count))
+    else:
+        write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,270 @@
+"""Transaction-level reference model of one Ermine-DPAS instruction stream."""
+
+import erm_fp as fp
+
+VARIANT_LP = 0
+VARIANT_DP = 1
+
+# Command word fields
+CMD_RSVD_MASK = 0xFFFFFFFFFF00E080
+CMD_INFLUSH_BIT = 8
+CMD_OUTFLUSH_BIT = 9
+CMD_ASIGNED_BIT = 10
+CMD_BSIGNED_BIT = 11
+CMD_CZERO_BIT = 12
+CMD_TAG_LSB = 16
+
+# Result TUSER fields
+RU_POISON_BIT = 0
+RU_FLAGS_LSB = 1
+RU_ROW_LSB = 5
+RU_TAG_LSB = 8
+
+# PROTO_STATUS bits
+PE_ILLEGAL = 0
+PE_SHORT = {"a": 1, "b": 4, "c": 7}
+PE_LONG = {"a": 2, "b": 5, "c": 8}
+PE_STRAY = {"a": 3, "b": 6, "c": 9}
+
+STAGES = 8
+
+
+class Geometry:
+    """Build parameters that shape the beats."""
+
+    def __init__(self, variant=VARIANT_LP, lanes=None, stages=STAGES):
+        self.variant = variant
+        self.lanes = lanes if lanes is not None else (16 if variant == VARIANT_LP else 4)
+        self.stages = stages
+        self.lane_w = 32 if variant == VARIANT_LP else 64
+        self.a_w = 256 if variant == VARIANT_LP else 512
+        self.c_w = 512 if variant == VARIANT_LP else 256
+        self.b_beats = 8 if variant == VARIANT_LP else 4
+        self.formats = fp.LP_FORMATS if variant == VARIANT_LP else fp.DP_FORMATS
+
+
+class Command:
+    """Decoded command word."""
+
+    def __init__(self, word, geometry):
+        self.word = word
+        self.fmt = word & 0xF
+        self.rep = (word >> 4) & 0x7
+        self.rows = self.rep + 1
+        self.in_flush = (word >> CMD_INFLUSH_BIT) & 1
+        self.out_flush = (word >> CMD_OUTFLUSH_BIT) & 1
+        self.a_signed = (word >> CMD_ASIGNED_BIT) & 1
+        self.b_signed = (word >> CMD_BSIGNED_BIT) & 1
+        self.c_zero = (word >> CMD_CZERO_BIT) & 1
+        self.tag = (word >> CMD_TAG_LSB) & 0xFF
+        self.illegal = bool(word & CMD_RSVD_MASK) or self.fmt not in geometry.formats
+
+    def beats(self, port, geometry):
+        """Beat count of one operand packet, or 0 when none is sent."""
+        if port == "b":
+            return geometry.b_beats
+        if port == "c" and self.c_zero:
+            return 0
+        return self.rows
+
+
+def encode_command(fmt, rows, tag, in_flush=0, out_flush=0, a_signed=0, b_signed=0, c_zero=0, extra=0):
+    word = (fmt & 0xF) | ((rows - 1) << 4)
+    word |= in_flush << CMD_INFLUSH_BIT
+    word |= out_flush << CMD_OUTFLUSH_BIT
+    word |= a_signed << CMD_ASIGNED_BIT
+    word |= b_signed << CMD_BSIGNED_BIT
+    word |= c_zero << CMD_CZERO_BIT
+    word |= (tag & 0xFF) << CMD_TAG_LSB
+    return word | extra
+
+
+class Beat:
+    __slots__ = ("tlast", "tid", "data")
+
+    def __init__(self, tlast, tid, data):
+        self.tlast = tlast
+        self.tid = tid
+        self.data = data
+
+
+def split_packets(beats):
+    """Group a port's beats into packets ending on TLAST."""
+    packets = []
+    current = []
+    for beat in beats:
+        current.append(beat)
+        if beat.tlast:
+            packets.append(current)
+            current = []
+    return packets, current
+
+
+class PortFramer:
+    """Operand port framing: strays, short and long packets."""
+
+    def __init__(self, port, beats):
+        self.port = port
+        self.packets, self.tail = split_packets(beats)
+        self.next = 0
+        self.events = 0
+        self.log = []
+
+    def take(self, tag, count):
+        """Rows of the packet for a slot with this tag, and whether it was bad."""
+        while True:
+            if self.next >= len(self.packets):
+                raise ValueError(f"port {self.port}: no packet left for tag {tag:02x}")
+            packet = self.packets[self.next]
+            self.next += 1
+            if packet[0].tid == tag:
+                break
+            self.events |= 1 << PE_STRAY[self.port]
+            self.log.append(f"{self.port} stray tid {packet[0].tid:02x} for tag {tag:02x}")
+        rows = [beat.data for beat in packet[:count]]
+        bad = False
+        if len(packet) < count:
+            self.events |= 1 << PE_SHORT[self.port]
+            self.log.append(f"{self.port} short {len(packet)} of {count} for tag {tag:02x}")
+            rows += [None] * (count - len(packet))
+            bad = True
+        elif len(packet) > count:
+            self.events |= 1 << PE_LONG[self.port]
+            self.log.append(f"{self.port} long {len(packet)} of {count} for tag {tag:02x}")
+            bad = True
+        return rows, bad
+
+    def leftover(self):
+        return len(self.packets) - self.next + (1 if self.tail else 0)
+
+
+def field(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def lp_row(cmd, geometry, a_row, b_beats, c_row):
+    """One result row of the LP array: lane values and the row's flags."""
+    lanes = []
+    flags = 0
+    for lane in range(geometry.lanes):
+        partial = 0 if cmd.c_zero else field(c_row, lane, 32)
+        for stage in range(geometry.stages):
+            partial, stage_flags = fp.lp_stage(
+                cmd.fmt,
+                cmd.in_flush,
+                cmd.out_flush,
+                cmd.a_signed,
+                cmd.b_signed,
+                field(a_row, stage, 32),
+                field(b_beats[stage], lane, 32),
+                partial,
+            )
+            flags |= stage_flags
+        lanes.append(partial)
+    return lanes, flags
+
+
+def dp_b_value(b_beats, stage, lane):
+    return field(b_beats[stage // 2], lane + 4 * (stage % 2), 64)
+
+
+def dp_row(cmd, geometry, a_row, b_beats, c_row):
+    """One result row of the DP array (binary32 in the low half of a lane)."""
+    lanes = []
+    flags = 0
+    for lane in range(geometry.lanes):
+        partial = 0 if cmd.c_zero else field(c_row, lane, 64)
+        for stage in range(geometry.stages):
+            partial, stage_flags = fp.dp_stage(cmd.fmt, field(a_row, stage, 64), dp_b_value(b_beats, stage, lane), partial)
+            flags |= stage_flags
+        lanes.append(partial)
+    return lanes, flags
+
+
+class ResultBeat:
+    __slots__ = ("tlast", "tuser", "data")
+
+    def __init__(self, tlast, tuser, data):
+        self.tlast = tlast
+        self.tuser = tuser
+        self.data = data
+
+
+class Outcome:
+    """Expected result of one instruction."""
+
+    def __init__(self, cmd):
+        self.cmd = cmd
+        self.beats = []
+        self.poisoned = False
+        self.notes = []
+
+
+def pack_lanes(values, width):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= value << (lane * width)
+    return word
+
+
+def run(words, a_beats, b_beats, c_beats, geometry=None):
+    """Expected result beats of a command stream and its operand streams.
+
+    Returns the per-instruction outcomes, the expected PROTO_STATUS bits, and
+    the number of packets left unconsumed on each port.
+    """
+    geometry = geometry or Geometry()
+    framers = {
+        "a": PortFramer("a", a_beats),
+        "b": PortFramer("b", b_beats),
+        "c": PortFramer("c", c_beats),
+    }
+    row_func = lp_row if geometry.variant == VARIANT_LP else dp_row
+    lane_w = geometry.lane_w
+    outcomes = []
+    proto = 0
+    for word in words:
+        cmd = Command(word, geometry)
+        outcome = Outcome(cmd)
+        operands = {}
+        poison = cmd.illegal
+        if cmd.illegal:
+            proto |= 1 << PE_ILLEGAL
+            outcome.notes.append("illegal command")
+
+        # Operand packets
+        for port in ("a", "b", "c"):
+            count = cmd.beats(port, geometry)
+            if count == 0:
+                operands[port] = None
+                continue
+            before = len(framers[port].log)
+            rows, bad = framers[port].take(cmd.tag, count)
+            outcome.notes.extend(framers[port].log[before:])
+            operands[port] = rows
+            poison |= bad
+
+        # Rows
+        flags = 0
+        for row in range(cmd.rows):
+            if poison:
+                data = 0
+                row_poison = 1
+            else:
+                c_row = None if cmd.c_zero else operands["c"][row]
+                lanes, row_flags = row_func(cmd, geometry, operands["a"][row], operands["b"], c_row)
+                data = pack_lanes(lanes, lane_w)
+                flags |= row_flags
+                row_poison = 0
+            tuser = row_poison << RU_POISON_BIT
+            tuser |= flags << RU_FLAGS_LSB
+            tuser |= row << RU_ROW_LSB
+            tuser |= cmd.tag << RU_TAG_LSB
+            outcome.beats.append(ResultBeat(int(row == cmd.rows - 1), tuser, data))
+        outcome.poisoned = poison
+        outcomes.append(outcome)
+
+    for framer in framers.values():
+        proto |= framer.events
+    leftovers = {port: framer.leftover() for port, framer in framers.items()}
+    return outcomes, proto, leftovers
