@@ -1,3 +1,7 @@
+// Operand staging for the three operand ports. Beats pass a skid buffer and
+// the framing check, A and C rows are written to their hold RAMs, and B beats
+// go out registered to the held B stores of the stages. Rows are read back
+// with the issue address and delayed to their cycles at stage 0.
 module erm_stage_buf #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -13,21 +17,21 @@ module erm_stage_buf #(
     output wire           s_a_tready,
     input  wire [A_W-1:0] s_a_tdata,
     input  wire           s_a_tlast,
-    input  wire [7:0]     s_a_tid,
+    input  wire [    7:0] s_a_tid,
 
     // B port
     input  wire         s_b_tvalid,
     output wire         s_b_tready,
     input  wire [511:0] s_b_tdata,
     input  wire         s_b_tlast,
-    input  wire [7:0]   s_b_tid,
+    input  wire [  7:0] s_b_tid,
 
     // C port
     input  wire           s_c_tvalid,
     output wire           s_c_tready,
     input  wire [C_W-1:0] s_c_tdata,
     input  wire           s_c_tlast,
-    input  wire [7:0]     s_c_tid,
+    input  wire [    7:0] s_c_tid,
 
     // Fill pointers
     input  wire       seq_afill_valid,
@@ -51,10 +55,10 @@ module erm_stage_buf #(
 
     // Held B write
     output wire         sbuf_bwr_valid,
-    output wire [3:0]   sbuf_bwr_slot,
-    output wire [2:0]   sbuf_bwr_beat,
+    output wire [  3:0] sbuf_bwr_slot,
+    output wire [  2:0] sbuf_bwr_beat,
     output wire [511:0] sbuf_bwr_data,
-    output wire [63:0]  sbuf_bwr_par,
+    output wire [ 63:0] sbuf_bwr_par,
 
     // Hold RAM read, cycle t0
     input wire       seq_iss_valid,
@@ -63,13 +67,286 @@ module erm_stage_buf #(
     input wire       seq_iss_czero,
 
     // Stage 0 operands: A at t0 + 2, C at t0 + 2 + M_LAT
-    output wire [A_W-1:0]               sbuf_a_row,
-    output wire [A_W/8-1:0]             sbuf_apar_row,
-    output wire [LANES*LANE_W-1:0]   sbuf_c_row,
+    output wire [           A_W-1:0] sbuf_a_row,
+    output wire [         A_W/8-1:0] sbuf_apar_row,
+    output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
     // Protocol error events
     output wire [9:0] sbuf_pe_evt
 );
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam integer AP_W = A_W / 8;
+  localparam integer A_ROW_W = A_W + AP_W;
+  localparam integer P_W = LANES * LANE_W;
+  localparam integer PP_W = P_W / 8;
+  localparam integer C_ROW_W = P_W + PP_W;
+  localparam integer CP_W = C_W / 8;
+  localparam integer BP_W = ERM_B_W / 8;
+
+  reg                          sbuf_run_q;
+
+  // Port outputs
+  wire                         sbuf_a_write;
+  wire [        ERM_ROW_W-1:0] sbuf_a_beat;
+  wire [              A_W-1:0] sbuf_a_data;
+  wire [             AP_W-1:0] sbuf_a_par;
+  wire                         sbuf_a_short;
+  wire                         sbuf_a_long;
+  wire                         sbuf_a_stray;
+  wire                         sbuf_b_write;
+  wire [        ERM_ROW_W-1:0] sbuf_b_beat;
+  wire [          ERM_B_W-1:0] sbuf_b_data;
+  wire [             BP_W-1:0] sbuf_b_par;
+  wire                         sbuf_b_short;
+  wire                         sbuf_b_long;
+  wire                         sbuf_b_stray;
+  wire                         sbuf_c_write;
+  wire [        ERM_ROW_W-1:0] sbuf_c_beat;
+  wire [              C_W-1:0] sbuf_c_data;
+  wire [             CP_W-1:0] sbuf_c_par;
+  wire                         sbuf_c_short;
+  wire                         sbuf_c_long;
+  wire                         sbuf_c_stray;
+
+  // Hold RAMs
+  wire [      ERM_HOLD_AW-1:0] sbuf_a_waddr;
+  wire [          A_ROW_W-1:0] sbuf_a_wdata;
+  wire [      ERM_HOLD_AW-1:0] sbuf_c_waddr;
+  wire [          C_ROW_W-1:0] sbuf_c_wdata;
+  wire [      ERM_HOLD_AW-1:0] sbuf_raddr;
+  wire                         sbuf_c_re;
+  wire [          A_ROW_W-1:0] sbuf_a_rdata;
+  wire [          C_ROW_W-1:0] sbuf_c_rdata;
+
+  // Read pipeline
+  reg                          sbuf_rd_valid_q;
+  reg                          sbuf_rd_czero_q;
+  reg  [          A_ROW_W-1:0] sbuf_a_row_q;
+  reg  [            M_LAT-1:0] sbuf_c_valid_q;
+  reg  [(M_LAT+1)*C_ROW_W-1:0] sbuf_c_pipe_q;
+
+  // Held B write
+  reg                          sbuf_bwr_valid_q;
+  reg  [       ERM_SLOT_W-1:0] sbuf_bwr_slot_q;
+  reg  [        ERM_ROW_W-1:0] sbuf_bwr_beat_q;
+  reg  [          ERM_B_W-1:0] sbuf_bwr_data_q;
+  reg  [             BP_W-1:0] sbuf_bwr_par_q;
+
+  reg  [         ERM_PE_W-1:0] sbuf_pe_q;
+
+  // Ready outputs stay low in the cycle the reset is released
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_run_q <= 1'b0;
+    end else begin
+      sbuf_run_q <= 1'b1;
+    end
+  end
+
+  // Operand ports
+  erm_stage_buf_port #(
+      .DATA_W(A_W)
+  ) u_a_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_run       (sbuf_run_q),
+      .port_in_valid  (s_a_tvalid),
+      .port_in_ready  (s_a_tready),
+      .port_in_data   (s_a_tdata),
+      .port_in_last   (s_a_tlast),
+      .port_in_id     (s_a_tid),
+      .port_fill_valid(seq_afill_valid),
+      .port_fill_tag  (seq_afill_tag),
+      .port_fill_beats(seq_afill_beats),
+      .port_write     (sbuf_a_write),
+      .port_beat      (sbuf_a_beat),
+      .port_data      (sbuf_a_data),
+      .port_par       (sbuf_a_par),
+      .port_done      (sbuf_adone),
+      .port_bad       (sbuf_abad),
+      .port_short     (sbuf_a_short),
+      .port_long      (sbuf_a_long),
+      .port_stray     (sbuf_a_stray)
+  );
+
+  erm_stage_buf_port #(
+      .DATA_W(ERM_B_W)
+  ) u_b_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_run       (sbuf_run_q),
+      .port_in_valid  (s_b_tvalid),
+      .port_in_ready  (s_b_tready),
+      .port_in_data   (s_b_tdata),
+      .port_in_last   (s_b_tlast),
+      .port_in_id     (s_b_tid),
+      .port_fill_valid(seq_bfill_valid),
+      .port_fill_tag  (seq_bfill_tag),
+      .port_fill_beats(seq_bfill_beats),
+      .port_write     (sbuf_b_write),
+      .port_beat      (sbuf_b_beat),
+      .port_data      (sbuf_b_data),
+      .port_par       (sbuf_b_par),
+      .port_done      (sbuf_bdone),
+      .port_bad       (sbuf_bbad),
+      .port_short     (sbuf_b_short),
+      .port_long      (sbuf_b_long),
+      .port_stray     (sbuf_b_stray)
+  );
+
+  erm_stage_buf_port #(
+      .DATA_W(C_W)
+  ) u_c_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_run       (sbuf_run_q),
+      .port_in_valid  (s_c_tvalid),
+      .port_in_ready  (s_c_tready),
+      .port_in_data   (s_c_tdata),
+      .port_in_last   (s_c_tlast),
+      .port_in_id     (s_c_tid),
+      .port_fill_valid(seq_cfill_valid),
+      .port_fill_tag  (seq_cfill_tag),
+      .port_fill_beats(seq_cfill_beats),
+      .port_write     (sbuf_c_write),
+      .port_beat      (sbuf_c_beat),
+      .port_data      (sbuf_c_data),
+      .port_par       (sbuf_c_par),
+      .port_done      (sbuf_cdone),
+      .port_bad       (sbuf_cbad),
+      .port_short     (sbuf_c_short),
+      .port_long      (sbuf_c_long),
+      .port_stray     (sbuf_c_stray)
+  );
+
+  // Hold RAM writes, row address is slot * 8 + beat
+  assign sbuf_a_waddr = {seq_afill_slot, sbuf_a_beat};
+  assign sbuf_a_wdata = {sbuf_a_par, sbuf_a_data};
+  assign sbuf_c_waddr = {seq_cfill_slot, sbuf_c_beat};
+  assign sbuf_c_wdata = {sbuf_c_par[PP_W-1:0], sbuf_c_data[P_W-1:0]};
+
+  // Hold RAM reads at t0
+  assign sbuf_raddr   = {seq_iss_slot, seq_iss_row};
+  assign sbuf_c_re    = seq_iss_valid & ~seq_iss_czero;
+
+  erm_ram_1r1w #(
+      .DEPTH(ERM_HOLD_ROWS),
+      .WIDTH(A_ROW_W),
+      .AW   (ERM_HOLD_AW)
+  ) u_a_ram (
+      .clk      (clk),
+      .ram_we   (sbuf_a_write),
+      .ram_waddr(sbuf_a_waddr),
+      .ram_wdata(sbuf_a_wdata),
+      .ram_re   (seq_iss_valid),
+      .ram_raddr(sbuf_raddr),
+      .ram_rdata(sbuf_a_rdata)
+  );
+
+  erm_ram_1r1w #(
+      .DEPTH(ERM_HOLD_ROWS),
+      .WIDTH(C_ROW_W),
+      .AW   (ERM_HOLD_AW)
+  ) u_c_ram (
+      .clk      (clk),
+      .ram_we   (sbuf_c_write),
+      .ram_waddr(sbuf_c_waddr),
+      .ram_wdata(sbuf_c_wdata),
+      .ram_re   (sbuf_c_re),
+      .ram_raddr(sbuf_raddr),
+      .ram_rdata(sbuf_c_rdata)
+  );
+
+  // Read valid pipeline, t0 + 1 onwards
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_rd_valid_q <= 1'b0;
+      sbuf_c_valid_q  <= {M_LAT{1'b0}};
+    end else begin
+      sbuf_rd_valid_q <= seq_iss_valid;
+      sbuf_c_valid_q  <= {sbuf_c_valid_q[M_LAT-2:0], sbuf_rd_valid_q};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_iss_valid) begin
+      sbuf_rd_czero_q <= seq_iss_czero;
+    end
+  end
+
+  // A row at t0 + 2
+  always @(posedge clk) begin
+    if (sbuf_rd_valid_q) begin
+      sbuf_a_row_q <= sbuf_a_rdata;
+    end
+  end
+
+  // C row at t0 + 2 + M_LAT, zero with zero parity for C = 0
+  always @(posedge clk) begin : p_c_delay
+    integer delay_idx;
+    if (sbuf_rd_valid_q) begin
+      sbuf_c_pipe_q[0+:C_ROW_W] <= sbuf_rd_czero_q ? {C_ROW_W{1'b0}} : sbuf_c_rdata;
+    end
+    for (delay_idx = 1; delay_idx <= M_LAT; delay_idx = delay_idx + 1) begin
+      if (sbuf_c_valid_q[delay_idx-1]) begin
+        sbuf_c_pipe_q[delay_idx*C_ROW_W+:C_ROW_W] <= sbuf_c_pipe_q[(delay_idx-1)*C_ROW_W+:C_ROW_W];
+      end
+    end
+  end
+
+  assign sbuf_a_row = sbuf_a_row_q[A_W-1:0];
+  assign sbuf_apar_row = sbuf_a_row_q[A_W+:AP_W];
+  assign sbuf_c_row = sbuf_c_pipe_q[M_LAT*C_ROW_W+:P_W];
+  assign sbuf_cpar_row = sbuf_c_pipe_q[M_LAT*C_ROW_W+P_W+:PP_W];
+
+  // Held B write, registered once to reach every stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_bwr_valid_q <= 1'b0;
+    end else begin
+      sbuf_bwr_valid_q <= sbuf_b_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sbuf_b_write) begin
+      sbuf_bwr_slot_q <= seq_bfill_slot;
+      sbuf_bwr_beat_q <= sbuf_b_beat;
+      sbuf_bwr_data_q <= sbuf_b_data;
+      sbuf_bwr_par_q  <= sbuf_b_par;
+    end
+  end
+
+  assign sbuf_bwr_valid = sbuf_bwr_valid_q;
+  assign sbuf_bwr_slot  = sbuf_bwr_slot_q;
+  assign sbuf_bwr_beat  = sbuf_bwr_beat_q;
+  assign sbuf_bwr_data  = sbuf_bwr_data_q;
+  assign sbuf_bwr_par   = sbuf_bwr_par_q;
+
+  // Protocol events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_pe_q <= {ERM_PE_W{1'b0}};
+    end else begin
+      sbuf_pe_q <= {ERM_PE_W{1'b0}};
+      sbuf_pe_q[ERM_PE_A_SHORT] <= sbuf_a_short;
+      sbuf_pe_q[ERM_PE_A_LONG] <= sbuf_a_long;
+      sbuf_pe_q[ERM_PE_A_STRAY] <= sbuf_a_stray;
+      sbuf_pe_q[ERM_PE_B_SHORT] <= sbuf_b_short;
+      sbuf_pe_q[ERM_PE_B_LONG] <= sbuf_b_long;
+      sbuf_pe_q[ERM_PE_B_STRAY] <= sbuf_b_stray;
+      sbuf_pe_q[ERM_PE_C_SHORT] <= sbuf_c_short;
+      sbuf_pe_q[ERM_PE_C_LONG] <= sbuf_c_long;
+      sbuf_pe_q[ERM_PE_C_STRAY] <= sbuf_c_stray;
+    end
+  end
+
+  assign sbuf_pe_evt = sbuf_pe_q;
 
 endmodule

@@ -1,0 +1,916 @@
+// Unit testbench for erm_stage_buf and erm_bhold
+
+// The monitor keeps its own bookkeeping in blocking assignments.
+// verilator lint_off BLKSEQ
+
+module tb_stage_buf;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam int VARIANT = ERM_VARIANT_LP;
+  localparam int LANES = ERM_LANES_LP;
+  localparam int LANE_W = 32;
+  localparam int A_W = ERM_A_W_LP;
+  localparam int C_W = ERM_C_W_LP;
+  localparam int P_W = LANES * LANE_W;
+  localparam int PP_W = P_W / 8;
+  localparam int M_LAT = ERM_M_LAT_LP;
+  localparam int B_BEATS = ERM_B_BEATS_LP;
+
+  // Held B stores: LP stages 0 to 7, then two DP stages that share B beat 2
+  localparam int LP_STORES = 8;
+  localparam int DP_STORES = 2;
+  localparam int DP_FIRST_STAGE = 4;
+  localparam int STORES = LP_STORES + DP_STORES;
+  localparam int DP_LANES = ERM_LANES_DP;
+  localparam int DP_LANE_W = 64;
+  localparam int DP_P_W = DP_LANES * DP_LANE_W;
+
+  localparam int PORTS = 3;
+  localparam int PORT_A = 0;
+  localparam int PORT_B = 1;
+  localparam int PORT_C = 2;
+
+  localparam int EV_OK = 0;
+  localparam int EV_SHORT = 1;
+  localparam int EV_LONG = 2;
+  localparam int EV_STRAY = 3;
+
+  localparam int PHASES = 200;
+  localparam int PHASE_TIMEOUT = 4000;
+  localparam int WATCHDOG = 300000;
+  localparam int HIST = 2 + M_LAT + 1;
+
+  typedef struct packed {
+    logic [511:0] data;
+    logic         last;
+    logic [7:0]   id;
+  } beat_t;
+
+  typedef struct packed {
+    logic [3:0]  slot;
+    logic [7:0]  tag;
+    logic [3:0]  beats;
+    logic [31:0] due;
+  } fill_t;
+
+  typedef struct packed {
+    logic [1:0] kind;
+    logic [3:0] slot;
+  } event_t;
+
+  typedef struct packed {
+    logic [3:0]   slot;
+    logic [2:0]   beat;
+    logic [511:0] data;
+  } bwrite_t;
+
+  typedef struct packed {
+    logic [3:0] slot;
+    logic [2:0] row;
+    logic       czero;
+  } issue_t;
+
+  typedef struct packed {
+    logic [3:0] slot;
+    logic       bank;
+  } preload_t;
+
+  // Clock and reset
+  logic clk;
+  logic rst_pin_n;
+  wire  rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reset release two edges after the pin rises, as at the top level. The
+  // checkers also sample it, which Verilator reports as a mixed use.
+  // verilator lint_off SYNCASYNCNET
+  logic rst_meta;
+  logic rst_sync;
+  // verilator lint_on SYNCASYNCNET
+
+  always @(posedge clk or negedge rst_pin_n) begin
+    if (!rst_pin_n) begin
+      rst_meta <= 1'b0;
+      rst_sync <= 1'b0;
+    end else begin
+      rst_meta <= 1'b1;
+      rst_sync <= rst_meta;
+    end
+  end
+
+  assign rst_n = rst_sync;
+
+  // Stream drivers
+  logic                            drv_valid      [ PORTS];
+  logic [       511:0]             drv_data       [ PORTS];
+  logic                            drv_last       [ PORTS];
+  logic [         7:0]             drv_id         [ PORTS];
+  wire                             drv_ready      [ PORTS];
+
+  // Fill pointer model
+  logic                            fill_valid     [ PORTS];
+  logic [         3:0]             fill_slot      [ PORTS];
+  logic [         7:0]             fill_tag       [ PORTS];
+  logic [         3:0]             fill_beats     [ PORTS];
+  wire                             port_done      [ PORTS];
+  wire                             port_bad       [ PORTS];
+
+  // Issue model
+  logic                            iss_valid;
+  logic [         3:0]             iss_slot;
+  logic [         2:0]             iss_row;
+  logic                            iss_czero;
+
+  // Design outputs
+  wire                             sbuf_bwr_valid;
+  wire  [         3:0]             sbuf_bwr_slot;
+  wire  [         2:0]             sbuf_bwr_beat;
+  wire  [       511:0]             sbuf_bwr_data;
+  wire  [        63:0]             sbuf_bwr_par;
+  wire  [     A_W-1:0]             sbuf_a_row;
+  wire  [   A_W/8-1:0]             sbuf_apar_row;
+  wire  [     P_W-1:0]             sbuf_c_row;
+  wire  [    PP_W-1:0]             sbuf_cpar_row;
+  wire  [         9:0]             sbuf_pe_evt;
+
+  // Held B stores, DP banks zero-extended
+  logic [ERM_SB_W-1:0]             pre_sb         [STORES];
+  wire  [  STORES-1:0][1:0][511:0] bank_data;
+  wire  [  STORES-1:0][1:0][ 63:0] bank_par;
+  wire  [  STORES-1:0][1:0][  3:0] bank_tag;
+  wire  [  STORES-1:0][1:0]        bank_tagpar;
+
+  erm_stage_buf #(
+      .VARIANT(VARIANT),
+      .LANES  (LANES),
+      .LANE_W (LANE_W),
+      .A_W    (A_W),
+      .C_W    (C_W)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_a_tvalid     (drv_valid[PORT_A]),
+      .s_a_tready     (drv_ready[PORT_A]),
+      .s_a_tdata      (drv_data[PORT_A][A_W-1:0]),
+      .s_a_tlast      (drv_last[PORT_A]),
+      .s_a_tid        (drv_id[PORT_A]),
+      .s_b_tvalid     (drv_valid[PORT_B]),
+      .s_b_tready     (drv_ready[PORT_B]),
+      .s_b_tdata      (drv_data[PORT_B]),
+      .s_b_tlast      (drv_last[PORT_B]),
+      .s_b_tid        (drv_id[PORT_B]),
+      .s_c_tvalid     (drv_valid[PORT_C]),
+      .s_c_tready     (drv_ready[PORT_C]),
+      .s_c_tdata      (drv_data[PORT_C][C_W-1:0]),
+      .s_c_tlast      (drv_last[PORT_C]),
+      .s_c_tid        (drv_id[PORT_C]),
+      .seq_afill_valid(fill_valid[PORT_A]),
+      .seq_afill_slot (fill_slot[PORT_A]),
+      .seq_afill_tag  (fill_tag[PORT_A]),
+      .seq_afill_beats(fill_beats[PORT_A]),
+      .sbuf_adone     (port_done[PORT_A]),
+      .sbuf_abad      (port_bad[PORT_A]),
+      .seq_bfill_valid(fill_valid[PORT_B]),
+      .seq_bfill_slot (fill_slot[PORT_B]),
+      .seq_bfill_tag  (fill_tag[PORT_B]),
+      .seq_bfill_beats(fill_beats[PORT_B]),
+      .sbuf_bdone     (port_done[PORT_B]),
+      .sbuf_bbad      (port_bad[PORT_B]),
+      .seq_cfill_valid(fill_valid[PORT_C]),
+      .seq_cfill_slot (fill_slot[PORT_C]),
+      .seq_cfill_tag  (fill_tag[PORT_C]),
+      .seq_cfill_beats(fill_beats[PORT_C]),
+      .sbuf_cdone     (port_done[PORT_C]),
+      .sbuf_cbad      (port_bad[PORT_C]),
+      .sbuf_bwr_valid (sbuf_bwr_valid),
+      .sbuf_bwr_slot  (sbuf_bwr_slot),
+      .sbuf_bwr_beat  (sbuf_bwr_beat),
+      .sbuf_bwr_data  (sbuf_bwr_data),
+      .sbuf_bwr_par   (sbuf_bwr_par),
+      .seq_iss_valid  (iss_valid),
+      .seq_iss_slot   (iss_slot),
+      .seq_iss_row    (iss_row),
+      .seq_iss_czero  (iss_czero),
+      .sbuf_a_row     (sbuf_a_row),
+      .sbuf_apar_row  (sbuf_apar_row),
+      .sbuf_c_row     (sbuf_c_row),
+      .sbuf_cpar_row  (sbuf_cpar_row),
+      .sbuf_pe_evt    (sbuf_pe_evt)
+  );
+
+  genvar store_idx;
+  generate
+    for (store_idx = 0; store_idx < LP_STORES; store_idx = store_idx + 1) begin : g_lp_store
+      erm_bhold #(
+          .VARIANT(ERM_VARIANT_LP),
+          .LANES  (LANES),
+          .LANE_W (LANE_W),
+          .STAGE  (store_idx)
+      ) u_bhold (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .bh_wr_valid    (sbuf_bwr_valid),
+          .bh_wr_slot     (sbuf_bwr_slot),
+          .bh_wr_beat     (sbuf_bwr_beat),
+          .bh_wr_data     (sbuf_bwr_data),
+          .bh_wr_par      (sbuf_bwr_par),
+          .bh_sb          (pre_sb[store_idx]),
+          .bh_bank0_data  (bank_data[store_idx][0]),
+          .bh_bank0_par   (bank_par[store_idx][0]),
+          .bh_bank0_tag   (bank_tag[store_idx][0]),
+          .bh_bank0_tagpar(bank_tagpar[store_idx][0]),
+          .bh_bank1_data  (bank_data[store_idx][1]),
+          .bh_bank1_par   (bank_par[store_idx][1]),
+          .bh_bank1_tag   (bank_tag[store_idx][1]),
+          .bh_bank1_tagpar(bank_tagpar[store_idx][1])
+      );
+    end
+
+    for (store_idx = LP_STORES; store_idx < STORES; store_idx = store_idx + 1) begin : g_dp_store
+      wire [  DP_P_W-1:0] dp_data0;
+      wire [  DP_P_W-1:0] dp_data1;
+      wire [DP_P_W/8-1:0] dp_par0;
+      wire [DP_P_W/8-1:0] dp_par1;
+
+      erm_bhold #(
+          .VARIANT(ERM_VARIANT_DP),
+          .LANES  (DP_LANES),
+          .LANE_W (DP_LANE_W),
+          .STAGE  (DP_FIRST_STAGE + store_idx - LP_STORES)
+      ) u_bhold (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .bh_wr_valid    (sbuf_bwr_valid),
+          .bh_wr_slot     (sbuf_bwr_slot),
+          .bh_wr_beat     (sbuf_bwr_beat),
+          .bh_wr_data     (sbuf_bwr_data),
+          .bh_wr_par      (sbuf_bwr_par),
+          .bh_sb          (pre_sb[store_idx]),
+          .bh_bank0_data  (dp_data0),
+          .bh_bank0_par   (dp_par0),
+          .bh_bank0_tag   (bank_tag[store_idx][0]),
+          .bh_bank0_tagpar(bank_tagpar[store_idx][0]),
+          .bh_bank1_data  (dp_data1),
+          .bh_bank1_par   (dp_par1),
+          .bh_bank1_tag   (bank_tag[store_idx][1]),
+          .bh_bank1_tagpar(bank_tagpar[store_idx][1])
+      );
+
+      assign bank_data[store_idx][0] = {{(512 - DP_P_W) {1'b0}}, dp_data0};
+      assign bank_data[store_idx][1] = {{(512 - DP_P_W) {1'b0}}, dp_data1};
+      assign bank_par[store_idx][0]  = {{(64 - DP_P_W / 8) {1'b0}}, dp_par0};
+      assign bank_par[store_idx][1]  = {{(64 - DP_P_W / 8) {1'b0}}, dp_par1};
+    end
+  endgenerate
+
+  // Random numbers, one xorshift stream per user so the streams do not
+  // depend on the order in which the always blocks run
+  function automatic logic [31:0] xs_next(input logic [31:0] state);
+    logic [31:0] next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 17);
+    next = next ^ (next << 5);
+    return next;
+  endfunction
+
+  logic [31:0] rng_main;
+  logic [31:0] rng_drv  [PORTS];
+  logic [31:0] rng_iss;
+  logic [31:0] rng_pre;
+
+  function automatic logic [31:0] rand_main();
+    rng_main = xs_next(rng_main);
+    return rng_main;
+  endfunction
+
+  function automatic int unsigned below(input int unsigned limit);
+    return rand_main() % limit;
+  endfunction
+
+  function automatic logic [511:0] rand_wide();
+    logic [511:0] value;
+    for (int word = 0; word < 16; word++) value[32*word+:32] = rand_main();
+    return value;
+  endfunction
+
+  // Reference byte parity
+  function automatic logic [63:0] byte_par(input logic [511:0] data);
+    logic [63:0] par;
+    for (int k = 0; k < 64; k++) par[k] = ^data[8*k+:8];
+    return par;
+  endfunction
+
+  function automatic logic [ERM_SB_W-1:0] make_sb(input logic pre_valid, input logic [3:0] slot,
+                                                  input logic bank, input logic [31:0] noise);
+    logic [ERM_SB_W-1:0] sb;
+    sb = {1'b0, noise[0], noise[31:0]};
+    sb[ERM_SB_PRE_VALID] = pre_valid;
+    if (pre_valid) begin
+      sb[ERM_SB_PRE_SLOT_LSB+:4] = slot;
+      sb[ERM_SB_PRE_BANK] = bank;
+    end
+    sb[ERM_SB_PAR] = ^sb[ERM_SB_PAR-1:0];
+    return sb;
+  endfunction
+
+  // B beat number and lanes that each store keeps
+  function automatic int store_beat(input int store);
+    return (store < LP_STORES) ? store : (DP_FIRST_STAGE + store - LP_STORES) / 2;
+  endfunction
+
+  function automatic logic [511:0] store_slice(input int store, input logic [511:0] beat);
+    int stage;
+    if (store < LP_STORES) return beat;
+    stage = DP_FIRST_STAGE + store - LP_STORES;
+    return {256'd0, beat[256*(stage%2)+:256]};
+  endfunction
+
+  // Scoreboard
+  int errors;
+  int unsigned cycle;
+  bit finished;
+
+  beat_t drv_queue[PORTS][$];
+  int unsigned gap_pct[PORTS];
+  bit no_bubble[PORTS];
+  fill_t fill_pend[PORTS][$];
+  fill_t fill_queue[PORTS][$];
+  event_t event_queue[PORTS][$];
+  bwrite_t bwrite_queue[$];
+  issue_t issue_queue[$];
+  int unsigned issue_gap_pct;
+  preload_t preload_queue[STORES][$];
+  int unsigned preload_gap_pct;
+
+  logic [511:0] a_image[ERM_HOLD_ROWS];
+  bit a_known[ERM_HOLD_ROWS];
+  logic [511:0] c_image[ERM_HOLD_ROWS];
+  bit c_known[ERM_HOLD_ROWS];
+  logic [511:0] b_image[ERM_SLOTS][B_BEATS];
+  bit b_known[ERM_SLOTS][B_BEATS];
+
+  // Coverage of what the test meant to exercise
+  int unsigned seen_event[PORTS][4];
+  int unsigned seen_done_back_to_back[PORTS];
+  int unsigned seen_no_pointer[PORTS];
+  int unsigned seen_bwrite;
+  int unsigned seen_a_rows;
+  int unsigned seen_c_rows;
+  int unsigned seen_c_zero;
+  int unsigned seen_preload[STORES];
+  int unsigned seen_bank_check[STORES];
+  int unsigned seen_release_check;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Cycle monitor and drivers
+  bit rst_seen_prev;
+  bit rst_seen_prev2;
+  bit done_prev[PORTS];
+  bit bad_prev[PORTS];
+  logic [3:0] done_slot_prev[PORTS];
+  issue_t hist[HIST];
+  bit hist_valid[HIST];
+  bit pre_prev_valid[STORES];
+  logic [3:0] pre_prev_slot[STORES];
+  bit pre_prev_bank[STORES];
+  logic [511:0] pre_prev_data[STORES];
+  bit model_known[STORES][2];
+  logic [511:0] model_data[STORES][2];
+  logic [3:0] model_tag[STORES][2];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG && !finished) begin
+      fail("watchdog expired");
+      finished = 1'b1;
+      $display("TEST FAILED");
+      $finish;
+    end
+
+    // Ready is low in reset and in the release cycle, then rises at once
+    for (int p = 0; p < PORTS; p++) begin
+      if ((!rst_n || !rst_seen_prev) && drv_ready[p]) fail($sformatf("port %0d ready in reset", p));
+      if (rst_n && rst_seen_prev && !rst_seen_prev2) begin
+        seen_release_check++;
+        if (!drv_ready[p]) fail($sformatf("port %0d not ready after the release cycle", p));
+      end
+      if (!fill_valid[p] && drv_ready[p]) fail($sformatf("port %0d ready without a pointer", p));
+      if (drv_valid[p] && !fill_valid[p] && rst_seen_prev) seen_no_pointer[p]++;
+      if (rst_n && rst_seen_prev && no_bubble[p] && drv_valid[p] && !drv_ready[p])
+        fail($sformatf("port %0d bubble in a back-to-back burst", p));
+    end
+    rst_seen_prev2 = rst_seen_prev;
+    rst_seen_prev  = rst_n;
+
+    // Packet ends, with the protocol bits one cycle later. Outputs are not
+    // looked at in reset, as the first edge can still see random state.
+    for (int p = 0; p < PORTS; p++) begin
+      logic pe_short;
+      logic pe_long;
+      logic pe_stray;
+      int kind;
+      event_t expected;
+      pe_short = rst_n && sbuf_pe_evt[ERM_PE_A_SHORT+3*p];
+      pe_long = rst_n && sbuf_pe_evt[ERM_PE_A_LONG+3*p];
+      pe_stray = rst_n && sbuf_pe_evt[ERM_PE_A_STRAY+3*p];
+      kind = -1;
+      if (done_prev[p]) begin
+        if (pe_stray) fail($sformatf("port %0d stray bit with done", p));
+        if (bad_prev[p]) begin
+          if (pe_short && !pe_long) kind = EV_SHORT;
+          else if (pe_long && !pe_short) kind = EV_LONG;
+          else fail($sformatf("port %0d bad without one short or long bit", p));
+        end else begin
+          if (pe_short || pe_long) fail($sformatf("port %0d short or long bit without bad", p));
+          kind = EV_OK;
+        end
+      end else begin
+        if (pe_short || pe_long) fail($sformatf("port %0d short or long bit without done", p));
+        if (pe_stray) kind = EV_STRAY;
+      end
+      if (bad_prev[p] && !done_prev[p]) fail($sformatf("port %0d bad without done", p));
+      if (kind >= 0) begin
+        seen_event[p][kind]++;
+        if (event_queue[p].size() == 0) begin
+          fail($sformatf("port %0d unexpected packet end kind %0d", p, kind));
+        end else begin
+          expected = event_queue[p].pop_front();
+          if (int'(expected.kind) != kind)
+            fail($sformatf("port %0d packet end kind %0d, expected %0d", p, kind, expected.kind));
+          else if (kind != EV_STRAY && done_slot_prev[p] != expected.slot)
+            fail($sformatf(
+                 "port %0d done for slot %0d, expected %0d", p, done_slot_prev[p], expected.slot));
+        end
+      end
+      if (done_prev[p] && port_done[p]) seen_done_back_to_back[p]++;
+      done_prev[p] = rst_n && port_done[p];
+      bad_prev[p] = rst_n && port_bad[p];
+      done_slot_prev[p] = fill_slot[p];
+    end
+
+    // Fill pointers move at the edge that sees done
+    for (int p = 0; p < PORTS; p++) begin
+      if (rst_n && port_done[p]) begin
+        if (fill_queue[p].size() == 0) fail($sformatf("port %0d done without a pointer", p));
+        else void'(fill_queue[p].pop_front());
+      end
+      while (fill_pend[p].size() > 0 && fill_pend[p][0].due <= cycle) begin
+        fill_queue[p].push_back(fill_pend[p].pop_front());
+      end
+      if (fill_queue[p].size() > 0) begin
+        fill_valid[p] <= 1'b1;
+        fill_slot[p]  <= fill_queue[p][0].slot;
+        fill_tag[p]   <= fill_queue[p][0].tag;
+        fill_beats[p] <= fill_queue[p][0].beats;
+      end else begin
+        fill_valid[p] <= 1'b0;
+        fill_slot[p]  <= 4'hf;
+        fill_tag[p]   <= 8'hxx;
+        fill_beats[p] <= 4'hx;
+      end
+    end
+
+    // Stream drivers, TVALID held until TREADY
+    for (int p = 0; p < PORTS; p++) begin
+      bit busy;
+      busy = drv_valid[p] && !drv_ready[p];
+      if (!busy) begin
+        rng_drv[p] = xs_next(rng_drv[p]);
+        if (drv_queue[p].size() > 0 && (rng_drv[p] % 100) >= gap_pct[p]) begin
+          beat_t beat;
+          beat = drv_queue[p].pop_front();
+          drv_valid[p] <= 1'b1;
+          drv_data[p]  <= beat.data;
+          drv_last[p]  <= beat.last;
+          drv_id[p]    <= beat.id;
+        end else begin
+          drv_valid[p] <= 1'b0;
+          drv_data[p]  <= {16{rng_drv[p]}};
+          drv_last[p]  <= rng_drv[p][3];
+          drv_id[p]    <= rng_drv[p][15:8];
+        end
+      end
+    end
+
+    // Held B writes
+    if (rst_n && sbuf_bwr_valid) begin
+      bwrite_t expected;
+      seen_bwrite++;
+      if (sbuf_bwr_par != byte_par(sbuf_bwr_data)) fail("B write parity");
+      if (bwrite_queue.size() == 0) begin
+        fail("unexpected B write");
+      end else begin
+        expected = bwrite_queue.pop_front();
+        if (sbuf_bwr_slot != expected.slot || sbuf_bwr_beat != expected.beat ||
+            sbuf_bwr_data != expected.data)
+          fail($sformatf(
+               "B write slot %0d beat %0d, expected slot %0d beat %0d or other data",
+               sbuf_bwr_slot,
+               sbuf_bwr_beat,
+               expected.slot,
+               expected.beat
+               ));
+      end
+    end
+
+    // Hold RAM reads: A at t0 + 2, C at t0 + 2 + M_LAT
+    for (int d = HIST - 1; d > 0; d--) begin
+      hist[d] = hist[d-1];
+      hist_valid[d] = hist_valid[d-1];
+    end
+    hist[0] = '{slot: iss_slot, row: iss_row, czero: iss_czero};
+    hist_valid[0] = iss_valid;
+    if (hist_valid[2]) begin
+      int addr;
+      addr = 8 * int'(hist[2].slot) + int'(hist[2].row);
+      if (a_known[addr]) begin
+        seen_a_rows++;
+        if (sbuf_a_row != a_image[addr][A_W-1:0])
+          fail($sformatf("A row slot %0d row %0d data", hist[2].slot, hist[2].row));
+        if (sbuf_apar_row != byte_par(a_image[addr]) [A_W/8-1:0])
+          fail($sformatf("A row slot %0d row %0d parity", hist[2].slot, hist[2].row));
+      end
+    end
+    if (hist_valid[2+M_LAT]) begin
+      int addr;
+      addr = 8 * int'(hist[2+M_LAT].slot) + int'(hist[2+M_LAT].row);
+      if (hist[2+M_LAT].czero) begin
+        seen_c_zero++;
+        if (sbuf_c_row != '0 || sbuf_cpar_row != '0) fail("C row not zero for C = 0");
+      end else if (c_known[addr]) begin
+        seen_c_rows++;
+        if (sbuf_c_row != c_image[addr][P_W-1:0])
+          fail($sformatf("C row slot %0d row %0d data", hist[2+M_LAT].slot, hist[2+M_LAT].row));
+        if (sbuf_cpar_row != byte_par(c_image[addr]) [PP_W-1:0])
+          fail($sformatf("C row slot %0d row %0d parity", hist[2+M_LAT].slot, hist[2+M_LAT].row));
+      end
+    end
+    rng_iss = xs_next(rng_iss);
+    if (issue_queue.size() > 0 && (rng_iss % 100) >= issue_gap_pct) begin
+      issue_t next;
+      next = issue_queue.pop_front();
+      iss_valid <= 1'b1;
+      iss_slot  <= next.slot;
+      iss_row   <= next.row;
+      iss_czero <= next.czero;
+    end else begin
+      iss_valid <= 1'b0;
+      iss_slot  <= rng_iss[3:0];
+      iss_row   <= rng_iss[6:4];
+      iss_czero <= rng_iss[7];
+    end
+
+    // Banks: compare with the model, land the preload of the previous
+    // cycle, then present the next mark
+    for (int s = 0; s < STORES; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (model_known[s][b]) begin
+          seen_bank_check[s]++;
+          if (bank_data[s][b] != model_data[s][b]) fail($sformatf("store %0d bank %0d data", s, b));
+          if (bank_par[s][b] != byte_par(model_data[s][b]))
+            fail($sformatf("store %0d bank %0d parity", s, b));
+          if (bank_tag[s][b] != model_tag[s][b] || bank_tagpar[s][b] != ^model_tag[s][b])
+            fail($sformatf(
+                 "store %0d bank %0d tag %0d, expected %0d", s, b, bank_tag[s][b], model_tag[s][b]
+                 ));
+        end
+      end
+      if (pre_prev_valid[s]) begin
+        model_known[s][pre_prev_bank[s]] = 1'b1;
+        model_data[s][pre_prev_bank[s]]  = pre_prev_data[s];
+        model_tag[s][pre_prev_bank[s]]   = pre_prev_slot[s];
+      end
+      pre_prev_valid[s] = rst_n && pre_sb[s][ERM_SB_PRE_VALID];
+      pre_prev_slot[s]  = pre_sb[s][ERM_SB_PRE_SLOT_LSB+:4];
+      pre_prev_bank[s]  = pre_sb[s][ERM_SB_PRE_BANK];
+      if (pre_prev_valid[s]) begin
+        int slot;
+        slot = int'(pre_prev_slot[s]);
+        seen_preload[s]++;
+        if (!b_known[slot][store_beat(s)]) fail("preload of a B entry that was never written");
+        pre_prev_data[s] = store_slice(s, b_image[slot][store_beat(s)]);
+      end
+      rng_pre = xs_next(rng_pre);
+      if (preload_queue[s].size() > 0 && (rng_pre % 100) >= preload_gap_pct) begin
+        preload_t next;
+        next = preload_queue[s].pop_front();
+        pre_sb[s] <= make_sb(1'b1, next.slot, next.bank, xs_next(rng_pre));
+      end else begin
+        pre_sb[s] <= make_sb(1'b0, 4'd0, 1'b0, xs_next(rng_pre));
+      end
+    end
+  end
+
+  // Stimulus
+  int next_slot;
+  logic [7:0] last_tag;
+  int phase_slots[$];
+  int prev_slots[$];
+
+  function automatic beat_t make_beat(input logic [511:0] data, input bit last,
+                                      input logic [7:0] id);
+    beat_t beat;
+    beat.data = data;
+    beat.last = last;
+    beat.id   = id;
+    return beat;
+  endfunction
+
+  // Queue one packet for the pointer (slot, tag, count), with the outcome
+  // and every row it writes worked out here
+  task automatic queue_packet(input int p, input int slot, input logic [7:0] tag, input int count,
+                              input int kind);
+    int length;
+    case (kind)
+      EV_SHORT: length = 1 + below(count - 1);
+      EV_LONG:  length = count + 1 + below(4);
+      EV_STRAY: length = 1 + below(6);
+      default:  length = count;
+    endcase
+    for (int beat = 0; beat < length; beat++) begin
+      logic [511:0] data;
+      logic [  7:0] id;
+      data = rand_wide();
+      if (beat == 0) id = (kind == EV_STRAY) ? tag ^ 8'(1 + below(255)) : tag;
+      else id = (below(2) != 0) ? tag : 8'(rand_main());
+      drv_queue[p].push_back(make_beat(data, beat == length - 1, id));
+      if (kind != EV_STRAY && beat < count) begin
+        int addr;
+        addr = 8 * slot + beat;
+        case (p)
+          PORT_A: begin
+            a_image[addr] = {256'd0, data[A_W-1:0]};
+            a_known[addr] = 1'b1;
+          end
+          PORT_C: begin
+            c_image[addr] = data;
+            c_known[addr] = 1'b1;
+          end
+          default: begin
+            b_image[slot][beat] = data;
+            b_known[slot][beat] = 1'b1;
+            bwrite_queue.push_back('{slot: 4'(slot), beat: 3'(beat), data: data});
+          end
+        endcase
+      end
+    end
+    event_queue[p].push_back('{kind: 2'(kind), slot: 4'(slot)});
+  endtask
+
+  // One phase: allocate slots, queue their pointers and packets. A burst
+  // phase has every pointer up front and no TVALID gaps. Otherwise the
+  // pointers trickle in and TVALID has random gaps.
+  task automatic start_phase(input bit init, input bit burst);
+    int count;
+    int rows[ERM_SLOTS];
+    logic [7:0] tags[ERM_SLOTS];
+    bit czero[ERM_SLOTS];
+    int slots[$];
+    count = init ? ERM_SLOTS : 1 + below(5);
+    slots = {};
+    for (int j = 0; j < count; j++) begin
+      int slot;
+      logic [7:0] tag;
+      bit unique_tag;
+      slot = next_slot;
+      next_slot = (next_slot + 1) % ERM_SLOTS;
+      do begin
+        tag = 8'(rand_main());
+        unique_tag = (tag != last_tag);
+        foreach (slots[k]) if (tags[slots[k]] == tag) unique_tag = 1'b0;
+      end while (!unique_tag);
+      last_tag = tag;
+      tags[slot] = tag;
+      rows[slot] = init ? ERM_ROWS_MAX : ((below(3) == 0) ? 1 : 1 + below(ERM_ROWS_MAX));
+      czero[slot] = !init && (below(4) == 0);
+      slots.push_back(slot);
+    end
+    phase_slots = slots;
+
+    for (int p = 0; p < PORTS; p++) begin
+      int unsigned due;
+      due = cycle;
+      gap_pct[p] = burst ? 0 : below(70);
+      no_bubble[p] = burst;
+      foreach (slots[j]) begin
+        int slot;
+        int count_p;
+        int kind;
+        slot = slots[j];
+        if (p == PORT_C && czero[slot]) continue;
+        count_p = (p == PORT_B) ? B_BEATS : rows[slot];
+        if (!burst) due += below(25);
+        fill_pend[p].push_back('{slot: 4'(slot), tag: tags[slot], beats: 4'(count_p), due: due
+                               });
+        if (!init && below(4) == 0) begin
+          int strays;
+          strays = 1 + below(2);
+          for (int k = 0; k < strays; k++) queue_packet(p, slot, tags[slot], count_p, EV_STRAY);
+        end
+        kind = EV_OK;
+        if (!init) begin
+          case (below(
+              10
+          ))
+            6, 7: kind = (count_p > 1) ? EV_SHORT : EV_OK;
+            8, 9: kind = EV_LONG;
+            default: kind = EV_OK;
+          endcase
+        end
+        queue_packet(p, slot, tags[slot], count_p, kind);
+      end
+    end
+  endtask
+
+  // Read back every row of the slots, with C = 0 on some reads
+  task automatic queue_readback(input int slots[$], input int unsigned gap);
+    issue_gap_pct = gap;
+    foreach (slots[j]) begin
+      for (int row = 0; row < ERM_ROWS_MAX; row++) begin
+        issue_queue.push_back('{slot: 4'(slots[j]), row: 3'(row), czero: (below(6) == 0)});
+      end
+    end
+  endtask
+
+  task automatic queue_preloads(input int slots[$], input int unsigned gap);
+    preload_gap_pct = gap;
+    for (int s = 0; s < STORES; s++) begin
+      foreach (slots[j]) begin
+        preload_queue[s].push_back('{slot: 4'(slots[j]), bank: 1'(below(2))});
+        if (below(3) == 0) preload_queue[s].push_back('{slot: 4'(slots[j]), bank: 1'(below(2))});
+      end
+    end
+  endtask
+
+  function automatic bit all_idle();
+    bit idle;
+    idle = (bwrite_queue.size() == 0) && (issue_queue.size() == 0) && !iss_valid;
+    for (int d = 0; d < HIST; d++) idle = idle && !hist_valid[d];
+    for (int p = 0; p < PORTS; p++) begin
+      idle = idle && (drv_queue[p].size() == 0) && !drv_valid[p];
+      idle = idle && (fill_pend[p].size() == 0) && (fill_queue[p].size() == 0);
+      idle = idle && (event_queue[p].size() == 0) && !fill_valid[p] && !done_prev[p];
+    end
+    for (int s = 0; s < STORES; s++) begin
+      idle = idle && (preload_queue[s].size() == 0) && !pre_sb[s][ERM_SB_PRE_VALID];
+      idle = idle && !pre_prev_valid[s];
+    end
+    return idle;
+  endfunction
+
+  task automatic wait_idle(input string what);
+    int unsigned start;
+    start = cycle;
+    repeat (2) @(negedge clk);
+    while (!all_idle()) begin
+      if (cycle - start > PHASE_TIMEOUT) begin
+        fail($sformatf("%s did not finish", what));
+        for (int p = 0; p < PORTS; p++)
+        $display(
+            "  port %0d: %0d beats, %0d pointers, %0d events left",
+            p,
+            drv_queue[p].size(),
+            fill_queue[p].size() + fill_pend[p].size(),
+            event_queue[p].size()
+        );
+        return;
+      end
+      @(negedge clk);
+    end
+    for (int p = 0; p < PORTS; p++) no_bubble[p] = 1'b0;
+  endtask
+
+  function automatic bit covered();
+    bit ok;
+    ok = (seen_bwrite > 0) && (seen_a_rows > 0) && (seen_c_rows > 0) && (seen_c_zero > 0);
+    ok = ok && (seen_release_check == PORTS);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int k = 0; k < 4; k++) ok = ok && (seen_event[p][k] > 0);
+      ok = ok && (seen_no_pointer[p] > 0);
+      if (p != PORT_B) ok = ok && (seen_done_back_to_back[p] > 0);
+    end
+    for (int s = 0; s < STORES; s++) ok = ok && (seen_preload[s] > 0) && (seen_bank_check[s] > 0);
+    return ok;
+  endfunction
+
+  int all_slots[$];
+
+  initial begin
+    rng_main = 32'h1f2e_3d4c;
+    rng_drv = '{32'h0bad_cafe, 32'h1357_9bdf, 32'h2468_ace0};
+    rng_iss = 32'h7531_eca8;
+    rng_pre = 32'h5a5a_0f0f;
+    errors = 0;
+    cycle = 0;
+    finished = 1'b0;
+    seen_bwrite = 0;
+    seen_a_rows = 0;
+    seen_c_rows = 0;
+    seen_c_zero = 0;
+    seen_release_check = 0;
+    rst_seen_prev = 1'b0;
+    rst_seen_prev2 = 1'b0;
+    next_slot = 0;
+    last_tag = 8'd0;
+    // Reset needs an edge, because the flops start with random values
+    rst_pin_n = 1'b1;
+    iss_valid = 1'b0;
+    issue_gap_pct = 0;
+    preload_gap_pct = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      drv_valid[p] = 1'b0;
+      fill_valid[p] = 1'b0;
+      done_prev[p] = 1'b0;
+      bad_prev[p] = 1'b0;
+      gap_pct[p] = 0;
+      no_bubble[p] = 1'b0;
+      seen_done_back_to_back[p] = 0;
+      seen_no_pointer[p] = 0;
+      for (int k = 0; k < 4; k++) seen_event[p][k] = 0;
+    end
+    for (int s = 0; s < STORES; s++) begin
+      pre_sb[s] = '0;
+      pre_prev_valid[s] = 1'b0;
+      model_known[s] = '{1'b0, 1'b0};
+      seen_preload[s] = 0;
+      seen_bank_check[s] = 0;
+    end
+    for (int d = 0; d < HIST; d++) hist_valid[d] = 1'b0;
+    for (int a = 0; a < ERM_HOLD_ROWS; a++) begin
+      a_known[a] = 1'b0;
+      c_known[a] = 1'b0;
+    end
+    for (int slot = 0; slot < ERM_SLOTS; slot++) begin
+      all_slots.push_back(slot);
+      for (int beat = 0; beat < B_BEATS; beat++) b_known[slot][beat] = 1'b0;
+    end
+
+    #1 rst_pin_n = 1'b0;
+
+    // Fill every slot, with pointers and TVALID already up during reset
+    repeat (2) @(negedge clk);
+    start_phase(1'b1, 1'b1);
+    repeat (6) @(negedge clk);
+    rst_pin_n = 1'b1;
+    wait_idle("initial fill");
+
+    queue_readback(all_slots, 0);
+    queue_preloads(all_slots, 0);
+    wait_idle("initial readback");
+
+    // Each phase writes new slots while the previous phase's slots are read
+    // back and preloaded
+    prev_slots = {};
+    for (int phase = 1; phase <= PHASES && errors == 0; phase++) begin
+      start_phase(1'b0, (phase % 3) == 1);
+      queue_readback(prev_slots, below(3) == 0 ? 0 : below(60));
+      queue_preloads(prev_slots, below(2) == 0 ? 0 : below(60));
+      wait_idle($sformatf("phase %0d", phase));
+      prev_slots = phase_slots;
+      if (phase % 8 == 0) begin
+        queue_readback(all_slots, below(40));
+        queue_preloads(all_slots, below(40));
+        wait_idle($sformatf("full readback after phase %0d", phase));
+      end
+    end
+    queue_readback(all_slots, 0);
+    queue_preloads(all_slots, 0);
+    wait_idle("final readback");
+
+    finished = 1'b1;
+    $display("cycles %0d, B writes %0d, A rows %0d, C rows %0d, C zero rows %0d", cycle,
+             seen_bwrite, seen_a_rows, seen_c_rows, seen_c_zero);
+    for (int p = 0; p < PORTS; p++)
+    $display(
+        "port %0d: exact %0d, short %0d, long %0d, stray %0d, back-to-back %0d, waits without pointer %0d",
+        p,
+        seen_event[p][EV_OK],
+        seen_event[p][EV_SHORT],
+        seen_event[p][EV_LONG],
+        seen_event[p][EV_STRAY],
+        seen_done_back_to_back[p],
+        seen_no_pointer[p]
+    );
+    for (int s = 0; s < STORES; s++)
+    $display("store %0d: preloads %0d, bank checks %0d", s, seen_preload[s], seen_bank_check[s]);
+    if (!covered()) fail("a planned case was not exercised");
+    $display("errors %0d", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  final begin
+    if (!finished) $display("TEST FAILED");
+  end
+
+endmodule

@@ -1,0 +1,422 @@
+// Bound checker for erm_stage_buf
+
+// The checker samples rst_n for disable iff, the design uses it as an
+// asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module erm_stage_buf_sva #(
+    parameter integer VARIANT = 0,
+    parameter integer LANES = 16,
+    parameter integer LANE_W = 32,
+    parameter integer A_W = 256,
+    parameter integer C_W = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           s_a_tvalid,
+    input logic           s_a_tready,
+    input logic [A_W-1:0] s_a_tdata,
+    input logic           s_a_tlast,
+    input logic [    7:0] s_a_tid,
+    input logic           seq_afill_valid,
+    input logic [    3:0] seq_afill_slot,
+    input logic [    7:0] seq_afill_tag,
+    input logic [    3:0] seq_afill_beats,
+    input logic           sbuf_adone,
+    input logic           sbuf_abad,
+
+    input logic         s_b_tvalid,
+    input logic         s_b_tready,
+    input logic [511:0] s_b_tdata,
+    input logic         s_b_tlast,
+    input logic [  7:0] s_b_tid,
+    input logic         seq_bfill_valid,
+    input logic [  3:0] seq_bfill_slot,
+    input logic [  7:0] seq_bfill_tag,
+    input logic [  3:0] seq_bfill_beats,
+    input logic         sbuf_bdone,
+    input logic         sbuf_bbad,
+
+    input logic           s_c_tvalid,
+    input logic           s_c_tready,
+    input logic [C_W-1:0] s_c_tdata,
+    input logic           s_c_tlast,
+    input logic [    7:0] s_c_tid,
+    input logic           seq_cfill_valid,
+    input logic [    3:0] seq_cfill_slot,
+    input logic [    7:0] seq_cfill_tag,
+    input logic [    3:0] seq_cfill_beats,
+    input logic           sbuf_cdone,
+    input logic           sbuf_cbad,
+
+    input logic       seq_iss_valid,
+    input logic [3:0] seq_iss_slot,
+    input logic       seq_iss_czero,
+
+    input logic [  LANES*LANE_W-1:0] sbuf_c_row,
+    input logic [LANES*LANE_W/8-1:0] sbuf_cpar_row,
+
+    input logic       sbuf_bwr_valid,
+    input logic [3:0] sbuf_bwr_slot,
+    input logic [9:0] sbuf_pe_evt,
+
+    // Internal state
+    input logic sbuf_run_q,
+    input logic sbuf_a_write,
+    input logic sbuf_a_short,
+    input logic sbuf_a_long,
+    input logic sbuf_a_stray,
+    input logic sbuf_a_pop,
+    input logic sbuf_a_head_last,
+    input logic sbuf_b_write,
+    input logic sbuf_b_short,
+    input logic sbuf_b_long,
+    input logic sbuf_b_stray,
+    input logic sbuf_b_pop,
+    input logic sbuf_b_head_last,
+    input logic sbuf_c_write,
+    input logic sbuf_c_short,
+    input logic sbuf_c_long,
+    input logic sbuf_c_stray,
+    input logic sbuf_c_pop,
+    input logic sbuf_c_head_last
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam integer B_BEATS = (VARIANT == ERM_VARIANT_DP) ? ERM_B_BEATS_DP : ERM_B_BEATS_LP;
+  localparam logic [3:0] SVA_SLOTS = ERM_SLOTS[3:0];
+  localparam logic [3:0] SVA_ROWS = ERM_ROWS_MAX[3:0];
+  localparam logic [3:0] SVA_B_BEATS = B_BEATS[3:0];
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Read side
+  a_iss_slot :
+  assert property (seq_iss_valid |-> seq_iss_slot < SVA_SLOTS);
+
+  a_czero_row :
+  assert property ($past(
+      seq_iss_valid && seq_iss_czero, 2 + M_LAT
+  ) |-> sbuf_c_row == '0 && sbuf_cpar_row == '0);
+
+  a_bwr_slot :
+  assert property (sbuf_bwr_valid |-> sbuf_bwr_slot < SVA_SLOTS);
+
+  a_pe_illegal :
+  assert property (!sbuf_pe_evt[ERM_PE_ILLEGAL]);
+
+  c_czero :
+  cover property (seq_iss_valid && seq_iss_czero);
+
+  c_read_every_cycle :
+  cover property (seq_iss_valid ##1 seq_iss_valid ##1 seq_iss_valid);
+
+  // A port, stream rules of the source
+  a_a_valid_hold :
+  assert property (s_a_tvalid && !s_a_tready |=> s_a_tvalid);
+
+  a_a_data_stable :
+  assert property (s_a_tvalid && !s_a_tready |=> $stable(
+      s_a_tdata
+  ) && $stable(
+      s_a_tlast
+  ) && $stable(
+      s_a_tid
+  ));
+
+  // A fill pointer, held until done
+  a_a_fill_legal :
+  assert property (seq_afill_valid |-> seq_afill_slot < SVA_SLOTS && seq_afill_beats != 4'd0 &&
+      seq_afill_beats <= SVA_ROWS);
+
+  a_a_fill_held :
+  assert property (seq_afill_valid && !sbuf_adone |=> seq_afill_valid && $stable(
+      seq_afill_slot
+  ) && $stable(
+      seq_afill_tag
+  ) && $stable(
+      seq_afill_beats
+  ));
+
+  // A ready rules
+  a_a_ready_run :
+  assert property (!sbuf_run_q |-> !s_a_tready);
+
+  a_a_ready_fill :
+  assert property (!seq_afill_valid |-> !s_a_tready);
+
+  // A packet end, one done per TLAST beat taken
+  a_a_done_last :
+  assert property (sbuf_adone |-> sbuf_a_pop && sbuf_a_head_last);
+
+  a_a_bad_done :
+  assert property (sbuf_abad |-> sbuf_adone);
+
+  a_a_bad_cause :
+  assert property (sbuf_abad == (sbuf_a_short || sbuf_a_long));
+
+  a_a_stray_alone :
+  assert property (sbuf_a_stray |-> !sbuf_adone && !sbuf_a_write);
+
+  a_a_write_slot :
+  assert property (sbuf_a_write |-> seq_afill_valid && seq_afill_slot < SVA_SLOTS);
+
+  a_a_pe :
+  assert property (sbuf_pe_evt[ERM_PE_A_SHORT] == $past(
+      sbuf_a_short
+  ) && sbuf_pe_evt[ERM_PE_A_LONG] == $past(
+      sbuf_a_long
+  ) && sbuf_pe_evt[ERM_PE_A_STRAY] == $past(
+      sbuf_a_stray
+  ));
+
+  c_a_exact :
+  cover property (sbuf_adone && !sbuf_abad);
+
+  c_a_short :
+  cover property (sbuf_a_short);
+
+  c_a_long :
+  cover property (sbuf_a_long);
+
+  c_a_stray :
+  cover property (sbuf_a_stray);
+
+  c_a_done_back_to_back :
+  cover property (sbuf_adone ##1 sbuf_a_write);
+
+  c_a_stray_then_frame :
+  cover property (sbuf_a_stray && sbuf_a_head_last ##1 sbuf_a_write);
+
+  // B port, stream rules of the source
+  a_b_valid_hold :
+  assert property (s_b_tvalid && !s_b_tready |=> s_b_tvalid);
+
+  a_b_data_stable :
+  assert property (s_b_tvalid && !s_b_tready |=> $stable(
+      s_b_tdata
+  ) && $stable(
+      s_b_tlast
+  ) && $stable(
+      s_b_tid
+  ));
+
+  // B fill pointer, held until done
+  a_b_fill_legal :
+  assert property (seq_bfill_valid |-> seq_bfill_slot < SVA_SLOTS && seq_bfill_beats == SVA_B_BEATS);
+
+  a_b_fill_held :
+  assert property (seq_bfill_valid && !sbuf_bdone |=> seq_bfill_valid && $stable(
+      seq_bfill_slot
+  ) && $stable(
+      seq_bfill_tag
+  ) && $stable(
+      seq_bfill_beats
+  ));
+
+  // B ready rules
+  a_b_ready_run :
+  assert property (!sbuf_run_q |-> !s_b_tready);
+
+  a_b_ready_fill :
+  assert property (!seq_bfill_valid |-> !s_b_tready);
+
+  // B packet end, one done per TLAST beat taken
+  a_b_done_last :
+  assert property (sbuf_bdone |-> sbuf_b_pop && sbuf_b_head_last);
+
+  a_b_bad_done :
+  assert property (sbuf_bbad |-> sbuf_bdone);
+
+  a_b_bad_cause :
+  assert property (sbuf_bbad == (sbuf_b_short || sbuf_b_long));
+
+  a_b_stray_alone :
+  assert property (sbuf_b_stray |-> !sbuf_bdone && !sbuf_b_write);
+
+  a_b_write_slot :
+  assert property (sbuf_b_write |-> seq_bfill_valid && seq_bfill_slot < SVA_SLOTS);
+
+  a_b_pe :
+  assert property (sbuf_pe_evt[ERM_PE_B_SHORT] == $past(
+      sbuf_b_short
+  ) && sbuf_pe_evt[ERM_PE_B_LONG] == $past(
+      sbuf_b_long
+  ) && sbuf_pe_evt[ERM_PE_B_STRAY] == $past(
+      sbuf_b_stray
+  ));
+
+  c_b_exact :
+  cover property (sbuf_bdone && !sbuf_bbad);
+
+  c_b_short :
+  cover property (sbuf_b_short);
+
+  c_b_long :
+  cover property (sbuf_b_long);
+
+  c_b_stray :
+  cover property (sbuf_b_stray);
+
+  c_b_done_back_to_back :
+  cover property (sbuf_bdone ##1 sbuf_b_write);
+
+  c_b_stray_then_frame :
+  cover property (sbuf_b_stray && sbuf_b_head_last ##1 sbuf_b_write);
+
+  // C port, stream rules of the source
+  a_c_valid_hold :
+  assert property (s_c_tvalid && !s_c_tready |=> s_c_tvalid);
+
+  a_c_data_stable :
+  assert property (s_c_tvalid && !s_c_tready |=> $stable(
+      s_c_tdata
+  ) && $stable(
+      s_c_tlast
+  ) && $stable(
+      s_c_tid
+  ));
+
+  // C fill pointer, held until done
+  a_c_fill_legal :
+  assert property (seq_cfill_valid |-> seq_cfill_slot < SVA_SLOTS && seq_cfill_beats != 4'd0 &&
+      seq_cfill_beats <= SVA_ROWS);
+
+  a_c_fill_held :
+  assert property (seq_cfill_valid && !sbuf_cdone |=> seq_cfill_valid && $stable(
+      seq_cfill_slot
+  ) && $stable(
+      seq_cfill_tag
+  ) && $stable(
+      seq_cfill_beats
+  ));
+
+  // C ready rules
+  a_c_ready_run :
+  assert property (!sbuf_run_q |-> !s_c_tready);
+
+  a_c_ready_fill :
+  assert property (!seq_cfill_valid |-> !s_c_tready);
+
+  // C packet end, one done per TLAST beat taken
+  a_c_done_last :
+  assert property (sbuf_cdone |-> sbuf_c_pop && sbuf_c_head_last);
+
+  a_c_bad_done :
+  assert property (sbuf_cbad |-> sbuf_cdone);
+
+  a_c_bad_cause :
+  assert property (sbuf_cbad == (sbuf_c_short || sbuf_c_long));
+
+  a_c_stray_alone :
+  assert property (sbuf_c_stray |-> !sbuf_cdone && !sbuf_c_write);
+
+  a_c_write_slot :
+  assert property (sbuf_c_write |-> seq_cfill_valid && seq_cfill_slot < SVA_SLOTS);
+
+  a_c_pe :
+  assert property (sbuf_pe_evt[ERM_PE_C_SHORT] == $past(
+      sbuf_c_short
+  ) && sbuf_pe_evt[ERM_PE_C_LONG] == $past(
+      sbuf_c_long
+  ) && sbuf_pe_evt[ERM_PE_C_STRAY] == $past(
+      sbuf_c_stray
+  ));
+
+  c_c_exact :
+  cover property (sbuf_cdone && !sbuf_cbad);
+
+  c_c_short :
+  cover property (sbuf_c_short);
+
+  c_c_long :
+  cover property (sbuf_c_long);
+
+  c_c_stray :
+  cover property (sbuf_c_stray);
+
+  c_c_done_back_to_back :
+  cover property (sbuf_cdone ##1 sbuf_c_write);
+
+  c_c_stray_then_frame :
+  cover property (sbuf_c_stray && sbuf_c_head_last ##1 sbuf_c_write);
+
+endmodule
+
+bind erm_stage_buf erm_stage_buf_sva #(
+    .VARIANT(VARIANT),
+    .LANES  (LANES),
+    .LANE_W (LANE_W),
+    .A_W    (A_W),
+    .C_W    (C_W)
+) u_erm_stage_buf_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_a_tvalid(s_a_tvalid),
+    .s_a_tready(s_a_tready),
+    .s_a_tdata(s_a_tdata),
+    .s_a_tlast(s_a_tlast),
+    .s_a_tid(s_a_tid),
+    .seq_afill_valid(seq_afill_valid),
+    .seq_afill_slot(seq_afill_slot),
+    .seq_afill_tag(seq_afill_tag),
+    .seq_afill_beats(seq_afill_beats),
+    .sbuf_adone(sbuf_adone),
+    .sbuf_abad(sbuf_abad),
+    .s_b_tvalid(s_b_tvalid),
+    .s_b_tready(s_b_tready),
+    .s_b_tdata(s_b_tdata),
+    .s_b_tlast(s_b_tlast),
+    .s_b_tid(s_b_tid),
+    .seq_bfill_valid(seq_bfill_valid),
+    .seq_bfill_slot(seq_bfill_slot),
+    .seq_bfill_tag(seq_bfill_tag),
+    .seq_bfill_beats(seq_bfill_beats),
+    .sbuf_bdone(sbuf_bdone),
+    .sbuf_bbad(sbuf_bbad),
+    .s_c_tvalid(s_c_tvalid),
+    .s_c_tready(s_c_tready),
+    .s_c_tdata(s_c_tdata),
+    .s_c_tlast(s_c_tlast),
+    .s_c_tid(s_c_tid),
+    .seq_cfill_valid(seq_cfill_valid),
+    .seq_cfill_slot(seq_cfill_slot),
+    .seq_cfill_tag(seq_cfill_tag),
+    .seq_cfill_beats(seq_cfill_beats),
+    .sbuf_cdone(sbuf_cdone),
+    .sbuf_cbad(sbuf_cbad),
+    .seq_iss_valid(seq_iss_valid),
+    .seq_iss_slot(seq_iss_slot),
+    .seq_iss_czero(seq_iss_czero),
+    .sbuf_c_row(sbuf_c_row),
+    .sbuf_cpar_row(sbuf_cpar_row),
+    .sbuf_bwr_valid(sbuf_bwr_valid),
+    .sbuf_bwr_slot(sbuf_bwr_slot),
+    .sbuf_pe_evt(sbuf_pe_evt),
+    .sbuf_run_q(sbuf_run_q),
+    .sbuf_a_write(sbuf_a_write),
+    .sbuf_a_short(sbuf_a_short),
+    .sbuf_a_long(sbuf_a_long),
+    .sbuf_a_stray(sbuf_a_stray),
+    .sbuf_a_pop(u_a_port.port_pop),
+    .sbuf_a_head_last(u_a_port.u_frame.frm_head_last),
+    .sbuf_b_write(sbuf_b_write),
+    .sbuf_b_short(sbuf_b_short),
+    .sbuf_b_long(sbuf_b_long),
+    .sbuf_b_stray(sbuf_b_stray),
+    .sbuf_b_pop(u_b_port.port_pop),
+    .sbuf_b_head_last(u_b_port.u_frame.frm_head_last),
+    .sbuf_c_write(sbuf_c_write),
+    .sbuf_c_short(sbuf_c_short),
+    .sbuf_c_long(sbuf_c_long),
+    .sbuf_c_stray(sbuf_c_stray),
+    .sbuf_c_pop(u_c_port.port_pop),
+    .sbuf_c_head_last(u_c_port.u_frame.frm_head_last)
+);
