@@ -397,8 +397,10 @@ issue is looking at. The history replaces the row table of 80 entries in the
 architecture. It names a row without trusting any field that the row carried,
 and it needs no lookup by slot and row.
 
-Every record is matched to its tap. A record whose entry is empty or dead is
-ignored. Among the remaining failing live rows of one cycle:
+Every record is matched to its tap. A record whose entry is empty, dead or
+already poisoned is ignored. The last case covers the stale rows of a
+misframed instruction, which fail parity but leave poisoned anyway, so they
+must not cost a replay or count as an uncorrected error. Among the remaining failing live rows of one cycle:
 
 1. The restart candidate is the oldest row (the largest tap) whose slot has not
    been replayed. Live copies are always in command order, so the oldest is the

@@ -203,7 +203,8 @@ module erm_chk #(
       assign tap_bad[gd] = ^ent;
       assign tap_slot[gd] = ent[HE_SLOT_LSB+:SW];
       assign tap_row[gd] = ent[HE_ROW_LSB+:ERM_ROW_W];
-      assign tap_fail[gd] = tap_det[gd] && ent[HE_VALID] && ent[HE_LIVE];
+      // A row already poisoned leaves poisoned, so its detections need no action
+      assign tap_fail[gd] = tap_det[gd] && ent[HE_VALID] && ent[HE_LIVE] && !ent[HE_POISON];
       assign tap_restartable[gd] = tap_fail[gd] && !rp_lookup[ent[HE_SLOT_LSB+:SW]];
     end
   endgenerate

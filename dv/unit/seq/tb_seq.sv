@@ -868,7 +868,7 @@ module tb_seq;
         for (int q = 0; q < recn[r]; q++) begin
           automatic int t0 = recq[r][q].t0;
           automatic copy_t e = cp[t0%RING];
-          if (e.valid && e.live && !rp_ref[e.cmd] && (cand < 0 || t0 < cand_t0)) begin
+          if (e.valid && e.live && !e.poison && !rp_ref[e.cmd] && (cand < 0 || t0 < cand_t0)) begin
             cand = q;
             cand_t0 = t0;
           end
@@ -876,7 +876,7 @@ module tb_seq;
         for (int q = 0; q < recn[r]; q++) begin
           automatic int t0 = recq[r][q].t0;
           automatic copy_t e = cp[t0%RING];
-          if (e.valid && e.live && (cand < 0 || t0 < cand_t0)) begin
+          if (e.valid && e.live && !e.poison && (cand < 0 || t0 < cand_t0)) begin
             cp[t0%RING].poison = 1'b1;
             if (oldest_p < 0 || t0 < recq[r][oldest_p].t0 ||
                 (t0 == recq[r][oldest_p].t0 && recq[r][q].idx < recq[r][oldest_p].idx))
