@@ -1,17 +1,25 @@
+// Result drain. We check every row that leaves the last stage against the
+// issue history, wait two cycles for the checker's verdict, and accept rows
+// strictly in command order. Accepted rows are written as result beats through
+// a parity-protected FIFO (or straight to the output register when it is
+// empty), and the drain keeps the result credits and retires each slot when
+// its last beat is taken.
 module erm_drain #(
     parameter integer VARIANT = 0,
-    parameter integer LANES = 16,
-    parameter integer LANE_W = 32,
-    parameter integer STAGES = 8
+    parameter integer LANES   = 16,
+    parameter integer LANE_W  = 32,
+    // verilator lint_off UNUSEDPARAM
+    parameter integer STAGES  = 8
+    // verilator lint_on UNUSEDPARAM
 ) (
     input wire clk,
     input wire rst_n,
 
     // Stage 7 output: sideband at t0 + ARRIVE - M_LAT, partial at t0 + ARRIVE
-    input wire [33:0]               drn_sb_in,
-    input wire [LANES*LANE_W-1:0]   drn_p_in,
+    input wire [              33:0] drn_sb_in,
+    input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
-    input wire [3:0]                drn_flags_in,
+    input wire [               3:0] drn_flags_in,
     input wire                      drn_failed_in,
     input wire                      drn_fpar_in,
 
@@ -54,7 +62,7 @@ module erm_drain #(
     output wire         m_r_tvalid,
     input  wire         m_r_tready,
     output wire [511:0] m_r_tdata,
-    output wire [15:0]  m_r_tuser,
+    output wire [ 15:0] m_r_tuser,
     output wire         m_r_tlast,
 
     // Retire
@@ -70,5 +78,429 @@ module erm_drain #(
 
     output wire drn_empty
 );
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam integer DATA_W = LANES * LANE_W;
+  localparam integer PAR_W = DATA_W / 8;
+
+  // Slot table entry
+  localparam integer ENT_LAST_LSB = 0;
+  localparam integer ENT_TAG_LSB = ERM_ROW_W;
+  localparam integer ENT_PAR = ENT_TAG_LSB + ERM_TAG_W;
+  localparam integer ENT_W = ENT_PAR + 1;
+
+  // Stored beat fields, the low bits match the result TUSER
+  localparam integer META_LAST = ERM_RUSER_W;
+  localparam integer META_SLOT_LSB = META_LAST + 1;
+  localparam integer META_W = META_SLOT_LSB + ERM_SLOT_W;
+
+  // Result FIFO word
+  localparam integer FIFO_PAR_LSB = DATA_W;
+  localparam integer FIFO_META_LSB = FIFO_PAR_LSB + PAR_W;
+  localparam integer FIFO_MPAR = FIFO_META_LSB + META_W;
+  localparam integer FIFO_W = FIFO_MPAR + 1;
+  localparam integer FIFO_AW = $clog2(ERM_FIFO_ROWS);
+  localparam integer FIFO_CNT_W = FIFO_AW + 1;
+
+  localparam [ERM_CHK_TYPE_W-1:0] REC_NONE = ERM_CHK_NONE[ERM_CHK_TYPE_W-1:0];
+  localparam [ERM_CHK_TYPE_W-1:0] REC_LOST = ERM_CHK_LOST[ERM_CHK_TYPE_W-1:0];
+  localparam [ERM_CHK_TYPE_W-1:0] REC_PPAR = ERM_CHK_PPAR[ERM_CHK_TYPE_W-1:0];
+  localparam [ERM_CHK_TYPE_W-1:0] REC_FLGPAR = ERM_CHK_FLGPAR[ERM_CHK_TYPE_W-1:0];
+
+  localparam integer SLOT_LAST_INT = ERM_SLOTS - 1;
+  localparam [ERM_SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[ERM_SLOT_W-1:0];
+  localparam [ERM_CRED_W-1:0] CRED_RESET = ERM_FIFO_ROWS[ERM_CRED_W-1:0];
+  localparam [FIFO_CNT_W-1:0] FIFO_ONE = {{(FIFO_CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [3:0] ROWS_MAX = ERM_ROWS_MAX[3:0];
+
+  genvar byte_idx;
+  genvar dly_idx;
+  integer slot_idx;
+
+  // Sideband delay to the partial
+  reg [ERM_SB_W-1:0] drn_sb_dly[0:M_LAT-1];
+  wire [M_LAT-1:0] drn_sb_dly_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_sb_dly[0] <= {ERM_SB_W{1'b0}};
+    end else begin
+      drn_sb_dly[0] <= drn_sb_in;
+    end
+  end
+
+  generate
+    for (dly_idx = 1; dly_idx < M_LAT; dly_idx = dly_idx + 1) begin : g_sb_dly
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drn_sb_dly[dly_idx] <= {ERM_SB_W{1'b0}};
+        end else begin
+          drn_sb_dly[dly_idx] <= drn_sb_dly[dly_idx-1];
+        end
+      end
+    end
+
+    for (dly_idx = 0; dly_idx < M_LAT; dly_idx = dly_idx + 1) begin : g_sb_busy
+      assign drn_sb_dly_valid[dly_idx] = drn_sb_dly[dly_idx][ERM_SB_VALID];
+    end
+  endgenerate
+
+  wire [ERM_SB_W-1:0] drn_sb_a0 = drn_sb_dly[M_LAT-1];
+  wire drn_sb_busy = |drn_sb_dly_valid;
+
+  // Arrival checks
+  wire drn_chk_a0 = chk_harr_valid & chk_harr_live & chk_harr_ok;
+
+  wire drn_sb_id_ok_a0 = drn_sb_a0[ERM_SB_VALID] &
+      (drn_sb_a0[ERM_SB_SLOT_LSB+:ERM_SLOT_W] == chk_harr_slot) &
+      (drn_sb_a0[ERM_SB_ROW_LSB+:ERM_ROW_W] == chk_harr_row) &
+      (drn_sb_a0[ERM_SB_ISN_LSB+:ERM_ISN_W] == chk_harr_isn);
+
+  wire drn_lost_a0 = ~drn_sb_id_ok_a0 | (^drn_sb_a0);
+
+  wire [PAR_W-1:0] drn_pcalc_a0;
+
+  generate
+    for (byte_idx = 0; byte_idx < PAR_W; byte_idx = byte_idx + 1) begin : g_par_a0
+      assign drn_pcalc_a0[byte_idx] = ^drn_p_in[8*byte_idx+:8];
+    end
+  endgenerate
+
+  wire drn_ppar_err_a0 = |(drn_pcalc_a0 ^ drn_ppar_in);
+  wire drn_fpar_err_a0 = ^{drn_flags_in, drn_failed_in, drn_fpar_in};
+  wire drn_arr_err_a0 = drn_lost_a0 | drn_ppar_err_a0 | drn_fpar_err_a0;
+
+  reg drn_rec_det_q;
+  reg [ERM_CHK_TYPE_W-1:0] drn_rec_type_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_rec_det_q  <= 1'b0;
+      drn_rec_type_q <= REC_NONE;
+    end else begin
+      drn_rec_det_q <= drn_chk_a0 & drn_arr_err_a0;
+      if (!drn_chk_a0) begin
+        drn_rec_type_q <= REC_NONE;
+      end else if (drn_lost_a0) begin
+        drn_rec_type_q <= REC_LOST;
+      end else if (drn_ppar_err_a0) begin
+        drn_rec_type_q <= REC_PPAR;
+      end else if (drn_fpar_err_a0) begin
+        drn_rec_type_q <= REC_FLGPAR;
+      end else begin
+        drn_rec_type_q <= REC_NONE;
+      end
+    end
+  end
+
+  // Arrival pipeline, A1 and A2
+  reg drn_valid_a1;
+  reg drn_valid_a2;
+  reg drn_fail_a1;
+  reg drn_fail_a2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_valid_a1 <= 1'b0;
+      drn_valid_a2 <= 1'b0;
+      drn_fail_a1  <= 1'b1;
+      drn_fail_a2  <= 1'b1;
+    end else begin
+      drn_valid_a1 <= chk_harr_valid;
+      drn_valid_a2 <= drn_valid_a1;
+      drn_fail_a1  <= ~drn_chk_a0 | drn_arr_err_a0 | drn_failed_in;
+      drn_fail_a2  <= drn_fail_a1;
+    end
+  end
+
+  // The flags parity is carried without the failed bit, which has been folded
+  // into drn_fail_a1. A flip in these registers poisons the beat later.
+  reg [DATA_W-1:0] drn_p_a1;
+  reg [PAR_W-1:0] drn_ppar_a1;
+  reg [ERM_FLAG_W-1:0] drn_flags_a1;
+  reg drn_fpar_a1;
+  reg [DATA_W-1:0] drn_p_a2;
+  reg [PAR_W-1:0] drn_ppar_a2;
+  reg [ERM_FLAG_W-1:0] drn_flags_a2;
+  reg drn_fpar_a2;
+
+  always @(posedge clk) begin
+    if (chk_harr_valid) begin
+      drn_p_a1     <= drn_p_in;
+      drn_ppar_a1  <= drn_ppar_in;
+      drn_flags_a1 <= drn_flags_in;
+      drn_fpar_a1  <= drn_fpar_in ^ drn_failed_in;
+    end
+    if (drn_valid_a1) begin
+      drn_p_a2     <= drn_p_a1;
+      drn_ppar_a2  <= drn_ppar_a1;
+      drn_flags_a2 <= drn_flags_a1;
+      drn_fpar_a2  <= drn_fpar_a1;
+    end
+  end
+
+  // Slot table
+  reg [ENT_W-1:0] drn_slot_tab[0:ERM_SLOTS-1];
+
+  wire [ERM_ROW_W-1:0] drn_alloc_last = seq_alloc_rows[ERM_ROW_W-1:0] - 1'b1;
+
+  // A row count outside 1 to 8 is stored with bad parity, so its beats leave
+  // poisoned
+  wire drn_alloc_bad = (seq_alloc_rows == 4'd0) | (seq_alloc_rows > ROWS_MAX);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot_idx = 0; slot_idx < ERM_SLOTS; slot_idx = slot_idx + 1) begin
+        drn_slot_tab[slot_idx] <= {ENT_W{1'b0}};
+      end
+    end else if (seq_alloc_valid) begin
+      drn_slot_tab[seq_alloc_slot] <= {
+        ^{seq_alloc_tag, drn_alloc_last, drn_alloc_bad}, seq_alloc_tag, drn_alloc_last
+      };
+    end
+  end
+
+  // Expected row
+  reg [ERM_SLOT_W-1:0] drn_exp_slot_q;
+  reg [ERM_ROW_W-1:0] drn_exp_row_q;
+  reg [ERM_FLAG_W-1:0] drn_flag_acc;
+
+  wire [ENT_W-1:0] drn_ent_a2 = drn_slot_tab[drn_exp_slot_q];
+  wire [ERM_ROW_W-1:0] drn_last_row_a2 = drn_ent_a2[ENT_LAST_LSB+:ERM_ROW_W];
+  wire [ERM_TAG_W-1:0] drn_tag_a2 = drn_ent_a2[ENT_TAG_LSB+:ERM_TAG_W];
+  wire drn_ent_err_a2 = ^drn_ent_a2;
+
+  // Acceptance
+  wire drn_match_a2 = chk_hacc_valid & chk_hacc_live & chk_hacc_ok &
+      (chk_hacc_slot == drn_exp_slot_q) & (chk_hacc_row == drn_exp_row_q);
+
+  wire drn_acc_a2 = drn_match_a2 & (~drn_fail_a2 | chk_hacc_poison);
+  wire drn_poison_a2 = chk_hacc_poison | drn_ent_err_a2;
+  wire drn_last_a2 = drn_exp_row_q == drn_last_row_a2;
+
+  wire [ERM_FLAG_W-1:0] drn_flags_prev_a2 = (drn_exp_row_q == {ERM_ROW_W{1'b0}}) ?
+      {ERM_FLAG_W{1'b0}} : drn_flag_acc;
+
+  // A flags flip in the arrival registers is stored as a meta parity error, so
+  // the beat leaves poisoned and is reported at the FIFO read. Its flags are
+  // left out of the instruction's flags like those of any poisoned row.
+  wire drn_ferr_a2 = ~drn_poison_a2 & (^{drn_flags_a2, drn_fpar_a2});
+
+  wire [ERM_FLAG_W-1:0] drn_flags_beat_a2 = drn_flags_prev_a2 |
+      ((drn_poison_a2 | drn_ferr_a2) ? {ERM_FLAG_W{1'b0}} : drn_flags_a2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_exp_slot_q <= {ERM_SLOT_W{1'b0}};
+      drn_exp_row_q  <= {ERM_ROW_W{1'b0}};
+      drn_flag_acc   <= {ERM_FLAG_W{1'b0}};
+    end else if (drn_acc_a2) begin
+      drn_flag_acc <= drn_flags_beat_a2;
+      if (drn_last_a2) begin
+        drn_exp_row_q <= {ERM_ROW_W{1'b0}};
+        drn_exp_slot_q <= (drn_exp_slot_q == SLOT_LAST) ? {ERM_SLOT_W{1'b0}} :
+            drn_exp_slot_q + 1'b1;
+      end else begin
+        drn_exp_row_q <= drn_exp_row_q + 1'b1;
+      end
+    end
+  end
+
+  // Accepted beat
+  wire [DATA_W-1:0] drn_data_a2 = drn_poison_a2 ? {DATA_W{1'b0}} : drn_p_a2;
+  wire [PAR_W-1:0] drn_dpar_a2 = drn_poison_a2 ? {PAR_W{1'b0}} : drn_ppar_a2;
+
+  wire [META_W-1:0] drn_meta_a2 = {
+    chk_hacc_slot, drn_last_a2, drn_tag_a2, chk_hacc_row, drn_flags_beat_a2, drn_poison_a2
+  };
+
+  wire drn_mpar_a2 = (^drn_meta_a2) ^ drn_ferr_a2;
+
+  wire [PAR_W-1:0] drn_pcalc_a2;
+
+  generate
+    for (byte_idx = 0; byte_idx < PAR_W; byte_idx = byte_idx + 1) begin : g_par_a2
+      assign drn_pcalc_a2[byte_idx] = ^drn_p_a2[8*byte_idx+:8];
+    end
+  endgenerate
+
+  wire drn_byp_err_a2 = ~drn_poison_a2 & ((|(drn_pcalc_a2 ^ drn_ppar_a2)) | drn_ferr_a2);
+
+  // Result FIFO
+  reg [FIFO_AW-1:0] drn_wptr;
+  reg [FIFO_AW-1:0] drn_rptr;
+  reg [FIFO_CNT_W-1:0] drn_ram_cnt;
+  reg drn_rd_valid;
+  reg drn_out_valid;
+
+  wire drn_out_load = ~drn_out_valid | m_r_tready;
+  wire drn_rd_take = drn_out_load & drn_rd_valid;
+  wire drn_ram_empty = drn_ram_cnt == {FIFO_CNT_W{1'b0}};
+  wire drn_ram_re = ~drn_ram_empty & (~drn_rd_valid | drn_rd_take);
+  wire drn_byp = drn_acc_a2 & drn_out_load & ~drn_rd_valid & drn_ram_empty;
+
+  // Every accepted beat is written, also on a bypass, which then skips the
+  // entry. This keeps the result port ready off the RAM write enable.
+  wire drn_ram_we = drn_acc_a2;
+  wire [FIFO_W-1:0] drn_ram_wdata = {drn_mpar_a2, drn_meta_a2, drn_dpar_a2, drn_data_a2};
+  wire [FIFO_W-1:0] drn_ram_rdata;
+
+  erm_ram_1r1w #(
+      .DEPTH(ERM_FIFO_ROWS),
+      .WIDTH(FIFO_W),
+      .AW   (FIFO_AW)
+  ) u_fifo_ram (
+      .clk      (clk),
+      .ram_we   (drn_ram_we),
+      .ram_waddr(drn_wptr),
+      .ram_wdata(drn_ram_wdata),
+      .ram_re   (drn_ram_re),
+      .ram_raddr(drn_rptr),
+      .ram_rdata(drn_ram_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_wptr     <= {FIFO_AW{1'b0}};
+      drn_rptr     <= {FIFO_AW{1'b0}};
+      drn_ram_cnt  <= {FIFO_CNT_W{1'b0}};
+      drn_rd_valid <= 1'b0;
+    end else begin
+      if (drn_ram_we) begin
+        drn_wptr <= drn_wptr + 1'b1;
+      end
+      if (drn_ram_re | drn_byp) begin
+        drn_rptr <= drn_rptr + 1'b1;
+      end
+      if (drn_ram_we & ~drn_byp & ~drn_ram_re) begin
+        drn_ram_cnt <= drn_ram_cnt + FIFO_ONE;
+      end else if (~drn_ram_we & drn_ram_re) begin
+        drn_ram_cnt <= drn_ram_cnt - FIFO_ONE;
+      end
+      drn_rd_valid <= drn_ram_re | (drn_rd_valid & ~drn_rd_take);
+    end
+  end
+
+  // FIFO read check
+  wire [DATA_W-1:0] drn_data_rd = drn_ram_rdata[DATA_W-1:0];
+  wire [PAR_W-1:0] drn_dpar_rd = drn_ram_rdata[FIFO_PAR_LSB+:PAR_W];
+  wire [META_W-1:0] drn_meta_rd = drn_ram_rdata[FIFO_META_LSB+:META_W];
+  wire drn_mpar_rd = drn_ram_rdata[FIFO_MPAR];
+
+  wire [PAR_W-1:0] drn_pcalc_rd;
+
+  generate
+    for (byte_idx = 0; byte_idx < PAR_W; byte_idx = byte_idx + 1) begin : g_par_rd
+      assign drn_pcalc_rd[byte_idx] = ^drn_data_rd[8*byte_idx+:8];
+    end
+  endgenerate
+
+  wire drn_err_rd = (|(drn_pcalc_rd ^ drn_dpar_rd)) | (^{drn_meta_rd, drn_mpar_rd});
+
+  // Output register
+  reg [DATA_W-1:0] drn_out_data;
+  reg [META_W-1:0] drn_out_meta;
+  reg drn_fifo_err_q;
+  reg [ERM_SLOT_W-1:0] drn_fifo_err_slot_q;
+  reg [ERM_ROW_W-1:0] drn_fifo_err_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_out_valid <= 1'b0;
+    end else if (drn_out_load) begin
+      drn_out_valid <= drn_rd_valid | drn_byp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drn_rd_take) begin
+      drn_out_data <= drn_err_rd ? {DATA_W{1'b0}} : drn_data_rd;
+      drn_out_meta <= drn_meta_rd | {{(META_W - 1) {1'b0}}, drn_err_rd};
+    end else if (drn_byp) begin
+      drn_out_data <= drn_byp_err_a2 ? {DATA_W{1'b0}} : drn_data_a2;
+      drn_out_meta <= drn_meta_a2 | {{(META_W - 1) {1'b0}}, drn_byp_err_a2};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_fifo_err_q      <= 1'b0;
+      drn_fifo_err_slot_q <= {ERM_SLOT_W{1'b0}};
+      drn_fifo_err_row_q  <= {ERM_ROW_W{1'b0}};
+    end else begin
+      drn_fifo_err_q <= (drn_rd_take & drn_err_rd) | (drn_byp & drn_byp_err_a2);
+      if (drn_rd_take) begin
+        drn_fifo_err_slot_q <= drn_meta_rd[META_SLOT_LSB+:ERM_SLOT_W];
+        drn_fifo_err_row_q  <= drn_meta_rd[ERM_RU_ROW_LSB+:ERM_ROW_W];
+      end else if (drn_byp) begin
+        drn_fifo_err_slot_q <= chk_hacc_slot;
+        drn_fifo_err_row_q  <= chk_hacc_row;
+      end
+    end
+  end
+
+  // Retire
+  wire drn_out_take = drn_out_valid & m_r_tready;
+  wire drn_out_last = drn_out_meta[META_LAST];
+  wire drn_out_poison = drn_out_meta[ERM_RU_POISON_BIT];
+
+  reg  drn_ret_poison_acc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_ret_poison_acc <= 1'b0;
+    end else if (drn_out_take) begin
+      drn_ret_poison_acc <= ~drn_out_last & (drn_ret_poison_acc | drn_out_poison);
+    end
+  end
+
+  // Credits
+  reg [ERM_CRED_W-1:0] drn_cred;
+
+  wire [ERM_CRED_W-1:0] drn_cred_dec = seq_cred_take ?
+      {{(ERM_CRED_W - 4) {1'b0}}, seq_cred_num} : {ERM_CRED_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_cred <= CRED_RESET;
+    end else begin
+      drn_cred <= drn_cred - drn_cred_dec + {{(ERM_CRED_W - 1) {1'b0}}, drn_out_take};
+    end
+  end
+
+  // Outputs
+  assign drn_cred_avail = drn_cred;
+  assign drn_rec_det = drn_rec_det_q;
+  assign drn_rec_type = drn_rec_type_q;
+  assign drn_exp_slot = drn_exp_slot_q;
+  assign drn_exp_row = drn_exp_row_q;
+
+  assign m_r_tvalid = drn_out_valid;
+  assign m_r_tuser = drn_out_meta[ERM_RUSER_W-1:0];
+  assign m_r_tlast = drn_out_last;
+
+  generate
+    if (DATA_W < ERM_R_W) begin : g_r_pad
+      assign m_r_tdata = {{(ERM_R_W - DATA_W) {1'b0}}, drn_out_data};
+    end else begin : g_r_full
+      assign m_r_tdata = drn_out_data;
+    end
+  endgenerate
+
+  assign drn_retire_valid = drn_out_take & drn_out_last;
+  assign drn_retire_slot = drn_out_meta[META_SLOT_LSB+:ERM_SLOT_W];
+  assign drn_retire_poison = drn_out_poison | drn_ret_poison_acc;
+  assign drn_retire_flags = drn_out_meta[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+
+  assign drn_fifo_err = drn_fifo_err_q;
+  assign drn_fifo_err_slot = drn_fifo_err_slot_q;
+  assign drn_fifo_err_row = drn_fifo_err_row_q;
+
+  assign drn_empty = ~drn_sb_busy & ~drn_valid_a1 & ~drn_valid_a2 & drn_ram_empty &
+      ~drn_rd_valid & ~drn_out_valid;
 
 endmodule

@@ -1,0 +1,1160 @@
+// Unit testbench for erm_drain
+
+// The binary64 build is run with -GVARIANT=1
+module tb_drain #(
+    parameter int VARIANT = 0
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam bit DP = VARIANT == ERM_VARIANT_DP;
+  localparam int LANES = DP ? ERM_LANES_DP : ERM_LANES_LP;
+  localparam int LANE_W = DP ? 64 : 32;
+  localparam int STAGES = 8;
+  localparam int DATA_W = LANES * LANE_W;
+  localparam int PAR_W = DATA_W / 8;
+  localparam int M_LAT = DP ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+
+  // History taps, counted in cycles from issue
+  localparam int TAP_ARR = ERM_RD_LAT + 4 * (STAGES - 1) + M_LAT + ERM_L;
+  localparam int TAP_SB = TAP_ARR - M_LAT;
+  localparam int TAP_REC = TAP_ARR + 1;
+  localparam int TAP_ACC = TAP_ARR + 2;
+  localparam int TAP_STAGE = 20;
+  localparam int TAP_LATE = TAP_ACC + 1;
+  localparam int HIST = 48;
+
+  localparam int MAX_INS = 2048;
+  localparam int MAX_COPY = 4;
+  localparam int WATCHDOG = 200000;
+
+  // Stored FIFO word and slot table entry of the design, used only to place
+  // injected flips
+  localparam int FIFO_META_W = 21;
+  localparam int FIFO_PAR_LSB = DATA_W;
+  localparam int FIFO_MPAR = DATA_W + PAR_W + FIFO_META_W;
+  localparam int ENT_PAR = 11;
+
+  // Faults planned on one copy of a row
+  localparam int F_NONE = 0;
+  localparam int F_SB_VALID = 1;
+  localparam int F_SB_SLOT = 2;
+  localparam int F_SB_ROW = 3;
+  localparam int F_SB_ISN = 4;
+  localparam int F_SB_PAR = 5;
+  localparam int F_SB_PPAR = 6;
+  localparam int F_PPAR_DATA = 7;
+  localparam int F_PPAR_BIT = 8;
+  localparam int F_FPAR_FLAG = 9;
+  localparam int F_FPAR_FAILED = 10;
+  localparam int F_STAGE = 11;
+  localparam int F_STAGE_LATE = 12;
+  localparam int F_HIST_ARR = 13;
+  localparam int F_HIST_ACC = 14;
+  localparam int F_STRAY_DUP = 15;
+  localparam int F_STRAY_OTHER = 16;
+  localparam int F_COUNT = 17;
+
+  // Injected storage flips
+  localparam int FLIP_NONE = 0;
+  localparam int FLIP_RAM_DATA = 1;
+  localparam int FLIP_RAM_DPAR = 2;
+  localparam int FLIP_RAM_MPAR = 3;
+  localparam int FLIP_A2_DATA = 4;
+  localparam int FLIP_A2_FLAGS = 5;
+
+  typedef struct packed {
+    logic valid;
+    logic live;
+    logic poison;
+    logic checked;
+    logic stray;
+    logic [3:0] slot;
+    logic [2:0] row;
+    logic [7:0] isn;
+    int ins;
+    int fault;
+  } hent_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [15:0] user;
+    logic last;
+    logic [3:0] slot;
+    int ins;
+    logic [31:0] idx;
+    logic [31:0] acc_cyc;
+    logic fifo_err;
+  } beat_t;
+
+  // DUT ports
+  logic clk;
+  logic rst_n;
+
+  logic [ERM_SB_W-1:0] drn_sb_in;
+  logic [DATA_W-1:0] drn_p_in;
+  logic [PAR_W-1:0] drn_ppar_in;
+  logic [3:0] drn_flags_in;
+  logic drn_failed_in;
+  logic drn_fpar_in;
+
+  logic chk_harr_valid;
+  logic chk_harr_live;
+  logic [3:0] chk_harr_slot;
+  logic [2:0] chk_harr_row;
+  logic [7:0] chk_harr_isn;
+  logic chk_harr_ok;
+
+  logic chk_hacc_valid;
+  logic chk_hacc_live;
+  logic chk_hacc_poison;
+  logic [3:0] chk_hacc_slot;
+  logic [2:0] chk_hacc_row;
+  logic chk_hacc_ok;
+
+  logic seq_alloc_valid;
+  logic [3:0] seq_alloc_slot;
+  logic [3:0] seq_alloc_rows;
+  logic [7:0] seq_alloc_tag;
+
+  logic [6:0] drn_cred_avail;
+  logic seq_cred_take;
+  logic [3:0] seq_cred_num;
+
+  logic drn_rec_det;
+  logic [3:0] drn_rec_type;
+  logic [3:0] drn_exp_slot;
+  logic [2:0] drn_exp_row;
+
+  logic m_r_tvalid;
+  logic m_r_tready;
+  logic [511:0] m_r_tdata;
+  logic [15:0] m_r_tuser;
+  logic m_r_tlast;
+
+  logic drn_retire_valid;
+  logic [3:0] drn_retire_slot;
+  logic drn_retire_poison;
+  logic [3:0] drn_retire_flags;
+
+  logic drn_fifo_err;
+  logic [3:0] drn_fifo_err_slot;
+  logic [2:0] drn_fifo_err_row;
+
+  logic drn_empty;
+
+  erm_drain #(
+      .VARIANT(VARIANT),
+      .LANES  (LANES),
+      .LANE_W (LANE_W),
+      .STAGES (STAGES)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .drn_sb_in        (drn_sb_in),
+      .drn_p_in         (drn_p_in),
+      .drn_ppar_in      (drn_ppar_in),
+      .drn_flags_in     (drn_flags_in),
+      .drn_failed_in    (drn_failed_in),
+      .drn_fpar_in      (drn_fpar_in),
+      .chk_harr_valid   (chk_harr_valid),
+      .chk_harr_live    (chk_harr_live),
+      .chk_harr_slot    (chk_harr_slot),
+      .chk_harr_row     (chk_harr_row),
+      .chk_harr_isn     (chk_harr_isn),
+      .chk_harr_ok      (chk_harr_ok),
+      .chk_hacc_valid   (chk_hacc_valid),
+      .chk_hacc_live    (chk_hacc_live),
+      .chk_hacc_poison  (chk_hacc_poison),
+      .chk_hacc_slot    (chk_hacc_slot),
+      .chk_hacc_row     (chk_hacc_row),
+      .chk_hacc_ok      (chk_hacc_ok),
+      .seq_alloc_valid  (seq_alloc_valid),
+      .seq_alloc_slot   (seq_alloc_slot),
+      .seq_alloc_rows   (seq_alloc_rows),
+      .seq_alloc_tag    (seq_alloc_tag),
+      .drn_cred_avail   (drn_cred_avail),
+      .seq_cred_take    (seq_cred_take),
+      .seq_cred_num     (seq_cred_num),
+      .drn_rec_det      (drn_rec_det),
+      .drn_rec_type     (drn_rec_type),
+      .drn_exp_slot     (drn_exp_slot),
+      .drn_exp_row      (drn_exp_row),
+      .m_r_tvalid       (m_r_tvalid),
+      .m_r_tready       (m_r_tready),
+      .m_r_tdata        (m_r_tdata),
+      .m_r_tuser        (m_r_tuser),
+      .m_r_tlast        (m_r_tlast),
+      .drn_retire_valid (drn_retire_valid),
+      .drn_retire_slot  (drn_retire_slot),
+      .drn_retire_poison(drn_retire_poison),
+      .drn_retire_flags (drn_retire_flags),
+      .drn_fifo_err     (drn_fifo_err),
+      .drn_fifo_err_slot(drn_fifo_err_slot),
+      .drn_fifo_err_row (drn_fifo_err_row),
+      .drn_empty        (drn_empty)
+  );
+
+  // Clock
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Random numbers, fixed seed unless +seed= is given
+  logic [31:0] rng_state;
+
+  function automatic logic [31:0] rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_below(int limit);
+    return int'(rnd() % 32'(limit));
+  endfunction
+
+  function automatic logic [DATA_W-1:0] rnd_data();
+    logic [DATA_W-1:0] value;
+    for (int w = 0; w < DATA_W / 32; w++) value[32*w+:32] = rnd();
+    return value;
+  endfunction
+
+  function automatic logic [PAR_W-1:0] byte_par(logic [DATA_W-1:0] value);
+    logic [PAR_W-1:0] par;
+    for (int k = 0; k < PAR_W; k++) par[k] = ^value[8*k+:8];
+    return par;
+  endfunction
+
+  // Instructions
+  int ins_slot[MAX_INS];
+  int ins_m[MAX_INS];
+  logic [7:0] ins_tag[MAX_INS];
+  bit ins_poison[MAX_INS];
+  bit ins_cred[MAX_INS];
+  bit ins_any_poison[MAX_INS];
+  bit ins_ent_bad[MAX_INS];
+  int ins_alloc_cyc[MAX_INS];
+  logic [DATA_W-1:0] ins_data[MAX_INS][8];
+  logic [3:0] ins_flags[MAX_INS][8];
+  int ins_fault[MAX_INS][8][MAX_COPY];
+  int ins_copies[MAX_INS][8];
+
+  int n_created;
+  int n_alloc;
+  int n_retired;
+
+  // Sequencer and checker model
+  hent_t hist[HIST];
+  int cyc;
+  int iss_ins;
+  int iss_row;
+  logic [7:0] isn;
+  bit replayed[ERM_SLOTS];
+  int cred_model;
+  bit rs_valid;
+  int rs_ins;
+  int rs_row;
+  bit rs_poison;
+  int stray_pend;
+  int stray_ins;
+  int stray_row;
+
+  // Drain model
+  int texp_ins;
+  int texp_row;
+  logic [3:0] flag_acc;
+  bit pred_det;
+  logic [3:0] pred_type;
+  beat_t exp_q[$];
+  int n_acc;
+  bit front_err_seen;
+  bit front_seen;
+  bit prev_stall;
+  logic [511:0] prev_data;
+  logic [15:0] prev_user;
+  logic prev_last;
+
+  // Phase controls
+  int issue_pct;
+  int ready_pct;
+  bit serial;
+  int flip_req;
+  int flip_now;
+  int ent_flip_ins;
+  int n_ent_flips;
+  bit sustain_on;
+  int sustain_first;
+  int sustain_last;
+  int sustain_takes;
+
+  // Results
+  int errors;
+  int n_beats;
+  int n_rec[16];
+  int n_fault_seen[F_COUNT];
+  int n_fault_dead;
+  int n_poison_beats;
+  int n_lost_poisoned;
+  int n_drop_dead;
+  int n_drop_unexpected;
+  int n_drop_failed;
+  int n_drop_hist;
+  int n_bypass;
+  int n_full;
+  int n_fifo_err;
+  int n_flips[6];
+  int n_retire;
+  int n_retire_poison;
+  int n_stall;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, msg);
+  endtask
+
+  function automatic bit arrival_fault(int fault);
+    return fault >= F_SB_VALID && fault <= F_FPAR_FAILED;
+  endfunction
+
+  function automatic logic [3:0] arrival_type(int fault);
+    if (fault >= F_SB_VALID && fault <= F_SB_PPAR) return 4'(ERM_CHK_LOST);
+    if (fault == F_PPAR_DATA || fault == F_PPAR_BIT) return 4'(ERM_CHK_PPAR);
+    return 4'(ERM_CHK_FLGPAR);
+  endfunction
+
+  function automatic int new_ins(int rows, bit poison);
+    int idx = n_created;
+    if (idx >= MAX_INS) begin
+      $display("ERROR cycle %0d: instruction table full", cyc);
+      $display("TEST FAILED");
+      $finish;
+    end
+    ins_slot[idx] = idx % ERM_SLOTS;
+    ins_m[idx] = rows;
+    ins_tag[idx] = 8'(rnd());
+    ins_poison[idx] = poison;
+    ins_cred[idx] = 1'b0;
+    ins_any_poison[idx] = 1'b0;
+    ins_ent_bad[idx] = 1'b0;
+    ins_alloc_cyc[idx] = 0;
+    for (int r = 0; r < 8; r++) begin
+      ins_data[idx][r]   = rnd_data();
+      ins_flags[idx][r]  = rnd_below(3) == 0 ? 4'(1 << rnd_below(4)) : 4'd0;
+      ins_copies[idx][r] = 0;
+      for (int c = 0; c < MAX_COPY; c++) ins_fault[idx][r][c] = F_NONE;
+    end
+    n_created++;
+    return idx;
+  endfunction
+
+  task automatic model_reset();
+    for (int d = 0; d < HIST; d++) hist[d] = '0;
+    for (int s = 0; s < ERM_SLOTS; s++) replayed[s] = 1'b0;
+    n_created = 0;
+    n_alloc = 0;
+    n_retired = 0;
+    iss_ins = 0;
+    iss_row = 0;
+    isn = 8'd0;
+    cred_model = ERM_FIFO_ROWS;
+    rs_valid = 1'b0;
+    rs_ins = 0;
+    rs_row = 0;
+    rs_poison = 1'b0;
+    stray_pend = F_NONE;
+    stray_ins = 0;
+    stray_row = 0;
+    texp_ins = 0;
+    texp_row = 0;
+    flag_acc = 4'd0;
+    pred_det = 1'b0;
+    pred_type = 4'd0;
+    exp_q.delete();
+    n_acc = 0;
+    front_err_seen = 1'b0;
+    front_seen = 1'b0;
+    prev_stall = 1'b0;
+    flip_now = FLIP_NONE;
+  endtask
+
+  // Stage 7 output and history taps for the next cycle
+  task automatic drive_inputs();
+    hent_t e;
+    logic [ERM_SB_W-1:0] sb;
+    logic [DATA_W-1:0] data;
+    logic [PAR_W-1:0] par;
+    logic [3:0] flags;
+    logic failed;
+    logic fpar;
+    int bit_idx;
+
+    e = hist[TAP_SB];
+    sb = ERM_SB_W'({rnd(), rnd()});
+    sb[ERM_SB_VALID] = 1'b0;
+    if (e.valid) begin
+      sb[ERM_SB_VALID] = 1'b1;
+      sb[ERM_SB_SLOT_LSB+:4] = e.slot;
+      sb[ERM_SB_ROW_LSB+:3] = e.row;
+      sb[ERM_SB_ISN_LSB+:8] = e.isn;
+      sb[ERM_SB_FMT_LSB+:4] = ERM_FMT_BF16;
+      sb[ERM_SB_FIRST] = e.row == 3'd0;
+      sb[ERM_SB_LAST] = 32'(e.row) == ins_m[e.ins] - 1;
+      case (e.fault)
+        F_SB_VALID, F_SB_PPAR: sb[ERM_SB_VALID] = 1'b0;
+        F_SB_SLOT: sb[ERM_SB_SLOT_LSB] = ~sb[ERM_SB_SLOT_LSB];
+        F_SB_ROW: sb[ERM_SB_ROW_LSB+1] = ~sb[ERM_SB_ROW_LSB+1];
+        F_SB_ISN: sb[ERM_SB_ISN_LSB+7] = ~sb[ERM_SB_ISN_LSB+7];
+        default: ;
+      endcase
+    end
+    sb[ERM_SB_PAR] = ^sb[ERM_SB_PAR-1:0];
+    if (e.valid && e.fault == F_SB_PAR) sb[ERM_SB_PAR] = ~sb[ERM_SB_PAR];
+    if (!e.valid && rnd_below(4) == 0) sb[ERM_SB_PAR] = ~sb[ERM_SB_PAR];
+    drn_sb_in <= sb;
+
+    e = hist[TAP_ARR];
+    if (e.valid) begin
+      data = ins_data[e.ins][e.row];
+      flags = ins_flags[e.ins][e.row];
+      failed = e.fault == F_STAGE || e.fault == F_STAGE_LATE;
+      par = byte_par(data);
+      fpar = ^{flags, failed};
+      bit_idx = rnd_below(DATA_W);
+      case (e.fault)
+        F_SB_PPAR, F_PPAR_DATA: data[bit_idx] = ~data[bit_idx];
+        F_PPAR_BIT: par[bit_idx%PAR_W] = ~par[bit_idx%PAR_W];
+        F_FPAR_FLAG: flags[bit_idx%4] = ~flags[bit_idx%4];
+        F_FPAR_FAILED: failed = ~failed;
+        default: ;
+      endcase
+    end else begin
+      data = rnd_data();
+      par = PAR_W'(rnd_data());
+      flags = 4'(rnd());
+      failed = rnd_below(2) == 0;
+      fpar = rnd_below(2) == 0;
+    end
+    drn_p_in <= data;
+    drn_ppar_in <= par;
+    drn_flags_in <= flags;
+    drn_failed_in <= failed;
+    drn_fpar_in <= fpar;
+
+    chk_harr_valid <= e.valid;
+    chk_harr_live <= e.live;
+    chk_harr_slot <= e.slot;
+    chk_harr_row <= e.row;
+    chk_harr_isn <= e.isn;
+    chk_harr_ok <= !(e.valid && e.fault == F_HIST_ARR);
+
+    e = hist[TAP_ACC];
+    chk_hacc_valid <= e.valid;
+    chk_hacc_live <= e.live;
+    chk_hacc_poison <= e.poison;
+    chk_hacc_slot <= e.slot;
+    chk_hacc_row <= e.row;
+    chk_hacc_ok <= !(e.valid && e.fault == F_HIST_ACC);
+  endtask
+
+  // Result port: compare the beat taken with the oldest expected beat
+  task automatic check_port();
+    beat_t b;
+    logic [15:0] want_user;
+    logic [511:0] want_data;
+    bit taken;
+
+    taken = m_r_tvalid && m_r_tready;
+
+    if (prev_stall) begin
+      if (!m_r_tvalid) fail("result valid dropped while stalled");
+      else if (m_r_tdata !== prev_data || m_r_tuser !== prev_user || m_r_tlast !== prev_last)
+        fail("result beat changed while stalled");
+    end
+    prev_stall = m_r_tvalid && !m_r_tready;
+    prev_data  = m_r_tdata;
+    prev_user  = m_r_tuser;
+    prev_last  = m_r_tlast;
+    if (prev_stall) n_stall++;
+
+    if (m_r_tvalid && exp_q.size() == 0) begin
+      fail("result beat with none expected");
+      return;
+    end
+
+    if (m_r_tvalid && !front_seen) begin
+      front_seen = 1'b1;
+      if (32'(cyc) == exp_q[0].acc_cyc + 1) n_bypass++;
+    end
+
+    if (drn_fifo_err) begin
+      n_fifo_err++;
+      if (!m_r_tvalid || !exp_q[0].fifo_err || front_err_seen) fail("unexpected FIFO error pulse");
+      else if (drn_fifo_err_slot !== exp_q[0].slot ||
+               drn_fifo_err_row !== exp_q[0].user[ERM_RU_ROW_LSB+:3])
+        fail("FIFO error names the wrong row");
+      front_err_seen = 1'b1;
+    end
+
+    if (!taken) begin
+      if (drn_retire_valid) fail("retire without a last beat taken");
+      return;
+    end
+
+    b = exp_q.pop_front();
+    n_beats++;
+    if (sustain_on) begin
+      if (sustain_first < 0) sustain_first = cyc;
+      sustain_last = cyc;
+      sustain_takes++;
+    end
+
+    want_user = b.user;
+    want_data = 512'(b.data);
+    if (b.fifo_err) begin
+      want_user[ERM_RU_POISON_BIT] = 1'b1;
+      want_data = '0;
+      if (!front_err_seen) fail("poisoned FIFO beat left without an error pulse");
+    end
+    if (m_r_tdata !== want_data) fail($sformatf("beat %0d data mismatch", b.idx));
+    if (m_r_tuser !== want_user)
+      fail($sformatf("beat %0d TUSER %h, expected %h", b.idx, m_r_tuser, want_user));
+    if (m_r_tlast !== b.last) fail($sformatf("beat %0d TLAST mismatch", b.idx));
+    if (want_user[ERM_RU_POISON_BIT]) begin
+      n_poison_beats++;
+      ins_any_poison[b.ins] = 1'b1;
+    end
+
+    if (b.last) begin
+      n_retire++;
+      if (!drn_retire_valid) fail("missing retire");
+      else begin
+        if (drn_retire_slot !== b.slot) fail("retire slot mismatch");
+        if (drn_retire_poison !== ins_any_poison[b.ins]) fail("retire poison mismatch");
+        if (drn_retire_flags !== want_user[ERM_RU_FLAGS_LSB+:4]) fail("retire flags mismatch");
+        if (ins_any_poison[b.ins]) n_retire_poison++;
+      end
+      if (b.ins != n_retired) fail("retire out of order");
+      n_retired++;
+    end else if (drn_retire_valid) begin
+      fail("retire on a beat without TLAST");
+    end
+
+    cred_model++;
+    front_err_seen = 1'b0;
+    front_seen = 1'b0;
+  endtask
+
+  // Storage flip in the result FIFO RAM, placed on a beat that waits in it
+  task automatic inject_ram_flip();
+    int p;
+    int addr;
+    int bit_idx;
+    if (flip_req < FLIP_RAM_DATA || flip_req > FLIP_RAM_MPAR) return;
+    if (m_r_tready || !u_dut.drn_out_valid || !u_dut.drn_rd_valid || exp_q.size() < 4) return;
+    p = 2 + rnd_below(exp_q.size() - 3);
+    if (exp_q[p].fifo_err) return;
+    addr = int'(exp_q[p].idx % 32'(ERM_FIFO_ROWS));
+    case (flip_req)
+      FLIP_RAM_DATA: bit_idx = rnd_below(DATA_W);
+      FLIP_RAM_DPAR: bit_idx = FIFO_PAR_LSB + rnd_below(PAR_W);
+      default: bit_idx = FIFO_MPAR;
+    endcase
+    u_dut.u_fifo_ram.ram_mem[addr][bit_idx] = ~u_dut.u_fifo_ram.ram_mem[addr][bit_idx];
+    exp_q[p].fifo_err = 1'b1;
+    n_flips[flip_req]++;
+    flip_req = FLIP_NONE;
+  endtask
+
+  // Acceptance of the row at the acceptance tap
+  task automatic model_accept();
+    hent_t e;
+    beat_t b;
+    bit failed;
+    bit poison;
+    logic [3:0] flags;
+    int slot;
+
+    e = hist[TAP_ACC];
+    if (!e.valid) return;
+    if (!e.live) begin
+      n_drop_dead++;
+      return;
+    end
+    if (e.fault == F_HIST_ACC) begin
+      n_drop_hist++;
+      return;
+    end
+    slot = ins_slot[texp_ins];
+    if (texp_ins >= n_created || 32'(e.slot) != 32'(slot) || 32'(e.row) != 32'(texp_row)) begin
+      n_drop_unexpected++;
+      return;
+    end
+    failed = !e.checked || arrival_fault(e.fault) || e.fault == F_STAGE || e.fault == F_STAGE_LATE;
+    if (failed && !e.poison) begin
+      n_drop_failed++;
+      return;
+    end
+
+    poison = e.poison || ins_ent_bad[texp_ins];
+    flags  = texp_row == 0 ? 4'd0 : flag_acc;
+    if (!poison && flip_now != FLIP_A2_FLAGS) flags = flags | ins_flags[texp_ins][texp_row];
+    if (poison && arrival_type(e.fault) == 4'(ERM_CHK_LOST) && arrival_fault(e.fault))
+      n_lost_poisoned++;
+
+    b.data = poison ? '0 : ins_data[texp_ins][texp_row];
+    b.user = {ins_tag[texp_ins], 3'(texp_row), flags, poison};
+    b.last = texp_row == ins_m[texp_ins] - 1;
+    b.slot = 4'(slot);
+    b.ins = texp_ins;
+    b.idx = 32'(n_acc);
+    b.acc_cyc = 32'(cyc);
+    b.fifo_err = 1'b0;
+    if (flip_now != FLIP_NONE) begin
+      if (poison) fail("arrival register flip placed on a poisoned row");
+      b.fifo_err = 1'b1;
+      n_flips[flip_now]++;
+      flip_now = FLIP_NONE;
+    end
+    exp_q.push_back(b);
+    n_acc++;
+
+    flag_acc = flags;
+    if (b.last) begin
+      texp_ins++;
+      texp_row = 0;
+    end else begin
+      texp_row++;
+    end
+  endtask
+
+  // Checker decisions and the registered restart
+  task automatic model_checker(int exp_ins, int exp_row);
+    bit failing  [HIST];
+    bit hist_err;
+    int cand;
+    int slot;
+
+    for (int d = 0; d < HIST; d++) failing[d] = 1'b0;
+    if (hist[TAP_STAGE].valid && hist[TAP_STAGE].live && hist[TAP_STAGE].fault == F_STAGE)
+      failing[TAP_STAGE] = 1'b1;
+    if (hist[TAP_LATE].valid && hist[TAP_LATE].live && hist[TAP_LATE].fault == F_STAGE_LATE)
+      failing[TAP_LATE] = 1'b1;
+    if (drn_rec_det && hist[TAP_REC].valid && hist[TAP_REC].live) failing[TAP_REC] = 1'b1;
+    hist_err = (hist[TAP_ARR].valid && hist[TAP_ARR].fault == F_HIST_ARR) ||
+        (hist[TAP_ACC].valid && hist[TAP_ACC].fault == F_HIST_ACC);
+
+    // Restart registered in the previous cycle, the row presented now is dropped
+    if (rs_valid) begin
+      hist[0].live = 1'b0;
+      iss_ins = rs_ins;
+      iss_row = rs_row;
+      if (rs_poison) ins_poison[rs_ins] = 1'b1;
+      stray_pend = F_NONE;
+      rs_valid   = 1'b0;
+    end
+
+    // The drain's expected row is restarted when the history cannot name a row
+    if (hist_err) begin
+      for (int d = 0; d < HIST; d++) hist[d].live = 1'b0;
+      if (exp_ins < n_created) begin
+        slot = ins_slot[exp_ins];
+        rs_valid = 1'b1;
+        rs_ins = exp_ins;
+        rs_row = exp_row;
+        rs_poison = replayed[slot];
+        replayed[slot] = 1'b1;
+      end
+      return;
+    end
+
+    cand = -1;
+    for (int d = HIST - 1; d >= 0; d--) begin
+      if (failing[d] && !replayed[hist[d].slot]) begin
+        cand = d;
+        break;
+      end
+    end
+    for (int d = 0; d < HIST; d++) begin
+      if (failing[d] && (cand < 0 || d > cand)) hist[d].poison = 1'b1;
+    end
+    if (cand >= 0) begin
+      for (int d = 0; d <= cand; d++) hist[d].live = 1'b0;
+      replayed[hist[cand].slot] = 1'b1;
+      rs_valid = 1'b1;
+      rs_ins = hist[cand].ins;
+      rs_row = int'(hist[cand].row);
+      rs_poison = 1'b0;
+    end
+  endtask
+
+  // Issue, allocation and credits for the next cycle
+  task automatic model_issue();
+    hent_t e;
+    int copy;
+    bit take;
+
+    e = '0;
+    take = 1'b0;
+    if (stray_pend != F_NONE) begin
+      e.valid = 1'b1;
+      e.live  = 1'b1;
+      e.stray = 1'b1;
+      e.ins   = stray_ins;
+      e.row   = 3'(stray_row);
+      e.slot  = 4'(ins_slot[stray_ins]);
+      if (stray_pend == F_STRAY_OTHER) e.slot = 4'((ins_slot[stray_ins] + 5) % ERM_SLOTS);
+      e.isn = isn;
+      isn++;
+      stray_pend = F_NONE;
+    end else if (iss_ins < n_alloc && ins_alloc_cyc[iss_ins] <= cyc && rnd_below(
+            100
+        ) < issue_pct &&
+            !(serial && iss_row == 0 && !ins_cred[iss_ins] && n_retired != iss_ins)) begin
+      if (ins_cred[iss_ins] || cred_model >= ins_m[iss_ins]) begin
+        if (!ins_cred[iss_ins]) begin
+          ins_cred[iss_ins] = 1'b1;
+          take = 1'b1;
+        end
+        copy = ins_copies[iss_ins][iss_row];
+        ins_copies[iss_ins][iss_row]++;
+        e.valid = 1'b1;
+        e.live = 1'b1;
+        e.poison = ins_poison[iss_ins];
+        e.slot = 4'(ins_slot[iss_ins]);
+        e.row = 3'(iss_row);
+        e.isn = isn;
+        e.ins = iss_ins;
+        e.fault = copy < MAX_COPY ? ins_fault[iss_ins][iss_row][copy] : F_NONE;
+        isn++;
+        if (e.fault == F_STRAY_DUP || e.fault == F_STRAY_OTHER) begin
+          stray_pend = e.fault;
+          stray_ins = iss_ins;
+          stray_row = iss_row;
+          e.fault = F_NONE;
+        end
+        if (iss_row == ins_m[iss_ins] - 1) begin
+          iss_ins++;
+          iss_row = 0;
+        end else begin
+          iss_row++;
+        end
+      end
+    end
+    hist[0] = e;
+
+    seq_cred_take <= take;
+    seq_cred_num <= take ? 4'(ins_m[e.ins]) : 4'(rnd());
+
+    seq_alloc_valid <= 1'b0;
+    seq_alloc_slot <= 4'(rnd());
+    seq_alloc_rows <= 4'(rnd());
+    seq_alloc_tag <= 8'(rnd());
+    if (n_alloc < n_created && n_alloc - n_retired < ERM_SLOTS) begin
+      seq_alloc_valid <= 1'b1;
+      seq_alloc_slot  <= 4'(ins_slot[n_alloc]);
+      seq_alloc_rows  <= 4'(ins_m[n_alloc]);
+      seq_alloc_tag   <= ins_tag[n_alloc];
+      ins_alloc_cyc[n_alloc] = cyc + 1;
+      replayed[ins_slot[n_alloc]] = 1'b0;
+      n_alloc++;
+    end
+  endtask
+
+  // One clock edge of the model, end of cycle cyc
+  task automatic model_step();
+    hent_t e;
+    int cred_used;
+    int exp_ins;
+    int exp_row;
+
+    // Outputs of this cycle
+    if (drn_rec_det !== pred_det || (pred_det && drn_rec_type !== pred_type))
+      fail($sformatf(
+           "record %0d/%0d, expected %0d/%0d", drn_rec_det, drn_rec_type, pred_det, pred_type));
+    if (drn_rec_det) n_rec[drn_rec_type]++;
+    if (texp_ins < n_created &&
+        (32'(drn_exp_slot) != 32'(ins_slot[texp_ins]) || 32'(drn_exp_row) != 32'(texp_row)))
+      fail("expected row mismatch");
+    if (32'(drn_cred_avail) != 32'(cred_model))
+      fail($sformatf("credits %0d, expected %0d", drn_cred_avail, cred_model));
+    if ((exp_q.size() != 0 || hist[TAP_REC].valid || hist[TAP_ACC].valid) && drn_empty)
+      fail("drain reports empty with rows in it");
+    if (exp_q.size() == 0 && !m_r_tvalid && !drn_empty) begin
+      bit busy = 1'b0;
+      for (int d = TAP_SB; d <= TAP_ACC; d++) busy = busy | hist[d].valid;
+      if (!busy) fail("drain reports busy with nothing in it");
+    end
+
+    cred_used  = seq_cred_take ? int'(seq_cred_num) : 0;
+    cred_model = cred_model - cred_used;
+
+    inject_ram_flip();
+    check_port();
+    exp_ins = texp_ins;
+    exp_row = texp_row;
+    model_accept();
+    if (exp_q.size() >= ERM_FIFO_ROWS) n_full++;
+    if (flip_now != FLIP_NONE) begin
+      fail("arrival register flip on a row the model does not accept");
+      flip_now = FLIP_NONE;
+    end
+
+    // Arrival record, seen one cycle later
+    e = hist[TAP_ARR];
+    pred_det = 1'b0;
+    pred_type = 4'd0;
+    if (e.valid && e.live && e.fault != F_HIST_ARR) begin
+      hist[TAP_ARR].checked = 1'b1;
+      if (arrival_fault(e.fault)) begin
+        pred_det  = 1'b1;
+        pred_type = arrival_type(e.fault);
+        n_fault_seen[e.fault]++;
+      end
+    end else if (e.valid && arrival_fault(e.fault)) begin
+      n_fault_dead++;
+    end
+    if (e.valid && e.live && e.fault >= F_STAGE) n_fault_seen[e.fault]++;
+
+    model_checker(exp_ins, exp_row);
+
+    for (int d = HIST - 1; d > 0; d--) hist[d] = hist[d-1];
+    model_issue();
+    drive_inputs();
+    m_r_tready <= rnd_below(100) < ready_pct;
+    cyc++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      model_step();
+    end else begin
+      if (m_r_tvalid) fail("result valid in reset");
+      quiet_inputs();
+    end
+  end
+
+  // Flip of an arrival register in the middle of the acceptance cycle
+  // verilator lint_off BLKSEQ
+  always @(negedge clk) begin
+    if (rst_n && (flip_req == FLIP_A2_DATA || flip_req == FLIP_A2_FLAGS) &&
+        u_dut.drn_acc_a2 && !u_dut.drn_poison_a2) begin
+      if (flip_req == FLIP_A2_DATA && u_dut.drn_byp) begin
+        u_dut.drn_p_a2[37] = ~u_dut.drn_p_a2[37];
+        flip_now = FLIP_A2_DATA;
+        flip_req = FLIP_NONE;
+      end else if (flip_req == FLIP_A2_FLAGS && !u_dut.drn_byp) begin
+        u_dut.drn_flags_a2[2] = ~u_dut.drn_flags_a2[2];
+        flip_now = FLIP_A2_FLAGS;
+        flip_req = FLIP_NONE;
+      end
+    end
+
+    // Slot table parity, flipped before any row of the instruction is accepted
+    if (rst_n && ent_flip_ins >= 0 && ent_flip_ins < n_alloc &&
+        ins_alloc_cyc[ent_flip_ins] < cyc && texp_ins < ent_flip_ins) begin
+      u_dut.drn_slot_tab[ins_slot[ent_flip_ins]][ENT_PAR] =
+          ~u_dut.drn_slot_tab[ins_slot[ent_flip_ins]][ENT_PAR];
+      ins_ent_bad[ent_flip_ins] = 1'b1;
+      n_ent_flips++;
+      ent_flip_ins = -1;
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  task automatic quiet_inputs();
+    drn_sb_in <= '0;
+    drn_p_in <= '0;
+    drn_ppar_in <= '0;
+    drn_flags_in <= '0;
+    drn_failed_in <= 1'b0;
+    drn_fpar_in <= 1'b0;
+    chk_harr_valid <= 1'b0;
+    chk_harr_live <= 1'b0;
+    chk_harr_slot <= '0;
+    chk_harr_row <= '0;
+    chk_harr_isn <= '0;
+    chk_harr_ok <= 1'b1;
+    chk_hacc_valid <= 1'b0;
+    chk_hacc_live <= 1'b0;
+    chk_hacc_poison <= 1'b0;
+    chk_hacc_slot <= '0;
+    chk_hacc_row <= '0;
+    chk_hacc_ok <= 1'b1;
+    seq_alloc_valid <= 1'b0;
+    seq_alloc_slot <= '0;
+    seq_alloc_rows <= '0;
+    seq_alloc_tag <= '0;
+    seq_cred_take <= 1'b0;
+    seq_cred_num <= '0;
+    m_r_tready <= 1'b0;
+  endtask
+
+  // Reset, with the checks of the cycles around its release
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    if (m_r_tvalid || drn_retire_valid || drn_rec_det || drn_fifo_err)
+      fail("outputs active in reset");
+    if (32'(drn_cred_avail) != 32'(ERM_FIFO_ROWS) || drn_exp_slot != 0 || drn_exp_row != 0)
+      fail("credits or expected row not at reset value");
+    @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+    if (m_r_tvalid) fail("result valid in the cycle reset is released");
+    @(negedge clk);
+    if (m_r_tvalid) fail("result valid in the first cycle out of reset");
+    if (!drn_empty) fail("drain not empty after reset");
+  endtask
+
+  task automatic wait_drained(string name);
+    int start = cyc;
+    while (n_retired < n_created || exp_q.size() != 0 || m_r_tvalid) begin
+      @(posedge clk);
+      if (cyc - start > WATCHDOG / 4) begin
+        fail($sformatf(
+             "%s: watchdog, %0d of %0d retired, expected %0d.%0d",
+             name,
+             n_retired,
+             n_created,
+             texp_ins,
+             texp_row
+             ));
+        return;
+      end
+    end
+    repeat (TAP_ACC + 4) @(posedge clk);
+    if (!drn_empty) fail($sformatf("%s: drain not empty at the end", name));
+    if (32'(drn_cred_avail) != 32'(ERM_FIFO_ROWS))
+      fail($sformatf("%s: credits not returned", name));
+    $display("%s: done at cycle %0d, %0d beats, %0d errors", name, cyc, n_beats, errors);
+  endtask
+
+  // Random faults leave out the missing stage record, which recovers only in a
+  // slot that has not been replayed
+  function automatic int random_fault();
+    int pick = rnd_below(F_COUNT - 2);
+    return pick < F_STAGE ? pick + 1 : pick + 2;
+  endfunction
+
+  function automatic void plan(int idx, int row, int copy, int fault);
+    ins_fault[idx][row][copy] = fault;
+  endfunction
+
+  int idx;
+  int stored;
+  int start_beats;
+  int start_cyc;
+
+  initial begin
+    rng_state = 32'h1357_9bdf;
+    if ($value$plusargs("seed=%h", rng_state)) $display("seed %h", rng_state);
+    if (rng_state == 32'd0) rng_state = 32'h1357_9bdf;
+    errors  = 0;
+    n_beats = 0;
+    for (int k = 0; k < 16; k++) n_rec[k] = 0;
+    for (int k = 0; k < F_COUNT; k++) n_fault_seen[k] = 0;
+    for (int k = 0; k < 6; k++) n_flips[k] = 0;
+    n_fault_dead = 0;
+    n_poison_beats = 0;
+    n_lost_poisoned = 0;
+    n_drop_dead = 0;
+    n_drop_unexpected = 0;
+    n_drop_failed = 0;
+    n_drop_hist = 0;
+    n_bypass = 0;
+    n_full = 0;
+    n_fifo_err = 0;
+    n_retire = 0;
+    n_retire_poison = 0;
+    n_stall = 0;
+    cyc = 0;
+    issue_pct = 100;
+    ready_pct = 100;
+    serial = 1'b0;
+    flip_req = FLIP_NONE;
+    ent_flip_ins = -1;
+    n_ent_flips = 0;
+    sustain_on = 1'b0;
+    sustain_first = -1;
+    sustain_last = -1;
+    sustain_takes = 0;
+    rst_n = 1'b0;
+    model_reset();
+
+    fork
+      begin
+        repeat (WATCHDOG) @(posedge clk);
+        fail("global watchdog");
+        $display("TEST FAILED");
+        $finish;
+      end
+    join_none
+
+    apply_reset();
+
+    // Plain rows with the port always ready
+    for (int k = 0; k < 12; k++) idx = new_ins(1 + k % 8, 1'b0);
+    ent_flip_ins = 6;
+    wait_drained("basic");
+    if (ent_flip_ins >= 0) fail("slot table flip could not be placed");
+    ent_flip_ins = -1;
+
+    // One detection or drop case per instruction, one instruction at a time
+    serial = 1'b1;
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_SB_VALID);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 2, 0, F_SB_SLOT);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 0, 0, F_SB_ROW);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 3, 0, F_SB_ISN);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_SB_PAR);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_PPAR_DATA);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 2, 0, F_PPAR_BIT);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 0, 0, F_FPAR_FLAG);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_FPAR_FAILED);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_SB_PPAR);
+    idx = new_ins(8, 1'b0);
+    plan(idx, 1, 0, F_STAGE);
+    plan(idx, 3, 1, F_SB_VALID);
+    plan(idx, 5, 1, F_STAGE);
+    plan(idx, 6, 1, F_PPAR_DATA);
+    idx = new_ins(3, 1'b0);
+    plan(idx, 1, 0, F_STAGE);
+    plan(idx, 1, 1, F_SB_PAR);
+    idx = new_ins(4, 1'b1);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 2, 0, F_STAGE_LATE);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_HIST_ACC);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 2, 0, F_HIST_ARR);
+    idx = new_ins(8, 1'b0);
+    plan(idx, 1, 0, F_STAGE);
+    plan(idx, 4, 0, F_SB_VALID);
+    plan(idx, 5, 0, F_PPAR_DATA);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 1, 0, F_STRAY_DUP);
+    idx = new_ins(4, 1'b0);
+    plan(idx, 2, 0, F_STRAY_OTHER);
+    idx = new_ins(5, 1'b0);
+    plan(idx, 0, 0, F_HIST_ACC);
+    plan(idx, 0, 1, F_HIST_ACC);
+    wait_drained("directed");
+    serial = 1'b0;
+
+    // Port stalled until the FIFO is full, then flips in the stored beats
+    ready_pct = 0;
+    for (int k = 0; k < 12; k++) idx = new_ins(8, 1'b0);
+    repeat (150) @(posedge clk);
+    flip_req = FLIP_RAM_DATA;
+    repeat (3) @(posedge clk);
+    flip_req = FLIP_RAM_DPAR;
+    repeat (3) @(posedge clk);
+    flip_req = FLIP_RAM_MPAR;
+    repeat (3) @(posedge clk);
+    if (flip_req != FLIP_NONE) fail("FIFO flip could not be placed");
+    flip_req = FLIP_NONE;
+    // Once the port is ready, the stored beats leave one per cycle
+    if (exp_q.size() != ERM_FIFO_ROWS) fail("FIFO not full before the release");
+    stored = exp_q.size();
+    start_beats = n_beats;
+    start_cyc = cyc;
+    ready_pct = 100;
+    while (n_beats - start_beats < stored && cyc - start_cyc < 4 * stored) @(posedge clk);
+    if (cyc - start_cyc > stored + 2)
+      fail($sformatf("full: %0d stored beats took %0d cycles", stored, cyc - start_cyc));
+    wait_drained("full");
+
+    // Arrival register flips on the bypass and the FIFO paths
+    ready_pct = 100;
+    flip_req  = FLIP_A2_DATA;
+    for (int k = 0; k < 4; k++) idx = new_ins(8, 1'b0);
+    wait_drained("bypass flip");
+    if (flip_req != FLIP_NONE) fail("bypass flip could not be placed");
+    ready_pct = 30;
+    flip_req  = FLIP_A2_FLAGS;
+    for (int k = 0; k < 6; k++) idx = new_ins(8, 1'b0);
+    wait_drained("fifo flip");
+    if (flip_req != FLIP_NONE) fail("arrival flags flip could not be placed");
+    flip_req   = FLIP_NONE;
+
+    // One beat per cycle with the port always ready
+    ready_pct  = 100;
+    issue_pct  = 100;
+    sustain_on = 1'b1;
+    for (int k = 0; k < 40; k++) idx = new_ins(8, 1'b0);
+    wait_drained("sustained");
+    sustain_on = 1'b0;
+    if (sustain_takes != 320 || sustain_last - sustain_first + 1 != sustain_takes)
+      fail($sformatf(
+           "sustained: %0d beats over %0d cycles", sustain_takes, sustain_last - sustain_first + 1
+           ));
+
+    // Random traffic, stalls and faults
+    for (int round = 0; round < 8; round++) begin
+      issue_pct = 60 + 5 * round;
+      ready_pct = 30 + 10 * round;
+      for (int k = 0; k < 150; k++) begin
+        idx = new_ins(1 + rnd_below(8), rnd_below(40) == 0);
+        for (int r = 0; r < ins_m[idx]; r++) begin
+          for (int c = 0; c < 2; c++) begin
+            if (rnd_below(c == 0 ? 12 : 25) == 0) plan(idx, r, c, random_fault());
+          end
+        end
+      end
+      wait_drained($sformatf("random %0d", round));
+    end
+
+    // Reset with rows in flight, then plain traffic again
+    ready_pct = 50;
+    for (int k = 0; k < 6; k++) idx = new_ins(8, 1'b0);
+    repeat (60) @(posedge clk);
+    apply_reset();
+    ready_pct = 100;
+    for (int k = 0; k < 14; k++) idx = new_ins(1 + rnd_below(8), 1'b0);
+    wait_drained("after reset");
+
+    // Every case must have been seen
+    for (int f = F_SB_VALID; f <= F_STAGE_LATE; f++) begin
+      if (n_fault_seen[f] == 0) fail($sformatf("fault %0d never reached the drain live", f));
+    end
+    if (n_rec[ERM_CHK_LOST] == 0 || n_rec[ERM_CHK_PPAR] == 0 || n_rec[ERM_CHK_FLGPAR] == 0)
+      fail("a record type was never seen");
+    if (n_fault_dead == 0) fail("no fault on a dead row");
+    if (n_lost_poisoned == 0) fail("no lost row left poisoned");
+    if (n_poison_beats == 0) fail("no poisoned beat");
+    if (n_drop_dead == 0 || n_drop_unexpected == 0 || n_drop_failed == 0 || n_drop_hist == 0)
+      fail("a drop case was never seen");
+    if (n_bypass == 0) fail("no bypass beat");
+    if (n_full == 0) fail("FIFO never full");
+    if (n_flips[FLIP_RAM_DATA] == 0 || n_flips[FLIP_RAM_DPAR] == 0 ||
+        n_flips[FLIP_RAM_MPAR] == 0 || n_flips[FLIP_A2_DATA] == 0 ||
+        n_flips[FLIP_A2_FLAGS] == 0)
+      fail("a storage flip was never placed");
+    if (n_fifo_err != 5) fail($sformatf("%0d FIFO error pulses, expected 5", n_fifo_err));
+    if (n_retire_poison == 0) fail("no poisoned retire");
+    if (n_ent_flips != 1) fail("slot table flip not placed");
+    if (n_stall == 0) fail("no stall");
+
+    $display("beats %0d, retired %0d, poisoned %0d, bypass %0d, stall cycles %0d", n_beats,
+             n_retire, n_poison_beats, n_bypass, n_stall);
+    $display("records LOST %0d PPAR %0d FLGPAR %0d, drops dead %0d unexpected %0d failed %0d",
+             n_rec[ERM_CHK_LOST], n_rec[ERM_CHK_PPAR], n_rec[ERM_CHK_FLGPAR], n_drop_dead,
+             n_drop_unexpected, n_drop_failed);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,248 @@
+// Bound checker for erm_drain
+
+// The checker samples rst_n for disable iff, the design uses it as an
+// asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module erm_drain_sva #(
+    parameter integer LANES  = 16,
+    parameter integer LANE_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       chk_hacc_valid,
+    input logic       chk_hacc_live,
+    input logic       chk_hacc_poison,
+    input logic [3:0] chk_hacc_slot,
+    input logic [2:0] chk_hacc_row,
+    input logic       chk_hacc_ok,
+
+    input logic       seq_alloc_valid,
+    input logic [3:0] seq_alloc_slot,
+    input logic [3:0] seq_alloc_rows,
+
+    input logic [6:0] drn_cred_avail,
+    input logic       seq_cred_take,
+    input logic [3:0] seq_cred_num,
+
+    input logic       drn_rec_det,
+    input logic [3:0] drn_rec_type,
+    input logic [3:0] drn_exp_slot,
+    input logic [2:0] drn_exp_row,
+
+    input logic         m_r_tvalid,
+    input logic         m_r_tready,
+    input logic [511:0] m_r_tdata,
+    input logic [ 15:0] m_r_tuser,
+    input logic         m_r_tlast,
+
+    input logic drn_retire_valid,
+    input logic drn_retire_poison,
+    input logic drn_fifo_err,
+
+    // Internal state
+    input logic       drn_acc_a2,
+    input logic       drn_match_a2,
+    input logic       drn_fail_a2,
+    input logic       drn_byp,
+    input logic       drn_ram_we,
+    input logic       drn_ram_re,
+    input logic [6:0] drn_ram_cnt,
+    input logic       drn_rd_valid,
+    input logic       drn_rd_take
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer DATA_W = LANES * LANE_W;
+  localparam logic [6:0] FIFO_ROWS = ERM_FIFO_ROWS[6:0];
+  localparam logic [7:0] FIFO_ROWS_W = ERM_FIFO_ROWS[7:0];
+  localparam logic [3:0] SLOTS = ERM_SLOTS[3:0];
+  localparam logic [3:0] ROWS_MAX = ERM_ROWS_MAX[3:0];
+  localparam logic [3:0] TYPE_LOST = ERM_CHK_LOST[3:0];
+  localparam logic [3:0] TYPE_PPAR = ERM_CHK_PPAR[3:0];
+  localparam logic [3:0] TYPE_FLGPAR = ERM_CHK_FLGPAR[3:0];
+
+  logic [7:0] sva_stored;
+  logic [7:0] sva_cred_next;
+
+  assign sva_stored = 8'(drn_ram_cnt) + 8'(drn_rd_valid) + 8'(m_r_tvalid);
+  assign sva_cred_next = 8'(drn_cred_avail) + 8'(m_r_tvalid && m_r_tready) -
+      (seq_cred_take ? 8'(seq_cred_num) : 8'd0);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Result port handshake
+  a_r_hold :
+  assert property (m_r_tvalid && !m_r_tready |=> m_r_tvalid);
+
+  a_r_stable :
+  assert property (m_r_tvalid && !m_r_tready |=> $stable(
+      m_r_tdata
+  ) && $stable(
+      m_r_tuser
+  ) && $stable(
+      m_r_tlast
+  ));
+
+  a_r_reset_low :
+  assert property (disable iff (1'b0) !rst_n |=> !m_r_tvalid);
+
+  a_r_poison_zero :
+  assert property (m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT] |-> m_r_tdata == '0);
+
+  if (DATA_W < ERM_R_W) begin : g_pad
+    a_r_pad_zero :
+    assert property (m_r_tvalid |-> m_r_tdata[ERM_R_W-1:DATA_W] == '0);
+  end
+
+  // Result FIFO
+  a_fifo_no_underflow :
+  assert property (drn_ram_re |-> drn_ram_cnt != 0);
+
+  a_fifo_no_overflow :
+  assert property (drn_ram_we && !drn_ram_re && !drn_byp |-> drn_ram_cnt < FIFO_ROWS);
+
+  a_fifo_count :
+  assert property (drn_ram_cnt <= FIFO_ROWS);
+
+  a_fifo_bypass_empty :
+  assert property (drn_byp |-> drn_ram_cnt == 0 && !drn_rd_valid);
+
+  a_fifo_rd_order :
+  assert property (drn_rd_valid && !drn_rd_take |=> drn_rd_valid);
+
+  // Credits
+  a_cred_bound :
+  assert property (drn_cred_avail <= FIFO_ROWS);
+
+  a_cred_take_covered :
+  assert property (seq_cred_take |-> 7'(seq_cred_num) <= drn_cred_avail);
+
+  a_cred_next_bound :
+  assert property (sva_cred_next <= FIFO_ROWS_W);
+
+  a_cred_cover_storage :
+  assert property (sva_stored + 8'(drn_cred_avail) <= FIFO_ROWS_W);
+
+  // Acceptance
+  a_acc_expected :
+  assert property (drn_acc_a2 |->
+      chk_hacc_valid && chk_hacc_live && chk_hacc_ok &&
+      chk_hacc_slot == drn_exp_slot && chk_hacc_row == drn_exp_row);
+
+  a_acc_failed_poisoned :
+  assert property (drn_acc_a2 && drn_fail_a2 |-> chk_hacc_poison);
+
+  a_acc_no_record :
+  assert property (drn_acc_a2 && !chk_hacc_poison |-> !$past(drn_rec_det));
+
+  a_exp_slot_range :
+  assert property (drn_exp_slot < SLOTS);
+
+  a_alloc_legal :
+  assert property (seq_alloc_valid |->
+      seq_alloc_slot < SLOTS && seq_alloc_rows != 0 && seq_alloc_rows <= ROWS_MAX);
+
+  // Records and retire
+  a_rec_type :
+  assert property (drn_rec_det |->
+      drn_rec_type == TYPE_LOST || drn_rec_type == TYPE_PPAR ||
+      drn_rec_type == TYPE_FLGPAR);
+
+  a_retire_last :
+  assert property (drn_retire_valid |-> m_r_tvalid && m_r_tready && m_r_tlast);
+
+  a_retire_poison :
+  assert property (drn_retire_valid && m_r_tuser[ERM_RU_POISON_BIT] |-> drn_retire_poison);
+
+  a_fifo_err_beat :
+  assert property (drn_fifo_err |-> m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT]);
+
+  // Covers
+  c_bypass :
+  cover property (drn_byp);
+
+  c_fifo_path :
+  cover property (drn_rd_take);
+
+  c_fifo_full :
+  cover property (sva_stored == FIFO_ROWS_W);
+
+  c_stall :
+  cover property (m_r_tvalid && !m_r_tready);
+
+  c_back_to_back :
+  cover property (m_r_tvalid && m_r_tready ##1 m_r_tvalid && m_r_tready ##1 m_r_tvalid && m_r_tready);
+
+  c_poisoned_beat :
+  cover property (m_r_tvalid && m_r_tready && m_r_tuser[ERM_RU_POISON_BIT]);
+
+  c_lost_record :
+  cover property (drn_rec_det && drn_rec_type == TYPE_LOST);
+
+  c_ppar_record :
+  cover property (drn_rec_det && drn_rec_type == TYPE_PPAR);
+
+  c_flgpar_record :
+  cover property (drn_rec_det && drn_rec_type == TYPE_FLGPAR);
+
+  c_failed_dropped :
+  cover property (drn_match_a2 && drn_fail_a2 && !chk_hacc_poison);
+
+  c_failed_poisoned :
+  cover property (drn_acc_a2 && drn_fail_a2);
+
+  c_fifo_err :
+  cover property (drn_fifo_err);
+
+  c_retire_poisoned :
+  cover property (drn_retire_valid && drn_retire_poison);
+
+endmodule
+
+bind erm_drain erm_drain_sva #(
+    .LANES (LANES),
+    .LANE_W(LANE_W)
+) u_erm_drain_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .chk_hacc_valid   (chk_hacc_valid),
+    .chk_hacc_live    (chk_hacc_live),
+    .chk_hacc_poison  (chk_hacc_poison),
+    .chk_hacc_slot    (chk_hacc_slot),
+    .chk_hacc_row     (chk_hacc_row),
+    .chk_hacc_ok      (chk_hacc_ok),
+    .seq_alloc_valid  (seq_alloc_valid),
+    .seq_alloc_slot   (seq_alloc_slot),
+    .seq_alloc_rows   (seq_alloc_rows),
+    .drn_cred_avail   (drn_cred_avail),
+    .seq_cred_take    (seq_cred_take),
+    .seq_cred_num     (seq_cred_num),
+    .drn_rec_det      (drn_rec_det),
+    .drn_rec_type     (drn_rec_type),
+    .drn_exp_slot     (drn_exp_slot),
+    .drn_exp_row      (drn_exp_row),
+    .m_r_tvalid       (m_r_tvalid),
+    .m_r_tready       (m_r_tready),
+    .m_r_tdata        (m_r_tdata),
+    .m_r_tuser        (m_r_tuser),
+    .m_r_tlast        (m_r_tlast),
+    .drn_retire_valid (drn_retire_valid),
+    .drn_retire_poison(drn_retire_poison),
+    .drn_fifo_err     (drn_fifo_err),
+    .drn_acc_a2       (drn_acc_a2),
+    .drn_match_a2     (drn_match_a2),
+    .drn_fail_a2      (drn_fail_a2),
+    .drn_byp          (drn_byp),
+    .drn_ram_we       (drn_ram_we),
+    .drn_ram_re       (drn_ram_re),
+    .drn_ram_cnt      (drn_ram_cnt),
+    .drn_rd_valid     (drn_rd_valid),
+    .drn_rd_take      (drn_rd_take)
+);
