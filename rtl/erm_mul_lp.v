@@ -1,3 +1,5 @@
+// Four signed 12 x 12 slices with their own register enables. The 16-bit
+// formats use slices 0 and 1, and the cell holds slices 2 and 3 to save power.
 module erm_mul_lp (
     input wire clk,
     input wire rst_n,
@@ -14,5 +16,42 @@ module erm_mul_lp (
     output wire [95:0] mul_s_p0,
     output wire [95:0] mul_c_p0
 );
+
+  localparam integer SLICES = 4;
+  localparam integer SLICE_W = 12;
+  localparam integer PROD_W = 2 * SLICE_W;
+  localparam integer CUT_ROWS = 4;
+
+  // Datapath only, no reset
+  wire mul_rst_unused;
+  assign mul_rst_unused = rst_n;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [PROD_W:0] mul_s_slice_p0;
+      wire [PROD_W:0] mul_c_slice_p0;
+
+      erm_mul_slice #(
+          .WIDTH   (SLICE_W),
+          .CUT_ROWS(CUT_ROWS)
+      ) u_slice (
+          .clk        (clk),
+          .slice_en_m0(mul_en_m0[slice]),
+          .slice_en_m1(mul_en_m1[slice]),
+          .slice_x_m0 (mul_x_m0[slice*SLICE_W+:SLICE_W]),
+          .slice_y_m0 (mul_y_m0[slice*SLICE_W+:SLICE_W]),
+          .slice_s_p0 (mul_s_slice_p0),
+          .slice_c_p0 (mul_c_slice_p0)
+      );
+
+      assign mul_s_p0[slice*PROD_W+:PROD_W] = mul_s_slice_p0[PROD_W-1:0];
+      assign mul_c_p0[slice*PROD_W+:PROD_W] = mul_c_slice_p0[PROD_W-1:0];
+
+      // Bit 24 of the pair is kept for the residue check
+      wire [1:0] mul_carry_unused;
+      assign mul_carry_unused = {mul_s_slice_p0[PROD_W], mul_c_slice_p0[PROD_W]};
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,359 @@
+// Unit testbench of the LP multiplier
+module tb_mul_lp;
+
+  localparam integer SLICES = 4;
+  localparam integer SLICE_W = 12;
+  localparam integer PROD_W = 2 * SLICE_W;
+  localparam integer DIGITS = SLICE_W / 2;
+  localparam integer RANDOM_CYCLES = 150000;
+  localparam integer STREAM_CYCLES = 100000;
+  localparam longint WATCHDOG_CYCLES = 64'd6000000;
+  localparam longint MAX_REPORTS = 20;
+
+  bit clk;
+  bit rst_n;
+
+  logic [SLICES-1:0] mul_en_m0;
+  logic [SLICES-1:0] mul_en_m1;
+  logic [SLICES*SLICE_W-1:0] mul_x_m0;
+  logic [SLICES*SLICE_W-1:0] mul_y_m0;
+  wire [SLICES*PROD_W-1:0] mul_s_p0;
+  wire [SLICES*PROD_W-1:0] mul_c_p0;
+
+  erm_mul_lp dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mul_en_m0(mul_en_m0),
+      .mul_en_m1(mul_en_m1),
+      .mul_x_m0 (mul_x_m0),
+      .mul_y_m0 (mul_y_m0),
+      .mul_s_p0 (mul_s_p0),
+      .mul_c_p0 (mul_c_p0)
+  );
+
+  always #1 clk = ~clk;
+
+  // Fixed-seed generator, xorshift64
+  longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic longint unsigned rng_next();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic logic [SLICE_W-1:0] rng_bits();
+    return SLICE_W'(rng_next() >> 20);
+  endfunction
+
+  // Reference model, one register pair per slice
+  logic signed [PROD_W-1:0] model_m1[SLICES];
+  logic signed [PROD_W-1:0] model_p0[SLICES];
+  bit model_valid_m1[SLICES];
+  bit model_valid_p0[SLICES];
+  bit model_fresh_m1[SLICES];
+  bit model_fresh_p0[SLICES];
+  bit [SLICES-1:0] model_held;
+  logic [PROD_W-1:0] last_s[SLICES];
+  logic [PROD_W-1:0] last_c[SLICES];
+
+  longint cycles;
+  longint products;
+  longint checks;
+  longint holds;
+  longint errors;
+  bit [SLICES-1:0] track_held;
+
+  // Booth digit patterns seen, per slice and digit position
+  bit [7:0] booth_seen[SLICES][DIGITS];
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    for (int k = 0; k < SLICES; k++) begin
+      logic signed [PROD_W-1:0] x;
+      logic signed [PROD_W-1:0] y;
+      x = PROD_W'($signed(mul_x_m0[k*SLICE_W+:SLICE_W]));
+      y = PROD_W'($signed(mul_y_m0[k*SLICE_W+:SLICE_W]));
+      if (mul_en_m0[k]) begin
+        model_m1[k] <= x * y;
+        model_valid_m1[k] <= 1'b1;
+        model_fresh_m1[k] <= 1'b1;
+        for (int d = 0; d < DIGITS; d++) begin
+          logic [SLICE_W:0] padded;
+          padded = {x[SLICE_W-1:0], 1'b0};
+          booth_seen[k][d][padded[2*d+:3]] <= 1'b1;
+        end
+      end
+      if (mul_en_m1[k]) begin
+        model_p0[k] <= model_m1[k];
+        model_valid_p0[k] <= model_valid_m1[k];
+        if (!mul_en_m0[k]) model_fresh_m1[k] <= 1'b0;
+      end
+      model_fresh_p0[k] <= mul_en_m1[k] && model_fresh_m1[k];
+      model_held[k] <= !mul_en_m1[k];
+    end
+  end
+
+  // Checks half a cycle after the edge
+  task automatic check_outputs();
+    for (int k = 0; k < SLICES; k++) begin
+      logic [PROD_W-1:0] s;
+      logic [PROD_W-1:0] c;
+      logic [PROD_W-1:0] total;
+      s = mul_s_p0[k*PROD_W+:PROD_W];
+      c = mul_c_p0[k*PROD_W+:PROD_W];
+      total = s + c;
+      if (model_valid_p0[k]) begin
+        if (track_held[k] && model_held[k]) begin
+          holds++;
+          if (s !== last_s[k] || c !== last_c[k]) begin
+            errors++;
+            if (errors <= MAX_REPORTS)
+              $display("ERROR cycle %0d slice %0d: held outputs changed", cycles, k);
+          end
+        end else begin
+          checks++;
+        end
+        if (model_fresh_p0[k]) products++;
+        if (total !== $unsigned(model_p0[k])) begin
+          errors++;
+          if (errors <= MAX_REPORTS)
+            $display(
+                "ERROR cycle %0d slice %0d: s + c = %06h, expected %06h",
+                cycles,
+                k,
+                total,
+                model_p0[k]
+            );
+        end
+      end
+      last_s[k] = s;
+      last_c[k] = c;
+      track_held[k] = model_valid_p0[k];
+    end
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog after %0d cycles", cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      check_outputs();
+    end
+  end
+
+  // Stimulus helpers
+  task automatic drive(input logic [SLICES-1:0] en_m0, input logic [SLICES-1:0] en_m1,
+                       input logic [SLICES*SLICE_W-1:0] x, input logic [SLICES*SLICE_W-1:0] y);
+    mul_en_m0 <= en_m0;
+    mul_en_m1 <= en_m1;
+    mul_x_m0  <= x;
+    mul_y_m0  <= y;
+    @(posedge clk);
+  endtask
+
+  // Idle inputs are random, so nothing may depend on them
+  task automatic idle(input int count);
+    repeat (count) begin
+      drive('0, '0, {rng_bits(), rng_bits(), rng_bits(), rng_bits()}, {
+            rng_bits(), rng_bits(), rng_bits(), rng_bits()});
+    end
+  endtask
+
+  // Full-rate pipeline, every slice loads in both steps
+  task automatic stream(input logic [SLICES*SLICE_W-1:0] x, input logic [SLICES*SLICE_W-1:0] y);
+    drive('1, '1, x, y);
+  endtask
+
+  // Last row of a stream through M1, then idle
+  task automatic flush();
+    drive('0, '1, {rng_bits(), rng_bits(), rng_bits(), rng_bits()}, {
+          rng_bits(), rng_bits(), rng_bits(), rng_bits()});
+    idle(2);
+  endtask
+
+  function automatic logic [SLICE_W-1:0] pick_operand(input int kind);
+    logic [SLICE_W-1:0] value;
+    logic [SLICE_W-1:0] raw;
+    raw = rng_bits();
+    case (kind)
+      0: value = 12'h800;  // -2048
+      1: value = 12'h7FF;  // 2047
+      2: value = 12'h000;
+      3: value = 12'hFFF;  // -1
+      4: value = {4'h0, raw[7:0]};  // unsigned INT8
+      5: value = {{4{raw[7]}}, raw[7:0]};  // signed INT8
+      6: value = {4'h0, 1'b1, raw[6:0]};  // BF16 significand
+      7: value = {1'b0, 1'b1, raw[9:0]};  // FP16 significand
+      8: value = {1'b0, raw[10:0]};  // up to 2047, denormals included
+      9: value = {raw[11], {11{~raw[11]}}} ^ {11'h000, raw[0]};  // near the extremes
+      default: value = raw;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [SLICES*SLICE_W-1:0] pick_word();
+    logic [SLICES*SLICE_W-1:0] word;
+    for (int k = 0; k < SLICES; k++) begin
+      word[k*SLICE_W+:SLICE_W] = pick_operand(int'(rng_next() % 14));
+    end
+    return word;
+  endfunction
+
+  localparam int EDGE_COUNT = 16;
+  localparam logic [SLICE_W-1:0] EDGE_VALUES[EDGE_COUNT] = '{
+      12'h800,
+      12'h7FF,
+      12'h000,
+      12'hFFF,
+      12'h001,
+      12'hFFE,
+      12'h0FF,
+      12'h080,
+      12'h07F,
+      12'hF80,
+      12'h400,
+      12'h7FE,
+      12'h801,
+      12'h555,
+      12'hAAA,
+      12'h0C0
+  };
+
+  initial begin
+    logic [SLICES*SLICE_W-1:0] x_word;
+    logic [SLICES*SLICE_W-1:0] y_word;
+    logic [SLICES-1:0] en_m0;
+    logic [SLICES-1:0] en_m1;
+    logic [SLICES-1:0] valid_m0;
+    logic [SLICES-1:0] valid_m1;
+    longint booth_missing;
+    longint random_first;
+
+    mul_en_m0 = '0;
+    mul_en_m1 = '0;
+    mul_x_m0  = '0;
+    mul_y_m0  = '0;
+    for (int k = 0; k < SLICES; k++) begin
+      model_valid_m1[k] = 1'b0;
+      model_valid_p0[k] = 1'b0;
+      model_fresh_m1[k] = 1'b0;
+      model_fresh_p0[k] = 1'b0;
+      for (int d = 0; d < DIGITS; d++) booth_seen[k][d] = '0;
+    end
+    track_held = '0;
+    cycles = 0;
+    products = 0;
+    checks = 0;
+    holds = 0;
+    errors = 0;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    idle(3);
+
+    // Edge values, all pairs on every slice
+    for (int i = 0; i < EDGE_COUNT; i++) begin
+      for (int j = 0; j < EDGE_COUNT; j++) begin
+        for (int k = 0; k < SLICES; k++) begin
+          x_word[k*SLICE_W+:SLICE_W] = EDGE_VALUES[i];
+          y_word[k*SLICE_W+:SLICE_W] = EDGE_VALUES[(j+k)%EDGE_COUNT];
+        end
+        stream(x_word, y_word);
+      end
+    end
+    flush();
+    $display("edge values done, %0d products", products);
+
+    // Every Booth pattern at every digit position, rest of x zero, ones or random
+    for (int d = 0; d < DIGITS; d++) begin
+      for (int pattern = 0; pattern < 8; pattern++) begin
+        for (int fill = 0; fill < 3; fill++) begin
+          for (int j = 0; j < EDGE_COUNT; j++) begin
+            for (int k = 0; k < SLICES; k++) begin
+              logic [SLICE_W:0] padded;
+              padded = (fill == 0) ? '0 : (fill == 1) ? '1 : {rng_bits(), 1'b0};
+              padded[2*d+:3] = 3'($unsigned(pattern));
+              x_word[k*SLICE_W+:SLICE_W] = padded[SLICE_W:1];
+              y_word[k*SLICE_W+:SLICE_W] = EDGE_VALUES[(j+k)%EDGE_COUNT];
+            end
+            // Bit x[-1] is always zero, so digit 0 only sees even patterns
+            stream(x_word, y_word);
+          end
+        end
+      end
+    end
+    flush();
+    $display("Booth patterns done, %0d products", products);
+
+    // Exhaustive, slice k takes pair 4n + k
+    for (int n = 0; n < (1 << (2 * SLICE_W - 2)); n++) begin
+      for (int k = 0; k < SLICES; k++) begin
+        logic [2*SLICE_W-1:0] pair;
+        pair = (2 * SLICE_W)'($unsigned(4 * n + k));
+        x_word[k*SLICE_W+:SLICE_W] = pair[2*SLICE_W-1:SLICE_W];
+        y_word[k*SLICE_W+:SLICE_W] = pair[SLICE_W-1:0];
+      end
+      stream(x_word, y_word);
+    end
+    flush();
+    $display("exhaustive done, %0d products", products);
+
+    // Independent random enables per slice and step
+    random_first = products;
+    for (int n = 0; n < RANDOM_CYCLES; n++) begin
+      longint unsigned draw;
+      draw  = rng_next();
+      en_m0 = SLICES'(draw >> 40) | SLICES'(draw >> 44);
+      en_m1 = SLICES'(draw >> 48) | SLICES'(draw >> 52);
+      drive(en_m0, en_m1, pick_word(), pick_word());
+    end
+    idle(2);
+    $display("random enables done, %0d products, %0d holds", products, holds);
+
+    // Row streams with bubbles, 16-bit rows hold slices 2 and 3
+    valid_m0 = '0;
+    valid_m1 = '0;
+    for (int n = 0; n < STREAM_CYCLES; n++) begin
+      longint unsigned draw;
+      draw = rng_next();
+      valid_m1 = valid_m0;
+      if (draw[3:0] < 4'd3) valid_m0 = '0;
+      else if (draw[5:4] == 2'd0) valid_m0 = 4'b0011;
+      else valid_m0 = 4'b1111;
+      drive(valid_m0, valid_m1, pick_word(), pick_word());
+    end
+    idle(4);
+    $display("row streams done, %0d products, %0d holds", products, holds);
+
+    booth_missing = 0;
+    for (int k = 0; k < SLICES; k++) begin
+      for (int d = 0; d < DIGITS; d++) begin
+        for (int pattern = 0; pattern < 8; pattern++) begin
+          if (!booth_seen[k][d][pattern] && !(d == 0 && pattern[0])) booth_missing++;
+        end
+      end
+    end
+    if (booth_missing != 0) begin
+      errors++;
+      $display("ERROR %0d Booth digit cases never loaded", booth_missing);
+    end
+    if (products - random_first < 200000 || holds < 1000) begin
+      errors++;
+      $display("ERROR too few checks, %0d random products, %0d holds", products - random_first,
+               holds);
+    end
+
+    $display("cycles %0d, products %0d (random %0d), checks %0d, holds %0d, errors %0d", cycles,
+             products, products - random_first, checks, holds, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

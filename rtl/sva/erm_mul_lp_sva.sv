@@ -1,0 +1,117 @@
+// Bound checker of the LP multiplier
+module erm_mul_lp_sva (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ 3:0] mul_en_m0,
+    input wire [ 3:0] mul_en_m1,
+    input wire [47:0] mul_x_m0,
+    input wire [47:0] mul_y_m0,
+    input wire [95:0] mul_s_p0,
+    input wire [95:0] mul_c_p0
+);
+
+  localparam integer SLICES = 4;
+  localparam integer SLICE_W = 12;
+  localparam integer PROD_W = 2 * SLICE_W;
+
+  // Shift-and-add product, kept apart from the Booth datapath
+  function automatic [PROD_W-1:0] sva_product;
+    input [SLICE_W-1:0] x;
+    input [SLICE_W-1:0] y;
+    reg [PROD_W-1:0] y_wide;
+    integer index;
+    begin
+      y_wide = {{SLICE_W{y[SLICE_W-1]}}, y};
+      sva_product = {PROD_W{1'b0}};
+      for (index = 0; index < SLICE_W - 1; index = index + 1) begin
+        if (x[index]) sva_product = sva_product + (y_wide << index);
+      end
+      if (x[SLICE_W-1]) sva_product = sva_product - (y_wide << (SLICE_W - 1));
+    end
+  endfunction
+
+  a_en_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mul_en_m0, mul_en_m1}));
+
+  c_half_rate :
+  cover property (@(posedge clk) disable iff (!rst_n) mul_en_m1 == 4'b0011);
+
+  // Expected products and previous outputs. Explicit registers stand in for
+  // $past and $stable, which Verilator 5.052 samples wrongly inside a
+  // generate loop.
+  reg [SLICES*PROD_W-1:0] sva_prod_m1;
+  reg [SLICES*PROD_W-1:0] sva_prod_p0;
+  reg [SLICES*PROD_W-1:0] sva_s_last;
+  reg [SLICES*PROD_W-1:0] sva_c_last;
+  integer slice_index;
+
+  always @(posedge clk) begin
+    for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin
+      sva_prod_m1[slice_index*PROD_W+:PROD_W] <= sva_product(
+          mul_x_m0[slice_index*SLICE_W+:SLICE_W], mul_y_m0[slice_index*SLICE_W+:SLICE_W]);
+    end
+    sva_prod_p0 <= sva_prod_m1;
+    sva_s_last  <= mul_s_p0;
+    sva_c_last  <= mul_c_p0;
+  end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [  PROD_W-1:0] sva_s_p0 = mul_s_p0[slice*PROD_W+:PROD_W];
+      wire [  PROD_W-1:0] sva_c_p0 = mul_c_p0[slice*PROD_W+:PROD_W];
+      wire [  PROD_W-1:0] sva_sum_p0 = sva_s_p0 + sva_c_p0;
+      wire [2*PROD_W-1:0] sva_pair_p0 = {sva_s_p0, sva_c_p0};
+      wire [ SLICE_W-1:0] sva_x_m0 = mul_x_m0[slice*SLICE_W+:SLICE_W];
+      wire [ SLICE_W-1:0] sva_y_m0 = mul_y_m0[slice*SLICE_W+:SLICE_W];
+
+      // Product two cycles after M0
+      a_product :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 mul_en_m1[slice]
+          |=> sva_sum_p0 == sva_prod_p0[slice*PROD_W+:PROD_W]);
+
+      a_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 mul_en_m1[slice] |=> !$isunknown(
+          sva_pair_p0
+      ));
+
+      a_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !mul_en_m1[slice]
+          |=> sva_s_p0 == sva_s_last[slice*PROD_W+:PROD_W]
+              && sva_c_p0 == sva_c_last[slice*PROD_W+:PROD_W]);
+
+      // Interesting cases
+      c_back_to_back :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 mul_en_m0[slice] && mul_en_m1[slice] ##1 mul_en_m1[slice]);
+
+      c_bubble :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 mul_en_m1[slice] && !mul_en_m0[slice] ##1 !mul_en_m1[slice]);
+
+      c_most_negative :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] && sva_x_m0 == 12'h800 && sva_y_m0 == 12'h800);
+
+      c_held_load :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 !mul_en_m1[slice] ##1 mul_en_m1[slice]);
+    end
+  endgenerate
+
+endmodule
+
+bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .mul_en_m0(mul_en_m0),
+    .mul_en_m1(mul_en_m1),
+    .mul_x_m0 (mul_x_m0),
+    .mul_y_m0 (mul_y_m0),
+    .mul_s_p0 (mul_s_p0),
+    .mul_c_p0 (mul_c_p0)
+);
