@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# Draw mutant lines with shuf and add them to dv/mutants/mutants.tsv.
+# Usage: dv/mutants/draw.sh [SEED [COUNT]]
+# A later draw needs a new seed and only adds rows.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+seed=${1:-ermine}
+count=${2:-15}
+py=${PY:-python3}
+table=dv/mutants/mutants.tsv
+
+control="rtl/erm_seq.v rtl/erm_chk.v rtl/erm_drain.v rtl/erm_stage_buf.v
+  rtl/erm_stage_buf_frame.v rtl/erm_stage_buf_port.v rtl/erm_skid.v
+  rtl/erm_apb_regs.v"
+datapath="rtl/erm_booth_enc.v rtl/erm_booth_pp.v rtl/erm_csa_32.v
+  rtl/erm_csa_tree.v rtl/erm_mul_slice.v rtl/erm_mul_lp.v rtl/erm_unpack_lp.v
+  rtl/erm_align_lp.v rtl/erm_add_lp.v rtl/erm_round_lp.v rtl/erm_lzc.v
+  rtl/erm_cell_lp.v rtl/erm_bhold.v"
+
+if [ -f "$table" ] && grep -q "^# Draw with seed $seed:" "$table"; then
+  echo "draw: seed $seed was drawn already" >&2
+  exit 1
+fi
+
+draw() {
+  # shellcheck disable=SC2086
+  "$py" dv/mutants/mutate.py candidates $1 |
+    shuf -n "$count" --random-source=<(yes "$seed")
+}
+
+{
+  draw "$control"
+  draw "$datapath"
+} | "$py" dv/mutants/mutate.py pick --seed "$seed"
