@@ -6,9 +6,6 @@
 // every failing row older than it.
 module erm_chk #(
     parameter integer VARIANT = 0,
-    // verilator lint_off UNUSEDPARAM
-    parameter integer LANES   = 16,
-    // verilator lint_on UNUSEDPARAM
     parameter integer STAGES  = 8,
     parameter integer STEPS   = 6
 ) (
@@ -41,6 +38,9 @@ module erm_chk #(
     input wire [3:0] drn_fifo_err_slot,
     input wire [2:0] drn_fifo_err_row,
 
+    // Parity error in protected control state of the sequencer or drain
+    input wire ctl_state_err,
+
     // Restart to the sequencer, registered
     output wire       chk_restart_valid,
     output wire [3:0] chk_restart_slot,
@@ -71,6 +71,7 @@ module erm_chk #(
     output wire [3:0] chk_log_stage,
     output wire [3:0] chk_log_lane,
     output wire [3:0] chk_log_type,
+    output wire       chk_log_multi,
     output wire       chk_uncorr_evt
 );
 
@@ -125,6 +126,7 @@ module erm_chk #(
   reg [SW-1:0] rs_slot_q;
   reg [ERM_ROW_W-1:0] rs_row_q;
   reg rs_poison_q;
+  reg log_multi_q;
   reg log_valid_q;
   reg [ERM_TAG_W-1:0] log_tag_q;
   reg [SW-1:0] log_slot_q;
@@ -321,6 +323,14 @@ module erm_chk #(
 
   assign chk_replayed = rp_eff;
 
+  // Uncorrected events of this cycle, and whether more than one met
+  wire hist_poison_evt = hist_err && hist_restart_poison;
+  wire [NTAP-1:0] pois_taps = pois_mask & ~tap_restartable;
+  wire pois_multi = |(pois_taps & (pois_taps - 1'b1));
+  wire log_any = drn_fifo_err || ctl_state_err || hist_poison_evt || rec_poison;
+  wire log_multi = pois_multi || (drn_fifo_err && (ctl_state_err || hist_poison_evt || rec_poison))
+      || (ctl_state_err && (hist_poison_evt || rec_poison));
+
   // Restart and log registers, a FIFO error is older than any row in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,14 +346,16 @@ module erm_chk #(
       log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
       log_type_q  <= {ERM_CHK_TYPE_W{1'b0}};
       uncorr_q    <= 1'b0;
+      log_multi_q <= 1'b0;
     end else begin
       rs_valid_q  <= restart_go;
       rs_slot_q   <= restart_go ? restart_slot : {SW{1'b0}};
       rs_row_q    <= restart_go ? restart_row : {ERM_ROW_W{1'b0}};
       rs_poison_q <= hist_err && hist_restart_poison;
 
-      log_valid_q <= drn_fifo_err || (hist_err && hist_restart_poison) || rec_poison;
-      uncorr_q    <= drn_fifo_err || (hist_err && hist_restart_poison) || rec_poison;
+      log_valid_q <= log_any;
+      uncorr_q    <= log_any;
+      log_multi_q <= log_multi;
       if (drn_fifo_err) begin
         log_tag_q   <= slot_tag[drn_fifo_err_slot];
         log_slot_q  <= drn_fifo_err_slot;
@@ -351,6 +363,13 @@ module erm_chk #(
         log_stage_q <= ERM_LOG_STAGE_DRAIN;
         log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
         log_type_q  <= ERM_CHK_FIFOPAR[ERM_CHK_TYPE_W-1:0];
+      end else if (ctl_state_err) begin
+        log_tag_q   <= {ERM_TAG_W{1'b0}};
+        log_slot_q  <= {SW{1'b0}};
+        log_row_q   <= {ERM_ROW_W{1'b0}};
+        log_stage_q <= ERM_LOG_STAGE_CTRL;
+        log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
+        log_type_q  <= ERM_CHK_STATEPAR[ERM_CHK_TYPE_W-1:0];
       end else if (hist_err) begin
         log_tag_q   <= slot_tag[drn_exp_slot];
         log_slot_q  <= drn_exp_slot;
@@ -381,6 +400,7 @@ module erm_chk #(
   assign chk_log_stage = log_stage_q;
   assign chk_log_lane = log_lane_q;
   assign chk_log_type = log_type_q;
+  assign chk_log_multi = log_multi_q;
   assign chk_uncorr_evt = uncorr_q;
 
   // Drain taps

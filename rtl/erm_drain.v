@@ -7,10 +7,7 @@
 module erm_drain #(
     parameter integer VARIANT = 0,
     parameter integer LANES   = 16,
-    parameter integer LANE_W  = 32,
-    // verilator lint_off UNUSEDPARAM
-    parameter integer STAGES  = 8
-    // verilator lint_on UNUSEDPARAM
+    parameter integer LANE_W  = 32
 ) (
     input wire clk,
     input wire rst_n,
@@ -75,6 +72,9 @@ module erm_drain #(
     output wire       drn_fifo_err,
     output wire [3:0] drn_fifo_err_slot,
     output wire [2:0] drn_fifo_err_row,
+
+    // Slot table parity failure on an accepted row
+    output wire drn_state_err,
 
     output wire drn_empty
 );
@@ -309,6 +309,18 @@ module erm_drain #(
       end
     end
   end
+
+  reg drn_state_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_state_err_q <= 1'b0;
+    end else begin
+      drn_state_err_q <= drn_acc_a2 & drn_ent_err_a2;
+    end
+  end
+
+  assign drn_state_err = drn_state_err_q;
 
   // Accepted beat
   wire [DATA_W-1:0] drn_data_a2 = drn_poison_a2 ? {DATA_W{1'b0}} : drn_p_a2;

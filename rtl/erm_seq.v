@@ -5,11 +5,7 @@
 // that alternate B banks, and a restart from the checker rewinds the issue
 // pointer so that the failing row and everything after it issue again.
 module erm_seq #(
-    parameter integer VARIANT = 0,
-    // verilator lint_off UNUSEDPARAM
-    parameter integer LANES   = 16,
-    parameter integer STAGES  = 8
-    // verilator lint_on UNUSEDPARAM
+    parameter integer VARIANT = 0
 ) (
     input wire clk,
     input wire rst_n,

@@ -148,8 +148,7 @@ module tb_drain #(
   erm_drain #(
       .VARIANT(VARIANT),
       .LANES  (LANES),
-      .LANE_W (LANE_W),
-      .STAGES (STAGES)
+      .LANE_W (LANE_W)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -194,6 +193,7 @@ module tb_drain #(
       .drn_fifo_err     (drn_fifo_err),
       .drn_fifo_err_slot(drn_fifo_err_slot),
       .drn_fifo_err_row (drn_fifo_err_row),
+      .drn_state_err    (),
       .drn_empty        (drn_empty)
   );
 

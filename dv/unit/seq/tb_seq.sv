@@ -126,9 +126,7 @@ module tb_seq;
   logic uncorr_evt;
 
   erm_seq #(
-      .VARIANT(ERM_VARIANT_LP),
-      .LANES  (ERM_LANES_LP),
-      .STAGES (STAGES)
+      .VARIANT(ERM_VARIANT_LP)
   ) u_seq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -183,7 +181,6 @@ module tb_seq;
 
   erm_chk #(
       .VARIANT(ERM_VARIANT_LP),
-      .LANES  (ERM_LANES_LP),
       .STAGES (STAGES),
       .STEPS  (STEPS)
   ) u_chk (
@@ -207,6 +204,7 @@ module tb_seq;
       .drn_fifo_err      (fifo_err),
       .drn_fifo_err_slot (fifo_err_slot),
       .drn_fifo_err_row  (fifo_err_row),
+      .ctl_state_err     (1'b0),
       .chk_restart_valid (rs_valid),
       .chk_restart_slot  (rs_slot),
       .chk_restart_row   (rs_row),
@@ -230,6 +228,7 @@ module tb_seq;
       .chk_log_row       (log_row),
       .chk_log_stage     (log_stage),
       .chk_log_lane      (log_lane),
+      .chk_log_multi     (),
       .chk_log_type      (log_type),
       .chk_uncorr_evt    (uncorr_evt)
   );
