@@ -2,22 +2,26 @@
 BUILD ?= build
 PYTHON ?= python3
 VENV := $(BUILD)/venv
-PY := $(VENV)/bin/python
+PY := $(abspath $(VENV))/bin/python
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
+LP_FILES := rtl/erm_dpas_lp.f
+SVA_FILES := rtl/sva/erm_dpas_sva.f
+
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	--x-initial unique --x-assign unique -Irtl -j $(JOBS) \
-	-CFLAGS -O1 -OPT_FAST=-O1
+	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl -j $(JOBS) \
+	-CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1
 RUN_FLAGS := +verilator+rand+reset+2
 
-UNITS := $(notdir $(wildcard dv/unit/*))
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab venv model-check unit top-tests clean $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint lint-verilator lint-slang test elab venv clean
 
-all: lint test elab
+all: ci
+ci: lint test elab
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
@@ -25,16 +29,52 @@ $(VENV)/.done: dv/model/requirements.txt
 	$(VENV)/bin/pip install --quiet -r dv/model/requirements.txt
 	touch $@
 
+-include dv/model/model.mk
+-include dv/tb/top.mk
+
+# Lint of the shipped LP build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/erm_dpas.vlt -f $(LP_FILES) --top-module erm_dpas
+
+# Waivers: the shared definitions are included in every module, which uses only
+# some of them, and unconnected output ports are deliberate
+lint-slang:
+	$(SLANG) -Irtl -f $(LP_FILES) --top erm_dpas -Weverything -Wno-unused-but-set-net \
+		-Wno-unused-port -Wno-unconnected-port -Wno-implicit-net-port \
+		--suppress-warnings rtl/erm_dpas_defs.vh -q
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
 # Unit testbench: dv/unit/NAME/files.f with top module tb_NAME
 unit-%: venv
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$*/obj -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
-	cd $(BUILD)/unit/$* && PY=$(abspath $(PY)) ROOT=$(CURDIR) \
+	cd $(BUILD)/unit/$* && PY=$(PY) ROOT=$(CURDIR) \
 		./obj/tb_$* $(RUN_FLAGS) +root=$(CURDIR) +build=$(abspath $(BUILD)/unit/$*) \
-		> run.log 2>&1; status=$$?; tail -5 run.log; \
+		$(UNIT_ARGS_$*) > run.log 2>&1; status=$$?; tail -5 run.log; \
 		grep -q '^TEST PASSED' run.log && [ $$status -eq 0 ]
+
+# Every test; failures listed in dv/known_failures.txt are reported but do not fail the target
+test: venv
+	@mkdir -p $(BUILD)/results; rm -f $(BUILD)/results/*
+	@for t in model-check $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-run-,$(TOP_TESTS)); do \
+		echo "=== $$t"; \
+		if $(MAKE) --no-print-directory $$t > $(BUILD)/results/$$t.log 2>&1; then \
+			echo "PASS $$t" | tee -a $(BUILD)/results/summary; \
+		else tail -15 $(BUILD)/results/$$t.log; echo "FAIL $$t" | tee -a $(BUILD)/results/summary; fi; \
+	done
+	@pass=$$(grep -c '^PASS' $(BUILD)/results/summary); fail=$$(grep -c '^FAIL' $(BUILD)/results/summary); \
+	unexpected=0; for t in $$(sed -n 's/^FAIL //p' $(BUILD)/results/summary); do \
+		if grep -qx "$$t" dv/known_failures.txt; then echo "known failure: $$t"; \
+		else echo "unexpected failure: $$t"; unexpected=$$((unexpected+1)); fi; done; \
+	echo "test: $$pass passed, $$fail failed"; [ $$unexpected -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

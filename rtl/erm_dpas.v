@@ -19,27 +19,27 @@ module erm_dpas #(
     output wire           s_a_tready,
     input  wire [A_W-1:0] s_a_tdata,
     input  wire           s_a_tlast,
-    input  wire [7:0]     s_a_tid,
+    input  wire [    7:0] s_a_tid,
 
     // B operand
     input  wire         s_b_tvalid,
     output wire         s_b_tready,
     input  wire [511:0] s_b_tdata,
     input  wire         s_b_tlast,
-    input  wire [7:0]   s_b_tid,
+    input  wire [  7:0] s_b_tid,
 
     // C operand
     input  wire           s_c_tvalid,
     output wire           s_c_tready,
     input  wire [C_W-1:0] s_c_tdata,
     input  wire           s_c_tlast,
-    input  wire [7:0]     s_c_tid,
+    input  wire [    7:0] s_c_tid,
 
     // Result
     output wire         m_r_tvalid,
     input  wire         m_r_tready,
     output wire [511:0] m_r_tdata,
-    output wire [15:0]  m_r_tuser,
+    output wire [ 15:0] m_r_tuser,
     output wire         m_r_tlast,
 
     // APB4
@@ -48,13 +48,490 @@ module erm_dpas #(
     input  wire        pwrite,
     input  wire [11:0] paddr,
     input  wire [31:0] pwdata,
-    input  wire [3:0]  pstrb,
-    input  wire [2:0]  pprot,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
     output wire [31:0] prdata,
     output wire        pready,
     output wire        pslverr,
 
     output wire irq
 );
+
+  `include "erm_dpas_defs.vh"
+
+  localparam integer LANE_W = (VARIANT == ERM_VARIANT_DP) ? 64 : 32;
+  localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam integer STEPS = M_LAT + ERM_L;
+  localparam integer P_W = LANES * LANE_W;
+  localparam integer PP_W = P_W / 8;
+
+  wire                      rst_n_int;
+
+  // Sequencer outputs
+  wire                      seq_afill_valid;
+  wire [               3:0] seq_afill_slot;
+  wire [               7:0] seq_afill_tag;
+  wire [               3:0] seq_afill_beats;
+  wire                      seq_bfill_valid;
+  wire [               3:0] seq_bfill_slot;
+  wire [               7:0] seq_bfill_tag;
+  wire [               3:0] seq_bfill_beats;
+  wire                      seq_cfill_valid;
+  wire [               3:0] seq_cfill_slot;
+  wire [               7:0] seq_cfill_tag;
+  wire [               3:0] seq_cfill_beats;
+  wire                      seq_alloc_valid;
+  wire [               3:0] seq_alloc_slot;
+  wire [               3:0] seq_alloc_rows;
+  wire [               7:0] seq_alloc_tag;
+  wire [              79:0] seq_slot_tags;
+  wire                      seq_cred_take;
+  wire [               3:0] seq_cred_num;
+  wire                      seq_iss_valid;
+  wire [               3:0] seq_iss_slot;
+  wire [               2:0] seq_iss_row;
+  wire [               7:0] seq_iss_isn;
+  wire                      seq_iss_poison;
+  wire                      seq_iss_czero;
+  wire [              33:0] seq_sb;
+  wire                      seq_idle;
+  wire [               3:0] seq_slots_used;
+  wire                      seq_illegal_evt;
+  wire                      seq_state_err;
+
+  // Staging outputs
+  wire                      sbuf_adone;
+  wire                      sbuf_abad;
+  wire                      sbuf_bdone;
+  wire                      sbuf_bbad;
+  wire                      sbuf_cdone;
+  wire                      sbuf_cbad;
+  wire                      sbuf_bwr_valid;
+  wire [               3:0] sbuf_bwr_slot;
+  wire [               2:0] sbuf_bwr_beat;
+  wire [             511:0] sbuf_bwr_data;
+  wire [              63:0] sbuf_bwr_par;
+  wire [           A_W-1:0] sbuf_a_row;
+  wire [         A_W/8-1:0] sbuf_apar_row;
+  wire [           P_W-1:0] sbuf_c_row;
+  wire [          PP_W-1:0] sbuf_cpar_row;
+  wire [               9:0] sbuf_pe_evt;
+
+  // Checker outputs
+  wire                      chk_restart_valid;
+  wire [               3:0] chk_restart_slot;
+  wire [               2:0] chk_restart_row;
+  wire                      chk_restart_poison;
+  wire                      chk_harr_valid;
+  wire                      chk_harr_live;
+  wire [               3:0] chk_harr_slot;
+  wire [               2:0] chk_harr_row;
+  wire [               7:0] chk_harr_isn;
+  wire                      chk_harr_ok;
+  wire                      chk_hacc_valid;
+  wire                      chk_hacc_live;
+  wire                      chk_hacc_poison;
+  wire [               3:0] chk_hacc_slot;
+  wire [               2:0] chk_hacc_row;
+  wire                      chk_hacc_ok;
+  wire [               9:0] chk_replayed;
+  wire                      chk_log_valid;
+  wire [               7:0] chk_log_tag;
+  wire [               3:0] chk_log_slot;
+  wire [               2:0] chk_log_row;
+  wire [               3:0] chk_log_stage;
+  wire [               3:0] chk_log_lane;
+  wire [               3:0] chk_log_type;
+  wire                      chk_log_multi;
+  wire                      chk_uncorr_evt;
+
+  // Drain outputs
+  wire [               6:0] drn_cred_avail;
+  wire                      drn_rec_det;
+  wire [               3:0] drn_rec_type;
+  wire [               3:0] drn_exp_slot;
+  wire [               2:0] drn_exp_row;
+  wire                      drn_retire_valid;
+  wire [               3:0] drn_retire_slot;
+  wire                      drn_retire_poison;
+  wire [               3:0] drn_retire_flags;
+  wire                      drn_fifo_err;
+  wire [               3:0] drn_fifo_err_slot;
+  wire [               2:0] drn_fifo_err_row;
+  wire                      drn_state_err;
+  wire                      drn_empty;
+
+  wire                      reg_enable;
+
+  // Stage chain, index s is the input of stage s
+  wire [              33:0] chain_sb           [0:STAGES];
+  wire [           A_W-1:0] chain_a            [0:STAGES];
+  wire [         A_W/8-1:0] chain_apar         [0:STAGES];
+  wire [           P_W-1:0] chain_p            [0:STAGES];
+  wire [          PP_W-1:0] chain_ppar         [0:STAGES];
+  wire [               3:0] chain_flags        [0:STAGES];
+  wire                      chain_failed       [0:STAGES];
+  wire                      chain_fpar         [0:STAGES];
+
+  wire [  STAGES*STEPS-1:0] stg_rec_det;
+  wire [STAGES*STEPS*4-1:0] stg_rec_lane;
+  wire [STAGES*STEPS*4-1:0] stg_rec_type;
+
+  // Reset release
+  erm_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(rst_n_int)
+  );
+
+  // Sequencer
+  erm_seq #(
+      .VARIANT(VARIANT)
+  ) u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n_int),
+      .seq_cmd_valid     (s_cmd_valid),
+      .seq_cmd_ready     (s_cmd_ready),
+      .seq_cmd_data      (s_cmd_data),
+      .reg_enable        (reg_enable),
+      .seq_afill_valid   (seq_afill_valid),
+      .seq_afill_slot    (seq_afill_slot),
+      .seq_afill_tag     (seq_afill_tag),
+      .seq_afill_beats   (seq_afill_beats),
+      .sbuf_adone        (sbuf_adone),
+      .sbuf_abad         (sbuf_abad),
+      .seq_bfill_valid   (seq_bfill_valid),
+      .seq_bfill_slot    (seq_bfill_slot),
+      .seq_bfill_tag     (seq_bfill_tag),
+      .seq_bfill_beats   (seq_bfill_beats),
+      .sbuf_bdone        (sbuf_bdone),
+      .sbuf_bbad         (sbuf_bbad),
+      .seq_cfill_valid   (seq_cfill_valid),
+      .seq_cfill_slot    (seq_cfill_slot),
+      .seq_cfill_tag     (seq_cfill_tag),
+      .seq_cfill_beats   (seq_cfill_beats),
+      .sbuf_cdone        (sbuf_cdone),
+      .sbuf_cbad         (sbuf_cbad),
+      .seq_alloc_valid   (seq_alloc_valid),
+      .seq_alloc_slot    (seq_alloc_slot),
+      .seq_alloc_rows    (seq_alloc_rows),
+      .seq_alloc_tag     (seq_alloc_tag),
+      .seq_slot_tags     (seq_slot_tags),
+      .drn_cred_avail    (drn_cred_avail),
+      .seq_cred_take     (seq_cred_take),
+      .seq_cred_num      (seq_cred_num),
+      .seq_iss_valid     (seq_iss_valid),
+      .seq_iss_slot      (seq_iss_slot),
+      .seq_iss_row       (seq_iss_row),
+      .seq_iss_isn       (seq_iss_isn),
+      .seq_iss_poison    (seq_iss_poison),
+      .seq_iss_czero     (seq_iss_czero),
+      .seq_sb            (seq_sb),
+      .chk_restart_valid (chk_restart_valid),
+      .chk_restart_slot  (chk_restart_slot),
+      .chk_restart_row   (chk_restart_row),
+      .chk_restart_poison(chk_restart_poison),
+      .drn_retire_valid  (drn_retire_valid),
+      .drn_retire_slot   (drn_retire_slot),
+      .seq_idle          (seq_idle),
+      .seq_slots_used    (seq_slots_used),
+      .seq_illegal_evt   (seq_illegal_evt),
+      .seq_state_err     (seq_state_err)
+  );
+
+  // Operand staging
+  erm_stage_buf #(
+      .VARIANT(VARIANT),
+      .LANES  (LANES),
+      .LANE_W (LANE_W),
+      .A_W    (A_W),
+      .C_W    (C_W)
+  ) u_stage_buf (
+      .clk            (clk),
+      .rst_n          (rst_n_int),
+      .s_a_tvalid     (s_a_tvalid),
+      .s_a_tready     (s_a_tready),
+      .s_a_tdata      (s_a_tdata),
+      .s_a_tlast      (s_a_tlast),
+      .s_a_tid        (s_a_tid),
+      .s_b_tvalid     (s_b_tvalid),
+      .s_b_tready     (s_b_tready),
+      .s_b_tdata      (s_b_tdata),
+      .s_b_tlast      (s_b_tlast),
+      .s_b_tid        (s_b_tid),
+      .s_c_tvalid     (s_c_tvalid),
+      .s_c_tready     (s_c_tready),
+      .s_c_tdata      (s_c_tdata),
+      .s_c_tlast      (s_c_tlast),
+      .s_c_tid        (s_c_tid),
+      .seq_afill_valid(seq_afill_valid),
+      .seq_afill_slot (seq_afill_slot),
+      .seq_afill_tag  (seq_afill_tag),
+      .seq_afill_beats(seq_afill_beats),
+      .sbuf_adone     (sbuf_adone),
+      .sbuf_abad      (sbuf_abad),
+      .seq_bfill_valid(seq_bfill_valid),
+      .seq_bfill_slot (seq_bfill_slot),
+      .seq_bfill_tag  (seq_bfill_tag),
+      .seq_bfill_beats(seq_bfill_beats),
+      .sbuf_bdone     (sbuf_bdone),
+      .sbuf_bbad      (sbuf_bbad),
+      .seq_cfill_valid(seq_cfill_valid),
+      .seq_cfill_slot (seq_cfill_slot),
+      .seq_cfill_tag  (seq_cfill_tag),
+      .seq_cfill_beats(seq_cfill_beats),
+      .sbuf_cdone     (sbuf_cdone),
+      .sbuf_cbad      (sbuf_cbad),
+      .sbuf_bwr_valid (sbuf_bwr_valid),
+      .sbuf_bwr_slot  (sbuf_bwr_slot),
+      .sbuf_bwr_beat  (sbuf_bwr_beat),
+      .sbuf_bwr_data  (sbuf_bwr_data),
+      .sbuf_bwr_par   (sbuf_bwr_par),
+      .seq_iss_valid  (seq_iss_valid),
+      .seq_iss_slot   (seq_iss_slot),
+      .seq_iss_row    (seq_iss_row),
+      .seq_iss_czero  (seq_iss_czero),
+      .sbuf_a_row     (sbuf_a_row),
+      .sbuf_apar_row  (sbuf_apar_row),
+      .sbuf_c_row     (sbuf_c_row),
+      .sbuf_cpar_row  (sbuf_cpar_row),
+      .sbuf_pe_evt    (sbuf_pe_evt)
+  );
+
+  // Stage 0 inputs
+  assign chain_sb[0] = seq_sb;
+  assign chain_a[0] = sbuf_a_row;
+  assign chain_apar[0] = sbuf_apar_row;
+  assign chain_p[0] = sbuf_c_row;
+  assign chain_ppar[0] = sbuf_cpar_row;
+  assign chain_flags[0] = 4'b0000;
+  assign chain_failed[0] = 1'b0;
+  assign chain_fpar[0] = 1'b0;
+
+  // Array
+  genvar stage_idx;
+  generate
+    for (stage_idx = 0; stage_idx < STAGES; stage_idx = stage_idx + 1) begin : g_stage
+      wire [P_W-1:0] bank0_data;
+      wire [PP_W-1:0] bank0_par;
+      wire [3:0] bank0_tag;
+      wire bank0_tagpar;
+      wire [P_W-1:0] bank1_data;
+      wire [PP_W-1:0] bank1_par;
+      wire [3:0] bank1_tag;
+      wire bank1_tagpar;
+
+      erm_bhold #(
+          .VARIANT(VARIANT),
+          .LANES  (LANES),
+          .LANE_W (LANE_W),
+          .STAGE  (stage_idx)
+      ) u_bhold (
+          .clk            (clk),
+          .rst_n          (rst_n_int),
+          .bh_wr_valid    (sbuf_bwr_valid),
+          .bh_wr_slot     (sbuf_bwr_slot),
+          .bh_wr_beat     (sbuf_bwr_beat),
+          .bh_wr_data     (sbuf_bwr_data),
+          .bh_wr_par      (sbuf_bwr_par),
+          .bh_sb          (chain_sb[stage_idx]),
+          .bh_bank0_data  (bank0_data),
+          .bh_bank0_par   (bank0_par),
+          .bh_bank0_tag   (bank0_tag),
+          .bh_bank0_tagpar(bank0_tagpar),
+          .bh_bank1_data  (bank1_data),
+          .bh_bank1_par   (bank1_par),
+          .bh_bank1_tag   (bank1_tag),
+          .bh_bank1_tagpar(bank1_tagpar)
+      );
+
+      erm_stage #(
+          .VARIANT(VARIANT),
+          .LANES  (LANES),
+          .LANE_W (LANE_W),
+          .A_W    (A_W),
+          .M_LAT  (M_LAT),
+          .STEPS  (STEPS),
+          .STAGE  (stage_idx)
+      ) u_stage (
+          .clk            (clk),
+          .rst_n          (rst_n_int),
+          .stg_sb_in      (chain_sb[stage_idx]),
+          .stg_a_in       (chain_a[stage_idx]),
+          .stg_apar_in    (chain_apar[stage_idx]),
+          .stg_p_in       (chain_p[stage_idx]),
+          .stg_ppar_in    (chain_ppar[stage_idx]),
+          .stg_flags_in   (chain_flags[stage_idx]),
+          .stg_failed_in  (chain_failed[stage_idx]),
+          .stg_fpar_in    (chain_fpar[stage_idx]),
+          .bh_bank0_data  (bank0_data),
+          .bh_bank0_par   (bank0_par),
+          .bh_bank0_tag   (bank0_tag),
+          .bh_bank0_tagpar(bank0_tagpar),
+          .bh_bank1_data  (bank1_data),
+          .bh_bank1_par   (bank1_par),
+          .bh_bank1_tag   (bank1_tag),
+          .bh_bank1_tagpar(bank1_tagpar),
+          .stg_sb_out     (chain_sb[stage_idx+1]),
+          .stg_a_out      (chain_a[stage_idx+1]),
+          .stg_apar_out   (chain_apar[stage_idx+1]),
+          .stg_p_out      (chain_p[stage_idx+1]),
+          .stg_ppar_out   (chain_ppar[stage_idx+1]),
+          .stg_flags_out  (chain_flags[stage_idx+1]),
+          .stg_failed_out (chain_failed[stage_idx+1]),
+          .stg_fpar_out   (chain_fpar[stage_idx+1]),
+          .stg_rec_det    (stg_rec_det[stage_idx*STEPS+:STEPS]),
+          .stg_rec_lane   (stg_rec_lane[stage_idx*STEPS*4+:STEPS*4]),
+          .stg_rec_type   (stg_rec_type[stage_idx*STEPS*4+:STEPS*4])
+      );
+    end
+  endgenerate
+
+  // Checker
+  erm_chk #(
+      .VARIANT(VARIANT),
+      .STAGES (STAGES),
+      .STEPS  (STEPS)
+  ) u_chk (
+      .clk               (clk),
+      .rst_n             (rst_n_int),
+      .seq_iss_valid     (seq_iss_valid),
+      .seq_iss_slot      (seq_iss_slot),
+      .seq_iss_row       (seq_iss_row),
+      .seq_iss_isn       (seq_iss_isn),
+      .seq_iss_poison    (seq_iss_poison),
+      .seq_alloc_valid   (seq_alloc_valid),
+      .seq_alloc_slot    (seq_alloc_slot),
+      .seq_slot_tags     (seq_slot_tags),
+      .stg_rec_det       (stg_rec_det),
+      .stg_rec_lane      (stg_rec_lane),
+      .stg_rec_type      (stg_rec_type),
+      .drn_rec_det       (drn_rec_det),
+      .drn_rec_type      (drn_rec_type),
+      .drn_exp_slot      (drn_exp_slot),
+      .drn_exp_row       (drn_exp_row),
+      .drn_fifo_err      (drn_fifo_err),
+      .drn_fifo_err_slot (drn_fifo_err_slot),
+      .drn_fifo_err_row  (drn_fifo_err_row),
+      .ctl_state_err     (seq_state_err | drn_state_err),
+      .chk_restart_valid (chk_restart_valid),
+      .chk_restart_slot  (chk_restart_slot),
+      .chk_restart_row   (chk_restart_row),
+      .chk_restart_poison(chk_restart_poison),
+      .chk_harr_valid    (chk_harr_valid),
+      .chk_harr_live     (chk_harr_live),
+      .chk_harr_slot     (chk_harr_slot),
+      .chk_harr_row      (chk_harr_row),
+      .chk_harr_isn      (chk_harr_isn),
+      .chk_harr_ok       (chk_harr_ok),
+      .chk_hacc_valid    (chk_hacc_valid),
+      .chk_hacc_live     (chk_hacc_live),
+      .chk_hacc_poison   (chk_hacc_poison),
+      .chk_hacc_slot     (chk_hacc_slot),
+      .chk_hacc_row      (chk_hacc_row),
+      .chk_hacc_ok       (chk_hacc_ok),
+      .chk_replayed      (chk_replayed),
+      .chk_log_valid     (chk_log_valid),
+      .chk_log_tag       (chk_log_tag),
+      .chk_log_slot      (chk_log_slot),
+      .chk_log_row       (chk_log_row),
+      .chk_log_stage     (chk_log_stage),
+      .chk_log_lane      (chk_log_lane),
+      .chk_log_type      (chk_log_type),
+      .chk_log_multi     (chk_log_multi),
+      .chk_uncorr_evt    (chk_uncorr_evt)
+  );
+
+  // Drain
+  erm_drain #(
+      .VARIANT(VARIANT),
+      .LANES  (LANES),
+      .LANE_W (LANE_W)
+  ) u_drain (
+      .clk              (clk),
+      .rst_n            (rst_n_int),
+      .drn_sb_in        (chain_sb[STAGES]),
+      .drn_p_in         (chain_p[STAGES]),
+      .drn_ppar_in      (chain_ppar[STAGES]),
+      .drn_flags_in     (chain_flags[STAGES]),
+      .drn_failed_in    (chain_failed[STAGES]),
+      .drn_fpar_in      (chain_fpar[STAGES]),
+      .chk_harr_valid   (chk_harr_valid),
+      .chk_harr_live    (chk_harr_live),
+      .chk_harr_slot    (chk_harr_slot),
+      .chk_harr_row     (chk_harr_row),
+      .chk_harr_isn     (chk_harr_isn),
+      .chk_harr_ok      (chk_harr_ok),
+      .chk_hacc_valid   (chk_hacc_valid),
+      .chk_hacc_live    (chk_hacc_live),
+      .chk_hacc_poison  (chk_hacc_poison),
+      .chk_hacc_slot    (chk_hacc_slot),
+      .chk_hacc_row     (chk_hacc_row),
+      .chk_hacc_ok      (chk_hacc_ok),
+      .seq_alloc_valid  (seq_alloc_valid),
+      .seq_alloc_slot   (seq_alloc_slot),
+      .seq_alloc_rows   (seq_alloc_rows),
+      .seq_alloc_tag    (seq_alloc_tag),
+      .drn_cred_avail   (drn_cred_avail),
+      .seq_cred_take    (seq_cred_take),
+      .seq_cred_num     (seq_cred_num),
+      .drn_rec_det      (drn_rec_det),
+      .drn_rec_type     (drn_rec_type),
+      .drn_exp_slot     (drn_exp_slot),
+      .drn_exp_row      (drn_exp_row),
+      .m_r_tvalid       (m_r_tvalid),
+      .m_r_tready       (m_r_tready),
+      .m_r_tdata        (m_r_tdata),
+      .m_r_tuser        (m_r_tuser),
+      .m_r_tlast        (m_r_tlast),
+      .drn_retire_valid (drn_retire_valid),
+      .drn_retire_slot  (drn_retire_slot),
+      .drn_retire_poison(drn_retire_poison),
+      .drn_retire_flags (drn_retire_flags),
+      .drn_fifo_err     (drn_fifo_err),
+      .drn_fifo_err_slot(drn_fifo_err_slot),
+      .drn_fifo_err_row (drn_fifo_err_row),
+      .drn_state_err    (drn_state_err),
+      .drn_empty        (drn_empty)
+  );
+
+  // Registers
+  erm_apb_regs #(
+      .VARIANT(VARIANT),
+      .LANES  (LANES),
+      .STAGES (STAGES)
+  ) u_apb_regs (
+      .clk              (clk),
+      .rst_n            (rst_n_int),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .reg_enable       (reg_enable),
+      .seq_idle         (seq_idle),
+      .seq_slots_used   (seq_slots_used),
+      .drn_empty        (drn_empty),
+      .pe_evt           (sbuf_pe_evt | {9'd0, seq_illegal_evt}),
+      .drn_retire_valid (drn_retire_valid),
+      .drn_retire_slot  (drn_retire_slot),
+      .drn_retire_poison(drn_retire_poison),
+      .drn_retire_flags (drn_retire_flags),
+      .chk_replayed     (chk_replayed),
+      .chk_log_valid    (chk_log_valid),
+      .chk_log_tag      (chk_log_tag),
+      .chk_log_slot     (chk_log_slot),
+      .chk_log_row      (chk_log_row),
+      .chk_log_stage    (chk_log_stage),
+      .chk_log_lane     (chk_log_lane),
+      .chk_log_type     (chk_log_type),
+      .chk_log_multi    (chk_log_multi),
+      .chk_uncorr_evt   (chk_uncorr_evt),
+      .irq              (irq)
+  );
 
 endmodule

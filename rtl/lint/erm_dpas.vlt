@@ -1,0 +1,5 @@
+`verilator_config
+// The APB protection attributes are accepted and ignored, as the interface specifies
+lint_off -rule UNUSEDSIGNAL -file "*erm_dpas.v" -match "*pprot*"
+// Every module includes the shared definitions and uses only some of them
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'ERM_*"
