@@ -1,0 +1,362 @@
+Ermine-DPAS verification
+========================
+
+The top-level testbench drives the LP build of ``erm_dpas`` through its ports
+only. Every expected result comes from the reference model, which writes one
+vector file per test, and the testbench replays the file's stimulus and compares
+every result beat bit for bit. The bound checkers of ``rtl/sva`` are compiled in,
+so a failing assertion also ends the run. All tests share one Verilator binary
+and differ in their plusargs and vector file.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/tb/erm_tb_pkg.sv``
+     - Beat types and the vector file reader, which also works out the
+       ``PROTO_STATUS`` bits that a stimulus must set
+   * - ``dv/tb/erm_tb_feeder.sv``
+     - Source for one input port (command, A, B or C) with random TVALID gaps
+   * - ``dv/tb/erm_tb_sink.sv``
+     - Result port sink with random TREADY, checks that the block holds
+       TVALID and the beat stable until the handshake
+   * - ``dv/tb/erm_tb_scoreboard.sv``
+     - In-order comparison of every result beat with the expected R lines
+   * - ``dv/tb/erm_tb_apb.sv``
+     - APB4 requester with ``read`` and ``write`` tasks that check
+       ``PSLVERR`` and zero wait states
+   * - ``dv/tb/erm_tb_top.sv``
+     - Clock, reset, the block, the test sequences and the watchdog
+
+The four feeders run independently. Each one sends its own port's beats in file
+order, so an operand port can run ahead of the command port and the others,
+exactly as an execution unit may. A feeder follows the AXI4-Stream rules: once
+TVALID is high the beat stays unchanged until TREADY, and TVALID drops only at
+a handshake or in reset. Between beats a feeder inserts a gap cycle with the
+probability given by ``+stall``, and the sink drops TREADY with the probability
+given by ``+rstall``. Every port has its own xorshift generator seeded from
+``+seed``, so a run is repeatable and one port's stalls do not shift another's.
+While a feeder is idle it inverts its data and TID every cycle, so a beat that
+the block takes without TVALID does not go unnoticed.
+
+The scoreboard holds the expected beats in command order. For each beat taken
+on the result port it compares the 512 data bits, the 16 TUSER bits and TLAST.
+The first eight mismatches are printed with the instruction index (counted from
+zero in file order), the row, and up to four differing lanes with the expected
+and seen values. Lanes are 32 bits, lane l at bits ``32l+31:32l``.
+
+A run ends with a summary of beat counts, cover counts and error counts, and the
+last line the testbench prints is ``TEST PASSED`` or ``TEST FAILED``. Verilator
+adds its own ``$finish`` line after it. A missing or malformed vector file, an
+unknown mode and a watchdog expiry all fail the test.
+
+Reset at the start of every test falls before the first clock edge and is
+checked like any other (see "Reset in traffic" below).
+
+Watchdog
+~~~~~~~~
+
+Two limits end a run that hangs. The test fails when no result beat is taken for
+``+idlecycles`` cycles (4,000 by default) while expected beats or operand beats
+are outstanding,
+and when the run passes ``+maxcycles`` cycles (2,000,000 by default).
+
+Plusargs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+vec=<path>``
+     - none
+     - Vector file
+   * - ``+mode=<name>``
+     - ``stream``
+     - ``stream``, ``proto``, ``reset``, ``apb`` or ``rate``
+   * - ``+seed=<n>``
+     - 1
+     - Seed of the stall generators
+   * - ``+stall=<percent>``
+     - 0
+     - Gap probability on each input port
+   * - ``+rstall=<percent>``
+     - 0
+     - Probability of TREADY low on the result port
+   * - ``+idlecycles=<n>``, ``+maxcycles=<n>``
+     - 4,000, 2,000,000
+     - Watchdog limits
+   * - ``+reset1=<n>``, ``+reset2=<n>``
+     - a third and two thirds of the instructions
+     - Reset points of the reset test, as completed instructions
+   * - ``+instrs=<n>``
+     - 6
+     - Instructions of traffic in the register test
+
+Vector files
+------------
+
+The reference model (``dv/model/erm_gen.py top``) writes one text file per
+test to ``<build>/vectors/<test>.vec``. Fields are separated by white space, and
+hex values are written without ``0x``, most significant digit first, as
+Verilog ``%h`` prints them. A line that starts with ``#`` is a comment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Fields
+     - Meaning
+   * - ``T <name>``
+     - test name
+     - First line of the file
+   * - ``I <cmd>``
+     - 16 hex digits
+     - Starts an instruction block. Every line up to the next ``I`` belongs
+       to it.
+   * - ``A <tlast> <tid> <data>``
+     - 0 or 1, 2 hex digits, 64 hex digits
+     - One A beat (256 bits in the LP build)
+   * - ``B <tlast> <tid> <data>``
+     - 0 or 1, 2 hex digits, 128 hex digits
+     - One B beat
+   * - ``C <tlast> <tid> <data>``
+     - 0 or 1, 2 hex digits, 128 hex digits
+     - One C beat (512 bits in the LP build)
+   * - ``R <tlast> <tuser> <data>``
+     - 0 or 1, 4 hex digits, 128 hex digits
+     - One expected result beat, in order
+
+The feeder sends the commands in file order, and each operand port sends its
+own beats in file order regardless of the other ports. Malformed packets (short,
+long and stray) are simply the beats listed, and a C packet sent with a
+``c_zero`` command is listed in that command's block. Expected beats are exact.
+A poisoned beat has zero data and TUSER ``poison`` set, keeps its row and tag,
+and its row's flags are not accumulated.
+
+Before a run the testbench frames each operand stream itself, following the
+interface document, section "Operand flow and ordering": every packet is
+matched with the oldest instruction still waiting for that port, a first beat
+with another TID makes a stray, and the beat count against M (A and C) or 8 (B)
+makes a short or long packet. This gives the ``PROTO_STATUS`` value the block
+must end with, and it also catches a vector file with a packet that no
+instruction would take, which would otherwise hang the port.
+
+Running
+-------
+
+``dv/tb/top.mk`` is included by the Makefile. ``make top-build`` builds
+``$(BUILD)/top/obj/erm_tb_top`` from ``rtl/erm_dpas_lp.f``,
+``rtl/sva/erm_dpas_sva.f`` and ``dv/tb/files.f`` with the project's Verilator
+flags (``--assert``, ``--x-initial unique``, ``--x-assign unique``).
+``make top-run-<test>`` also makes the test's vector file with the model's rule,
+runs the binary with ``+verilator+rand+reset+2`` in ``$(BUILD)/top/<test>/``,
+keeps ``run.log`` there, and fails unless the run exits with status 0 and its
+last testbench line is ``TEST PASSED``. ``make top-tests`` runs every test and
+counts the failures. For example::
+
+    make top-run-bf16_stall BUILD=build/tb
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mode and vectors
+     - Plusargs
+     - Checks
+   * - ``bf16_directed``
+     - ``stream``, ``bf16_directed``
+     - ``+stall=10 +rstall=10``
+     - Directed BF16 cases of ``dv/tests/cases/bf16_directed.txt``: infinity
+       times zero, cancellation, denormals with both flush modes, overflow,
+       NaNs and the sign of zero
+   * - ``bf16_random``
+     - ``stream``, ``bf16_random``
+     - ``+stall=10 +rstall=10``
+     - Random BF16 instructions of 1 to 8 rows, some with C = 0
+   * - ``fmt_random``
+     - ``stream``, ``fmt_random``
+     - ``+stall=10 +rstall=10``
+     - Random instructions over BF16, FP16, E4M3, E5M2 and INT8 with random
+       modes
+   * - ``bf16_stall``
+     - ``stream``, ``bf16_stall``
+     - ``+stall=30 +rstall=30``
+     - Heavy back-pressure on every port at once, every result correct
+   * - ``proto_errors``
+     - ``proto``, ``proto_errors``
+     - ``+stall=10 +rstall=10``
+     - Illegal commands, short and long packets on every port, strays with a
+       wrong TID, C packets sent with ``c_zero`` commands
+   * - ``reset_mid``
+     - ``reset``, ``reset_traffic``
+     - ``+stall=10 +rstall=10``
+     - Two resets in the middle of traffic, then the resend
+   * - ``apb``
+     - ``apb``, first 6 instructions of ``bf16_directed``
+     - none
+     - Registers, unmapped accesses, interrupt, counters, ``CTRL.enable``
+   * - ``rate``
+     - ``rate``, ``rate``
+     - none, stalls forced off
+     - MAC rate of 1,000 back-to-back repeat-8 BF16 instructions
+
+Checks common to the traffic tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream, proto, reset and rate modes compare every result beat. When the
+traffic has drained they wait 64 cycles for stray beats and then read the
+registers that no fault injection should touch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Expected
+   * - ``STATUS``
+     - 0x1 (idle, no slot in use)
+   * - ``CNT_RETIRED``
+     - Instructions since the last reset
+   * - ``FLAGS``
+     - OR of the flags of every TLAST beat since the last reset
+   * - ``PROTO_STATUS``
+     - The value worked out from the stimulus (zero for clean tests)
+   * - ``INT_STATUS``
+     - ``proto`` set exactly when ``PROTO_STATUS`` is non-zero
+   * - ``ERRLOG0``, ``CNT_CORR``, ``CNT_UNCORR``
+     - 0
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+In ``proto`` mode the stimulus itself is checked first. Its ``PROTO_STATUS``
+must include ``illegal``, ``a_short``, ``a_long``, ``b_short``, ``b_long``,
+``c_short``, ``c_long`` and ``c_stray``, and the stray bit of A or B for a
+packet with a wrong TID. Otherwise the test fails, because it would not cover
+what it claims. At the end ``PROTO_STATUS`` must equal the worked-out value
+bit for bit, and at least one poisoned beat must have been seen.
+
+Reset in traffic
+~~~~~~~~~~~~~~~~
+
+The reset test plays ``reset_traffic`` with 10% stalls. When the given number of
+instructions has completed and an operand packet is open on at least one port
+(some beats sent, TLAST not yet), every feeder and the sink stop for four cycles,
+so beats already presented stay valid, and then ``rst_n`` is driven low for six
+cycles at a falling clock edge. For up to 400 cycles the test waits for a point
+where an instruction's result beats are also cut in two, so that rows already
+taken must come again. The test checks that every ready output,
+``m_r_tvalid`` and ``irq`` are low just after ``rst_n`` falls, at every
+falling edge while it is low, and between the first and second rising edges
+after it rises.
+
+The block is out of reset from the second rising edge. In that cycle the command
+feeder presents the first command to resend, the A feeder its first beat, and
+the APB requester starts a read of ``ID``. The command must be taken within two
+cycles, because the ready outputs follow a registered out-of-reset flag (design
+document, section "Registers and reset"), and the log gives the cycle it was
+taken in. The read must return 0x44504153 with no wait state, and the A beat
+must be taken within 16 cycles, since it waits for the command's slot.
+
+Every instruction whose TLAST beat had not been taken is then resent from the
+start of its packets, and the scoreboard rewinds to its first row, so rows that
+had already left are expected again. The whole sequence runs at two points, a
+third and two thirds of the way through the file, and the registers are checked
+at the end against the instructions since the second reset.
+
+Registers
+~~~~~~~~~
+
+The ``apb`` test runs these steps in order.
+
+1. Every register reads its reset value, ``CONFIG`` reads 0x0A081000, and
+   ``irq`` is low.
+2. ``INT_ENABLE`` and ``CTRL`` are written with all ones, with single fields
+   and with zero, and read back with reserved bits as zero. A write with
+   ``PSTRB`` = 0 and ``PPROT`` = 7 still takes effect.
+3. Writes to the read-only registers leave them unchanged, and writing ones to
+   each clearable register at zero leaves it at zero.
+4. Reads and writes of 13 unmapped addresses (gaps in the map, aliases above
+   0x0FF, a misaligned address) complete with ``PSLVERR``, reads return zero,
+   and ``INT_ENABLE`` and ``CTRL`` are unchanged.
+5. With ``CTRL.enable`` clear, no command or operand beat is taken for 32
+   cycles and ``STATUS`` stays idle. After setting it, ``STATUS.idle`` is low
+   while results are outstanding.
+6. After six instructions ``CNT_RETIRED`` and ``FLAGS`` match the vectors,
+   ``FLAGS`` clears on W1C, and every counter reads zero after any write.
+7. An illegal command (reserved bit 7, two rows, C = 0, tag 0xA5) with its A and
+   B packets returns two poisoned beats, sets ``PROTO_STATUS.illegal`` and
+   ``INT_STATUS.proto``, and retires. ``irq`` follows
+   ``INT_STATUS & INT_ENABLE`` over four enable settings and drops after both
+   status registers are cleared.
+
+The test allows two cycles from the end of a register write to ``irq``.
+
+Rate
+~~~~
+
+The ``rate`` test forces both stall plusargs to zero, so the feeders present a
+beat in every cycle and the sink is always ready, and it fails if any gap or
+result stall is seen. The vector file must hold at least 1,000 instructions, all
+BF16 with M = 8. The span is counted from the cycle of the first command
+handshake to the cycle of the last result beat, both included, and the rate is::
+
+    rate = rows * 16 * 8 * 2 / (256 * span)
+
+where rows is the number of result beats. The test prints
+``MAC rate: X% of peak (256 MACs/cycle)`` and fails below 97.0%. With ten slots
+and the 39-cycle issue-to-output latency, a steady 8-row instruction every 8
+cycles gives about 8,000 rows in about 8,050 cycles, or 99.4%.
+
+Cover points
+~~~~~~~~~~~~
+
+Verilator returns zero from ``get_coverage()``, so the testbench counts its own
+cover points and prints them in the summary of every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Meaning
+   * - ``backpressure cmd``, ``A``, ``B``, ``C``
+     - Cycles with TVALID high and TREADY low on the port
+   * - ``result stall``
+     - Cycles with ``m_r_tvalid`` high and ``m_r_tready`` low
+   * - ``tlast``, ``poisoned``
+     - TLAST beats and poisoned beats taken
+   * - ``nv``, ``of``, ``uf``, ``nx``
+     - Beats with each flag set
+   * - ``rows 0..7``
+     - Beats of each row index
+   * - ``resets``, ``open A/B/C packets``, ``open result instructions``
+     - Reset test only: resets done, resets with an open packet on each port,
+       resets that cut an instruction between its first and last result beat
+
+Only a few of them are required: ``proto`` needs a poisoned beat, the reset
+test needs an open operand packet at each reset, and ``rate`` needs zero stalls.
+
+Not yet tested
+--------------
+
+* Fault injection. Nothing flips a bit in the array, the hold RAMs, the history
+  or the result FIFO, so replay, ``CNT_CORR``, ``CNT_UNCORR``, the error log
+  fields, ``INT_STATUS.uncorr`` and ``corr``, and the replay latency bound of
+  48 cycles are not checked at the top.
+* The same-cycle outcomes of the interface document (an APB write meeting a
+  hardware update) are not aimed at. They happen only by chance.
+* ``CTRL.enable`` cleared with instructions in flight, and the saturation of
+  the counters.
+* Formats other than BF16 beyond ``fmt_random``, and the INT8 sign modes
+  beyond what that stream draws.
+* The binary64 build, which has no top yet.
+* Reset with an APB transfer in progress, and reset while ``irq`` is high.

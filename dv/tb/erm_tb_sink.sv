@@ -1,0 +1,78 @@
+// Result port sink with random TREADY and AXI4-Stream master checks
+
+module erm_tb_sink (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  longint         cycle,
+    input  logic           valid,
+    output logic           ready,
+    input  logic   [511:0] data,
+    input  logic   [ 15:0] user,
+    input  logic           last
+);
+
+  int unsigned         stall_percent;
+  bit                  hold;
+  logic        [ 31:0] rng_state;
+
+  int                  errors;
+  int                  stall_cycles;
+
+  logic                held_valid;
+  logic        [511:0] held_data;
+  logic        [ 15:0] held_user;
+  logic                held_last;
+
+  initial begin
+    stall_percent = 0;
+    hold = 1'b1;
+    rng_state = 32'h5EED_0001;
+    errors = 0;
+    stall_cycles = 0;
+    held_valid = 1'b0;
+  end
+
+  function automatic void seed(int unsigned value);
+    rng_state = value ^ 32'h5EED_0001;
+    if (rng_state == 32'd0) rng_state = 32'h1;
+  endfunction
+
+  function automatic int unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  always begin
+    @(posedge clk or negedge rst_n);
+    if (!rst_n) begin
+      ready <= 1'b0;
+      held_valid = 1'b0;
+    end else begin
+      ready <= !hold && (next_random() % 100) >= stall_percent;
+      if (valid && !ready) stall_cycles++;
+
+      // TVALID and the beat hold until the handshake
+      if (held_valid) begin
+        if (!valid) begin
+          $display("ERROR: cycle %0d: m_r_tvalid dropped without a handshake", cycle);
+          errors++;
+        end else if (data !== held_data || user !== held_user || last !== held_last) begin
+          $display("ERROR: cycle %0d: result beat changed while stalled", cycle);
+          errors++;
+        end
+      end
+      held_valid = valid && !ready;
+      held_data  = data;
+      held_user  = user;
+      held_last  = last;
+
+      if (valid && ($isunknown(user) || $isunknown(last))) begin
+        $display("ERROR: cycle %0d: unknown TUSER or TLAST on a valid result beat", cycle);
+        errors++;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,7 @@
++incdir+rtl
+dv/tb/erm_tb_pkg.sv
+dv/tb/erm_tb_feeder.sv
+dv/tb/erm_tb_sink.sv
+dv/tb/erm_tb_scoreboard.sv
+dv/tb/erm_tb_apb.sv
+dv/tb/erm_tb_top.sv

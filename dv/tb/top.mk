@@ -1,0 +1,58 @@
+# Top-level testbench: one Verilator binary, one run folder per test
+# Needs BUILD, VERILATOR, VFLAGS and RUN_FLAGS from the including Makefile.
+
+TOP_TESTS := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_mid apb rate
+
+TOP_DIR := $(BUILD)/top
+TOP_BIN := $(TOP_DIR)/obj/erm_tb_top
+TOP_FILE_LISTS := rtl/erm_dpas_lp.f rtl/sva/erm_dpas_sva.f dv/tb/files.f
+TOP_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/tb/*.sv) $(TOP_FILE_LISTS)
+
+# Vector file and plusargs of each test
+TOP_VEC_bf16_directed := bf16_directed
+TOP_VEC_bf16_random := bf16_random
+TOP_VEC_fmt_random := fmt_random
+TOP_VEC_bf16_stall := bf16_stall
+TOP_VEC_proto_errors := proto_errors
+TOP_VEC_reset_mid := reset_traffic
+TOP_VEC_apb := bf16_directed
+TOP_VEC_rate := rate
+
+TOP_ARGS_bf16_directed := +mode=stream +seed=1 +stall=10 +rstall=10
+TOP_ARGS_bf16_random := +mode=stream +seed=2 +stall=10 +rstall=10
+TOP_ARGS_fmt_random := +mode=stream +seed=3 +stall=10 +rstall=10
+TOP_ARGS_bf16_stall := +mode=stream +seed=4 +stall=30 +rstall=30
+TOP_ARGS_proto_errors := +mode=proto +seed=5 +stall=10 +rstall=10
+TOP_ARGS_reset_mid := +mode=reset +seed=6 +stall=10 +rstall=10
+TOP_ARGS_apb := +mode=apb +seed=7 +instrs=6
+TOP_ARGS_rate := +mode=rate +seed=8
+
+.PHONY: top-build top-tests $(addprefix top-run-,$(TOP_TESTS))
+
+top-build: $(TOP_BIN)
+
+$(TOP_BIN): $(TOP_SOURCES)
+	@mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(VFLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top \
+		-Mdir $(TOP_DIR)/obj -o erm_tb_top > $(TOP_DIR)/build.log 2>&1 \
+		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
+
+# Passes only when the run exits cleanly and its last testbench line is
+# TEST PASSED (Verilator adds its own $finish line after it)
+define TOP_RUN_RULE
+top-run-$(1): top-build $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
+	@mkdir -p $(TOP_DIR)/$(1)
+	@cd $(TOP_DIR)/$(1) && ../obj/erm_tb_top $(RUN_FLAGS) \
+		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(1)).vec) $(TOP_ARGS_$(1)) \
+		> run.log 2>&1; status=$$$$?; \
+		grep -v '^- ' run.log | tail -5; \
+		[ $$$$status -eq 0 ] && [ "$$$$(grep -v '^- ' run.log | tail -1)" = "TEST PASSED" ]
+endef
+
+$(foreach test,$(TOP_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
+
+top-tests: top-build
+	@fail=0; for t in $(TOP_TESTS); do \
+		echo "=== top-run-$$t"; \
+		$(MAKE) --no-print-directory top-run-$$t || { echo "FAIL $$t"; fail=$$((fail+1)); }; \
+	done; echo "top tests: $$fail failed"; [ $$fail -eq 0 ]
