@@ -381,9 +381,22 @@ DP stage
 
 A DP stage computes one fused multiply-add, p(s) = fma(a_s, b_s, p(s-1)), in
 binary64 or binary32 with one rounding, bit for bit as SoftFloat's
-``f64_mulAdd`` and ``f32_mulAdd`` with round to nearest even and the tininess
-and NaN rules of the SoftFloat build used by the reference model. The DP build
-is not yet built, so its rules are settled when its cell is.
+``f64_mulAdd`` and ``f32_mulAdd`` with round to nearest even and tininess
+detected after rounding. Every NaN result is the canonical quiet NaN
+(0x7FF8000000000000, or 0x7FC00000 for binary32), as in the SoftFloat build of
+the reference model. Invalid is raised for a signaling NaN operand and for an
+infinity times a zero, even when the addend is a quiet NaN. A binary32 value
+sits in the low half of its lane, the high half of every operand is ignored,
+and the high half of a binary32 result is zero.
+
+The denormal modes act around the fused operation. With ``in_flush`` a
+denormal a, b or partial is read as zero of the same sign first. With
+``out_flush`` a result that is denormal after rounding is written as zero of
+the same sign, with underflow and inexact.
+
+The DP multiplier is a 53x53 radix-8 Booth array with a 3B multiple, in the
+three multiplier steps M0 to M2, so a DP stage has seven steps (M0, M1, M2, P0
+to P3) and its records are indexed s * 7 + j.
 
 Issue history and checker
 -------------------------
@@ -424,7 +437,13 @@ poisoned rather than restart forever.
 
 A result FIFO parity failure is reported by the drain with the row it belonged
 to. The drain poisons that beat itself, and the checker only logs it and
-raises ``chk_uncorr_evt``.
+raises ``chk_uncorr_evt``. A parity failure in the protected control state of
+the sequencer (queue, slot records) or of the drain (slot table) poisons the
+instruction where it is found and reaches the checker on ``ctl_state_err``,
+which logs it as check type 15 at stage 9. When several uncorrected events meet
+in one cycle the checker logs the first in the order FIFO, control state,
+history, oldest poisoned row, and raises ``chk_log_multi`` so that the log's
+overflow bit is set.
 
 Drain
 -----

@@ -43,15 +43,19 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk``, and one active-low asynchronous reset,
-``rst_n``. Reset is released inside the block through a two-flop synchronizer,
-so the block leaves reset two clock edges after ``rst_n`` rises.
+``rst_n``. Reset is released inside the block through a two-flop synchronizer.
+Counting the rising edges of ``clk`` at which ``rst_n`` is high, the internal
+reset ends at the second edge, and every unit leaves reset at the third. The
+cycle after that third edge is the first cycle out of reset.
 
 Reset discards every instruction and operand in flight, the queues, the
-counters and the registers. While ``rst_n`` is low, and until the first cycle in
-which the block is out of reset, every ``ready`` output (``s_cmd_ready``,
-``s_a_tready``, ``s_b_tready``, ``s_c_tready``, ``pready``) and every ``valid``
-output (``m_r_tvalid``) is low, and ``irq`` is low. The first command, operand
-beat and APB access presented once the ready signals rise are accepted
+counters and the registers. While ``rst_n`` is low, and until the first cycle
+out of reset, every ``ready`` output (``s_cmd_ready``, ``s_a_tready``,
+``s_b_tready``, ``s_c_tready``, ``pready``) and every ``valid`` output
+(``m_r_tvalid``) is low, and ``irq`` is low. In the first cycle out of reset
+``s_cmd_ready`` and ``pready`` are high (with ``CTRL.enable`` at its reset
+value), an operand port's ``TREADY`` is high as soon as a command needs it, and
+a command, operand beat or APB access presented in that cycle is accepted
 normally. The execution unit must resend every instruction whose last result
 beat it had not received before the reset.
 

@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+read only the requirements and the plan. Each row is a case they worked through
+that broke the plan, with its severity, what was changed, and the test or run
+that covers it. Rows marked "not yet covered" name the test that is planned and
+are also in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A flip in the slot, row, ISN or valid field of a row's sideband made the
+       checker find the row dead, the drain dropped it and then waited for it
+       forever.
+     - High
+     - Sideband parity is checked every cycle. Records never trust the row's
+       own fields, because the checker names every record's row from the issue
+       history by its fixed delay. The drain compares every arriving row with
+       the history and reports a missing row in the cycle it should arrive.
+     - Drain unit test (lost-row records). Top-level flips of sideband fields:
+       not yet covered.
+   * - 2
+     - Copies issued before a restart stayed live, so a later failure of one
+       of them restarted forward and skipped rows, and one B bank flip poisoned
+       a whole instruction.
+     - High
+     - A restart kills every history entry from the restart row to the
+       youngest in the same cycle, and the entry presented in the next cycle.
+     - Sequencer unit test (restart kills the history). B bank flip under a
+       repeat-8 instruction at the top: not yet covered.
+   * - 3
+     - The failing row could reach the drain before its restart took effect
+       and be written with poison clear.
+     - High
+     - Every row carries a failed bit. The drain accepts two cycles after
+       arrival, when the checker's decision is in the history, and drops a
+       failed row unless it is poisoned.
+     - Drain unit test (failed rows dropped). Fault at stage 7's last check at
+       the top: not yet covered.
+   * - 4
+     - Acting only on the oldest failing row let a younger failing row leave as
+       good data.
+     - High
+     - The checker restarts at the oldest failing row whose slot was not
+       replayed, poisons every older failing row, and lets younger ones die by
+       the restart. With no candidate it poisons them all.
+     - Sequencer unit test (the same-cycle pair of a replayed row at stage 7
+       and a new row at stage 0).
+   * - 5
+     - A flip in a preload mark loaded the wrong B, or none, with no
+       detection.
+     - High
+     - Each bank keeps the slot it was loaded for under parity, and every row
+       compares it with its own slot.
+     - Staging unit test (preload lands in the right bank with its tag).
+       Preload flips at the top: not yet covered.
+   * - 6
+     - A packet whose TLAST disagreed with the command's count shifted every
+       later instruction.
+     - High
+     - Each port realigns on TLAST, the instruction is poisoned by its slot
+       poison bit, and a protocol-error bit is set. A C packet sent for a
+       C = 0 command could still shift later instructions, so operand packets
+       now carry the command's tag in TID, and a packet with another tag is
+       dropped as a stray.
+     - Top-level test ``proto_errors`` and the staging unit test.
+   * - 7
+     - The replay budget left out steps and missed 48 cycles at L = 5.
+     - High
+     - L = 4 in both cells, the preload is sent with the restart row, and the
+       budget counts every step (42 cycles for LP).
+     - Replay latency measurement on injected faults: not yet covered.
+   * - 8
+     - Eight slots could not hold 97% of peak in the DP build.
+     - High
+     - Ten slots, hold RAMs of 80 rows.
+     - Top-level test ``rate`` (LP build). DP build: not yet built.
+   * - 9
+     - A flip in a hold RAM cannot be corrected by replay, which rereads it.
+     - Medium
+     - None to the design, because parity is what the requirements specify for
+       held operands. The interface document lists which storage is
+       correctable.
+     - Hold RAM flips ending poisoned and logged: not yet covered.
+   * - 10
+     - The LP held B store exceeded the 4,096-bit macro threshold.
+     - Low
+     - Two half-lane flop arrays of 2,880 bits per stage.
+     - ``make synth``: not yet run.
+   * - 11
+     - A DP stage wrapper at 4 lanes was over the cell limit for one layout.
+     - Medium
+     - Lay out the LP stage wrapper at 4 lanes, the DP stage wrapper at 1 lane
+       and the control-and-staging part, from one config and SDC.
+     - ``make pnr``: not yet run.
+   * - 12
+     - The result port register sits after the last check.
+     - Low
+     - None. About 530 bits stay a known gap.
+     - Fault campaign miss list: not yet run.
+   * - 13
+     - A replay cleared the poison of a misframed or illegal instruction, whose
+       reissued rows then left as good data.
+     - High
+     - The slot keeps a poison bit under parity, set by framing and command
+       errors and cleared only when the slot is freed. Every issued copy takes
+       it.
+     - Sequencer unit test. Replay behind a misframed instruction at the top:
+       not yet covered.
+   * - 14
+     - A row lost during a replay hung the result port, because a second
+       failure meant no second replay and no copy existed to flow on.
+     - High
+     - A lost row is reported by the drain's arrival check like any other
+       detection. In a replayed slot the history entry is poisoned and the
+       drain writes a poisoned beat in the row's place and moves on.
+     - Drain unit test (lost row in a replayed slot).
+   * - 15
+     - One sideband flip restarted at the drain's expected row, marked the
+       wrong slot replayed, was seen again at the next stage and poisoned a good
+       row, and the damaged row was reissued long after 48 cycles.
+     - High
+     - Records are matched to their row through the issue history by the
+       check point's fixed delay, so the restart goes to the damaged row
+       itself, and later records of the killed copy are ignored.
+     - Sequencer unit test (records at chosen taps). Top-level sideband flip:
+       not yet covered.
+   * - 16
+     - Command fields had no protection between the command port and issue, so
+       a flip in a waiting command's modes was silent.
+     - High
+     - Parity over the command from acceptance through the queue and slot
+       record, checked at every use. A mismatch poisons the instruction.
+     - Sequencer unit test (forced flip of a stored command bit).
