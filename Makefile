@@ -9,7 +9,8 @@ YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
 LP_FILES := rtl/erm_dpas_lp.f
-SVA_FILES := rtl/sva/erm_dpas_sva.f
+DP_FILES := rtl/erm_dpas_dp.f
+DP_PARAMS := -GVARIANT=1 -GLANES=4
 
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl -j $(JOBS) \
@@ -21,7 +22,7 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 .PHONY: all ci lint lint-verilator lint-slang test elab venv clean
 
 all: ci
-ci: lint test elab
+ci: lint test elab mutants
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
@@ -31,12 +32,15 @@ $(VENV)/.done: dv/model/requirements.txt
 
 -include dv/model/model.mk
 -include dv/tb/top.mk
+-include dv/mutants/mutants.mk
 
-# Lint of the shipped LP build
+# Lint of both shipped builds
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/erm_dpas.vlt -f $(LP_FILES) --top-module erm_dpas
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/erm_dpas.vlt -f $(DP_FILES) --top-module erm_dpas \
+		$(DP_PARAMS)
 
 # Waivers: the shared definitions are included in every module, which uses only
 # some of them, and unconnected output ports are deliberate
@@ -44,11 +48,17 @@ lint-slang:
 	$(SLANG) -Irtl -f $(LP_FILES) --top erm_dpas -Weverything -Wno-unused-but-set-net \
 		-Wno-unused-port -Wno-unconnected-port -Wno-implicit-net-port \
 		--suppress-warnings rtl/erm_dpas_defs.vh -q
+	$(SLANG) -Irtl -f $(DP_FILES) --top erm_dpas -Weverything -Wno-unused-but-set-net \
+		-Wno-unused-port -Wno-unconnected-port -Wno-implicit-net-port \
+		--suppress-warnings rtl/erm_dpas_defs.vh -q -G VARIANT=1 -G LANES=4
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ERM_FILES=$(LP_FILES) ERM_VARIANT=0 ERM_LANES=16 \
+		$(YOSYS) -q -l $(BUILD)/elab/lp.log -c syn/elab.tcl
+	ERM_FILES=$(DP_FILES) ERM_VARIANT=1 ERM_LANES=4 \
+		$(YOSYS) -q -l $(BUILD)/elab/dp.log -c syn/elab.tcl
 
 # Unit testbench: dv/unit/NAME/files.f with top module tb_NAME
 unit-%: venv

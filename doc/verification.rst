@@ -153,7 +153,7 @@ Running
 
 ``dv/tb/top.mk`` is included by the Makefile. ``make top-build`` builds
 ``$(BUILD)/top/obj/erm_tb_top`` from ``rtl/erm_dpas_lp.f``,
-``rtl/sva/erm_dpas_sva.f`` and ``dv/tb/files.f`` with the project's Verilator
+``rtl/sva/erm_dpas_lp_sva.f`` and ``dv/tb/files.f`` with the project's Verilator
 flags (``--assert``, ``--x-initial unique``, ``--x-assign unique``).
 ``make top-run-<test>`` also makes the test's vector file with the model's rule,
 runs the binary with ``+verilator+rand+reset+2`` in ``$(BUILD)/top/<test>/``,
@@ -360,3 +360,51 @@ Not yet tested
   beyond what that stream draws.
 * The binary64 build, which has no top yet.
 * Reset with an APB transfer in progress, and reset while ``irq`` is high.
+
+Mutation campaign
+-----------------
+
+The unit tests are measured by 30 planted one-line faults, listed in
+``dv/mutants/mutants.tsv``. They are deliberate test bugs. Each one is applied
+to a copy of ``rtl/`` and ``dv/`` in the build folder, never to the product.
+``dv/mutants/draw.sh`` lists candidate lines with ``dv/mutants/mutate.py`` and
+draws 15 from the control files and 15 from the datapath files with
+``shuf --random-source=<(yes ermine)``. A candidate is a logic line outside the
+reset branches to which an operator applies. Declarations, connections, loop
+and generate headers, and assertions are not drawn. Neither are
+``erm_stage.v`` and ``erm_dpas.v`` (reached only by the top-level tests) or the
+RAM and reset wrappers. The fault is the first operator in the list below that
+applies, starting from a point set by a hash of seed, file and line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - ``eq_ne``, ``and_or``, ``rel``
+     - Swap ``==`` and ``!=``, ``&`` and ``|`` (``&&`` and ``||``), ``<`` and
+       ``<=`` (``>`` and ``>=``)
+   * - ``invert``, ``drop_not``
+     - Wrap a condition in ``!( )``, drop a ``~`` or ``!``
+   * - ``const01``, ``off_by_one``
+     - Swap ``1'b0`` and ``1'b1``, or move an increment or constant by one
+   * - ``bitsel``
+     - A right-hand bit-select index becomes its neighbour
+
+A row leaves the table only when its mutant does not build or its line is
+gone, and a later draw with a new seed only adds rows. ``make mutants`` copies
+the tree once, builds each mutant with the flags of ``unit-%`` and runs it with
+``+verilator+rand+reset+2``, four at a time, next to an unchanged copy of each
+test that must pass. A mutant is killed when its test prints ``TEST FAILED`` (a
+failed check or the watchdog) or an assertion fails. A build error, a time-out
+or a crash is no kill. The target fails when a killed row is no longer killed,
+a row does not build or is gone, or more mutants survive than are waived. At
+most two rows may be waived, each with a reason in the table, and a waiver with
+an ``.eqy`` file is proved again on every run. ``make mutants-record`` also
+writes the status column.
+
+The first run killed 29 mutants, 15 by a failed check and 14 by an assertion.
+The survivor m18 (``csa_depth + 2`` in ``erm_csa_tree.v``) is equivalent,
+because a level that starts with the output row count has no 3:2 groups and
+passes its rows through. ``dv/mutants/m18.eqy`` proves ``erm_mul_slice`` with
+the LP parameters equal with and without the fault.

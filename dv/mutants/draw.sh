@@ -8,7 +8,7 @@ cd "$(dirname "$0")/../.."
 seed=${1:-ermine}
 count=${2:-15}
 py=${PY:-python3}
-table=dv/mutants/mutants.tsv
+table=${MUT_TABLE:-dv/mutants/mutants.tsv}
 
 control="rtl/erm_seq.v rtl/erm_chk.v rtl/erm_drain.v rtl/erm_stage_buf.v
   rtl/erm_stage_buf_frame.v rtl/erm_stage_buf_port.v rtl/erm_skid.v
