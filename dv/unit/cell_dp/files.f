@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/erm_csa_32.v
+rtl/erm_csa_tree.v
+rtl/erm_lzc.v
+rtl/erm_booth8_enc.v
+rtl/erm_booth8_pp.v
+rtl/erm_fma_dp_triple.v
+rtl/erm_mul_dp.v
+rtl/erm_fma_dp_unpack.v
+rtl/erm_fma_dp_align.v
+rtl/erm_fma_dp_add.v
+rtl/erm_fma_dp_norm.v
+rtl/erm_fma_dp_round.v
+rtl/erm_cell_dp.v
+rtl/sva/erm_cell_dp_sva.sv
+dv/unit/cell_dp/tb_cell_dp.sv

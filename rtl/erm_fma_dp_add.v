@@ -1,0 +1,128 @@
+// DP step P1. The carry-save product meets the aligned addend in one 3:2 row,
+// and a carry-select adder of four 42-bit blocks forms the frame sum for carry
+// in 0 and 1 together. For a subtraction the addend enters inverted, so the
+// sum with carry in 0 is P - A - 1. When that is negative its complement is
+// the magnitude A - P, otherwise the sum with carry in 1 is, and the adder
+// never needs a second pass to negate.
+module erm_fma_dp_add (
+    input wire clk,
+
+    // Step control
+    input wire [8:0] add_ctl_p1,
+
+    // Product and aligned addend, P1
+    input wire [105:0] add_mul_s_p1,
+    input wire [105:0] add_mul_c_p1,
+    input wire         add_mul_wrap_p1,
+    input wire [163:0] add_addend_p1,
+    input wire         add_sub_p1,
+    input wire         add_sign_p1,
+
+    // Magnitude and sign, registered at the end of P1
+    output reg [164:0] add_mag_p2,
+    output reg         add_sign_p2
+);
+
+  `include "erm_dpas_defs.vh"
+
+  localparam integer SUM_W = 168;
+  localparam integer BLOCK_W = 42;
+  localparam integer BLOCKS = SUM_W / BLOCK_W;
+  localparam integer PROD_W = 106;
+  localparam integer PROD_LSB = 3;
+  localparam integer MAG_W = 165;
+
+  wire add_valid_p1 = add_ctl_p1[ERM_CTL_VALID];
+
+  // Rows in the frame. The pair overshoots the product by 2^106 when its own
+  // sum carried out, so the sum row is extended with that carry to take the
+  // overshoot back modulo 2^SUM_W.
+  wire [SUM_W-1:0] add_row_s_p1 = {
+    {(SUM_W - PROD_W - PROD_LSB) {add_mul_wrap_p1}}, add_mul_s_p1, {PROD_LSB{1'b0}}
+  };
+  wire [SUM_W-1:0] add_row_c_p1 = {
+    {(SUM_W - PROD_W - PROD_LSB) {1'b0}}, add_mul_c_p1, {PROD_LSB{1'b0}}
+  };
+  wire [SUM_W-1:0] add_row_a_p1 = {{(SUM_W - 164) {1'b0}}, add_addend_p1} ^ {SUM_W{add_sub_p1}};
+
+  // 3:2 row
+  wire [SUM_W-1:0] add_u_p1;
+  wire [SUM_W-1:0] add_v_p1;
+
+  erm_csa_32 #(
+      .WIDTH(SUM_W)
+  ) u_csa (
+      .csa_a    (add_row_s_p1),
+      .csa_b    (add_row_c_p1),
+      .csa_c    (add_row_a_p1),
+      .csa_sum  (add_u_p1),
+      .csa_carry(add_v_p1)
+  );
+
+  // Block sums for both carries in
+  wire [ SUM_W-1:0] add_sum0_p1;
+  wire [ SUM_W-1:0] add_sum1_p1;
+  wire [BLOCKS-1:0] add_cout0_p1;
+  wire [BLOCKS-1:0] add_cout1_p1;
+
+  genvar block;
+  generate
+    for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
+      wire [BLOCK_W:0] add_block0;
+      wire [BLOCK_W:0] add_block1;
+
+      assign add_block0 = {1'b0, add_u_p1[block*BLOCK_W+:BLOCK_W]}
+          + {1'b0, add_v_p1[block*BLOCK_W+:BLOCK_W]};
+      assign add_block1 = {1'b0, add_u_p1[block*BLOCK_W+:BLOCK_W]}
+          + {1'b0, add_v_p1[block*BLOCK_W+:BLOCK_W]} + {{BLOCK_W{1'b0}}, 1'b1};
+
+      assign add_sum0_p1[block*BLOCK_W+:BLOCK_W] = add_block0[BLOCK_W-1:0];
+      assign add_sum1_p1[block*BLOCK_W+:BLOCK_W] = add_block1[BLOCK_W-1:0];
+      assign add_cout0_p1[block] = add_block0[BLOCK_W];
+      assign add_cout1_p1[block] = add_block1[BLOCK_W];
+    end
+  endgenerate
+
+  // Block carries for the two carries in
+  reg [BLOCKS-1:0] add_cin0_p1;
+  reg [BLOCKS-1:0] add_cin1_p1;
+  integer index;
+
+  always @(*) begin
+    add_cin0_p1[0] = 1'b0;
+    add_cin1_p1[0] = 1'b1;
+    for (index = 1; index < BLOCKS; index = index + 1) begin
+      add_cin0_p1[index] = add_cin0_p1[index-1] ? add_cout1_p1[index-1] : add_cout0_p1[index-1];
+      add_cin1_p1[index] = add_cin1_p1[index-1] ? add_cout1_p1[index-1] : add_cout0_p1[index-1];
+    end
+  end
+
+  wire [SUM_W-1:0] add_total0_p1;
+  wire [SUM_W-1:0] add_total1_p1;
+
+  generate
+    for (block = 0; block < BLOCKS; block = block + 1) begin : g_select
+      assign add_total0_p1[block*BLOCK_W+:BLOCK_W] = add_cin0_p1[block]
+          ? add_sum1_p1[block*BLOCK_W+:BLOCK_W] : add_sum0_p1[block*BLOCK_W+:BLOCK_W];
+      assign add_total1_p1[block*BLOCK_W+:BLOCK_W] = add_cin1_p1[block]
+          ? add_sum1_p1[block*BLOCK_W+:BLOCK_W] : add_sum0_p1[block*BLOCK_W+:BLOCK_W];
+    end
+  endgenerate
+
+  // Magnitude and sign
+  wire add_neg_p1 = add_sub_p1 & add_total0_p1[SUM_W-1];
+  wire [SUM_W-1:0] add_mag_full_p1 = ~add_sub_p1 ? add_total0_p1
+      : add_neg_p1 ? ~add_total0_p1 : add_total1_p1;
+
+  // The top bits are the sign positions of the frame
+  wire [SUM_W-MAG_W-1:0] add_mag_top_unused;
+  assign add_mag_top_unused = add_mag_full_p1[SUM_W-1:MAG_W];
+
+  always @(posedge clk) begin
+    if (add_valid_p1) begin
+      add_mag_p2  <= add_mag_full_p1[MAG_W-1:0];
+      add_sign_p2 <= add_sign_p1 ^ add_neg_p1;
+    end
+  end
+
+endmodule
