@@ -234,6 +234,36 @@ module erm_stage #(
             .cell_chk_p3   (stg_cell_chk[(ERM_STEP_P3*LANES+lane)*ERM_CHK_W+:ERM_CHK_W])
         );
       end
+    end else begin : g_dp
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        erm_cell_dp u_cell (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .cell_ctl_m0   (stg_ctl_step[0]),
+            .cell_ctl_m1   (stg_ctl_step[1]),
+            .cell_ctl_m2   (stg_ctl_step[2]),
+            .cell_ctl_p0   (stg_ctl_step[STEP_P0]),
+            .cell_ctl_p1   (stg_ctl_step[STEP_P0+1]),
+            .cell_ctl_p2   (stg_ctl_step[STEP_P0+2]),
+            .cell_ctl_p3   (stg_ctl_step[STEP_P3]),
+            .cell_a_m0     (stg_a_m0),
+            .cell_apar_m0  (stg_apar_m0),
+            .cell_b_m0     (stg_b_m0[lane*LANE_W+:LANE_W]),
+            .cell_bpar_m0  (stg_bpar_m0[lane*LANE_PW+:LANE_PW]),
+            .cell_c_p0     (stg_p_in[lane*LANE_W+:LANE_W]),
+            .cell_cpar_p0  (stg_ppar_in[lane*LANE_PW+:LANE_PW]),
+            .cell_r_out    (stg_p_out[lane*LANE_W+:LANE_W]),
+            .cell_rpar_out (stg_ppar_out[lane*LANE_PW+:LANE_PW]),
+            .cell_flags_out(stg_cell_flags[lane*ERM_FLAG_W+:ERM_FLAG_W]),
+            .cell_chk_m0   (stg_cell_chk[(0*LANES+lane)*ERM_CHK_W+:ERM_CHK_W]),
+            .cell_chk_m1   (stg_cell_chk[(1*LANES+lane)*ERM_CHK_W+:ERM_CHK_W]),
+            .cell_chk_m2   (stg_cell_chk[(2*LANES+lane)*ERM_CHK_W+:ERM_CHK_W]),
+            .cell_chk_p0   (stg_cell_chk[(STEP_P0*LANES+lane)*ERM_CHK_W+:ERM_CHK_W]),
+            .cell_chk_p1   (stg_cell_chk[((STEP_P0+1)*LANES+lane)*ERM_CHK_W+:ERM_CHK_W]),
+            .cell_chk_p2   (stg_cell_chk[((STEP_P0+2)*LANES+lane)*ERM_CHK_W+:ERM_CHK_W]),
+            .cell_chk_p3   (stg_cell_chk[(STEP_P3*LANES+lane)*ERM_CHK_W+:ERM_CHK_W])
+        );
+      end
     end
   endgenerate
 

@@ -323,8 +323,31 @@ def _softfloat_flags():
     return flags
 
 
-def dp_stage(fmt, a_bits, b_bits, c_bits):
-    """One DP stage, fma(a, b, c) in binary64 or binary32 (low half)."""
+def _dp_flush(bits, exp_bits, frac_bits):
+    """Zero of the same sign for a denormal, else the value unchanged."""
+    exp = (bits >> frac_bits) & ((1 << exp_bits) - 1)
+    frac = bits & ((1 << frac_bits) - 1)
+    if exp == 0 and frac != 0:
+        return bits & (1 << (exp_bits + frac_bits))
+    return bits
+
+
+def dp_stage(fmt, a_bits, b_bits, c_bits, in_flush=False, out_flush=False):
+    """One DP stage, fma(a, b, c) in binary64 or binary32 (low half).
+
+    The denormal modes act around the fused operation: input flush reads
+    denormal operands as zero of the same sign, and output flush writes a
+    result that is denormal after rounding as zero with underflow and inexact.
+    """
+    if fmt == FMT_FP64:
+        exp_bits, frac_bits, mask = 11, 52, (1 << 64) - 1
+    else:
+        exp_bits, frac_bits, mask = 8, 23, MASK32
+    a_bits, b_bits, c_bits = a_bits & mask, b_bits & mask, c_bits & mask
+    if in_flush:
+        a_bits = _dp_flush(a_bits, exp_bits, frac_bits)
+        b_bits = _dp_flush(b_bits, exp_bits, frac_bits)
+        c_bits = _dp_flush(c_bits, exp_bits, frac_bits)
     sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     sf.set_exception_flags(0)
@@ -334,10 +357,15 @@ def dp_stage(fmt, a_bits, b_bits, c_bits):
             sf.Float64.from_bytes(b_bits.to_bytes(8, "big")),
             sf.Float64.from_bytes(c_bits.to_bytes(8, "big")),
         )
-        return (int.from_bytes(result.to_bytes(), "big"), _softfloat_flags())
-    result = sf.f32_mul_add(
-        sf.Float32.from_bytes((a_bits & MASK32).to_bytes(4, "big")),
-        sf.Float32.from_bytes((b_bits & MASK32).to_bytes(4, "big")),
-        sf.Float32.from_bytes((c_bits & MASK32).to_bytes(4, "big")),
-    )
-    return (int.from_bytes(result.to_bytes(), "big"), _softfloat_flags())
+    else:
+        result = sf.f32_mul_add(
+            sf.Float32.from_bytes(a_bits.to_bytes(4, "big")),
+            sf.Float32.from_bytes(b_bits.to_bytes(4, "big")),
+            sf.Float32.from_bytes(c_bits.to_bytes(4, "big")),
+        )
+    bits = int.from_bytes(result.to_bytes(), "big")
+    flags = _softfloat_flags()
+    if out_flush and _dp_flush(bits, exp_bits, frac_bits) != bits:
+        bits = _dp_flush(bits, exp_bits, frac_bits)
+        flags |= FLAG_UF | FLAG_NX
+    return (bits, flags)

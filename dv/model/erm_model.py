@@ -175,7 +175,14 @@ def dp_row(cmd, geometry, a_row, b_beats, c_row):
     for lane in range(geometry.lanes):
         partial = 0 if cmd.c_zero else field(c_row, lane, 64)
         for stage in range(geometry.stages):
-            partial, stage_flags = fp.dp_stage(cmd.fmt, field(a_row, stage, 64), dp_b_value(b_beats, stage, lane), partial)
+            partial, stage_flags = fp.dp_stage(
+                cmd.fmt,
+                field(a_row, stage, 64),
+                dp_b_value(b_beats, stage, lane),
+                partial,
+                cmd.in_flush,
+                cmd.out_flush,
+            )
             flags |= stage_flags
         lanes.append(partial)
     return lanes, flags

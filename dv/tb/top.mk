@@ -5,7 +5,7 @@ TOP_TESTS := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_
 
 TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/obj/erm_tb_top
-TOP_FILE_LISTS := rtl/erm_dpas_lp.f rtl/sva/erm_dpas_sva.f dv/tb/files.f
+TOP_FILE_LISTS := rtl/erm_dpas_lp.f rtl/sva/erm_dpas_lp_sva.f dv/tb/files.f
 TOP_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/tb/*.sv) $(TOP_FILE_LISTS)
 
 # Vector file and plusargs of each test
