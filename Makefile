@@ -19,7 +19,7 @@ RUN_FLAGS := +verilator+rand+reset+2
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint lint-verilator lint-slang test elab venv clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal venv clean
 
 all: ci
 ci: lint test elab mutants
@@ -85,6 +85,15 @@ test: venv
 		if grep -qx "$$t" dv/known_failures.txt; then echo "known failure: $$t"; \
 		else echo "unexpected failure: $$t"; unexpected=$$((unexpected+1)); fi; done; \
 	echo "test: $$pass passed, $$fail failed"; [ $$unexpected -eq 0 ]
+
+# Multiplier proofs in steps at reduced widths (about ten minutes, not yet in ci)
+FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
+
+formal: $(addprefix formal-mul-,$(FORMAL_MUL))
+
+formal-mul-%:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/mul && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
 clean:
 	rm -rf $(BUILD)

@@ -53,7 +53,7 @@ are also in the known-issues list of the README.
        replayed, poisons every older failing row, and lets younger ones die by
        the restart. With no candidate it poisons them all.
      - Sequencer unit test (the same-cycle pair of a replayed row at stage 7
-       and a new row at stage 0).
+       and a new row at stage 0, records injected at the history taps).
    * - 5
      - A flip in a preload mark loaded the wrong B, or none, with no
        detection.
@@ -82,7 +82,8 @@ are also in the known-issues list of the README.
      - Eight slots could not hold 97% of peak in the DP build.
      - High
      - Ten slots, hold RAMs of 80 rows.
-     - Top-level test ``rate`` (LP build). DP build: not yet built.
+     - Top-level test ``rate`` (LP build, 1,000 repeat-8 instructions). DP
+       build at the top level: not yet covered.
    * - 9
      - A flip in a hold RAM cannot be corrected by replay, which rereads it.
      - Medium

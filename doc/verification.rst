@@ -259,13 +259,14 @@ taken must come again. The test checks that every ready output,
 falling edge while it is low, and between the first and second rising edges
 after it rises.
 
-The block is out of reset from the second rising edge. In that cycle the command
-feeder presents the first command to resend, the A feeder its first beat, and
-the APB requester starts a read of ``ID``. The command must be taken within two
-cycles, because the ready outputs follow a registered out-of-reset flag (design
-document, section "Registers and reset"), and the log gives the cycle it was
-taken in. The read must return 0x44504153 with no wait state, and the A beat
-must be taken within 16 cycles, since it waits for the command's slot.
+After the second rising edge with ``rst_n`` high the command feeder presents
+the first command to resend, the A feeder its first beat, and the APB requester
+starts a read of ``ID``. The interface document (section "Clock and reset")
+makes the cycle after the third edge the first cycle out of reset, so the test
+checks that ``s_cmd_ready`` and ``pready`` are still low in the cycle before it
+and that the command is taken in exactly that first cycle. The read must return
+0x44504153 with no wait state, and the A beat must be taken within 16 cycles,
+since it waits for the command's slot.
 
 Every instruction whose TLAST beat had not been taken is then resent from the
 start of its packets, and the scoreboard rewinds to its first row, so rows that

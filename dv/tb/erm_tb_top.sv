@@ -10,8 +10,9 @@ module erm_tb_top;
   localparam int RESET_CYCLES = 6;
   localparam int DRAIN_CYCLES = 64;
   localparam int RESET_SEARCH = 400;
-  // The ready outputs follow a registered out-of-reset flag, so a command
-  // presented in the first cycle out of reset may wait one cycle
+  // The stimulus goes up one cycle before the block's first cycle out of
+  // reset (the cycle after the third edge with rst_n high), so the command
+  // must be taken exactly in the second cycle counted from then
   localparam int CMD_AFTER_RESET = 2;
   localparam int RATE_INSTRS = 1000;
   localparam real RATE_MIN = 97.0;
@@ -539,6 +540,8 @@ module erm_tb_top;
           @(negedge clk);
           cmd_taken = s_cmd_valid && s_cmd_ready;
           if (cmd_taken) $display("command taken in cycle %0d out of reset", wait_cycle);
+          if (wait_cycle < CMD_AFTER_RESET && (s_cmd_ready || pready))
+            fail("s_cmd_ready or pready high before the first cycle out of reset");
         end
         if (!cmd_taken)
           fail($sformatf("command not taken in the first %0d cycles out of reset", CMD_AFTER_RESET
