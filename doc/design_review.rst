@@ -25,8 +25,9 @@ are also in the known-issues list of the README.
        own fields, because the checker names every record's row from the issue
        history by its fixed delay. The drain compares every arriving row with
        the history and reports a missing row in the cycle it should arrive.
-     - Drain unit test (lost-row records). Top-level flips of sideband fields:
-       not yet covered.
+     - Drain unit test (lost-row records). Top-level test ``fault_transient``
+       flips the valid bit, a slot bit and a data field of live rows'
+       sidebands, and every one ends corrected.
    * - 2
      - Copies issued before a restart stayed live, so a later failure of one
        of them restarted forward and skipped rows, and one B bank flip poisoned
@@ -34,8 +35,9 @@ are also in the known-issues list of the README.
      - High
      - A restart kills every history entry from the restart row to the
        youngest in the same cycle, and the entry presented in the next cycle.
-     - Sequencer unit test (restart kills the history). B bank flip under a
-       repeat-8 instruction at the top: not yet covered.
+     - Sequencer unit test (restart kills the history). Top-level test
+       ``fault_transient`` flips the B bank in use, and each ends corrected
+       with one replay and no poison.
    * - 3
      - The failing row could reach the drain before its restart took effect
        and be written with poison clear.
@@ -43,8 +45,9 @@ are also in the known-issues list of the README.
      - Every row carries a failed bit. The drain accepts two cycles after
        arrival, when the checker's decision is in the history, and drops a
        failed row unless it is poisoned.
-     - Drain unit test (failed rows dropped). Fault at stage 7's last check at
-       the top: not yet covered.
+     - Drain unit test (failed rows dropped). ``fault_transient`` flips cell
+       results and the flags path of live rows. A flip aimed at stage 7's last
+       check is not yet covered.
    * - 4
      - Acting only on the oldest failing row let a younger failing row leave as
        good data.
@@ -77,7 +80,8 @@ are also in the known-issues list of the README.
      - High
      - L = 4 in both cells, the preload is sent with the restart row, and the
        budget counts every step (42 cycles for LP).
-     - Replay latency measurement on injected faults: not yet covered.
+     - ``fault_transient`` measures every replay, 42 cycles for each of 24
+       faults in the LP build. DP build: not yet covered.
    * - 8
      - Eight slots could not hold 97% of peak in the DP build.
      - High
@@ -90,7 +94,8 @@ are also in the known-issues list of the README.
      - None to the design, because parity is what the requirements specify for
        held operands. The interface document lists which storage is
        correctable.
-     - Hold RAM flips ending poisoned and logged: not yet covered.
+     - ``fault_hold`` flips A and C hold RAM rows and held B store entries,
+       and every row that reads them leaves poisoned and logged.
    * - 10
      - The LP held B store exceeded the 4,096-bit macro threshold.
      - Low
@@ -114,8 +119,9 @@ are also in the known-issues list of the README.
      - The slot keeps a poison bit under parity, set by framing and command
        errors and cleared only when the slot is freed. Every issued copy takes
        it.
-     - Sequencer unit test. Replay behind a misframed instruction at the top:
-       not yet covered.
+     - Sequencer unit test, which checks the poison of every issued copy,
+       replays included. Replay behind a misframed instruction at the top: not
+       yet covered.
    * - 14
      - A row lost during a replay hung the result port, because a second
        failure meant no second replay and no copy existed to flow on.
@@ -132,8 +138,9 @@ are also in the known-issues list of the README.
      - Records are matched to their row through the issue history by the
        check point's fixed delay, so the restart goes to the damaged row
        itself, and later records of the killed copy are ignored.
-     - Sequencer unit test (records at chosen taps). Top-level sideband flip:
-       not yet covered.
+     - Sequencer unit test (records at chosen taps) and ``fault_transient``
+       (sideband flips restart at the hit row and end corrected within 42
+       cycles).
    * - 16
      - Command fields had no protection between the command port and issue, so
        a flip in a waiting command's modes was silent.

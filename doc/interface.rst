@@ -421,7 +421,8 @@ Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
 
 The error log holds the first uncorrected event. While ``valid`` is set a later
 event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
-``valid`` and ``overflow`` together.
+``valid`` and ``overflow`` together. The other fields of ``ERRLOG0`` and
+``ERRLOG1`` keep their values until the next event is captured.
 
 .. list-table:: Check types in the error log
    :header-rows: 1

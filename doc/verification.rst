@@ -346,20 +346,58 @@ cover points and prints them in the summary of every run.
 Only a few of them are required: ``proto`` needs a poisoned beat, the reset
 test needs an open operand packet at each reset, and ``rate`` needs zero stalls.
 
+Fault injection
+---------------
+
+The fault tests replay ``bf16_random`` four times with the result port always
+ready. One bit at a time is flipped in a register that holds a live row. The
+flip is done in the middle of a cycle by a hierarchical write, which is read
+back. We name the hit row from our own log of ``seq_iss_*`` and the cycle
+numbering of the design document, and the test fails when the design's valid
+bit or sideband disagrees with it. The expected beats stay the fault-free ones
+from the model, except where a row must be poisoned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Flips
+     - Checks
+   * - ``fault_transient``
+     - A skew, sideband field, valid and slot bits, cell result, B bank in use,
+       flags and failed path, one every 100 to 300 cycles
+     - Every beat exact, restart at the hit row, ``CNT_CORR`` per fault,
+       ``INT_STATUS.corr``, replay latency from the firing check to the
+       replayed beat at most 48 cycles
+   * - ``fault_double``
+     - A first flip, then a second flip in the replay of the same instruction
+     - Poisoned beats (zero data, tag, row, flags of the rows before),
+       ``ERRLOG0``, ``ERRLOG1``, ``INT_STATUS.uncorr``, irq, ``CNT_UNCORR``
+   * - ``fault_hold``
+     - A or C hold RAM row, or held B store entry, of a slot still waiting to
+       issue
+     - As above. Every row that reads the entry is poisoned, and later
+       instructions are exact.
+
+Bound checkers are switched off from each flip until 64 cycles after its
+instruction has left, because Verilator's ``$assertoff`` acts on the whole
+model. A single-row second failure is aimed only at a row whose removal leaves
+the vector flags known (the last row, or a row that adds no new flag).
+
 Not yet tested
 --------------
 
-* Fault injection. Nothing flips a bit in the array, the hold RAMs, the history
-  or the result FIFO, so replay, ``CNT_CORR``, ``CNT_UNCORR``, the error log
-  fields, ``INT_STATUS.uncorr`` and ``corr``, and the replay latency bound of
-  48 cycles are not checked at the top.
+* Flips in the issue history, the result FIFO, the protected control state and
+  the stage control pipeline at the top level (the sequencer and drain unit
+  tests cover them), and faults during a result-port stall.
+* The fault campaign over every datapath register with its printed miss list.
 * The same-cycle outcomes of the interface document (an APB write meeting a
-  hardware update) are not aimed at. They happen only by chance.
+  hardware update) are not aimed at the top level. They happen only by chance.
 * ``CTRL.enable`` cleared with instructions in flight, and the saturation of
   the counters.
 * Formats other than BF16 beyond ``fmt_random``, and the INT8 sign modes
   beyond what that stream draws.
-* The binary64 build, which has no top yet.
+* The binary64 build at the top level.
 * Reset with an APB transfer in progress, and reset while ``irq`` is high.
 
 Mutation campaign

@@ -218,6 +218,15 @@ module erm_tb_top;
       .pslverr(pslverr)
   );
 
+  erm_tb_fault #(
+      .STAGES(STAGES),
+      .LANES (LANES)
+  ) u_fault (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
   // Options
   tb_vectors   vectors;
   string       mode;
@@ -228,6 +237,10 @@ module erm_tb_top;
   longint      max_cycles;
   int          idle_limit;
   int          apb_instrs;
+  string       fault_test;
+  int          fault_passes;
+  int          fault_gap_min;
+  int          fault_gap_max;
 
   int          errors;
   int          idle_cycles;
@@ -266,11 +279,11 @@ module erm_tb_top;
              u_scoreboard.row_beats[7]);
 
     total = errors + vectors.errors + u_scoreboard.mismatches + u_scoreboard.extra +
-        u_sink.errors + u_apb.errors;
+        u_sink.errors + u_apb.errors + u_fault.errors;
     $display(
-        "errors: testbench %0d, vectors %0d, mismatches %0d, extra beats %0d, sink %0d, apb %0d",
+        "errors: testbench %0d, vectors %0d, mismatches %0d, extra beats %0d, sink %0d, apb %0d, fault %0d",
         errors, vectors.errors, u_scoreboard.mismatches, u_scoreboard.extra, u_sink.errors,
-        u_apb.errors);
+        u_apb.errors, u_fault.errors);
     if (total == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish(0);
@@ -745,6 +758,83 @@ module erm_tb_top;
     expect_reg(ERM_REG_STATUS, 32'h1, "idle at the end");
   endtask
 
+  // Fault injection over repeated passes of the vectors. The expected beats
+  // are the fault-free ones, and a second failure edits its own beats.
+  task automatic run_fault();
+    int                    count;
+    int                    faults;
+    int                    kind;
+    logic [ERM_FLAG_W-1:0] flags;
+    logic [          31:0] value;
+    bit                    double_mode;
+    bit                    hold_mode;
+
+    double_mode = fault_test == "double";
+    hold_mode   = fault_test == "hold";
+    if (!double_mode && !hold_mode && fault_test != "transient") begin
+      fail({"unknown fault test ", fault_test});
+      return;
+    end
+    if (vectors.proto_expect() != 0) fail("stimulus of a fault test has protocol errors");
+    if (rstall != 0) fail("the result port must always be ready in a fault test");
+
+    count = vectors.instr.size();
+    for (int pass = 0; pass < fault_passes; pass++) begin
+      queue_instrs(0, count);
+      expect_instrs(0, count);
+    end
+    u_apb.write(ERM_REG_INT_ENABLE,
+                (double_mode || hold_mode) ? (32'h1 << ERM_INT_UNCORR) : (32'h1 << ERM_INT_CORR));
+    hold_all(1'b0);
+
+    // One fault at a time, each target kind in turn
+    faults = 0;
+    kind   = 0;
+    forever begin
+      repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+      if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+      if (hold_mode) u_fault.hold_fault(u_fault.K_HOLD_A + kind % 3);
+      else if (double_mode) u_fault.double_fault(kind, (kind + faults / 7 + 1) % 7);
+      else u_fault.transient(kind);
+      u_fault.checkers_on();
+      faults++;
+      kind = (kind + 1) % 7;
+    end
+    wait_traffic();
+
+    u_fault.report();
+    if (!double_mode && !hold_mode) begin
+      $display("replay latency: worst %0d cycles over %0d faults (limit %0d)",
+               u_fault.latency_worst, u_fault.latency_count, u_fault.REPLAY_LIMIT);
+      if (u_fault.latency_count == 0) fail("no fault corrected");
+    end else begin
+      $display("poisoned rows %0d in %0d faults", u_fault.poisoned_rows, faults);
+      if (u_fault.poisoned_rows == 0) fail("no row poisoned");
+    end
+
+    flags = '0;
+    foreach (u_scoreboard.expected[i])
+      if (u_scoreboard.expected[i].last)
+        flags |= u_scoreboard.expected[i].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+    expect_reg(ERM_REG_STATUS, 32'h1, "idle after traffic");
+    expect_reg(ERM_REG_CNT_RETIRED, unsigned'(count * fault_passes), "retired count");
+    expect_reg(ERM_REG_FLAGS, {28'd0, flags}, "sticky flags");
+    expect_reg(ERM_REG_PROTO_STATUS, 32'h0, "protocol errors");
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    if (value[1:0] !== 2'b00)
+      fail($sformatf("error log valid or overflow set at the end: %h", value));
+    if (double_mode || hold_mode) begin
+      expect_reg(ERM_REG_INT_STATUS, 32'h0, "interrupt status");
+      expect_reg(ERM_REG_CNT_CORR, 32'h0, "corrected count");
+      expect_reg(ERM_REG_CNT_UNCORR, unsigned'(u_fault.uncorr_expected), "uncorrected count");
+    end else begin
+      expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_CORR, "interrupt status");
+      expect_reg(ERM_REG_CNT_CORR, unsigned'(u_fault.latency_count), "corrected count");
+      expect_reg(ERM_REG_CNT_UNCORR, 32'h0, "uncorrected count");
+      expect_irq(1'b1, "corrected status enabled");
+    end
+  endtask
+
   initial begin
     int status;
 
@@ -756,6 +846,10 @@ module erm_tb_top;
     max_cycles = 2_000_000;
     idle_limit = 4000;
     apb_instrs = 6;
+    fault_test = "transient";
+    fault_passes = 1;
+    fault_gap_min = 100;
+    fault_gap_max = 300;
     errors = 0;
     idle_cycles = 0;
     finishing = 1'b0;
@@ -772,6 +866,10 @@ module erm_tb_top;
     void'($value$plusargs("maxcycles=%d", max_cycles));
     void'($value$plusargs("idlecycles=%d", idle_limit));
     void'($value$plusargs("instrs=%d", apb_instrs));
+    void'($value$plusargs("fault=%s", fault_test));
+    void'($value$plusargs("passes=%d", fault_passes));
+    void'($value$plusargs("gapmin=%d", fault_gap_min));
+    void'($value$plusargs("gapmax=%d", fault_gap_max));
     if (mode == "rate") begin
       stall  = 0;
       rstall = 0;
@@ -794,6 +892,7 @@ module erm_tb_top;
     u_feed_b.seed(seed);
     u_feed_c.seed(seed);
     u_sink.seed(seed);
+    u_fault.seed(seed);
     u_feed_cmd.stall_percent = stall;
     u_feed_a.stall_percent = stall;
     u_feed_b.stall_percent = stall;
@@ -816,6 +915,7 @@ module erm_tb_top;
         "rate": run_rate();
         "reset": run_reset();
         "apb": run_apb();
+        "fault": run_fault();
         default: fail({"unknown mode ", mode});
       endcase
     end

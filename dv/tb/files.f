@@ -4,4 +4,5 @@ dv/tb/erm_tb_feeder.sv
 dv/tb/erm_tb_sink.sv
 dv/tb/erm_tb_scoreboard.sv
 dv/tb/erm_tb_apb.sv
+dv/tb/erm_tb_fault.sv
 dv/tb/erm_tb_top.sv

@@ -1,7 +1,8 @@
 # Top-level testbench: one Verilator binary, one run folder per test
 # Needs BUILD, VERILATOR, VFLAGS and RUN_FLAGS from the including Makefile.
 
-TOP_TESTS := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_mid apb rate
+TOP_TESTS := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_mid apb rate \
+	fault_transient fault_double fault_hold
 
 TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/obj/erm_tb_top
@@ -17,6 +18,9 @@ TOP_VEC_proto_errors := proto_errors
 TOP_VEC_reset_mid := reset_traffic
 TOP_VEC_apb := bf16_directed
 TOP_VEC_rate := rate
+TOP_VEC_fault_transient := bf16_random
+TOP_VEC_fault_double := bf16_random
+TOP_VEC_fault_hold := bf16_random
 
 TOP_ARGS_bf16_directed := +mode=stream +seed=1 +stall=10 +rstall=10
 TOP_ARGS_bf16_random := +mode=stream +seed=2 +stall=10 +rstall=10
@@ -26,6 +30,9 @@ TOP_ARGS_proto_errors := +mode=proto +seed=5 +stall=10 +rstall=10
 TOP_ARGS_reset_mid := +mode=reset +seed=6 +stall=10 +rstall=10
 TOP_ARGS_apb := +mode=apb +seed=7 +instrs=6
 TOP_ARGS_rate := +mode=rate +seed=8
+TOP_ARGS_fault_transient := +mode=fault +fault=transient +seed=9 +stall=10 +rstall=0 +passes=4
+TOP_ARGS_fault_double := +mode=fault +fault=double +seed=10 +stall=10 +rstall=0 +passes=4
+TOP_ARGS_fault_hold := +mode=fault +fault=hold +seed=11 +stall=10 +rstall=0 +passes=4
 
 .PHONY: top-build top-tests $(addprefix top-run-,$(TOP_TESTS))
 

@@ -88,17 +88,19 @@ it.
 
 | Target | Result |
 |---|---|
-| `make test` | 16 passed, 0 failed: the model's self-checks, 8 unit testbenches and 8 top-level tests |
+| `make test` | 19 passed, 0 failed: the model's self-checks, 8 unit testbenches and 11 top-level tests |
 | `make test` (`top-run-rate`) | 99.35% of peak MAC rate (8,000 rows in 8,052 cycles) over 1,000 back-to-back repeat-8 BF16 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-bf16_stall`) | Every result correct with 30% random stall on every port at once |
+| `make test` (`top-run-fault_transient`) | 24 single-bit flips in live rows (A skew, sideband, B bank, cell result, flags path) all corrected, replay latency 42 cycles for every one against a limit of 48 |
+| `make test` (`top-run-fault_double`, `top-run-fault_hold`) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`model-check`) | Every pair of E4M3 and of E5M2 values, 200,000 sampled BF16 and FP16 pairs, INT8 chains against NumPy, DP chains against softfloatpy, and every LP stage of every vector set within the error bound |
 | `make mutants` | 29 of 30 planted faults killed, the survivor proved equivalent by eqy |
 | `make formal` | Booth encoding, partial products, compressor reduction and the carry-save result of the LP multiplier proved by k-induction at reduced widths |
 | `make lint`, `make elab` | Clean on the LP and DP builds |
 
-Not yet measured: fault detection (target 99% of result-altering single-bit
-flips), replay latency (target 48 cycles), area and timing at 400 MHz, and
-layout. The known issues below say why.
+Not yet measured: fault detection over every datapath register (target 99% of
+result-altering single-bit flips), area and timing at 400 MHz, and layout. The
+known issues below say why.
 
 ## Known issues
 
@@ -108,9 +110,11 @@ built. No test is failing.
 - Residue checks are not built. The mod-3 residue through the multiplier,
   alignment, adder tree and rounding (check types 6 to 9) is the next build
   step, so a flip in those registers is not yet detected.
-- No top-level fault injection yet. Replay, poison, the error log, the counters
-  and the replay latency are tested only in the sequencer and drain unit tests,
-  and the fault campaign and the 48-cycle measurement do not exist yet.
+- The fault campaign over every datapath register, with its printed miss list,
+  is not built. The fault tests flip chosen registers only, never the issue
+  history, the result FIFO or the control state at the top level, and they
+  switch the bound checkers off around each flip because Verilator's
+  `$assertoff` acts on the whole model.
 - The DP build is linted, elaborated and its cell tested against softfloatpy,
   but no top-level test runs it, because the testbench is built for the LP port
   widths. Its 3B multiple is computed in the cell at M0 rather than once at
