@@ -439,8 +439,20 @@ event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
      - Partial or C parity
    * - 5
      - Row sideband parity
-   * - 6 to 9
-     - Residue of the multiplier, alignment, adder and rounding
+   * - 6
+     - Multiplier residue: the carry-save product against the product of the
+       input residues, and the DP triple of B
+   * - 7
+     - Alignment residue: every aligned addend against the residue predicted
+       from its unshifted value and the bits shifted out, and the parity of the
+       exponent, shift and sign registers of the alignment steps
+   * - 8
+     - Adder residue: the sum against the sum of the term residues, and the
+       parity of the registers beside the adder
+   * - 9
+     - Rounding residue: the rounded significand against the residue predicted
+       from the sum, the normalization shift and the increment, and the parity
+       of the exponent, special-value and flag registers of the rounding step
    * - 10
      - Stage control parity
    * - 11
