@@ -47,10 +47,10 @@ lint-verilator:
 lint-slang:
 	$(SLANG) -Irtl -f $(LP_FILES) --top erm_dpas -Weverything -Wno-unused-but-set-net \
 		-Wno-unused-port -Wno-unconnected-port -Wno-implicit-net-port \
-		--suppress-warnings rtl/erm_dpas_defs.vh -q
+		--suppress-warnings rtl/erm_dpas_defs.vh,rtl/erm_mod3.vh -q
 	$(SLANG) -Irtl -f $(DP_FILES) --top erm_dpas -Weverything -Wno-unused-but-set-net \
 		-Wno-unused-port -Wno-unconnected-port -Wno-implicit-net-port \
-		--suppress-warnings rtl/erm_dpas_defs.vh -q -G VARIANT=1 -G LANES=4
+		--suppress-warnings rtl/erm_dpas_defs.vh,rtl/erm_mod3.vh -q -G VARIANT=1 -G LANES=4
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:

@@ -9,6 +9,7 @@ rtl/erm_stage_buf.v
 rtl/erm_bhold.v
 rtl/erm_booth_enc.v
 rtl/erm_booth_pp.v
+rtl/erm_mod3.v
 rtl/erm_csa_32.v
 rtl/erm_csa_tree.v
 rtl/erm_mul_slice.v
