@@ -17,6 +17,13 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNU
 	-CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1
 RUN_FLAGS := +verilator+rand+reset+2
 
+# Verilator aborts on a failing assertion before the testbench can report, so
+# the run's verdict line is printed from the first failure in its log
+SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
+	grep -m1 'Assertion failed in' run.log | \
+	sed -E 's/.*%Error: ([^ ]+): Assertion failed in ([^:]+):.*/TEST FAILED: assertion \2 at \1/'; \
+	exit 1; fi
+
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .PHONY: all ci lint lint-verilator lint-slang test elab formal venv clean
@@ -68,7 +75,7 @@ unit-%: venv
 		|| (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && PY=$(PY) ROOT=$(CURDIR) \
 		./obj/tb_$* $(RUN_FLAGS) +root=$(CURDIR) +build=$(abspath $(BUILD)/unit/$*) \
-		$(UNIT_ARGS_$*) > run.log 2>&1; status=$$?; tail -5 run.log; \
+		$(UNIT_ARGS_$*) > run.log 2>&1; status=$$?; tail -5 run.log; $(SVA_VERDICT); \
 		grep -q '^TEST PASSED' run.log && [ $$status -eq 0 ]
 
 # Every test; failures listed in dv/known_failures.txt are reported but do not fail the target
