@@ -1,12 +1,15 @@
 Ermine-DPAS verification
 ========================
 
-The top-level testbench drives the LP build of ``erm_dpas`` through its ports
-only. Every expected result comes from the reference model, which writes one
-vector file per test, and the testbench replays the file's stimulus and compares
-every result beat bit for bit. The bound checkers of ``rtl/sva`` are compiled in,
-so a failing assertion also ends the run. All tests share one Verilator binary
-and differ in their plusargs and vector file.
+The top-level testbench drives ``erm_dpas`` through its ports only. Every
+expected result comes from the reference model, which writes one vector file per
+test, and the testbench replays the file's stimulus and compares every result
+beat bit for bit. The bound checkers of ``rtl/sva`` are compiled in, so a
+failing assertion also ends the run. One testbench source serves both builds.
+Its top, ``erm_tb_top``, takes ``VARIANT`` and ``LANES``, passes them to the
+block and the fault injector, and sizes the A and C ports from them. The LP
+tests share one Verilator binary, the DP tests (named ``dp_*``) another, and the
+tests of a build differ only in their plusargs and vector file.
 
 Testbench
 ---------
@@ -29,6 +32,9 @@ Testbench
    * - ``dv/tb/erm_tb_apb.sv``
      - APB4 requester with ``read`` and ``write`` tasks that check
        ``PSLVERR`` and zero wait states
+   * - ``dv/tb/erm_tb_fault.sv``
+     - Fault injector: single-bit flips by hierarchical name, the issue log
+       that names the hit row, and the replay and poison checks
    * - ``dv/tb/erm_tb_top.sv``
      - Clock, reset, the block, the test sequences and the watchdog
 
@@ -47,7 +53,9 @@ The scoreboard holds the expected beats in command order. For each beat taken
 on the result port it compares the 512 data bits, the 16 TUSER bits and TLAST.
 The first eight mismatches are printed with the instruction index (counted from
 zero in file order), the row, and up to four differing lanes with the expected
-and seen values. Lanes are 32 bits, lane l at bits ``32l+31:32l``.
+and seen values. Lanes are 32 bits in the LP build (lane l at bits
+``32l+31:32l``) and 64 bits in the DP build (bits ``64l+63:64l``), and the
+scoreboard also reports non-zero data above the last lane.
 
 A run ends with a summary of beat counts, cover counts and error counts, and the
 last line the testbench prints is ``TEST PASSED`` or ``TEST FAILED``. Verilator
@@ -79,7 +87,7 @@ Plusargs
      - Vector file
    * - ``+mode=<name>``
      - ``stream``
-     - ``stream``, ``proto``, ``reset``, ``apb`` or ``rate``
+     - ``stream``, ``proto``, ``reset``, ``apb``, ``rate`` or ``fault``
    * - ``+seed=<n>``
      - 1
      - Seed of the stall generators
@@ -98,6 +106,15 @@ Plusargs
    * - ``+instrs=<n>``
      - 6
      - Instructions of traffic in the register test
+   * - ``+fault=<name>``
+     - ``transient``
+     - ``transient``, ``double`` or ``hold`` in the fault mode
+   * - ``+passes=<n>``
+     - 1
+     - Replays of the vector file in the fault mode
+   * - ``+gapmin=<n>``, ``+gapmax=<n>``
+     - 100, 300
+     - Range of cycles between two faults
 
 Vector files
 ------------
@@ -121,14 +138,14 @@ Verilog ``%h`` prints them. A line that starts with ``#`` is a comment.
      - Starts an instruction block. Every line up to the next ``I`` belongs
        to it.
    * - ``A <tlast> <tid> <data>``
-     - 0 or 1, 2 hex digits, 64 hex digits
-     - One A beat (256 bits in the LP build)
+     - 0 or 1, 2 hex digits, 64 (LP) or 128 (DP) hex digits
+     - One A beat
    * - ``B <tlast> <tid> <data>``
      - 0 or 1, 2 hex digits, 128 hex digits
      - One B beat
    * - ``C <tlast> <tid> <data>``
-     - 0 or 1, 2 hex digits, 128 hex digits
-     - One C beat (512 bits in the LP build)
+     - 0 or 1, 2 hex digits, 128 (LP) or 64 (DP) hex digits
+     - One C beat
    * - ``R <tlast> <tuser> <data>``
      - 0 or 1, 4 hex digits, 128 hex digits
      - One expected result beat, in order
@@ -141,27 +158,35 @@ A poisoned beat has zero data and TUSER ``poison`` set, keeps its row and tag,
 and its row's flags are not accumulated.
 
 Before a run the testbench frames each operand stream itself, following the
-interface document, section "Operand flow and ordering": every packet is
-matched with the oldest instruction still waiting for that port, a first beat
-with another TID makes a stray, and the beat count against M (A and C) or 8 (B)
-makes a short or long packet. This gives the ``PROTO_STATUS`` value the block
-must end with, and it also catches a vector file with a packet that no
-instruction would take, which would otherwise hang the port.
+interface document, section "Operand flow and ordering": every packet is matched
+with the oldest instruction still waiting for that port, a first beat with
+another TID makes a stray, and the beat count against M (A and C) or the B count
+of the build (8 or 4) makes a short or long packet. Whether a command is illegal
+also depends on the build, since the format codes differ. This gives the
+``PROTO_STATUS`` value the block must end with, and it also catches a vector
+file with a packet that no instruction would take, which would otherwise hang
+the port.
 
 Running
 -------
 
-``dv/tb/top.mk`` is included by the Makefile. ``make top-build`` builds
+``dv/tb/top.mk`` is included by the Makefile. ``make top-build-lp`` builds
 ``$(BUILD)/top/obj/erm_tb_top`` from ``rtl/erm_dpas_lp.f``,
 ``rtl/sva/erm_dpas_lp_sva.f`` and ``dv/tb/files.f`` with the project's Verilator
 flags (``--assert``, ``--x-initial unique``, ``--x-assign unique``).
-``make top-run-<test>`` also makes the test's vector file with the model's rule,
-runs the binary with ``+verilator+rand+reset+2`` in ``$(BUILD)/top/<test>/``,
-keeps ``run.log`` there, and fails unless the run exits with status 0 and its
-last testbench line is ``TEST PASSED``. ``make top-tests`` runs every test and
-counts the failures. For example::
+``make top-build-dp`` builds ``$(BUILD)/top_dp/obj/erm_tb_top`` from
+``rtl/erm_dpas_dp.f``, ``rtl/sva/erm_dpas_dp_sva.f`` and the same testbench
+files with ``-GVARIANT=1 -GLANES=4`` on the testbench top, and ``make
+top-build`` builds both. ``make top-run-<test>`` builds only the binary of the
+test's build, makes the test's vector file with the model's rule, runs the
+binary with ``+verilator+rand+reset+2`` in ``$(BUILD)/top/<test>/`` (LP) or
+``$(BUILD)/top_dp/<test>/`` (DP), keeps ``run.log`` there, and fails unless the
+run exits with status 0 and its last testbench line is ``TEST PASSED``. ``make
+top-tests`` runs every test of both builds and counts the failures, and ``make
+test`` runs them with the unit tests. For example::
 
     make top-run-bf16_stall BUILD=build/tb
+    make top-run-dp_stall JOBS=3
 
 Tests
 -----
@@ -209,6 +234,96 @@ Tests
      - ``rate``, ``rate``
      - none, stalls forced off
      - MAC rate of 1,000 back-to-back repeat-8 BF16 instructions
+   * - ``fault_transient``, ``fault_double``, ``fault_hold``
+     - ``fault``, ``bf16_random``
+     - ``+stall=10 +rstall=0 +passes=4``
+     - See "Fault injection" below
+
+The DP build has the same tests on binary64 and binary32 vectors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mode and vectors
+     - Plusargs
+     - Checks
+   * - ``dp_directed``
+     - ``stream``, ``dp_directed``
+     - ``+stall=10 +rstall=10``
+     - Directed cases of ``dv/tests/cases/dp_directed.txt``: infinity times
+       zero (also with a flushed zero and with a quiet NaN addend), exact
+       cancellation and the sign of zero, denormal results flushed and
+       honored, the overflow and underflow thresholds of both formats, NaN
+       propagation to the canonical quiet NaN, binary32 with its own flags and
+       junk in the high halves, and binary64 and binary32 instructions back to
+       back
+   * - ``dp_random``
+     - ``stream``, ``dp_random``
+     - ``+stall=10 +rstall=10``
+     - Random binary64 and binary32 instructions of 1 to 8 rows with random
+       flush modes, some with C = 0
+   * - ``dp_stall``
+     - ``stream``, ``dp_stall``
+     - ``+stall=30 +rstall=30``
+     - 30% stall on every port at once
+   * - ``dp_proto_errors``
+     - ``proto``, ``dp_proto_errors``
+     - ``+stall=10 +rstall=10``
+     - As ``proto_errors``, with the LP formats among the illegal commands and
+       B packets counted against 4 beats
+   * - ``dp_reset_mid``
+     - ``reset``, ``dp_reset_traffic``
+     - ``+stall=10 +rstall=10``
+     - As ``reset_mid``
+   * - ``dp_apb``
+     - ``apb``, first 6 instructions of ``dp_directed``
+     - none
+     - As ``apb``, with ``CONFIG`` reading 0x0A080401
+   * - ``dp_rate``
+     - ``rate``, ``dp_rate``
+     - none, stalls forced off
+     - FMA rate of 1,000 back-to-back repeat-8 binary64 instructions
+   * - ``dp_fault_transient``, ``dp_fault_double``, ``dp_fault_hold``
+     - ``fault``, ``dp_random``
+     - ``+stall=10 +rstall=0 +passes=6``
+     - As the LP fault tests, without the cell result target
+
+Random DP operands are drawn per instruction from one of three exponent
+windows, so that a chain of eight FMAs stays interesting. Most instructions
+keep A and B near 1. A fifth puts the products near the bottom of the normal
+range, where flush and underflow matter, and a fifth near the overflow
+threshold. A few values are zeros and denormals, and a quarter of the
+instructions also draw infinities, NaNs and the largest value. The high half of
+every binary32 operand holds random bits, which the block must ignore.
+
+Requirement corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - LP test (instruction)
+     - DP test (instruction)
+   * - Infinity times zero inside one dword
+     - ``bf16_directed`` (``inf_times_zero``, ``inf_times_flushed_zero``)
+     - ``dp_directed`` (``dp_inf_times_zero``, ``dp_inf_times_flushed_zero``),
+       one FMA per stage
+   * - Total cancellation across one stage's products
+     - ``bf16_directed`` (``cancel_products``, ``cancel_products_czero``)
+     - ``dp_directed`` (``dp_cancel_exact``, ``dp_cancel_across_stages``), the
+       product against the incoming partial
+   * - Results that are denormal under flush mode
+     - ``bf16_directed`` (``denormal_out_flush``, ``denormal_rounding_flush``)
+     - ``dp_directed`` (``dp_denormal_out_flush``,
+       ``dp_denormal_out_flush_to_normal``, ``dp_fp32_denormal_modes``)
+   * - A second fault during a replay
+     - ``fault_double``
+     - ``dp_fault_double``
+   * - Reset with every port stalled mid-instruction
+     - ``reset_mid``
+     - ``dp_reset_mid``
 
 Checks common to the traffic tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -249,13 +364,15 @@ Reset in traffic
 ~~~~~~~~~~~~~~~~
 
 The reset test plays ``reset_traffic`` with 10% stalls. When the given number of
-instructions has completed and an operand packet is open on at least one port
-(some beats sent, TLAST not yet), every feeder and the sink stop for four cycles,
-so beats already presented stay valid, and then ``rst_n`` is driven low for six
-cycles at a falling clock edge. For up to 400 cycles the test waits for a point
-where an instruction's result beats are also cut in two, so that rows already
-taken must come again. The test checks that every ready output,
-``m_r_tvalid`` and ``irq`` are low just after ``rst_n`` falls, at every
+instructions has completed, the test looks for a point where the A, B and C
+packets are all open (some beats sent, TLAST not yet) and an instruction's
+result beats are cut in two, so that rows already taken must come again. After
+400 cycles it settles for one open operand packet and cut results, and after 800
+for one open operand packet. Every feeder and the sink then stop for four
+cycles, so beats already presented stay valid, and ``rst_n`` is driven low for
+six cycles at a falling clock edge. The test fails unless at least one of its
+resets found all three operand packets open. The test checks that every ready
+output, ``m_r_tvalid`` and ``irq`` are low just after ``rst_n`` falls, at every
 falling edge while it is low, and between the first and second rising edges
 after it rises.
 
@@ -279,8 +396,8 @@ Registers
 
 The ``apb`` test runs these steps in order.
 
-1. Every register reads its reset value, ``CONFIG`` reads 0x0A081000, and
-   ``irq`` is low.
+1. Every register reads its reset value, ``CONFIG`` reads 0x0A081000 (LP) or
+   0x0A080401 (DP), and ``irq`` is low.
 2. ``INT_ENABLE`` and ``CTRL`` are written with all ones, with single fields
    and with zero, and read back with reserved bits as zero. A write with
    ``PSTRB`` = 0 and ``PPROT`` = 7 still takes effect.
@@ -318,6 +435,12 @@ where rows is the number of result beats. The test prints
 and the 39-cycle issue-to-output latency, a steady 8-row instruction every 8
 cycles gives about 8,000 rows in about 8,050 cycles, or 99.4%.
 
+``dp_rate`` does the same with 1,000 binary64 instructions of M = 8. Peak is one
+row per cycle, 4 lanes by 8 stages or 32 FMAs per cycle, so the rate is again
+rows over span. It prints ``FMA rate: X% of peak (32 FMAs/cycle)`` and fails
+below 97.0%. ``make top-run-dp_rate`` measured 8,000 rows in 8,053 cycles, or
+99.34%.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -344,18 +467,20 @@ cover points and prints them in the summary of every run.
        resets that cut an instruction between its first and last result beat
 
 Only a few of them are required: ``proto`` needs a poisoned beat, the reset
-test needs an open operand packet at each reset, and ``rate`` needs zero stalls.
+test needs an open operand packet at each reset and all three open at one of
+them, and ``rate`` needs zero stalls.
 
 Fault injection
 ---------------
 
-The fault tests replay ``bf16_random`` four times with the result port always
-ready. One bit at a time is flipped in a register that holds a live row. The
-flip is done in the middle of a cycle by a hierarchical write, which is read
-back. We name the hit row from our own log of ``seq_iss_*`` and the cycle
-numbering of the design document, and the test fails when the design's valid
-bit or sideband disagrees with it. The expected beats stay the fault-free ones
-from the model, except where a row must be poisoned.
+The fault tests replay ``bf16_random`` four times (DP: ``dp_random`` six times,
+which has fewer rows) with the result port always ready. One bit at a time is
+flipped in a register that holds a live row. The flip is done in the middle of a
+cycle by a hierarchical write, which is read back. We name the hit row from our
+own log of ``seq_iss_*`` and the cycle numbering of the design document, and the
+test fails when the design's valid bit or sideband disagrees with it. The
+expected beats stay the fault-free ones from the model, except where a row must
+be poisoned.
 
 .. list-table::
    :header-rows: 1
@@ -379,6 +504,23 @@ from the model, except where a row must be poisoned.
      - As above. Every row that reads the entry is poisoned, and later
        instructions are exact.
 
+In the DP build the injector uses the DP widths (64-bit A slices and lanes,
+8 parity bits per lane, B beat b written to stages 2b and 2b+1) and the DP
+step count, in which P3 is step 6 and the stage output is read at step 7. The
+DP lane cell's result register is not named in the injector yet, so the DP
+tests rotate over the six other live-row targets and the cell result target
+stays at zero injections. A name that does not exist in the build stops
+the Verilator build of the testbench.
+
+The DP replay is one cycle longer than the LP one because of the third
+multiplier step. ``make top-run-dp_fault_transient`` measured a worst replay
+latency of 43 cycles over 23 corrected faults, against the limit of 48.
+
+A sideband flip travels on with its row copy through the later stages. The
+injector therefore skips that copy, and only that copy, when it looks for the
+target of the next flip, instead of failing on the sideband it corrupted
+itself.
+
 Bound checkers are switched off from each flip until 64 cycles after its
 instruction has left, because Verilator's ``$assertoff`` acts on the whole
 model. A single-row second failure is aimed only at a row whose removal leaves
@@ -397,7 +539,7 @@ Not yet tested
   the counters.
 * Formats other than BF16 beyond ``fmt_random``, and the INT8 sign modes
   beyond what that stream draws.
-* The binary64 build at the top level.
+* Flips in the DP lane cell's result registers at the top level.
 * Reset with an APB transfer in progress, and reset while ``irq`` is high.
 
 Mutation campaign

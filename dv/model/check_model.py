@@ -577,6 +577,138 @@ def dp_failures(seed, rows):
     return checks, failures[:MAX_REPORTED]
 
 
+# DP vector sets, every row recomputed with SoftFloat and our own flush rule
+DP_WIDTH = {fp.FMT_FP64: (64, 11, 52), fp.FMT_FP32: (32, 8, 23)}
+
+
+def dp_flush_ref(bits, fmt):
+    width, exp_bits, frac_bits = DP_WIDTH[fmt]
+    if (bits >> frac_bits) & ((1 << exp_bits) - 1) == 0:
+        return bits & (1 << (width - 1))
+    return bits
+
+
+def dp_fma_ref(fmt, in_flush, out_flush, a_bits, b_bits, c_bits):
+    width = DP_WIDTH[fmt][0]
+    mask = (1 << width) - 1
+    a_bits, b_bits, c_bits = a_bits & mask, b_bits & mask, c_bits & mask
+    if in_flush:
+        a_bits, b_bits, c_bits = (dp_flush_ref(x, fmt) for x in (a_bits, b_bits, c_bits))
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
+    sf.set_exception_flags(0)
+    if fmt == fp.FMT_FP64:
+        args = (sf.Float64.from_bytes(x.to_bytes(8, "big")) for x in (a_bits, b_bits, c_bits))
+        result = int.from_bytes(sf.f64_mul_add(*args).to_bytes(), "big")
+    else:
+        args = (sf.Float32.from_bytes(x.to_bytes(4, "big")) for x in (a_bits, b_bits, c_bits))
+        result = int.from_bytes(sf.f32_mul_add(*args).to_bytes(), "big")
+    flags = softfloat_flags()
+    if out_flush and dp_flush_ref(result, fmt) != result:
+        result = dp_flush_ref(result, fmt)
+        flags |= fp.FLAG_UF | fp.FLAG_NX
+    return result, flags
+
+
+def dp_top_failures(test, part, parts):
+    """Rows of a DP vector set against a chain computed here from the packets."""
+    failures = []
+    checks = 0
+    items = cached_items(test)
+    outcomes = cached_outcomes(test)
+    size = (len(items) + parts - 1) // parts
+    lane_mask = (1 << 64) - 1
+    for index in range(part * size, min(len(items), (part + 1) * size)):
+        item, outcome = items[index], outcomes[index]
+        cmd = outcome.cmd
+        packets = item.packets
+        well_formed = (
+            len(packets["a"]) == 1
+            and len(packets["a"][0]) == cmd.rows
+            and len(packets["b"]) == 1
+            and len(packets["b"][0]) == 4
+            and len(packets["c"]) == (0 if cmd.c_zero else 1)
+            and all(len(p) == cmd.rows for p in packets["c"])
+            and all(beat.tid == cmd.tag for port in "abc" for p in packets[port] for beat in p)
+        )
+        if cmd.illegal:
+            checks += 1
+            if not all(beat.tuser & 1 and beat.data == 0 for beat in outcome.beats):
+                failures.append(f"{test} instruction {index}: illegal command not poisoned")
+            continue
+        # Framing errors are checked by the framing group
+        if not well_formed:
+            continue
+        flags = 0
+        b_data = [beat.data for beat in packets["b"][0]]
+        for row in range(cmd.rows):
+            a_data = packets["a"][0][row].data
+            row_data = 0
+            for lane in range(4):
+                partial = 0 if cmd.c_zero else (packets["c"][0][row].data >> (64 * lane)) & lane_mask
+                for stage in range(8):
+                    a_bits = (a_data >> (64 * stage)) & lane_mask
+                    b_bits = (b_data[stage // 2] >> (64 * (lane + 4 * (stage % 2)))) & lane_mask
+                    partial, stage_flags = dp_fma_ref(cmd.fmt, cmd.in_flush, cmd.out_flush, a_bits, b_bits, partial)
+                    flags |= stage_flags
+                row_data |= partial << (64 * lane)
+            tuser = (flags << 1) | (row << 5) | (cmd.tag << 8)
+            beat = outcome.beats[row]
+            checks += 1
+            if (beat.data, beat.tuser, beat.tlast) != (row_data, tuser, int(row == cmd.rows - 1)):
+                failures.append(
+                    f"{test} instruction {index} row {row}: model {beat.tuser:04x} {beat.data:x}, expected {tuser:04x} {row_data:x}"
+                )
+    return checks, failures[:MAX_REPORTED]
+
+
+# Hand-worked DP corner results: (row, lane) -> (lane bits, row flags)
+DP_DIRECTED_EXPECT = {
+    "dp_inf_times_zero": {(0, 0): (0x7FF8000000000000, 0x1), (0, 2): (0x7FF0000000000000, 0x1), (1, 3): (0x7FF8000000000000, 0x1)},
+    "dp_inf_times_zero_qnan_addend": {(0, 0): (0x7FF8000000000000, 0x1), (0, 3): (0x7FF8000000000000, 0x1)},
+    "dp_cancel_exact": {(0, 0): (0x0000000000000000, 0x0), (2, 3): (0x3FE0000000000000, 0x0)},
+    "dp_cancel_across_stages": {(0, 0): (0x0000000000000000, 0x0), (1, 1): (0x0000000000000000, 0x0)},
+    "dp_zero_negative": {(0, 0): (0x8000000000000000, 0x0), (0, 1): (0x0000000000000000, 0x0), (1, 2): (0x0000000000000000, 0x0)},
+    "dp_zero_czero": {(0, 0): (0x0000000000000000, 0x0)},
+    "dp_denormal_out_flush": {(0, 0): (0x0000000000000000, 0xC), (2, 0): (0x8010000000000000, 0xC)},
+    "dp_denormal_honored": {(0, 0): (0x0000000000020000, 0x0), (1, 0): (0x0000000000000002, 0xC)},
+    "dp_underflow_threshold": {(0, 0): (0x0010000000000000, 0x8), (1, 0): (0x0010000000000000, 0xC)},
+    "dp_overflow_threshold": {(0, 0): (0x7FEFFFFFFFFFFFFF, 0x8), (1, 0): (0x7FEFFFFFFFFFFFFF, 0x8), (3, 0): (0x7FF0000000000000, 0xA)},
+    "dp_fp32_flags": {
+        (0, 0): (0x40000000, 0x0),
+        (1, 0): (0x3F800000, 0x8),
+        (2, 0): (0x00000001, 0xC),
+        (2, 1): (0x00000018, 0xC),
+        (3, 2): (0x7FC00000, 0xF),
+    },
+    "dp_fp32_thresholds": {
+        (0, 0): (0x7F7FFFFF, 0x8),
+        (1, 0): (0x00800000, 0x8),
+        (2, 0): (0x00800000, 0xC),
+        (3, 0): (0x7F800000, 0xE),
+    },
+    "dp_fp32_denormal_modes": {(0, 0): (0x00000000, 0xC)},
+}
+
+
+def dp_directed_failures():
+    failures = []
+    checks = 0
+    by_label = {item.comment: outcome for item, outcome in zip(cached_items("dp_directed"), cached_outcomes("dp_directed"))}
+    for label, expects in DP_DIRECTED_EXPECT.items():
+        if label not in by_label:
+            failures.append(f"{label}: missing from the case file")
+            continue
+        for (row, lane), (data, flags) in expects.items():
+            checks += 1
+            beat = by_label[label].beats[row]
+            got = (beat.data >> (64 * lane)) & ((1 << 64) - 1)
+            got_flags = (beat.tuser >> 1) & 0xF
+            if got != data or got_flags != flags:
+                failures.append(f"{label} row {row} lane {lane}: {got:016x} {got_flags:x}, expected {data:016x} {flags:x}")
+    return checks, failures
+
+
 # Transaction model behaviour on hand-built streams
 def framing_failures():
     failures = []
@@ -704,6 +836,14 @@ def run_items(items):
 @functools.lru_cache(maxsize=None)
 def cached_items(test):
     return gen.top_items(test, 1)
+
+
+@functools.lru_cache(maxsize=None)
+def cached_outcomes(test):
+    items = cached_items(test)
+    streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
+    outcomes, _, _ = model.run([item.word for item in items], streams["a"], streams["b"], streams["c"], gen.geometry_of(test))
+    return outcomes
 
 
 def top_chunk(task):
@@ -893,13 +1033,21 @@ def main():
         parts = SELF_SPLIT.get(test, 1)
         add(f"top vectors {test}, every stage", [("top", (test, part, parts)) for part in range(parts)])
 
+    add("dp directed corners", [("dp_directed_failures", ())])
+    for test in gen.DP_TESTS:
+        parts = 8 if test == "dp_rate" else 2
+        add(f"dp top vectors {test}, every row", [("dp_top_failures", (test, part, parts)) for part in range(parts)])
+
     # Items are made once here and inherited by the forked workers
     for test in gen.TOP_TESTS:
         cached_items(test)
+    for test in gen.DP_TESTS:
+        cached_outcomes(test)
 
     # Heaviest tasks first
     order = sorted(range(len(plan)), key=lambda i: plan[i][1][0] != "top")
-    with multiprocessing.get_context("fork").Pool(os.cpu_count()) as pool:
+    jobs = int(os.environ.get("JOBS", "0")) or os.cpu_count()
+    with multiprocessing.get_context("fork").Pool(jobs) as pool:
         results = pool.map(worker, [plan[i][1] for i in order], chunksize=1)
     for i, (count, failures, cpu) in zip(order, results):
         group = plan[i][0]

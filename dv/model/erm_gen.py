@@ -11,6 +11,8 @@ import erm_fp as fp
 import erm_model as model
 
 FP32_MAX_EXP = 254
+FP64_FORMAT = fp.ElemFormat("fp64", 64, 11, 52, False)
+DP_FORMS = {fp.FMT_FP64: FP64_FORMAT, fp.FMT_FP32: fp.FP32_FORMAT}
 
 
 def pack(form, sign, exp, frac):
@@ -366,9 +368,60 @@ class Item:
 
 
 def random_operands(fmt, rows, rng, spicy):
+    if fmt in fp.DP_FORMATS:
+        return dp_operands(fmt, rows, rng, spicy)
     a_rows = [pack_words([lp_dword(fmt, rng, spicy) for _ in range(8)], 32) for _ in range(rows)]
     b_beats = [pack_words([lp_dword(fmt, rng, spicy) for _ in range(16)], 32) for _ in range(8)]
     c_rows = [pack_words([lp_c_value(fmt, rng, spicy) for _ in range(16)], 32) for _ in range(rows)]
+    return a_rows, b_beats, c_rows
+
+
+# DP operand data
+def dp_scale(fmt, rng):
+    """Exponent window of one DP instruction: centre of A, centre of B, spread."""
+    form = DP_FORMS[fmt]
+    pick = rng.random()
+    if pick < 0.6:
+        return 0, 0, 4
+    # Products and partials near the bottom of the normal range
+    low = 1 - form.bias
+    if pick < 0.8:
+        return low // 2 - 8, low // 2 - 8, 3
+    # Products near the overflow threshold
+    high = form.bias + 1
+    return high // 2, high // 2 - 1, 2
+
+
+def dp_value(fmt, rng, centre, spread, spicy):
+    form = DP_FORMS[fmt]
+    if spicy and rng.random() < 0.03:
+        return random_value(form, rng, 0.5)
+    pick = rng.random()
+    sign = rng.getrandbits(1)
+    if pick < 0.03:
+        return pack(form, sign, 0, 0)
+    if pick < 0.05:
+        return denormal(form, rng, sign)
+    return finite(form, rng, sign, form.bias + centre + rng.randint(-spread, spread))
+
+
+def dp_word(fmt, rng, value):
+    """A binary32 value sits in the low half, and the high half carries junk."""
+    if fmt == fp.FMT_FP32:
+        return (rng.getrandbits(32) << 32) | value
+    return value
+
+
+def dp_operands(fmt, rows, rng, spicy):
+    a_exp, b_exp, spread = dp_scale(fmt, rng)
+    c_exp = a_exp + b_exp
+
+    def word(centre):
+        return dp_word(fmt, rng, dp_value(fmt, rng, centre, spread, spicy))
+
+    a_rows = [pack_words([word(a_exp) for _ in range(8)], 64) for _ in range(rows)]
+    b_beats = [pack_words([word(b_exp) for _ in range(8)], 64) for _ in range(4)]
+    c_rows = [pack_words([word(c_exp) for _ in range(4)], 64) for _ in range(rows)]
     return a_rows, b_beats, c_rows
 
 
@@ -418,23 +471,48 @@ def random_stream(seed, count, formats, c_zero_rate=0.2, rows=None):
 
 
 # Protocol error stream
-def proto_items(seed):
+LP_ILLEGAL = (
+    (1 << 7, fp.FMT_BF16, 0, "illegal, reserved bit 7"),
+    (0, 5, 0, "illegal, format 5"),
+    (0, fp.FMT_FP64, 1, "illegal, binary64 format in the LP build"),
+    (1 << 13, fp.FMT_INT8, 1, "illegal, reserved bit 13"),
+    (1 << 40, fp.FMT_E4M3, 0, "illegal, reserved bit 40"),
+    (0, 0xF, 0, "illegal, format 15"),
+)
+
+DP_ILLEGAL = (
+    (1 << 7, fp.FMT_FP64, 0, "illegal, reserved bit 7"),
+    (0, fp.FMT_BF16, 0, "illegal, BF16 format in the DP build"),
+    (0, fp.FMT_INT8, 1, "illegal, INT8 format in the DP build"),
+    (1 << 13, fp.FMT_FP32, 1, "illegal, reserved bit 13"),
+    (1 << 40, fp.FMT_FP64, 0, "illegal, reserved bit 40"),
+    (0, 10, 0, "illegal, format 10"),
+    (0, 0xF, 0, "illegal, format 15"),
+)
+
+
+def proto_items(seed, geometry=None):
+    geometry = geometry or model.Geometry()
+    dp = geometry.variant == model.VARIANT_DP
+    main_fmt = fp.FMT_FP64 if dp else fp.FMT_BF16
+    b_count = geometry.b_beats
     rng = random.Random(seed)
     tags = TagCounter(0x40)
     items = []
 
     def good(count=1, rows=None):
         for _ in range(count):
-            items.append(good_item(rng, fp.FMT_BF16, rows or rng.randint(1, 4), tags.next(), int(rng.random() < 0.2)))
+            fmt = rng.choice(fp.DP_FORMATS) if dp else fp.FMT_BF16
+            items.append(good_item(rng, fmt, rows or rng.randint(1, 4), tags.next(), int(rng.random() < 0.2)))
 
     def sized(port, tag, item, beats):
-        a_rows, b_beats, c_rows = random_operands(fp.FMT_BF16, 8, rng, False)
+        a_rows, b_beats, c_rows = random_operands(main_fmt, 8, rng, False)
         source = {"a": a_rows, "b": b_beats + b_beats, "c": c_rows}[port]
-        rows = (source * 2)[:beats]
+        rows = (source * 4)[:beats]
         item.add_packet(port, tag, rows)
 
     def operands(item, tag, rows, c_zero, skip=()):
-        for port, count in (("a", rows), ("b", 8), ("c", 0 if c_zero else rows)):
+        for port, count in (("a", rows), ("b", b_count), ("c", 0 if c_zero else rows)):
             if port in skip or count == 0:
                 continue
             sized(port, tag, item, count)
@@ -442,14 +520,7 @@ def proto_items(seed):
     good(2)
 
     # Illegal commands
-    for extra, fmt, c_zero, comment in (
-        (1 << 7, fp.FMT_BF16, 0, "illegal, reserved bit 7"),
-        (0, 5, 0, "illegal, format 5"),
-        (0, fp.FMT_FP64, 1, "illegal, binary64 format in the LP build"),
-        (1 << 13, fp.FMT_INT8, 1, "illegal, reserved bit 13"),
-        (1 << 40, fp.FMT_E4M3, 0, "illegal, reserved bit 40"),
-        (0, 0xF, 0, "illegal, format 15"),
-    ):
+    for extra, fmt, c_zero, comment in DP_ILLEGAL if dp else LP_ILLEGAL:
         tag = tags.next()
         rows = rng.randint(1, 4)
         item = Item(model.encode_command(fmt, rows, tag, c_zero=c_zero, extra=extra), comment)
@@ -462,9 +533,9 @@ def proto_items(seed):
         for kind in ("short", "long"):
             tag = tags.next()
             rows = rng.randint(2, 6) if port != "b" else rng.randint(1, 4)
-            count = 8 if port == "b" else rows
+            count = b_count if port == "b" else rows
             beats = rng.randint(1, count - 1) if kind == "short" else count + rng.randint(1, 3)
-            item = Item(model.encode_command(fp.FMT_BF16, rows, tag), f"{port} {kind}, {beats} beats of {count}")
+            item = Item(model.encode_command(main_fmt, rows, tag), f"{port} {kind}, {beats} beats of {count}")
             operands(item, tag, rows, 0, skip=(port,))
             sized(port, tag, item, beats)
             items.append(item)
@@ -472,7 +543,7 @@ def proto_items(seed):
 
     # Long packet of one beat with M = 1
     tag = tags.next()
-    item = Item(model.encode_command(fp.FMT_BF16, 1, tag), "a long, 2 beats of 1")
+    item = Item(model.encode_command(main_fmt, 1, tag), "a long, 2 beats of 1")
     operands(item, tag, 1, 0, skip=("a",))
     sized("a", tag, item, 2)
     items.append(item)
@@ -481,7 +552,7 @@ def proto_items(seed):
     # C packet sent for a c_zero command
     for rows in (2, 5):
         tag = tags.next()
-        item = Item(model.encode_command(fp.FMT_BF16, rows, tag, c_zero=1), "stray c packet with a c_zero command")
+        item = Item(model.encode_command(main_fmt, rows, tag, c_zero=1), "stray c packet with a c_zero command")
         operands(item, tag, rows, 1)
         sized("c", tag, item, rows)
         items.append(item)
@@ -493,7 +564,7 @@ def proto_items(seed):
         rows = rng.randint(1, 4)
         stray_tid = tag ^ 0x80
         stray_beats = rng.randint(1, 9)
-        item = Item(model.encode_command(fp.FMT_BF16, rows, tag), f"{port} stray, tid {stray_tid:02x}")
+        item = Item(model.encode_command(main_fmt, rows, tag), f"{port} stray, tid {stray_tid:02x}")
         sized(port, stray_tid, item, stray_beats)
         operands(item, tag, rows, 0)
         items.append(item)
@@ -501,12 +572,12 @@ def proto_items(seed):
 
     # Errors back to back
     tag = tags.next()
-    item = Item(model.encode_command(fp.FMT_BF16, 3, tag, extra=1 << 7), "illegal and a short")
+    item = Item(model.encode_command(main_fmt, 3, tag, extra=1 << 7), "illegal and a short")
     operands(item, tag, 3, 0, skip=("a",))
     sized("a", tag, item, 1)
     items.append(item)
     tag = tags.next()
-    item = Item(model.encode_command(fp.FMT_BF16, 2, tag), "b long after a short")
+    item = Item(model.encode_command(main_fmt, 2, tag), "b long after a short")
     operands(item, tag, 2, 0, skip=("b",))
     sized("b", tag, item, 10)
     items.append(item)
@@ -518,6 +589,8 @@ def proto_items(seed):
 def parse_value(fmt, text, is_c):
     """Bits of a value written in a case file."""
     text = text.lower()
+    if fmt in fp.DP_FORMATS:
+        return parse_float(DP_FORMS[fmt], text)
     width = 32 if is_c else fp.ELEM_WIDTH[fmt]
     if text.lstrip("-").startswith("0x"):
         bits = int(text.lstrip("-"), 16) & ((1 << width) - 1)
@@ -525,7 +598,13 @@ def parse_value(fmt, text, is_c):
     if fmt == fp.FMT_INT8:
         value = int(text, 0)
         return value & (0xFFFFFFFF if is_c else 0xFF)
-    form = fp.FP32_FORMAT if is_c else fp.ELEM_FORMATS[fmt]
+    return parse_float(fp.FP32_FORMAT if is_c else fp.ELEM_FORMATS[fmt], text)
+
+
+def parse_float(form, text):
+    if text.lstrip("-").startswith("0x"):
+        bits = int(text.lstrip("-"), 16) & form.mask
+        return bits | (1 << (form.width - 1)) if text.startswith("-") else bits
     sign = 1 if text.startswith("-") else 0
     name = text.lstrip("+-")
     if name == "inf":
@@ -581,15 +660,18 @@ def index_range(text, limit):
 
 
 class CaseInstr:
-    def __init__(self, label, fmt, rows, modes, rng):
+    def __init__(self, label, fmt, rows, modes, rng, high=0):
         self.label = label
         self.fmt = fmt
         self.rows = rows
         self.modes = modes
-        self.per = 32 // fp.ELEM_WIDTH[fmt]
+        self.dp = fmt in fp.DP_FORMATS
+        self.lanes = 4 if self.dp else 16
+        self.per = 1 if self.dp else 32 // fp.ELEM_WIDTH[fmt]
+        self.high = high
         self.a = [[[0] * self.per for _ in range(8)] for _ in range(rows)]
-        self.b = [[[0] * self.per for _ in range(16)] for _ in range(8)]
-        self.c = [[0] * 16 for _ in range(rows)]
+        self.b = [[[0] * self.per for _ in range(self.lanes)] for _ in range(8)]
+        self.c = [[0] * self.lanes for _ in range(rows)]
         self.rng = rng
 
     def fill(self, target, text):
@@ -598,6 +680,8 @@ class CaseInstr:
                 elems[index] = self.value(text, is_c)
 
     def value(self, text, is_c):
+        if text == "random" and self.dp:
+            return dp_value(self.fmt, self.rng, 0, 4, False)
         if text == "random":
             if is_c:
                 return lp_c_value(self.fmt, self.rng, False)
@@ -608,7 +692,7 @@ class CaseInstr:
         """Element lists selected by row, stage and lane."""
         rows = index_range(where.get("row", "*"), self.rows)
         stages = index_range(where.get("stage", "*"), 8)
-        lanes = index_range(where.get("lane", "*"), 16)
+        lanes = index_range(where.get("lane", "*"), self.lanes)
         if target == "a":
             return [(self.a[r][s], False) for r in rows for s in stages]
         if target == "b":
@@ -617,7 +701,7 @@ class CaseInstr:
 
     def set(self, target, where, text):
         elems = index_range(where.get("elem", "*"), self.per)
-        lanes = index_range(where.get("lane", "*"), 16)
+        lanes = index_range(where.get("lane", "*"), self.lanes)
         for cell, is_c in self.cells(target, where):
             for index in lanes if is_c else elems:
                 cell[index] = self.value(text, is_c)
@@ -625,10 +709,26 @@ class CaseInstr:
     def join(self, elems):
         return fp.join_dword(self.fmt, elems)
 
+    def dp_item(self, item, tag, c_zero):
+        def word(value):
+            return (self.high << 32) | value if self.fmt == fp.FMT_FP32 else value
+
+        item.add_packet("a", tag, [pack_words([word(e[0]) for e in row], 64) for row in self.a])
+        beats = []
+        for beat in range(4):
+            values = [word(e[0]) for e in self.b[2 * beat] + self.b[2 * beat + 1]]
+            beats.append(pack_words(values, 64))
+        item.add_packet("b", tag, beats)
+        if not c_zero:
+            item.add_packet("c", tag, [pack_words([word(v) for v in row], 64) for row in self.c])
+        return item
+
     def item(self, tag):
         modes = {name: 1 for name in self.modes}
         word = model.encode_command(self.fmt, self.rows, tag, **modes)
         item = Item(word, self.label)
+        if self.dp:
+            return self.dp_item(item, tag, modes.get("c_zero"))
         join = self.join
         item.add_packet("a", tag, [pack_words([join(e) for e in row], 32) for row in self.a])
         item.add_packet("b", tag, [pack_words([join(e) for e in beat], 32) for beat in self.b])
@@ -658,7 +758,9 @@ def parse_cases(path, seed):
                     for mode in modes:
                         if mode not in MODE_NAMES:
                             raise ValueError(f"unknown mode {mode}")
-                    current = CaseInstr(line[1], fp.FMT_CODES[opts.get("fmt", "bf16")], int(opts.get("rows", "1")), modes, rng)
+                    fmt = fp.FMT_CODES[opts.get("fmt", "bf16")]
+                    high = int(opts.get("high", "0"), 16)
+                    current = CaseInstr(line[1], fmt, int(opts.get("rows", "1")), modes, rng, high)
                     instrs.append(current)
                 elif keyword == "fill":
                     current.fill(line[1], line[2])
@@ -722,10 +824,28 @@ def top_items(test, seed):
         return random_stream(seed + 4000, 100, [fp.FMT_BF16])
     if test == "rate":
         return random_stream(seed + 5000, 1000, [fp.FMT_BF16], c_zero_rate=0.0, rows=8)
+    dp_formats = list(fp.DP_FORMATS)
+    if test == "dp_directed":
+        return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "dp_directed.txt"), seed)
+    if test == "dp_random":
+        return random_stream(seed + 6000, 200, dp_formats)
+    if test == "dp_stall":
+        return random_stream(seed + 7000, 150, dp_formats)
+    if test == "dp_proto_errors":
+        return proto_items(seed + 8000, model.Geometry(model.VARIANT_DP))
+    if test == "dp_reset_traffic":
+        return random_stream(seed + 9000, 100, dp_formats)
+    if test == "dp_rate":
+        return random_stream(seed + 10000, 1000, [fp.FMT_FP64], c_zero_rate=0.0, rows=8)
     raise SystemExit(f"unknown test {test}")
 
 
 TOP_TESTS = ("bf16_directed", "bf16_random", "bf16_stall", "fmt_random", "proto_errors", "reset_traffic", "rate")
+DP_TESTS = ("dp_directed", "dp_random", "dp_stall", "dp_proto_errors", "dp_reset_traffic", "dp_rate")
+
+
+def geometry_of(test):
+    return model.Geometry(model.VARIANT_DP if test in DP_TESTS else model.VARIANT_LP)
 
 
 def write_lines(path, lines):
@@ -743,7 +863,7 @@ def main(argv=None):
     cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "mixed"], default="mixed")
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
-    top.add_argument("--test", choices=TOP_TESTS, required=True)
+    top.add_argument("--test", choices=TOP_TESTS + DP_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     args = parser.parse_args(argv)
@@ -751,7 +871,7 @@ def main(argv=None):
     if args.command == "cell":
         write_lines(args.out, cell_vectors(args.fmt, args.seed, args.count))
     else:
-        write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed)))
+        write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed), geometry_of(args.test)))
     return 0
 
 

@@ -3,23 +3,35 @@
 module erm_tb_fault
   import erm_tb_pkg::*;
 #(
-    parameter int STAGES = 8,
-    parameter int LANES  = 16
+    parameter int VARIANT = 0,
+    parameter int STAGES  = 8,
+    parameter int LANES   = 16
 ) (
     input logic   clk,
     input logic   rst_n,
     input longint cycle
 );
 
-  localparam int A_SLICE_W = 32;
-  localparam int A_W = 256;
+  localparam bit DP = VARIANT == ERM_VARIANT_DP;
+  localparam int LANE_W = DP ? 64 : 32;
+  localparam int LANE_PAR_W = LANE_W / 8;
+  localparam int A_SLICE_W = LANE_W;
+  localparam int A_W = DP ? ERM_A_W_DP : ERM_A_W_LP;
   localparam int SKEW = ERM_L;
   localparam int LOG_DEPTH = 64;
   localparam int DETECT_LIMIT = 100;
   localparam int REPLAY_LIMIT = 48;
-  localparam int EXPECTED_LATENCY = 42;
-  localparam int FIRST_PFLAGS = ERM_STEP_P0 + 1;
-  localparam int OUT_STEP = ERM_STEP_P3 + 1;
+  // Steps M0 to P3 of a stage, three multiplier steps in DP
+  localparam int M_LAT = DP ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam int STEP_P0 = M_LAT;
+  localparam int STEP_P3 = M_LAT + ERM_L - 1;
+  localparam int FIRST_PFLAGS = STEP_P0 + 1;
+  localparam int OUT_STEP = STEP_P3 + 1;
+  // Held B store halves, lanes 0 to LANES/2-1 in the low half
+  localparam int HALF_LANES = LANES / 2;
+  // No DP cell result register is named here, so the DP build skips the
+  // stage partial target and rotates over the other six
+  localparam int LIVE_KINDS = DP ? 6 : 7;
   localparam int CHECKER_QUIET = 64;
   localparam int HOLD_LIMIT = 2000;
 
@@ -70,15 +82,16 @@ module erm_tb_fault
   // Issue log, indexed by period modulo its depth
   longint                 tick;
   longint                 last_restart;
+  longint                 sideband_hit;
   logic                   log_valid       [LOG_DEPTH];
   logic   [          3:0] log_slot        [LOG_DEPTH];
   logic   [          2:0] log_row         [LOG_DEPTH];
   logic   [          7:0] log_tag         [LOG_DEPTH];
 
   // Design signals sampled in the middle of each period
-  logic   [ ERM_SB_W-1:0] sb_skew         [   STAGES] [         SKEW];
+  logic   [ ERM_SB_W-1:0] sb_skew         [   STAGES] [     SKEW];
   logic   [ ERM_SB_W-1:0] sb_in           [   STAGES];
-  logic   [ERM_CTL_W-1:0] ctl_step        [   STAGES] [1:ERM_STEP_P3];
+  logic   [ERM_CTL_W-1:0] ctl_step        [   STAGES] [1:STEP_P3];
   logic                   out_valid       [   STAGES];
 
   // Results
@@ -203,6 +216,7 @@ module erm_tb_fault
     errors = 0;
     tick = 0;
     last_restart = -1000;
+    sideband_hit = -1;
     served = 0;
     latency_worst = 0;
     latency_count = 0;
@@ -262,7 +276,7 @@ module erm_tb_fault
         assign sb_skew[stage_g][pos_g] =
             erm_tb_top.u_dpas.g_stage[stage_g].u_stage.stg_sb_skew_q[pos_g];
       end
-      for (genvar step_g = 1; step_g <= ERM_STEP_P3; step_g++) begin : g_ctl
+      for (genvar step_g = 1; step_g <= STEP_P3; step_g++) begin : g_ctl
         assign ctl_step[stage_g][step_g] =
             erm_tb_top.u_dpas.g_stage[stage_g].u_stage.stg_ctl_q[step_g];
       end
@@ -298,7 +312,8 @@ module erm_tb_fault
               served++;
             end
             K_BANK: begin
-              index = req.parity ? req.lane * 4 + req.bit_index : req.lane * 32 + req.bit_index;
+              index = req.parity ? req.lane * LANE_PAR_W + req.bit_index :
+                  req.lane * LANE_W + req.bit_index;
               case ({
                 req.bank[0], req.parity
               })
@@ -358,15 +373,16 @@ module erm_tb_fault
         end
       end
 
-      // Held B store entries, lanes 0 to 7 in the low half, data then parity
+      // Held B store entries, data then parity
       for (genvar half_g = 0; half_g < 2; half_g++) begin : g_half
         for (genvar slot_g = 0; slot_g < ERM_SLOTS; slot_g++) begin : g_slot
           always @(access_ev) begin
             int index;
-            if (req.stage == stage_g && req.kind == K_STORE && req.lane / 8 == half_g &&
+            if (req.stage == stage_g && req.kind == K_STORE && req.lane / HALF_LANES == half_g &&
                 req.slot == slot_g) begin
-              index = req.parity ? 8 * 32 + (req.lane % 8) * 4 + req.bit_index :
-                  (req.lane % 8) * 32 + req.bit_index;
+              index = req.parity ?
+                  HALF_LANES * LANE_W + (req.lane % HALF_LANES) * LANE_PAR_W + req.bit_index :
+                  (req.lane % HALF_LANES) * LANE_W + req.bit_index;
               if (req_op == OP_FLIP)
                 erm_tb_top.u_dpas.g_stage[stage_g].u_bhold.g_half[half_g].g_slot[slot_g]
                     .bh_entry_q[index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_bhold.g_half[half_g]
@@ -379,26 +395,28 @@ module erm_tb_fault
         end
       end
 
-      // Cell result registers, one block per lane
-      for (lane_g = 0; lane_g < LANES; lane_g++) begin : g_lane
-        always @(access_ev) begin
-          if (req.stage == stage_g && req.kind == K_PART && req.lane == lane_g) begin
-            if (req.parity) begin
-              if (req_op == OP_FLIP)
-                erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell.u_round
-                    .rnd_rpar_out[req.bit_index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp
-                    .g_lane[lane_g].u_cell.u_round.rnd_rpar_out[req.bit_index];
-              served_value = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell
-                  .u_round.rnd_rpar_out[req.bit_index];
-            end else begin
-              if (req_op == OP_FLIP)
-                erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell.u_round
-                    .rnd_r_out[req.bit_index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp
-                    .g_lane[lane_g].u_cell.u_round.rnd_r_out[req.bit_index];
-              served_value = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell
-                  .u_round.rnd_r_out[req.bit_index];
+      // Cell result registers of the LP lanes, one block per lane
+      if (!DP) begin : g_lp_cells
+        for (lane_g = 0; lane_g < LANES; lane_g++) begin : g_lane
+          always @(access_ev) begin
+            if (req.stage == stage_g && req.kind == K_PART && req.lane == lane_g) begin
+              if (req.parity) begin
+                if (req_op == OP_FLIP)
+                  erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell.u_round
+                      .rnd_rpar_out[req.bit_index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp
+                      .g_lane[lane_g].u_cell.u_round.rnd_rpar_out[req.bit_index];
+                served_value = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell
+                    .u_round.rnd_rpar_out[req.bit_index];
+              end else begin
+                if (req_op == OP_FLIP)
+                  erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell.u_round
+                      .rnd_r_out[req.bit_index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp
+                      .g_lane[lane_g].u_cell.u_round.rnd_r_out[req.bit_index];
+                served_value = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell
+                    .u_round.rnd_r_out[req.bit_index];
+              end
+              served++;
             end
-            served++;
           end
         end
       end
@@ -417,7 +435,8 @@ module erm_tb_fault
       served_value = erm_tb_top.u_dpas.u_stage_buf.u_a_ram.ram_mem[req.pos][index];
       served++;
     end else if (req.kind == K_HOLD_C) begin
-      index = req.parity ? LANES * 32 + req.lane * 4 + req.bit_index : req.lane * 32 + req.bit_index;
+      index = req.parity ? LANES * LANE_W + req.lane * LANE_PAR_W + req.bit_index :
+          req.lane * LANE_W + req.bit_index;
       if (req_op == OP_FLIP)
         erm_tb_top.u_dpas.u_stage_buf.u_c_ram.ram_mem[req.pos][index] =
             ~erm_tb_top.u_dpas.u_stage_buf.u_c_ram.ram_mem[req.pos][index];
@@ -476,7 +495,7 @@ module erm_tb_fault
     flip.pos = pick(0, SKEW - 1);
     flip.lane = pick(0, LANES - 1);
     flip.parity = pick(0, 8) == 0;
-    flip.bit_index = flip.parity ? pick(0, 3) : pick(0, 31);
+    flip.bit_index = flip.parity ? pick(0, LANE_PAR_W - 1) : pick(0, LANE_W - 1);
     case (kind)
       K_ASKEW: begin
         flip.stage = pick(0, STAGES - 2);
@@ -544,8 +563,11 @@ module erm_tb_fault
     end
     if (!valid) return 1'b0;
     sb = (flip.kind == K_BANK) ? sb_in[flip.stage] : sb_skew[flip.stage][flip.pos];
+    // The copy whose sideband we flipped carries the flip on to the later
+    // stages, so it is no target and no error
     if (flip.kind inside {K_ASKEW, K_SBDATA, K_SBVALID, K_SBSLOT, K_BANK} &&
         (int'(sb[ERM_SB_SLOT_LSB+:ERM_SLOT_W]) != slot || int'(sb[ERM_SB_ROW_LSB+:ERM_ROW_W]) != row)) begin
+      if (issued == sideband_hit) return 1'b0;
       fail($sformatf(
            "sideband names slot %0d row %0d at the target, issue log slot %0d row %0d",
            sb[ERM_SB_SLOT_LSB+:ERM_SLOT_W],
@@ -625,6 +647,7 @@ module erm_tb_fault
                 flip
             )))) begin
           flip_now(flip, ok);
+          if (kind inside {K_SBDATA, K_SBVALID, K_SBSLOT}) sideband_hit = flip.issued;
           injected[kind]++;
           return;
         end
@@ -877,8 +900,9 @@ module erm_tb_fault
           address = int'(erm_tb_top.u_dpas.u_stage_buf.sbuf_c_waddr);
         end
         default: begin
+          // A DP beat b fills stages 2b and 2b+1
           written = erm_tb_top.u_dpas.sbuf_bwr_valid &&
-              int'(erm_tb_top.u_dpas.sbuf_bwr_beat) == flip.stage;
+              int'(erm_tb_top.u_dpas.sbuf_bwr_beat) == (DP ? flip.stage / 2 : flip.stage);
           address = 8 * int'(erm_tb_top.u_dpas.sbuf_bwr_slot);
         end
       endcase
@@ -905,6 +929,17 @@ module erm_tb_fault
     end
     fail($sformatf("no write seen for a %s flip", kind_name(kind)));
   endtask
+
+  // Target kinds of live rows in rotation order
+  function automatic int live_kind(int index);
+    if (DP && index >= int'(K_PART)) return index + 1;
+    return index;
+  endfunction
+
+  // Stored operand kinds: A hold RAM, C hold RAM, held B store
+  function automatic int hold_kind(int index);
+    return int'(K_HOLD_A) + index;
+  endfunction
 
   task automatic checkers_on();
     repeat (CHECKER_QUIET) @(posedge clk);

@@ -47,19 +47,28 @@ package erm_tb_pkg;
     return cmd[ERM_CMD_CZERO_BIT];
   endfunction
 
-  // Legal in the LP build: no reserved bit and one of the five LP formats
-  function automatic bit cmd_illegal(logic [63:0] cmd);
-    return ((cmd & ERM_CMD_RSVD_MASK) != 64'd0) || (cmd_fmt(cmd) > ERM_FMT_INT8);
+  // Legal: no reserved bit and a format of the build
+  function automatic bit cmd_illegal(logic [63:0] cmd, int variant);
+    bit known_fmt;
+    if (variant == ERM_VARIANT_DP)
+      known_fmt = cmd_fmt(cmd) == ERM_FMT_FP64 || cmd_fmt(cmd) == ERM_FMT_FP32;
+    else known_fmt = cmd_fmt(cmd) <= ERM_FMT_INT8;
+    return ((cmd & ERM_CMD_RSVD_MASK) != 64'd0) || !known_fmt;
   endfunction
 
   class tb_vectors;
+    int         variant;
     string      name;
-    tb_instr_t  instr  [$];
-    tb_beat_t   a_beats[$];
-    tb_beat_t   b_beats[$];
-    tb_beat_t   c_beats[$];
-    tb_result_t r_beats[$];
+    tb_instr_t  instr   [$];
+    tb_beat_t   a_beats [$];
+    tb_beat_t   b_beats [$];
+    tb_beat_t   c_beats [$];
+    tb_result_t r_beats [$];
     int         errors;
+
+    function new(int variant_value);
+      variant = variant_value;
+    endfunction
 
     function void complain(string path, int line_no, string text);
       $display("ERROR: %s:%0d: %s", path, line_no, text);
@@ -169,7 +178,7 @@ package erm_tb_pkg;
       foreach (instr[i]) begin
         case (port)
           0: want.push_back(cmd_rows(instr[i].cmd));
-          1: want.push_back(ERM_B_BEATS_LP);
+          1: want.push_back((variant == ERM_VARIANT_DP) ? ERM_B_BEATS_DP : ERM_B_BEATS_LP);
           default: if (!cmd_czero(instr[i].cmd)) want.push_back(cmd_rows(instr[i].cmd));
         endcase
       end
@@ -228,7 +237,7 @@ package erm_tb_pkg;
       logic [ERM_PE_W-1:0] bits;
       bits = '0;
       foreach (instr[i]) begin
-        if (cmd_illegal(instr[i].cmd)) bits[ERM_PE_ILLEGAL] = 1'b1;
+        if (cmd_illegal(instr[i].cmd, variant)) bits[ERM_PE_ILLEGAL] = 1'b1;
       end
       bits |= port_errors(0, ERM_PE_A_SHORT, ERM_PE_A_LONG, ERM_PE_A_STRAY);
       bits |= port_errors(1, ERM_PE_B_SHORT, ERM_PE_B_LONG, ERM_PE_B_STRAY);

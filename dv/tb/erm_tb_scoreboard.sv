@@ -4,6 +4,7 @@ module erm_tb_scoreboard
   import erm_tb_pkg::*;
 #(
     parameter int LANES = 16,
+    parameter int LANE_W = 32,
     parameter int REPORT_LIMIT = 8
 ) (
     input logic           clk,
@@ -35,7 +36,7 @@ module erm_tb_scoreboard
   function automatic logic [511:0] unused_lanes();
     logic [511:0] mask;
     mask = '0;
-    for (int lane = LANES; lane < 16; lane++) mask[32*lane+:32] = '1;
+    for (int lane = LANES; lane < 512 / LANE_W; lane++) mask[LANE_W*lane+:LANE_W] = '1;
     return mask;
   endfunction
 
@@ -79,9 +80,9 @@ module erm_tb_scoreboard
       );
     shown = 0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (data[32*lane+:32] !== exp_beat.data[32*lane+:32] && shown < 4) begin
-        $display("  lane %0d expected %h seen %h", lane, exp_beat.data[32*lane+:32],
-                 data[32*lane+:32]);
+      if (data[LANE_W*lane+:LANE_W] !== exp_beat.data[LANE_W*lane+:LANE_W] && shown < 4) begin
+        $display("  lane %0d expected %h seen %h", lane, exp_beat.data[LANE_W*lane+:LANE_W],
+                 data[LANE_W*lane+:LANE_W]);
         shown++;
       end
     end

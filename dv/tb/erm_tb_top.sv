@@ -1,12 +1,24 @@
-// Ermine-DPAS LP top-level testbench, test chosen by +mode and +vec
+// Ermine-DPAS top-level testbench of either build, test chosen by +mode and +vec
 
-module erm_tb_top;
-
+module erm_tb_top
   import erm_tb_pkg::*;
+#(
+    parameter int VARIANT = 0,
+    parameter int LANES   = 16
+);
 
-  localparam int LANES = 16;
+  localparam bit DP = VARIANT == ERM_VARIANT_DP;
   localparam int STAGES = 8;
-  localparam int PEAK_MACS = LANES * STAGES * 2;
+  localparam int A_W = DP ? ERM_A_W_DP : ERM_A_W_LP;
+  localparam int C_W = DP ? ERM_C_W_DP : ERM_C_W_LP;
+  localparam int LANE_W = DP ? 64 : 32;
+  localparam int B_BEATS = DP ? ERM_B_BEATS_DP : ERM_B_BEATS_LP;
+  // A BF16 dword holds two products, a DP lane one FMA
+  localparam int PEAK_OPS = LANES * STAGES * (DP ? 1 : 2);
+  localparam logic [3:0] RATE_FMT = DP ? ERM_FMT_FP64 : ERM_FMT_BF16;
+  localparam logic [31:0] CONFIG_VALUE = {
+    4'd0, 4'(ERM_SLOTS), 4'd0, 4'(STAGES), 3'd0, 5'(LANES), 6'd0, 2'(VARIANT)
+  };
   localparam int RESET_CYCLES = 6;
   localparam int DRAIN_CYCLES = 64;
   localparam int RESET_SEARCH = 400;
@@ -40,47 +52,47 @@ module erm_tb_top;
   end
 
   // Block ports
-  logic         s_cmd_valid;
-  logic         s_cmd_ready;
-  logic [ 63:0] s_cmd_data;
-  logic         s_a_tvalid;
-  logic         s_a_tready;
-  logic [255:0] s_a_tdata;
-  logic         s_a_tlast;
-  logic [  7:0] s_a_tid;
-  logic         s_b_tvalid;
-  logic         s_b_tready;
-  logic [511:0] s_b_tdata;
-  logic         s_b_tlast;
-  logic [  7:0] s_b_tid;
-  logic         s_c_tvalid;
-  logic         s_c_tready;
-  logic [511:0] s_c_tdata;
-  logic         s_c_tlast;
-  logic [  7:0] s_c_tid;
-  logic         m_r_tvalid;
-  logic         m_r_tready;
-  logic [511:0] m_r_tdata;
-  logic [ 15:0] m_r_tuser;
-  logic         m_r_tlast;
-  logic         psel;
-  logic         penable;
-  logic         pwrite;
-  logic [ 11:0] paddr;
-  logic [ 31:0] pwdata;
-  logic [  3:0] pstrb;
-  logic [  2:0] pprot;
-  logic [ 31:0] prdata;
-  logic         pready;
-  logic         pslverr;
-  logic         irq;
+  logic           s_cmd_valid;
+  logic           s_cmd_ready;
+  logic [   63:0] s_cmd_data;
+  logic           s_a_tvalid;
+  logic           s_a_tready;
+  logic [A_W-1:0] s_a_tdata;
+  logic           s_a_tlast;
+  logic [    7:0] s_a_tid;
+  logic           s_b_tvalid;
+  logic           s_b_tready;
+  logic [  511:0] s_b_tdata;
+  logic           s_b_tlast;
+  logic [    7:0] s_b_tid;
+  logic           s_c_tvalid;
+  logic           s_c_tready;
+  logic [C_W-1:0] s_c_tdata;
+  logic           s_c_tlast;
+  logic [    7:0] s_c_tid;
+  logic           m_r_tvalid;
+  logic           m_r_tready;
+  logic [  511:0] m_r_tdata;
+  logic [   15:0] m_r_tuser;
+  logic           m_r_tlast;
+  logic           psel;
+  logic           penable;
+  logic           pwrite;
+  logic [   11:0] paddr;
+  logic [   31:0] pwdata;
+  logic [    3:0] pstrb;
+  logic [    2:0] pprot;
+  logic [   31:0] prdata;
+  logic           pready;
+  logic           pslverr;
+  logic           irq;
 
   // The command port has no TLAST or TID
-  logic         cmd_last_unused;
-  logic [  7:0] cmd_tid_unused;
+  logic           cmd_last_unused;
+  logic [    7:0] cmd_tid_unused;
 
   erm_dpas #(
-      .VARIANT(ERM_VARIANT_LP),
+      .VARIANT(VARIANT),
       .LANES  (LANES),
       .STAGES (STAGES)
   ) u_dpas (
@@ -138,7 +150,7 @@ module erm_tb_top;
   );
 
   erm_tb_feeder #(
-      .W      (256),
+      .W      (A_W),
       .PORT_ID(1)
   ) u_feed_a (
       .clk  (clk),
@@ -166,7 +178,7 @@ module erm_tb_top;
   );
 
   erm_tb_feeder #(
-      .W      (512),
+      .W      (C_W),
       .PORT_ID(3)
   ) u_feed_c (
       .clk  (clk),
@@ -191,7 +203,8 @@ module erm_tb_top;
   );
 
   erm_tb_scoreboard #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .LANE_W(LANE_W)
   ) u_scoreboard (
       .clk  (clk),
       .rst_n(rst_n),
@@ -219,8 +232,9 @@ module erm_tb_top;
   );
 
   erm_tb_fault #(
-      .STAGES(STAGES),
-      .LANES (LANES)
+      .VARIANT(VARIANT),
+      .STAGES (STAGES),
+      .LANES  (LANES)
   ) u_fault (
       .clk  (clk),
       .rst_n(rst_n),
@@ -251,6 +265,7 @@ module erm_tb_top;
   int          resets_done;
   int          resets_mid_packet [3];
   int          resets_mid_result;
+  int          resets_all_open;
 
   function automatic void fail(string text);
     $display("ERROR: cycle %0d: %s", cycle, text);
@@ -452,7 +467,7 @@ module erm_tb_top;
     check_end_registers(vectors.instr.size(), flags_of(0, vectors.instr.size()), proto);
   endtask
 
-  // Back-to-back repeat-8 BF16 at full rate
+  // Back-to-back repeat-8 at full rate, BF16 or binary64
   task automatic run_rate();
     int     bad_instrs;
     longint span;
@@ -460,14 +475,15 @@ module erm_tb_top;
 
     bad_instrs = 0;
     foreach (vectors.instr[i]) begin
-      if (cmd_fmt(vectors.instr[i].cmd) != ERM_FMT_BF16 || cmd_rows(vectors.instr[i].cmd) != 8)
+      if (cmd_fmt(vectors.instr[i].cmd) != RATE_FMT || cmd_rows(vectors.instr[i].cmd) != 8)
         bad_instrs++;
     end
     if (vectors.instr.size() < RATE_INSTRS || bad_instrs != 0) begin
       fail($sformatf(
-           "rate vectors: %0d instructions, %0d not BF16 with M = 8",
+           "rate vectors: %0d instructions, %0d not format %0d with M = 8",
            vectors.instr.size(),
-           bad_instrs
+           bad_instrs,
+           RATE_FMT
            ));
     end
 
@@ -479,8 +495,9 @@ module erm_tb_top;
     span = u_scoreboard.last_beat_cycle - u_feed_cmd.first_handshake + 1;
     rate = 100.0 * real'(u_scoreboard.checked) / real'(span);
     $display("rate: %0d rows in %0d cycles", u_scoreboard.checked, span);
-    $display("MAC rate: %0.2f%% of peak (%0d MACs/cycle)", rate, PEAK_MACS);
-    if (rate < RATE_MIN) fail($sformatf("MAC rate below %0.1f%%", RATE_MIN));
+    $display("%s rate: %0.2f%% of peak (%0d %ss/cycle)", DP ? "FMA" : "MAC", rate, PEAK_OPS,
+             DP ? "FMA" : "MAC");
+    if (rate < RATE_MIN) fail($sformatf("rate below %0.1f%%", RATE_MIN));
     if (u_feed_a.gap_cycles + u_feed_b.gap_cycles + u_feed_c.gap_cycles + u_sink.stall_cycles != 0)
       fail("stalls seen in the rate test");
     check_end_registers(vectors.instr.size(), flags_of(0, vectors.instr.size()), '0);
@@ -494,16 +511,22 @@ module erm_tb_top;
     int          a_before;
     int          waited;
     bit          result_open;
+    bit          any_open;
+    bit          all_open;
 
-    // Prefer a point where an instruction's results are also cut in two
+    // Prefer a point where every operand packet and an instruction's results
+    // are cut in two, then settle for fewer
     waited = 0;
     forever begin
       @(negedge clk);
       if (u_scoreboard.done()) break;
       if (u_scoreboard.next_instr() >= threshold) waited++;
       result_open = u_scoreboard.next != vectors.instr[u_scoreboard.next_instr()].r_first;
-      if (waited > 0 && (u_feed_a.stays_open() || u_feed_b.stays_open() || u_feed_c.stays_open()) &&
-          (result_open || waited > RESET_SEARCH))
+      any_open = u_feed_a.stays_open() || u_feed_b.stays_open() || u_feed_c.stays_open();
+      all_open = u_feed_a.stays_open() && u_feed_b.stays_open() && u_feed_c.stays_open();
+      if (waited > 0 && ((all_open && result_open) ||
+                         (waited > RESET_SEARCH && any_open && result_open) ||
+                         (waited > 2 * RESET_SEARCH && any_open)))
         break;
     end
     if (u_scoreboard.done()) begin
@@ -518,6 +541,7 @@ module erm_tb_top;
     if (u_feed_c.in_packet) resets_mid_packet[2]++;
     if (!(u_feed_a.in_packet || u_feed_b.in_packet || u_feed_c.in_packet))
       fail("no operand packet open at the reset");
+    if (u_feed_a.in_packet && u_feed_b.in_packet && u_feed_c.in_packet) resets_all_open++;
 
     assert_reset(RESET_CYCLES);
     resets_done++;
@@ -585,9 +609,11 @@ module erm_tb_top;
     reset_during_traffic(first_point, resend_from);
     reset_during_traffic(second_point, resend_from);
     wait_traffic();
-    $display("cover: resets %0d, open A/B/C packets %0d/%0d/%0d, open result instructions %0d",
-             resets_done, resets_mid_packet[0], resets_mid_packet[1], resets_mid_packet[2],
-             resets_mid_result);
+    $display(
+        "cover: resets %0d, open A/B/C packets %0d/%0d/%0d, all three open %0d, open result instructions %0d",
+        resets_done, resets_mid_packet[0], resets_mid_packet[1], resets_mid_packet[2],
+        resets_all_open, resets_mid_result);
+    if (resets_all_open == 0) fail("no reset with the A, B and C packets all open");
     check_end_registers(count - resend_from, flags_of(resend_from, count - resend_from), '0);
   endtask
 
@@ -604,7 +630,7 @@ module erm_tb_top;
     // Reset values
     expect_reg(ERM_REG_ID, ERM_ID_VALUE, "reset value");
     expect_reg(ERM_REG_VERSION, ERM_VERSION_VALUE, "reset value");
-    expect_reg(ERM_REG_CONFIG, 32'h0A08_1000, "reset value");
+    expect_reg(ERM_REG_CONFIG, CONFIG_VALUE, "reset value");
     expect_reg(ERM_REG_CTRL, 32'h1, "reset value");
     expect_reg(ERM_REG_STATUS, 32'h1, "reset value");
     expect_reg(ERM_REG_INT_STATUS, 32'h0, "reset value");
@@ -641,7 +667,7 @@ module erm_tb_top;
     u_apb.write(ERM_REG_ERRLOG1, 32'hFFFF_FFFF);
     expect_reg(ERM_REG_ID, ERM_ID_VALUE, "ID after a write");
     expect_reg(ERM_REG_VERSION, ERM_VERSION_VALUE, "VERSION after a write");
-    expect_reg(ERM_REG_CONFIG, 32'h0A08_1000, "CONFIG after a write");
+    expect_reg(ERM_REG_CONFIG, CONFIG_VALUE, "CONFIG after a write");
     expect_reg(ERM_REG_STATUS, 32'h1, "STATUS after a write");
     expect_reg(ERM_REG_ERRLOG1, 32'h0, "ERRLOG1 after a write");
     clear_regs = '{
@@ -734,8 +760,8 @@ module erm_tb_top;
       poisoned.user[ERM_RU_TAG_LSB+:ERM_TAG_W] = 8'hA5;
       u_scoreboard.expect_beat(poisoned, -1, row);
     end
-    for (int slice = 0; slice < ERM_B_BEATS_LP; slice++)
-      u_feed_b.push({slice == ERM_B_BEATS_LP - 1, 8'hA5, {16{32'h4000_0000}}});
+    for (int slice = 0; slice < B_BEATS; slice++)
+      u_feed_b.push({slice == B_BEATS - 1, 8'hA5, {16{32'h4000_0000}}});
     wait_traffic();
 
     // Interrupt follows INT_STATUS & INT_ENABLE
@@ -793,12 +819,14 @@ module erm_tb_top;
     forever begin
       repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
       if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
-      if (hold_mode) u_fault.hold_fault(u_fault.K_HOLD_A + kind % 3);
-      else if (double_mode) u_fault.double_fault(kind, (kind + faults / 7 + 1) % 7);
-      else u_fault.transient(kind);
+      if (hold_mode) u_fault.hold_fault(u_fault.hold_kind(kind % 3));
+      else if (double_mode)
+        u_fault.double_fault(u_fault.live_kind(kind), u_fault.live_kind(
+                             (kind + faults / u_fault.LIVE_KINDS + 1) % u_fault.LIVE_KINDS));
+      else u_fault.transient(u_fault.live_kind(kind));
       u_fault.checkers_on();
       faults++;
-      kind = (kind + 1) % 7;
+      kind = (kind + 1) % u_fault.LIVE_KINDS;
     end
     wait_traffic();
 
@@ -857,6 +885,7 @@ module erm_tb_top;
     resets_done = 0;
     resets_mid_packet = '{0, 0, 0};
     resets_mid_result = 0;
+    resets_all_open = 0;
 
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("vec=%s", vec_path));
@@ -874,10 +903,10 @@ module erm_tb_top;
       stall  = 0;
       rstall = 0;
     end
-    $display("mode %s, vectors %s, seed %0d, stall %0d%%, result stall %0d%%", mode, vec_path,
-             seed, stall, rstall);
+    $display("%s build, mode %s, vectors %s, seed %0d, stall %0d%%, result stall %0d%%",
+             DP ? "DP" : "LP", mode, vec_path, seed, stall, rstall);
 
-    vectors = new();
+    vectors = new(VARIANT);
     status  = vectors.load(vec_path);
     if (status == 0)
       $display(

@@ -1,13 +1,20 @@
-# Top-level testbench: one Verilator binary, one run folder per test
+# Top-level testbench: one Verilator binary per build, one run folder per test
 # Needs BUILD, VERILATOR, VFLAGS and RUN_FLAGS from the including Makefile.
 
-TOP_TESTS := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_mid apb rate \
+TOP_TESTS_LP := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_mid apb rate \
 	fault_transient fault_double fault_hold
+TOP_TESTS_DP := dp_directed dp_random dp_stall dp_proto_errors dp_reset_mid dp_apb dp_rate \
+	dp_fault_transient dp_fault_double dp_fault_hold
+TOP_TESTS := $(TOP_TESTS_LP) $(TOP_TESTS_DP)
 
 TOP_DIR := $(BUILD)/top
+TOP_DIR_DP := $(BUILD)/top_dp
 TOP_BIN := $(TOP_DIR)/obj/erm_tb_top
+TOP_BIN_DP := $(TOP_DIR_DP)/obj/erm_tb_top
 TOP_FILE_LISTS := rtl/erm_dpas_lp.f rtl/sva/erm_dpas_lp_sva.f dv/tb/files.f
-TOP_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/tb/*.sv) $(TOP_FILE_LISTS)
+TOP_FILE_LISTS_DP := rtl/erm_dpas_dp.f rtl/sva/erm_dpas_dp_sva.f dv/tb/files.f
+TOP_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/tb/*.sv) $(TOP_FILE_LISTS) \
+	$(TOP_FILE_LISTS_DP)
 
 # Vector file and plusargs of each test
 TOP_VEC_bf16_directed := bf16_directed
@@ -22,6 +29,17 @@ TOP_VEC_fault_transient := bf16_random
 TOP_VEC_fault_double := bf16_random
 TOP_VEC_fault_hold := bf16_random
 
+TOP_VEC_dp_directed := dp_directed
+TOP_VEC_dp_random := dp_random
+TOP_VEC_dp_stall := dp_stall
+TOP_VEC_dp_proto_errors := dp_proto_errors
+TOP_VEC_dp_reset_mid := dp_reset_traffic
+TOP_VEC_dp_apb := dp_directed
+TOP_VEC_dp_rate := dp_rate
+TOP_VEC_dp_fault_transient := dp_random
+TOP_VEC_dp_fault_double := dp_random
+TOP_VEC_dp_fault_hold := dp_random
+
 TOP_ARGS_bf16_directed := +mode=stream +seed=1 +stall=10 +rstall=10
 TOP_ARGS_bf16_random := +mode=stream +seed=2 +stall=10 +rstall=10
 TOP_ARGS_fmt_random := +mode=stream +seed=3 +stall=10 +rstall=10
@@ -34,9 +52,28 @@ TOP_ARGS_fault_transient := +mode=fault +fault=transient +seed=9 +stall=10 +rsta
 TOP_ARGS_fault_double := +mode=fault +fault=double +seed=10 +stall=10 +rstall=0 +passes=4
 TOP_ARGS_fault_hold := +mode=fault +fault=hold +seed=11 +stall=10 +rstall=0 +passes=4
 
-.PHONY: top-build top-tests $(addprefix top-run-,$(TOP_TESTS))
+TOP_ARGS_dp_directed := +mode=stream +seed=21 +stall=10 +rstall=10
+TOP_ARGS_dp_random := +mode=stream +seed=22 +stall=10 +rstall=10
+TOP_ARGS_dp_stall := +mode=stream +seed=24 +stall=30 +rstall=30
+TOP_ARGS_dp_proto_errors := +mode=proto +seed=25 +stall=10 +rstall=10
+TOP_ARGS_dp_reset_mid := +mode=reset +seed=26 +stall=10 +rstall=10
+TOP_ARGS_dp_apb := +mode=apb +seed=27 +instrs=6
+TOP_ARGS_dp_rate := +mode=rate +seed=28
+TOP_ARGS_dp_fault_transient := +mode=fault +fault=transient +seed=29 +stall=10 +rstall=0 +passes=6
+TOP_ARGS_dp_fault_double := +mode=fault +fault=double +seed=30 +stall=10 +rstall=0 +passes=6
+TOP_ARGS_dp_fault_hold := +mode=fault +fault=hold +seed=31 +stall=10 +rstall=0 +passes=6
 
-top-build: $(TOP_BIN)
+# Binary and run folder of each test
+$(foreach test,$(TOP_TESTS_LP),$(eval TOP_BIN_$(test) := $(TOP_BIN)))
+$(foreach test,$(TOP_TESTS_LP),$(eval TOP_RUN_$(test) := $(TOP_DIR)/$(test)))
+$(foreach test,$(TOP_TESTS_DP),$(eval TOP_BIN_$(test) := $(TOP_BIN_DP)))
+$(foreach test,$(TOP_TESTS_DP),$(eval TOP_RUN_$(test) := $(TOP_DIR_DP)/$(test)))
+
+.PHONY: top-build top-build-lp top-build-dp top-tests $(addprefix top-run-,$(TOP_TESTS))
+
+top-build: top-build-lp top-build-dp
+top-build-lp: $(TOP_BIN)
+top-build-dp: $(TOP_BIN_DP)
 
 $(TOP_BIN): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
@@ -44,12 +81,19 @@ $(TOP_BIN): $(TOP_SOURCES)
 		-Mdir $(TOP_DIR)/obj -o erm_tb_top > $(TOP_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
+# The testbench top takes the build parameters and passes them down
+$(TOP_BIN_DP): $(TOP_SOURCES)
+	@mkdir -p $(TOP_DIR_DP)
+	$(VERILATOR) $(VFLAGS) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) --top-module erm_tb_top \
+		$(DP_PARAMS) -Mdir $(TOP_DIR_DP)/obj -o erm_tb_top > $(TOP_DIR_DP)/build.log 2>&1 \
+		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
+
 # Passes only when the run exits cleanly and its last testbench line is
 # TEST PASSED (Verilator adds its own $finish line after it)
 define TOP_RUN_RULE
-top-run-$(1): top-build $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
-	@mkdir -p $(TOP_DIR)/$(1)
-	@cd $(TOP_DIR)/$(1) && ../obj/erm_tb_top $(RUN_FLAGS) \
+top-run-$(1): $(TOP_BIN_$(1)) $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
+	@mkdir -p $(TOP_RUN_$(1))
+	@cd $(TOP_RUN_$(1)) && ../obj/erm_tb_top $(RUN_FLAGS) \
 		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(1)).vec) $(TOP_ARGS_$(1)) \
 		> run.log 2>&1; status=$$$$?; \
 		grep -v '^- ' run.log | tail -5; \
