@@ -96,7 +96,7 @@ top-run-$(1): $(TOP_BIN_$(1)) $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
 	@cd $(TOP_RUN_$(1)) && ../obj/erm_tb_top $(RUN_FLAGS) \
 		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(1)).vec) $(TOP_ARGS_$(1)) \
 		> run.log 2>&1; status=$$$$?; \
-		grep -v '^- ' run.log | tail -5; \
+		grep -v '^- ' run.log | tail -5; $(SVA_VERDICT); \
 		[ $$$$status -eq 0 ] && [ "$$$$(grep -v '^- ' run.log | tail -1)" = "TEST PASSED" ]
 endef
 
