@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Draw mutant lines with shuf and add them to dv/mutants/mutants.tsv.
 # Usage: dv/mutants/draw.sh [SEED [COUNT]]
-# A later draw needs a new seed and only adds rows.
+# A later draw needs a new seed and only adds rows. DRAW_CONTROL and
+# DRAW_DATAPATH replace a group's file list (empty skips the group), and
+# DRAW_MATCH keeps only candidate lines whose text matches an extended regex.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -18,14 +20,28 @@ datapath="rtl/erm_booth_enc.v rtl/erm_booth_pp.v rtl/erm_csa_32.v
   rtl/erm_align_lp.v rtl/erm_add_lp.v rtl/erm_round_lp.v rtl/erm_lzc.v
   rtl/erm_cell_lp.v rtl/erm_bhold.v"
 
+control=${DRAW_CONTROL-$control}
+datapath=${DRAW_DATAPATH-$datapath}
+match=${DRAW_MATCH:-}
+
 if [ -f "$table" ] && grep -q "^# Draw with seed $seed:" "$table"; then
   echo "draw: seed $seed was drawn already" >&2
   exit 1
 fi
 
+matching() {
+  local entry
+  while read -r entry; do
+    if [ -z "$match" ] || sed -n "${entry##*:}p" "${entry%:*}" | grep -qE "$match"; then
+      echo "$entry"
+    fi
+  done
+}
+
 draw() {
+  [ -n "$1" ] || return 0
   # shellcheck disable=SC2086
-  "$py" dv/mutants/mutate.py candidates $1 |
+  "$py" dv/mutants/mutate.py candidates $1 | matching |
     shuf -n "$count" --random-source=<(yes "$seed")
 }
 

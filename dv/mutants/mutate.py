@@ -37,6 +37,17 @@ UNIT_OF = {
     "rtl/erm_lzc.v": ("datapath", "cell_lp"),
     "rtl/erm_cell_lp.v": ("datapath", "cell_lp"),
     "rtl/erm_bhold.v": ("datapath", "stage_buf"),
+    "rtl/erm_mod3.v": ("datapath", "mul_lp"),
+    "rtl/erm_booth8_enc.v": ("datapath", "mul_dp"),
+    "rtl/erm_booth8_pp.v": ("datapath", "mul_dp"),
+    "rtl/erm_mul_dp.v": ("datapath", "mul_dp"),
+    "rtl/erm_fma_dp_unpack.v": ("datapath", "cell_dp"),
+    "rtl/erm_fma_dp_triple.v": ("datapath", "cell_dp"),
+    "rtl/erm_fma_dp_align.v": ("datapath", "cell_dp"),
+    "rtl/erm_fma_dp_add.v": ("datapath", "cell_dp"),
+    "rtl/erm_fma_dp_norm.v": ("datapath", "cell_dp"),
+    "rtl/erm_fma_dp_round.v": ("datapath", "cell_dp"),
+    "rtl/erm_cell_dp.v": ("datapath", "cell_dp"),
 }
 
 MAX_WAIVERS = 2
