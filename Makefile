@@ -40,6 +40,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/model/model.mk
 -include dv/tb/top.mk
 -include dv/mutants/mutants.mk
+-include syn/synth.mk
 
 # Lint of both shipped builds
 lint: lint-verilator lint-slang

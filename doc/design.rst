@@ -27,8 +27,8 @@ Units
      - Command queue, decode, slots, operand fill pointers, credits, issue,
        segments and preload marks, restart, retire
    * - ``erm_stage_buf``
-     - Operand skid buffers, byte parity, TID and TLAST framing, A and C hold
-       RAMs, routing of B beats
+     - Operand register slices, byte parity, TID and TLAST framing, A and C
+       hold RAMs, routing of B beats
    * - ``erm_bhold``
      - Held B store of one stage and its two B banks with slot tags
    * - ``erm_stage``
@@ -185,21 +185,37 @@ and no slot in use.
 Operand staging
 ---------------
 
-Each port has a two-entry skid buffer, and byte parity is generated as a beat
-enters it. A byte parity bit is the XOR of its byte's eight bits, and parity
-bit k covers data bits 8k+7:8k of its word. The same rule holds for every byte
-parity in the block. ``TREADY`` is high only when the fill pointer is valid, the skid
-buffer has room and the block is out of reset. The first beat of a packet is
-compared with the slot's tag. A stray packet is dropped to its TLAST and
-reported in ``sbuf_pe_evt``. Beats of a matching packet are written to the hold
-RAM at address slot * 8 + row (A and C), or passed to the held B stores with
-the beat number (B). An early TLAST ends the operand with ``sbuf_Xbad``. Beats
-past the count are dropped up to TLAST, and then the operand ends with
-``sbuf_Xbad``.
+Each port has a one-entry register slice, and byte parity is generated as a
+beat enters it. A byte parity bit is the XOR of its byte's eight bits, and
+parity bit k covers data bits 8k+7:8k of its word. The same rule holds for every
+byte parity in the block. ``TREADY`` is high when the fill pointer is valid and
+the block is out of reset. The first beat of a packet is compared with the
+slot's tag. A stray packet is dropped to its TLAST and reported in
+``sbuf_pe_evt``. Beats of a matching packet are written to the hold RAM at
+address slot * 8 + row (A and C), or passed to the held B stores with the beat
+number (B). An early TLAST ends the operand with ``sbuf_Xbad``. Beats past the
+count are dropped up to TLAST, and then the operand ends with ``sbuf_Xbad``.
 
-The A and C hold RAMs have 80 rows of data and byte parity. They are read with
-the issue address at t0. The A beat reaches stage 0 at t0 + 2, and C, or zero
-with good parity for C = 0, at t0 + 2 + M_LAT.
+One entry is enough for a beat per cycle. The framing logic takes the head of
+the slice in every cycle in which the fill pointer is valid, whether the beat
+is written, dropped as stray or dropped as long. A beat can only be accepted in
+such a cycle, so the slice is always empty or being emptied when a beat enters
+it. A skid entry behind it would fill only if the head stalled while
+``TREADY`` was high, and that cannot happen. When the pointer drops (say, after
+the last beat of a packet with no further slot allocated), a beat taken in the
+same cycle simply waits in the slice until the next pointer arrives. The bound
+checker asserts that ``TREADY`` equals the fill pointer's valid once out of
+reset, and that the head is taken whenever the pointer is valid.
+
+The A and C hold RAMs have 80 rows of data and byte parity. The A row is read
+with the issue address at t0 and reaches stage 0 at t0 + 2. The C row is read
+with the same address M_LAT cycles later, at t0 + M_LAT, and its registered
+data, or zero with good parity for C = 0, reaches stage 0 at t0 + 2 + M_LAT.
+Only the 7-bit address, the C = 0 bit and a valid bit are delayed, not the
+576-bit row. The late read is safe because a slot is never refilled before it
+retires, which is long after its last row copy has been read. The data keeps
+its byte parity from the port to stage 0, and a restart changes nothing here
+because it reissues rows through the same path.
 
 Held B and banks
 ----------------
@@ -528,3 +544,300 @@ after ``rst_n`` rises. Every control register is reset. Datapath registers are
 not, because their contents are ignored until a valid row loads them. The ready
 outputs are gated by a registered out-of-reset flag, so they stay low in the
 cycle the internal reset is released.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the three parts of the block that are laid out
+separately and times each one before placement at 400 MHz. Every part runs the
+stock OpenROAD flow for ASAP7 (Yosys synthesis, then an OpenROAD timing run of
+``syn/sta.tcl``) from the one configuration ``syn/config.mk``, with the part
+named by ``ERM_PART`` and its results in ``build/synth/PART``. ``make
+synth-PART`` runs one part. ``syn/report.py`` then prints, per part, the cells
+and flops per module, the largest register groups, the macros, the worst slack
+and the ten worst paths. It fails when a report or one of its sections is
+missing, when a line cannot be parsed, and when any endpoint misses 2.5 ns.
+
+.. list-table:: Synthesis parts
+   :header-rows: 1
+
+   * - Part
+     - Top and parameters
+     - Contents
+   * - ``lp_stage``
+     - ``erm_syn_stage``, VARIANT 0, LANES 4
+     - ``erm_stage`` with four LP cells and the stage's ``erm_bhold``
+   * - ``dp_stage``
+     - ``erm_syn_stage``, VARIANT 1, LANES 1
+     - ``erm_stage`` with one DP cell and the stage's ``erm_bhold``
+   * - ``ctl``
+     - ``erm_syn_ctl``, VARIANT 0, LANES 16
+     - ``erm_seq``, ``erm_stage_buf`` with its hold RAMs, ``erm_chk``,
+       ``erm_drain`` with its result FIFO, ``erm_apb_regs``
+
+Both wrappers are in ``syn/`` and are used by synthesis only. ``erm_syn_ctl`` is
+``erm_dpas`` without the reset synchronizer and the stage array, with the ends
+of the stage chain as ports (stage 0 inputs, stage 7 outputs, held B write and
+detection records). It is a copy of the top's wiring, so a change to the
+connections in ``erm_dpas`` must be made in ``erm_syn_ctl`` too. Its ``rst_n``
+is the synchronized reset.
+
+Flow settings
+~~~~~~~~~~~~~
+
+The flow reads the RTL with slang and synthesizes hierarchically. Modules below
+1,000 NAND2 equivalents are merged into their parent (the platform default),
+except in ``dp_stage``, where the limit is 100 so that the 3B adder
+(``erm_fma_dp_triple``) stays a module of its own and can be counted. Note that
+a kept module is optimized on its own, so constants and unused outputs do not
+cross its ports. A lower limit therefore gives a higher count. With the limit
+at 100, ``make synth-lp_stage`` gave 80,465 cells for the LP stage instead of
+75,858.
+
+``SYNTH_ARGS = -noabc`` only removes the generic ABC pass inside the Yosys
+``synth`` script. The flow still maps every module with its own ABC speed
+script against the slow-corner library at the SDC clock period, and adders
+still get the flow's Kogge-Stone carry map. We keep the option because the
+generic pass has been reported to turn that carry logic into ripple chains. We
+have not compared the two settings ourselves. ``ADDER_MAP_FILE`` is empty, so
+full adders are not mapped to the library's slow FA cells. Synthesis and timing
+use the slow corner (``CORNER = WC``), and the fast corner is loaded for later
+hold checks.
+
+Every array over 4,096 bits is built from ASAP7 register-file macros by
+``erm_ram_1r1w`` when ``ERM_RAM_MACRO`` is defined, which the configuration
+does. The wrapper picks the smallest macro deep enough and places copies side by
+side to cover the width. Smaller arrays, and the held B store (two arrays of
+2,880 bits per stage), stay in flops. The macros register their read data on
+the read clock, exactly as the behavioral array does.
+
+.. list-table:: Macros
+   :header-rows: 1
+
+   * - Array
+     - LP rows x bits
+     - DP rows x bits
+     - Macro
+     - LP copies
+   * - A hold RAM
+     - 80 x 288
+     - 80 x 576
+     - ``fakeregfile_128x64``
+     - 5
+   * - C hold RAM
+     - 80 x 576
+     - 80 x 288
+     - ``fakeregfile_128x64``
+     - 9
+   * - Result FIFO
+     - 64 x 598
+     - 64 x 598
+     - ``fakeregfile_64x64``
+     - 10
+
+``syn/models`` holds simulation models of the three ASAP7 register files,
+written from their Liberty views, since the PDK's own models do not match the
+Liberty pins. ``make synth-ram-sim`` runs the staging unit testbench with the
+hold RAMs built from these models.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/erm_syn.sdc`` is shared by all parts. Times are in ps. The clock is ideal
+and there are no wire loads, because nothing is placed yet. The interface
+specification gives no port timing, so the port delays below are our own
+budget, and the same numbers serve the block ports and the cut between parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk``
+     - 2,500
+     - 400 MHz
+   * - Input delay, max and min
+     - 500 and 50
+     - Clock to output of the driving flop and the wire, a fifth of the cycle
+   * - Output delay, max and min
+     - 500 and 0
+     - Wire and setup of the receiving flop
+   * - False path from ``rst_n``
+     -
+     - The reset net is not buffered before placement. Recovery and removal
+       are timed once the reset tree is built.
+
+Results
+~~~~~~~
+
+All figures below are from ``make synth`` (slow corner, before placement). Every
+part meets 2.5 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Failing endpoints
+   * - ``lp_stage``
+     - 75,858
+     - 7,700
+     - 0
+     - 891
+     - 0
+   * - ``dp_stage``
+     - 42,484
+     - 5,266
+     - 0
+     - 697
+     - 0
+   * - ``ctl``
+     - 32,597
+     - 6,594
+     - 24
+     - 1,123
+     - 0
+
+The worst paths start at ports, because the input delay takes a fifth of the
+cycle:
+
+* ``lp_stage``: the row's bank select (``stg_sb_in[24]``) through the bank
+  multiplexer, the B unpack, the Booth partial products and the first
+  compressor levels to the M1 register ``slice_cut_m1``, 1,590 ps with 27
+  levels. All ten worst paths have this shape, in every lane.
+* ``dp_stage``: the incoming partial (``stg_p_in``) through the unpack and the
+  alignment shifter to ``aln_addend_p1`` at P1, 1,794 ps with 26 levels.
+* ``ctl``: ``paddr`` through the APB read multiplexer to ``prdata``, which is a
+  combinational path through the block, 877 ps.
+
+Between registers the worst paths are, in ``lp_stage``, the aligned terms at P2
+through the adder to the normalize shift count ``add_lshift_p3`` (1,327 ps, 23
+levels), in ``dp_stage``, the alignment's subtract flag ``aln_sub_p1`` through
+the 106-bit add to ``add_mag_p2`` (1,604 ps, 28 levels), and in ``ctl``, the
+sequencer's C fill pointer (1,085 ps).
+
+Where an LP lane's cells go
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The architecture plans about 8,000 cells per LP cell. ``lp_stage`` measures
+18,964 cells per lane, of which 15,264 are in the cell's own modules. The
+table divides the 4-lane part by four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells per lane
+     - Flops per lane
+     - Largest registers
+   * - ``erm_align_lp``
+     - 4,949
+     - 463
+     - aligned terms at P2 (245), products at P1 (136)
+   * - ``erm_mul_slice`` (four)
+     - 4,012
+     - 424
+     - carry-save cut at M1 (248), sum and carry at P0 (176)
+   * - ``erm_add_lp``
+     - 3,727
+     - 90
+     - magnitude at P3 (51)
+   * - ``erm_round_lp``
+     - 1,732
+     - 40
+     -
+   * - ``erm_unpack_lp``
+     - 844
+     - 0
+     -
+   * - ``erm_stage`` share (cell glue, bank select, A skew, controls)
+     - 1,679
+     - 436
+     - A skew (192, the 256-bit beat over four lanes), product exponents at
+       M1 and P0 (80)
+   * - ``erm_bhold`` share
+     - 2,021
+     - 472
+     - held B store (360), banks, tags and preload register (112)
+   * - Total
+     - 18,964
+     - 1,925
+     -
+
+The plan cannot be met by the staging or the stage wrapper. The arithmetic
+alone is 15,264 cells, about twice the plan, and three of its parts each come
+close to half of it: the five-addend alignment into the 48-bit window with one
+sticky bit per addend, the four 12x12 Booth slices with their compressor trees,
+and the 52-bit five-term adder. The held B store is 360 flops per lane because
+it keeps B for all ten slots. At 16 lanes the A skew and the stage controls are
+shared by four times as many lanes, so the stage share per lane will be lower,
+while the cell and held B figures stay. The residue checks that are being added
+to the cells will raise these numbers.
+
+The DP cell is in the same position. Its own modules in ``dp_stage`` come to
+29,541 cells against a plan of about 15,000. The largest are the normalization
+(6,072), the eighteen ``erm_csa_32`` compressor blocks (5,928), the radix-8
+partial products (4,716) and the 106-bit add (3,461). The 1-lane part also
+carries the whole 512-bit A skew (1,536 flops), which the full-size stage
+shares between four lanes.
+
+Flops removed from the staging
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The one-entry register slices and the late C read (see "Operand staging") were
+measured by ``make synth-ctl`` on the previous staging RTL and on the current
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``ctl``
+     - Cells before
+     - Cells after
+     - Flops before
+     - Flops after
+   * - Staging (``erm_stage_buf`` with its ports, slices and framing)
+     - 23,150
+     - 12,095
+     - 5,575
+     - 2,969
+   * - Whole ``ctl`` part
+     - 43,706
+     - 32,597
+     - 9,200
+     - 6,594
+
+The skid entries held 1,470 flops (A 297, B 585 and C 585 bits of data with
+parity, TLAST and TID, and three valid bits). The C data pipe of M_LAT + 1 rows
+(1,728 flops in LP) became one registered row of 576 flops and a pipe of 20
+flops for the address, the C = 0 bit and the valid bit. The slack of ``ctl``
+did not change.
+
+The 3B multiple of the DP multiplier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``erm_fma_dp_triple`` forms 3B from the unpacked B significand at M0 for every
+row, and the multiplier registers it at M1 (``mul_y3_m1``). In ``dp_stage`` it
+is 637 cells, and the worst path through it (bank select, B unpack, the 55-bit
+add, into ``mul_y3_m1``) arrives at 1,566 ps with 925 ps of slack, so it is not
+near the critical path. We keep it in the cell. Moving it to the bank preload
+would save about 500 cells per lane (the adder less two 55-bit bank
+extensions) and nothing in timing. It would also need the instruction's format
+and input flush mode at preload, because 3B is formed from the unpacked
+significand, and the preload mark does not carry them. The adder's inputs only
+change when the bank in use or the instruction changes, so it costs little
+power where it is.
+
+Limits of these figures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing is before placement, with an ideal clock and no wire loads, so the
+slack will shrink after placement. The stage parts have 4 lanes (LP) and 1
+lane (DP), so nets that span all lanes, such as the bank select, have a quarter
+of their full-size fanout. Only setup is reported. Hold is checked after clock
+tree synthesis. The cell counts include the ASAP7 tie and buffer cells that
+Yosys inserts, and no filler or tap cells.

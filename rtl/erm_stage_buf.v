@@ -1,7 +1,8 @@
-// Operand staging for the three operand ports. Beats pass a skid buffer and
+// Operand staging for the three operand ports. Beats pass a register slice and
 // the framing check, A and C rows are written to their hold RAMs, and B beats
-// go out registered to the held B stores of the stages. Rows are read back
-// with the issue address and delayed to their cycles at stage 0.
+// go out registered to the held B stores of the stages. A rows are read with
+// the issue address, and C rows with the same address M_LAT cycles later, so
+// each arrives at stage 0 in the cycle it is used.
 module erm_stage_buf #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -120,16 +121,18 @@ module erm_stage_buf #(
   wire [      ERM_HOLD_AW-1:0] sbuf_c_waddr;
   wire [          C_ROW_W-1:0] sbuf_c_wdata;
   wire [      ERM_HOLD_AW-1:0] sbuf_raddr;
+  wire [      ERM_HOLD_AW-1:0] sbuf_c_raddr;
   wire                         sbuf_c_re;
   wire [          A_ROW_W-1:0] sbuf_a_rdata;
   wire [          C_ROW_W-1:0] sbuf_c_rdata;
 
-  // Read pipeline
+  // Read pipeline, bit d of the C pipes is the row issued d + 1 cycles ago
   reg                          sbuf_rd_valid_q;
-  reg                          sbuf_rd_czero_q;
   reg  [          A_ROW_W-1:0] sbuf_a_row_q;
-  reg  [            M_LAT-1:0] sbuf_c_valid_q;
-  reg  [(M_LAT+1)*C_ROW_W-1:0] sbuf_c_pipe_q;
+  reg  [              M_LAT:0] sbuf_c_valid_q;
+  reg  [              M_LAT:0] sbuf_c_zero_q;
+  reg  [M_LAT*ERM_HOLD_AW-1:0] sbuf_c_addr_q;
+  reg  [          C_ROW_W-1:0] sbuf_c_row_q;
 
   // Held B write
   reg                          sbuf_bwr_valid_q;
@@ -231,9 +234,10 @@ module erm_stage_buf #(
   assign sbuf_c_waddr = {seq_cfill_slot, sbuf_c_beat};
   assign sbuf_c_wdata = {sbuf_c_par[PP_W-1:0], sbuf_c_data[P_W-1:0]};
 
-  // Hold RAM reads at t0
+  // Hold RAM reads, A at t0 and C at t0 + M_LAT
   assign sbuf_raddr   = {seq_iss_slot, seq_iss_row};
-  assign sbuf_c_re    = seq_iss_valid & ~seq_iss_czero;
+  assign sbuf_c_raddr = sbuf_c_addr_q[(M_LAT-1)*ERM_HOLD_AW+:ERM_HOLD_AW];
+  assign sbuf_c_re    = sbuf_c_valid_q[M_LAT-1] & ~sbuf_c_zero_q[M_LAT-1];
 
   erm_ram_1r1w #(
       .DEPTH(ERM_HOLD_ROWS),
@@ -259,7 +263,7 @@ module erm_stage_buf #(
       .ram_waddr(sbuf_c_waddr),
       .ram_wdata(sbuf_c_wdata),
       .ram_re   (sbuf_c_re),
-      .ram_raddr(sbuf_raddr),
+      .ram_raddr(sbuf_c_raddr),
       .ram_rdata(sbuf_c_rdata)
   );
 
@@ -267,16 +271,10 @@ module erm_stage_buf #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sbuf_rd_valid_q <= 1'b0;
-      sbuf_c_valid_q  <= {M_LAT{1'b0}};
+      sbuf_c_valid_q  <= {(M_LAT + 1) {1'b0}};
     end else begin
       sbuf_rd_valid_q <= seq_iss_valid;
-      sbuf_c_valid_q  <= {sbuf_c_valid_q[M_LAT-2:0], sbuf_rd_valid_q};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (seq_iss_valid) begin
-      sbuf_rd_czero_q <= seq_iss_czero;
+      sbuf_c_valid_q  <= {sbuf_c_valid_q[M_LAT-1:0], seq_iss_valid};
     end
   end
 
@@ -287,23 +285,38 @@ module erm_stage_buf #(
     end
   end
 
-  // C row at t0 + 2 + M_LAT, zero with zero parity for C = 0
-  always @(posedge clk) begin : p_c_delay
+  // C address delay. A slot is never refilled before it retires, so the
+  // row cannot change between issue and the late read.
+  always @(posedge clk) begin : p_c_addr
     integer delay_idx;
-    if (sbuf_rd_valid_q) begin
-      sbuf_c_pipe_q[0+:C_ROW_W] <= sbuf_rd_czero_q ? {C_ROW_W{1'b0}} : sbuf_c_rdata;
+    if (seq_iss_valid) begin
+      sbuf_c_zero_q[0] <= seq_iss_czero;
+      sbuf_c_addr_q[0+:ERM_HOLD_AW] <= sbuf_raddr;
+    end
+    for (delay_idx = 1; delay_idx < M_LAT; delay_idx = delay_idx + 1) begin
+      if (sbuf_c_valid_q[delay_idx-1]) begin
+        sbuf_c_addr_q[delay_idx*ERM_HOLD_AW+:ERM_HOLD_AW] <=
+            sbuf_c_addr_q[(delay_idx-1)*ERM_HOLD_AW+:ERM_HOLD_AW];
+      end
     end
     for (delay_idx = 1; delay_idx <= M_LAT; delay_idx = delay_idx + 1) begin
       if (sbuf_c_valid_q[delay_idx-1]) begin
-        sbuf_c_pipe_q[delay_idx*C_ROW_W+:C_ROW_W] <= sbuf_c_pipe_q[(delay_idx-1)*C_ROW_W+:C_ROW_W];
+        sbuf_c_zero_q[delay_idx] <= sbuf_c_zero_q[delay_idx-1];
       end
+    end
+  end
+
+  // C row at t0 + 2 + M_LAT, zero with zero parity for C = 0
+  always @(posedge clk) begin
+    if (sbuf_c_valid_q[M_LAT]) begin
+      sbuf_c_row_q <= sbuf_c_zero_q[M_LAT] ? {C_ROW_W{1'b0}} : sbuf_c_rdata;
     end
   end
 
   assign sbuf_a_row = sbuf_a_row_q[A_W-1:0];
   assign sbuf_apar_row = sbuf_a_row_q[A_W+:AP_W];
-  assign sbuf_c_row = sbuf_c_pipe_q[M_LAT*C_ROW_W+:P_W];
-  assign sbuf_cpar_row = sbuf_c_pipe_q[M_LAT*C_ROW_W+P_W+:PP_W];
+  assign sbuf_c_row = sbuf_c_row_q[P_W-1:0];
+  assign sbuf_cpar_row = sbuf_c_row_q[P_W+:PP_W];
 
   // Held B write, registered once to reach every stage
   always @(posedge clk or negedge rst_n) begin

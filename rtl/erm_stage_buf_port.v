@@ -1,6 +1,8 @@
-// One operand port: byte parity at the input, the skid buffer and the packet
-// framing. TREADY is gated by the fill pointer so that beats only wait in the
-// skid buffer when a slot is there to take them.
+// One operand port: byte parity at the input, a one-entry register slice and
+// the packet framing. TREADY is the fill pointer's valid, and the framing pops
+// the head in every cycle that pointer is valid, so the slice is always empty
+// or being emptied when a beat is taken. A second, skid entry would never
+// fill, and the port still moves a beat per cycle.
 module erm_stage_buf_port #(
     parameter integer DATA_W = 512
 ) (

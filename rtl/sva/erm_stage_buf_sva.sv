@@ -8,7 +8,8 @@ module erm_stage_buf_sva #(
     parameter integer LANES = 16,
     parameter integer LANE_W = 32,
     parameter integer A_W = 256,
-    parameter integer C_W = 512
+    parameter integer C_W = 512,
+    parameter integer C_DELAY = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,23 +63,31 @@ module erm_stage_buf_sva #(
 
     // Internal state
     input logic sbuf_run_q,
+    input logic [6:0] sbuf_raddr,
+    input logic [C_DELAY:0] sbuf_c_valid_q,
+    input logic [C_DELAY:0] sbuf_c_zero_q,
+    input logic [C_DELAY*7-1:0] sbuf_c_addr_q,
+    input logic [6:0] sbuf_c_waddr,
     input logic sbuf_a_write,
     input logic sbuf_a_short,
     input logic sbuf_a_long,
     input logic sbuf_a_stray,
     input logic sbuf_a_pop,
+    input logic sbuf_a_head_valid,
     input logic sbuf_a_head_last,
     input logic sbuf_b_write,
     input logic sbuf_b_short,
     input logic sbuf_b_long,
     input logic sbuf_b_stray,
     input logic sbuf_b_pop,
+    input logic sbuf_b_head_valid,
     input logic sbuf_b_head_last,
     input logic sbuf_c_write,
     input logic sbuf_c_short,
     input logic sbuf_c_long,
     input logic sbuf_c_stray,
     input logic sbuf_c_pop,
+    input logic sbuf_c_head_valid,
     input logic sbuf_c_head_last
 );
 
@@ -100,6 +109,16 @@ module erm_stage_buf_sva #(
   // Read side
   a_iss_slot :
   assert property (seq_iss_valid |-> seq_iss_slot < SVA_SLOTS);
+
+  // The C row is read M_LAT cycles after issue, so nothing may write it between
+  a_c_issue_unwritten :
+  assert property (seq_iss_valid && !seq_iss_czero && sbuf_c_write |-> sbuf_c_waddr != sbuf_raddr);
+
+  for (genvar delay = 0; delay < C_DELAY; delay++) begin : g_c_late
+    a_c_row_unwritten :
+    assert property (sbuf_c_valid_q[delay] && !sbuf_c_zero_q[delay] && sbuf_c_write |->
+        sbuf_c_waddr != sbuf_c_addr_q[delay*7+:7]);
+  end
 
   a_czero_row :
   assert property ($past(
@@ -151,6 +170,13 @@ module erm_stage_buf_sva #(
 
   a_a_ready_fill :
   assert property (!seq_afill_valid |-> !s_a_tready);
+
+  // Full rate while the pointer is valid, the register slice never stalls it
+  a_a_ready_full :
+  assert property (s_a_tready == (sbuf_run_q && seq_afill_valid));
+
+  a_a_head_taken :
+  assert property (seq_afill_valid |-> sbuf_a_pop == sbuf_a_head_valid);
 
   // A packet end, one done per TLAST beat taken
   a_a_done_last :
@@ -227,6 +253,13 @@ module erm_stage_buf_sva #(
 
   a_b_ready_fill :
   assert property (!seq_bfill_valid |-> !s_b_tready);
+
+  // Full rate while the pointer is valid, the register slice never stalls it
+  a_b_ready_full :
+  assert property (s_b_tready == (sbuf_run_q && seq_bfill_valid));
+
+  a_b_head_taken :
+  assert property (seq_bfill_valid |-> sbuf_b_pop == sbuf_b_head_valid);
 
   // B packet end, one done per TLAST beat taken
   a_b_done_last :
@@ -305,6 +338,13 @@ module erm_stage_buf_sva #(
   a_c_ready_fill :
   assert property (!seq_cfill_valid |-> !s_c_tready);
 
+  // Full rate while the pointer is valid, the register slice never stalls it
+  a_c_ready_full :
+  assert property (s_c_tready == (sbuf_run_q && seq_cfill_valid));
+
+  a_c_head_taken :
+  assert property (seq_cfill_valid |-> sbuf_c_pop == sbuf_c_head_valid);
+
   // C packet end, one done per TLAST beat taken
   a_c_done_last :
   assert property (sbuf_cdone |-> sbuf_c_pop && sbuf_c_head_last);
@@ -355,7 +395,8 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .LANES  (LANES),
     .LANE_W (LANE_W),
     .A_W    (A_W),
-    .C_W    (C_W)
+    .C_W    (C_W),
+    .C_DELAY(M_LAT)
 ) u_erm_stage_buf_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -401,22 +442,30 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .sbuf_bwr_slot(sbuf_bwr_slot),
     .sbuf_pe_evt(sbuf_pe_evt),
     .sbuf_run_q(sbuf_run_q),
+    .sbuf_raddr(sbuf_raddr),
+    .sbuf_c_valid_q(sbuf_c_valid_q),
+    .sbuf_c_zero_q(sbuf_c_zero_q),
+    .sbuf_c_addr_q(sbuf_c_addr_q),
+    .sbuf_c_waddr(sbuf_c_waddr),
     .sbuf_a_write(sbuf_a_write),
     .sbuf_a_short(sbuf_a_short),
     .sbuf_a_long(sbuf_a_long),
     .sbuf_a_stray(sbuf_a_stray),
     .sbuf_a_pop(u_a_port.port_pop),
+    .sbuf_a_head_valid(u_a_port.port_head_valid),
     .sbuf_a_head_last(u_a_port.u_frame.frm_head_last),
     .sbuf_b_write(sbuf_b_write),
     .sbuf_b_short(sbuf_b_short),
     .sbuf_b_long(sbuf_b_long),
     .sbuf_b_stray(sbuf_b_stray),
     .sbuf_b_pop(u_b_port.port_pop),
+    .sbuf_b_head_valid(u_b_port.port_head_valid),
     .sbuf_b_head_last(u_b_port.u_frame.frm_head_last),
     .sbuf_c_write(sbuf_c_write),
     .sbuf_c_short(sbuf_c_short),
     .sbuf_c_long(sbuf_c_long),
     .sbuf_c_stray(sbuf_c_stray),
     .sbuf_c_pop(u_c_port.port_pop),
+    .sbuf_c_head_valid(u_c_port.port_head_valid),
     .sbuf_c_head_last(u_c_port.u_frame.frm_head_last)
 );

@@ -1,0 +1,54 @@
+# OpenROAD flow configuration of one synthesis part, named by ERM_PART
+ERM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+ERM_PART ?= lp_stage
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = erm_$(ERM_PART)
+
+ifeq ($(ERM_PART),lp_stage)
+  export DESIGN_NAME = erm_syn_stage
+  export VERILOG_TOP_PARAMS = VARIANT 0 LANES 4
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
+  ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_stage.v
+else ifeq ($(ERM_PART),dp_stage)
+  export DESIGN_NAME = erm_syn_stage
+  export VERILOG_TOP_PARAMS = VARIANT 1 LANES 1
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
+  ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_stage.v
+  export ERM_STA_THROUGH = u_triple
+  # Keeps the 3B adder as its own module so that its cells can be counted
+  export SYNTH_MINIMUM_KEEP_SIZE = 100
+else ifeq ($(ERM_PART),ctl)
+  export DESIGN_NAME = erm_syn_ctl
+  export VERILOG_TOP_PARAMS = VARIANT 0 LANES 16
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
+  ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_ctl.v
+else
+  $(error Unknown ERM_PART $(ERM_PART))
+endif
+
+# RTL of the build without its top, plus the part's wrapper
+export VERILOG_FILES = $(addprefix $(ERM_ROOT)/,$(filter-out +% %/erm_dpas.v,$(shell cat $(ERM_FILE_LIST)))) \
+	$(ERM_WRAPPER)
+export VERILOG_INCLUDE_DIRS = $(ERM_ROOT)/rtl
+export VERILOG_DEFINES = -D ERM_RAM_MACRO
+export SDC_FILE = $(ERM_ROOT)/syn/erm_syn.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE =
+
+# Register-file macros for the arrays over 4,096 bits
+ERM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(ERM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ERM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for synthesis and timing, fast corner kept for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

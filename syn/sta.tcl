@@ -1,0 +1,50 @@
+# Pre-placement timing of one synthesized part, run through the flow's run target
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report [file join $::env(REPORTS_DIR) erm_sta.rpt]
+
+proc erm_mark { file text } {
+  set channel [open $file a]
+  puts $channel $text
+  close $channel
+}
+
+# Setup at the slow corner, ten worst endpoints in full
+puts "erm_sta: setup scene WC"
+report_worst_slack -max -digits 1 > $report
+report_tns -max -digits 1 >> $report
+set violators [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0.0]
+erm_mark $report "violating endpoints [llength $violators]"
+report_checks -path_delay max -scenes [get_scenes WC] -group_path_count 10 \
+  -endpoint_path_count 1 -fields {fanout} -digits 1 >> $report
+
+# Port delays dominate the list above, so also the worst internal paths
+erm_mark $report "reg2reg begin"
+report_checks -path_delay max -scenes [get_scenes WC] -from [all_registers] \
+  -to [all_registers] -group_path_count 3 -endpoint_path_count 1 -fields {fanout} \
+  -digits 1 >> $report
+erm_mark $report "reg2reg end"
+
+# Worst path through each instance named in ERM_STA_THROUGH
+if { [info exists ::env(ERM_STA_THROUGH)] } {
+  foreach name $::env(ERM_STA_THROUGH) {
+    set cells [get_cells -hierarchical -quiet *${name}*]
+    if { [llength $cells] == 0 } {
+      error "erm_sta: no cells under $name"
+    }
+    set pins [get_pins -of_objects $cells -filter "direction == output"]
+    erm_mark $report "through $name begin, [llength $cells] cells"
+    report_checks -path_delay max -scenes [get_scenes WC] -through $pins -fields {fanout} \
+      -digits 1 >> $report
+    erm_mark $report "through $name end"
+  }
+}
+
+# Endpoints without a clock or port delay would pass silently
+erm_mark $report "check_setup begin"
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay \
+  -no_clock >> $report
+erm_mark $report "check_setup end"
+puts "erm_sta: wrote $report"

@@ -1,0 +1,38 @@
+# Synthesis and pre-placement timing of the layout parts (OpenROAD flow, ASAP7)
+SYN_PARTS := lp_stage dp_stage ctl
+SYN_DIR := $(abspath $(BUILD))/synth
+SYN_CORES ?= 3
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR)/$* ERM_PART=$* \
+	NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth
+
+synth: $(addprefix synth-,$(SYN_PARTS))
+	$(PYTHON) syn/report.py $(SYN_DIR) $(SYN_PARTS)
+
+# Yosys abc hangs with a long TMPDIR
+synth-%:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+		(echo "synth: FLOW_HOME does not name an OpenROAD flow"; exit 1)
+	@mkdir -p $(SYN_DIR)/$*
+	@netlist=$(SYN_DIR)/$*/results/asap7/erm_$*/base/1_2_yosys.v; \
+		if [ -f $$netlist ] && [ -n "$$(find syn/config.mk syn/erm_syn.sdc -newer $$netlist)" ]; then \
+		$(SYN_FLOW) clean_synth; fi
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=erm_sta
+
+# Staging testbench with the hold RAMs built from the macro models
+SYN_RAM_SIM := $(BUILD)/unit/stage_buf_macro
+
+.PHONY: synth-ram-sim
+synth-ram-sim: venv
+	@mkdir -p $(SYN_RAM_SIM)
+	$(VERILATOR) $(VFLAGS) +define+ERM_RAM_MACRO $(wildcard syn/models/*.v) \
+		-f dv/unit/stage_buf/files.f --top-module tb_stage_buf \
+		-Mdir $(SYN_RAM_SIM)/obj -o tb_stage_buf > $(SYN_RAM_SIM)/build.log 2>&1 \
+		|| (tail -40 $(SYN_RAM_SIM)/build.log; exit 1)
+	cd $(SYN_RAM_SIM) && PY=$(PY) ROOT=$(CURDIR) \
+		./obj/tb_stage_buf $(RUN_FLAGS) +root=$(CURDIR) +build=$(abspath $(SYN_RAM_SIM)) \
+		> run.log 2>&1; status=$$?; tail -5 run.log; \
+		grep -q '^TEST PASSED' run.log && [ $$status -eq 0 ]
