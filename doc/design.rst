@@ -182,6 +182,51 @@ instructions already issued simply issue again after it.
 ``drn_retire_*`` frees the oldest slot. ``seq_idle`` is high with an empty queue
 and no slot in use.
 
+The sequencer's control registers are kept in three copies (``ctl_a_q``,
+``ctl_b_q``, ``ctl_c_q``). In every cycle the copies are voted bit by bit, the
+next state is computed from the vote and all three copies load it, so a flip in
+one copy is outvoted at once and overwritten at the next edge. A cycle in
+which the copies disagree raises ``seq_vote_fix`` for one cycle in the next
+cycle, however many bits differ. The pulse goes to the register block, which
+counts it as a corrected error (see the checker section). ``seq_state_err``
+stays reserved for the parity errors of the queue and the slot records.
+
+We vote rather than check parity because none of these registers can be
+rebuilt after a flip. A wrong issue pointer or slot tail would skip, repeat or
+reorder rows, and a wrong credit request would hang the block or overflow the
+result FIFO. Voting adds two gate levels in front of the next-state logic and
+needs no parity prediction for the counters. The ``keep`` attribute on the
+register block stops synthesis from merging the copies.
+
+.. list-table:: Sequencer control state
+   :header-rows: 1
+
+   * - Registers
+     - Protection
+   * - Command queue write and read pointers and count
+     - Three copies
+   * - Slot head, tail, count and in-use bits
+     - Three copies
+   * - Operand fill pointers (valid, slot, tag, beats)
+     - Three copies
+   * - Allocation notice (``seq_alloc_*``)
+     - Three copies
+   * - Issue pointer (slot, row, open, age), spacing counter, bank bit, ISN
+       counter
+     - Three copies
+   * - Issue outputs (``seq_iss_*``), credit request (``seq_cred_*``)
+     - Three copies
+   * - Command queue entries, slot records
+     - Parity, the slot is poisoned
+   * - Modes of the issued row, sideband registers
+     - Sideband parity at stage 0
+   * - Out-of-reset flag
+     - None. It is set in every cycle, so a flip lowers ``s_cmd_ready`` for
+       one cycle.
+   * - Event registers (``seq_illegal_evt``, ``seq_state_err``,
+       ``seq_vote_fix``, reported bits of the slot records)
+     - None. A flip loses or adds one report and changes no row.
+
 Operand staging
 ---------------
 
@@ -456,10 +501,21 @@ to. The drain poisons that beat itself, and the checker only logs it and
 raises ``chk_uncorr_evt``. A parity failure in the protected control state of
 the sequencer (queue, slot records) or of the drain (slot table) poisons the
 instruction where it is found and reaches the checker on ``ctl_state_err``,
-which logs it as check type 15 at stage 9. When several uncorrected events meet
-in one cycle the checker logs the first in the order FIFO, control state,
-history, oldest poisoned row, and raises ``chk_log_multi`` so that the log's
-overflow bit is set.
+which logs it as check type 15 at stage 9 with slot, row and tag zero.
+
+An upset in a voted control register of the sequencer or the drain does not
+reach the checker. The vote has already repaired the register and no row was
+harmed, so software must not see an uncorrected error for it. We OR
+``seq_vote_fix`` and ``drn_vote_fix`` into ``ctl_vote_fix`` of
+``erm_apb_regs``, where it counts in ``CNT_CORR`` and sets
+``INT_STATUS.corr`` like an instruction corrected by replay. The error log
+and ``CNT_UNCORR`` are not touched. Repairs in both units in the same cycle
+count once. A repair and a replay-corrected retire in the same cycle count
+twice.
+
+When several uncorrected events meet in one cycle the checker logs the first
+in the order FIFO, control state, history, oldest poisoned row, and raises
+``chk_log_multi`` so that the log's overflow bit is set.
 
 Drain
 -----
@@ -481,10 +537,47 @@ written as a poisoned beat in its own place, and the drain moves on.
 Accepted rows go to the 64-row result FIFO, which holds data, byte parity and
 the TUSER fields, or straight to the output register when the FIFO is empty and
 the register is free. Parity is checked at the FIFO read. The drain keeps the
-per-slot M and tag from ``seq_alloc_*`` under parity, accumulates the
-instruction's flags in row order, sets TLAST on row M-1, and retires the slot
-when the TLAST beat is taken. Credits (64 at reset) are taken by
-``seq_cred_take`` and returned one per beat taken on the result port.
+per-slot M and tag from ``seq_alloc_*`` under parity, sets TLAST on row M-1,
+and retires the slot when the TLAST beat is taken. Credits (64 at reset) are
+taken by ``seq_cred_take`` and returned one per beat taken on the result port.
+
+The FIFO holds each row's own flags, which are zero for a row poisoned at
+acceptance. The instruction's flags are accumulated only as beats enter the
+output register, after the FIFO read check, so a beat poisoned at the read
+adds nothing to the beats after it. For example, if only row 1 of a four-row
+instruction raised inexact and its beat fails parity at the FIFO read, beats 1
+to 3 leave with inexact clear. The accumulation sits beside the zeroing of the
+data at the read, so the output register keeps its timing and the port still
+takes one beat per cycle.
+
+The drain's control registers are voted in three copies (``drn_ctl_a_q`` to
+``drn_ctl_c_q``) in the same way as the sequencer's. A disagreement raises
+``drn_vote_fix`` for one cycle and is counted as corrected.
+``drn_state_err`` reports only a slot table parity error on an accepted row.
+
+.. list-table:: Drain control state
+   :header-rows: 1
+
+   * - Registers
+     - Protection
+   * - Expected slot and row, flags accumulator
+     - Three copies
+   * - Valid and failed bits of A1 and A2, arrival record
+     - Three copies
+   * - FIFO write and read pointers, count, read valid, output valid
+     - Three copies
+   * - Credit count, retire poison accumulator
+     - Three copies
+   * - Slot table
+     - Parity, the beats leave poisoned
+   * - Sideband delay to the partial
+     - Sideband parity, a ``LOST`` record
+   * - Data, parity and flags of A1 and A2
+     - Byte and flags parity, checked at the FIFO write and read
+   * - Output register data and TUSER
+     - None, as for the result port register
+   * - FIFO error report, ``drn_state_err``, ``drn_vote_fix``
+     - None. A flip loses or adds one report and changes no beat.
 
 Budgets
 -------

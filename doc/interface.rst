@@ -248,7 +248,8 @@ Result TUSER
 
 The flags of beat r are the OR of the flags of rows 0 to r of the instruction
 over every lane and stage, so the TLAST beat holds the flags of the whole
-instruction. A poisoned row adds no flags. INT8 rows raise no flags. ``m_r_tlast``
+instruction. A poisoned row adds no flags, whether it was poisoned in the array
+or at the result FIFO read. INT8 rows raise no flags. ``m_r_tlast``
 is set on the beat of row M-1.
 
 Operand flow and ordering
@@ -297,7 +298,8 @@ failure in an instruction that has already been replayed, or in storage that
 replay cannot correct, poisons the failing row, which leaves with TUSER poison
 set and zero data. The first such event is captured in the error log, the
 uncorrected counter counts it, and ``INT_STATUS.uncorr`` is set. An instruction
-that was replayed and retires with no poisoned row counts as corrected.
+that was replayed and retires with no poisoned row counts as corrected, and so
+does a cycle in which a voted control register was repaired.
 
 .. list-table:: Correctability by replay
    :header-rows: 1
@@ -317,12 +319,24 @@ that was replayed and retires with no poisoned row counts as corrected.
    * - Result FIFO
      - Byte parity
      - Poisoned, the beat leaves with poison set
+   * - Control registers of the sequencer and the drain (pointers, counters,
+       credits, issue outputs)
+     - Three copies, voted
+     - Corrected in place, counted in ``CNT_CORR``, not logged
    * - Result port register
      - None
      - Not detected (about 530 bits)
 
 A replayed row's beat leaves within 48 cycles of the cycle the check fired,
 provided the result port is ready.
+
+A type 15 event is logged at stage 9 with slot, row and tag zero. A
+disagreement between the voted copies is not a type 15 event. It adds one to
+``CNT_CORR`` and sets ``INT_STATUS.corr``, once per cycle however many bits of
+the sequencer and the drain were repaired in it. The error log and
+``CNT_UNCORR`` do not change. Note that an upset of the same bit in two copies
+in one cycle outvotes the good copy. It is counted as a repair and is not
+detected.
 
 Registers
 ---------
@@ -403,7 +417,8 @@ Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
      - ``CNT_CORR``
      - RO, write clears
      - 0x0
-     - Instructions corrected by replay, saturating at 0xFFFFFFFF
+     - Instructions corrected by replay plus cycles with a repaired control
+       register, saturating at 0xFFFFFFFF
    * - 0x044
      - ``CNT_UNCORR``
      - RO, write clears
@@ -464,7 +479,8 @@ event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
    * - 14
      - Issue history parity
    * - 15
-     - Control state parity
+     - Control state parity: a command queue entry, a slot record or the
+       drain's slot table
 
 Same-cycle outcomes
 -------------------
@@ -492,6 +508,15 @@ outcome is fixed as follows.
      - Counts one
      - Any write
      - The counter reads 1 afterwards
+   * - ``CNT_CORR``
+     - A control register repair and a replay-corrected retire
+     - None
+     - The counter adds 2 and saturates at 0xFFFFFFFF (0xFFFFFFFE reads
+       0xFFFFFFFF afterwards)
+   * - ``CNT_CORR``
+     - A control register repair and a replay-corrected retire
+     - Any write
+     - The counter reads 2 afterwards
    * - ``CTRL.enable``
      - A command is accepted
      - Writes 0

@@ -2,7 +2,7 @@
 // registers. Every access completes in its first access cycle once the block
 // is out of reset. Hardware events and APB writes are merged per bit so that a
 // hardware set always wins over a W1C write in the same cycle, and a counter
-// that counts while it is written reads 1 afterwards.
+// that counts while it is written reads the amount counted in that cycle.
 module erm_apb_regs #(
     parameter integer VARIANT = 0,
     parameter integer LANES   = 16,
@@ -48,6 +48,7 @@ module erm_apb_regs #(
     input wire [3:0] chk_log_type,
     input wire       chk_log_multi,
     input wire       chk_uncorr_evt,
+    input wire       ctl_vote_fix,
 
     output wire irq
 );
@@ -146,7 +147,8 @@ module erm_apb_regs #(
 
   // Hardware events
   wire [15:0] reg_replayed_ext = {{(16 - ERM_SLOTS) {1'b0}}, chk_replayed};
-  wire reg_corr_evt = drn_retire_valid & reg_replayed_ext[drn_retire_slot] & ~drn_retire_poison;
+  wire reg_replay_corr = drn_retire_valid & reg_replayed_ext[drn_retire_slot] & ~drn_retire_poison;
+  wire reg_corr_evt = reg_replay_corr | ctl_vote_fix;
   wire reg_proto_evt = |pe_evt;
 
   wire [ERM_INT_W-1:0] reg_int_set;
@@ -230,22 +232,25 @@ module erm_apb_regs #(
   end
 
   // Saturating counters, a write clears
-  wire [CNT_W-1:0] reg_cnt_one = {{(CNT_W - 1) {1'b0}}, 1'b1};
-
   function automatic [CNT_W-1:0] reg_cnt_next;
     input [CNT_W-1:0] value;
-    input count;
+    input [1:0] count;
     input clear;
+    reg [CNT_W:0] sum;
     begin
+      sum = {1'b0, value} + {{(CNT_W - 1) {1'b0}}, count};
       if (clear) begin
-        reg_cnt_next = count ? reg_cnt_one : {CNT_W{1'b0}};
-      end else if (count && value != CNT_MAX) begin
-        reg_cnt_next = value + reg_cnt_one;
+        reg_cnt_next = {{(CNT_W - 2) {1'b0}}, count};
+      end else if (sum[CNT_W]) begin
+        reg_cnt_next = CNT_MAX;
       end else begin
-        reg_cnt_next = value;
+        reg_cnt_next = sum[CNT_W-1:0];
       end
     end
   endfunction
+
+  // A vote repair and a replay-corrected retire in one cycle count two
+  wire [1:0] reg_corr_count = {1'b0, reg_replay_corr} + {1'b0, ctl_vote_fix};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,9 +258,11 @@ module erm_apb_regs #(
       reg_cnt_uncorr_q <= {CNT_W{1'b0}};
       reg_cnt_retired_q <= {CNT_W{1'b0}};
     end else begin
-      reg_cnt_corr_q <= reg_cnt_next(reg_cnt_corr_q, reg_corr_evt, reg_wr_cnt_corr);
-      reg_cnt_uncorr_q <= reg_cnt_next(reg_cnt_uncorr_q, chk_uncorr_evt, reg_wr_cnt_uncorr);
-      reg_cnt_retired_q <= reg_cnt_next(reg_cnt_retired_q, drn_retire_valid, reg_wr_cnt_retired);
+      reg_cnt_corr_q <= reg_cnt_next(reg_cnt_corr_q, reg_corr_count, reg_wr_cnt_corr);
+      reg_cnt_uncorr_q <= reg_cnt_next(reg_cnt_uncorr_q, {1'b0, chk_uncorr_evt}, reg_wr_cnt_uncorr);
+      reg_cnt_retired_q <= reg_cnt_next(
+          reg_cnt_retired_q, {1'b0, drn_retire_valid}, reg_wr_cnt_retired
+      );
     end
   end
 

@@ -76,6 +76,9 @@ module erm_drain #(
     // Slot table parity failure on an accepted row
     output wire drn_state_err,
 
+    // Control state repaired by the vote
+    output wire drn_vote_fix,
+
     output wire drn_empty
 );
 
@@ -120,6 +123,62 @@ module erm_drain #(
   genvar byte_idx;
   genvar dly_idx;
   integer slot_idx;
+
+  // Triplicated control state, voted values under the usual register names
+  wire [ERM_SLOT_W-1:0] drn_exp_slot_q;
+  wire [ERM_ROW_W-1:0] drn_exp_row_q;
+  wire [ERM_FLAG_W-1:0] drn_flag_acc;
+  wire drn_valid_a1;
+  wire drn_valid_a2;
+  wire drn_fail_a1;
+  wire drn_fail_a2;
+  wire drn_rec_det_q;
+  wire [ERM_CHK_TYPE_W-1:0] drn_rec_type_q;
+  wire [FIFO_AW-1:0] drn_wptr;
+  wire [FIFO_AW-1:0] drn_rptr;
+  wire [FIFO_CNT_W-1:0] drn_ram_cnt;
+  wire drn_rd_valid;
+  wire drn_out_valid;
+  wire drn_ret_poison_acc;
+  wire [ERM_CRED_W-1:0] drn_cred;
+
+  localparam integer CTL_W = ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
+      2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
+
+  // The failed bits reset to 1 and the credits to a full FIFO
+  localparam [CTL_W-1:0] CTL_RESET = {
+    {(ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
+    2'b11,
+    {(1 + ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3) {1'b0}},
+    CRED_RESET
+  };
+
+  reg [CTL_W-1:0] drn_ctl_a_q;
+  reg [CTL_W-1:0] drn_ctl_b_q;
+  reg [CTL_W-1:0] drn_ctl_c_q;
+
+  wire [CTL_W-1:0] drn_ctl_q = (drn_ctl_a_q & drn_ctl_b_q) | (drn_ctl_a_q & drn_ctl_c_q) |
+      (drn_ctl_b_q & drn_ctl_c_q);
+  wire drn_ctl_err = |((drn_ctl_a_q ^ drn_ctl_b_q) | (drn_ctl_a_q ^ drn_ctl_c_q));
+
+  assign {
+    drn_exp_slot_q,
+    drn_exp_row_q,
+    drn_flag_acc,
+    drn_valid_a1,
+    drn_valid_a2,
+    drn_fail_a1,
+    drn_fail_a2,
+    drn_rec_det_q,
+    drn_rec_type_q,
+    drn_wptr,
+    drn_rptr,
+    drn_ram_cnt,
+    drn_rd_valid,
+    drn_out_valid,
+    drn_ret_poison_acc,
+    drn_cred
+  } = drn_ctl_q;
 
   // Sideband delay to the partial
   reg [ERM_SB_W-1:0] drn_sb_dly[0:M_LAT-1];
@@ -174,48 +233,25 @@ module erm_drain #(
   wire drn_fpar_err_a0 = ^{drn_flags_in, drn_failed_in, drn_fpar_in};
   wire drn_arr_err_a0 = drn_lost_a0 | drn_ppar_err_a0 | drn_fpar_err_a0;
 
-  reg drn_rec_det_q;
-  reg [ERM_CHK_TYPE_W-1:0] drn_rec_type_q;
+  wire drn_rec_det_d = drn_chk_a0 & drn_arr_err_a0;
+  reg [ERM_CHK_TYPE_W-1:0] drn_rec_type_d;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_rec_det_q  <= 1'b0;
-      drn_rec_type_q <= REC_NONE;
+  always @* begin
+    if (!drn_chk_a0) begin
+      drn_rec_type_d = REC_NONE;
+    end else if (drn_lost_a0) begin
+      drn_rec_type_d = REC_LOST;
+    end else if (drn_ppar_err_a0) begin
+      drn_rec_type_d = REC_PPAR;
+    end else if (drn_fpar_err_a0) begin
+      drn_rec_type_d = REC_FLGPAR;
     end else begin
-      drn_rec_det_q <= drn_chk_a0 & drn_arr_err_a0;
-      if (!drn_chk_a0) begin
-        drn_rec_type_q <= REC_NONE;
-      end else if (drn_lost_a0) begin
-        drn_rec_type_q <= REC_LOST;
-      end else if (drn_ppar_err_a0) begin
-        drn_rec_type_q <= REC_PPAR;
-      end else if (drn_fpar_err_a0) begin
-        drn_rec_type_q <= REC_FLGPAR;
-      end else begin
-        drn_rec_type_q <= REC_NONE;
-      end
+      drn_rec_type_d = REC_NONE;
     end
   end
 
   // Arrival pipeline, A1 and A2
-  reg drn_valid_a1;
-  reg drn_valid_a2;
-  reg drn_fail_a1;
-  reg drn_fail_a2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_valid_a1 <= 1'b0;
-      drn_valid_a2 <= 1'b0;
-      drn_fail_a1  <= 1'b1;
-      drn_fail_a2  <= 1'b1;
-    end else begin
-      drn_valid_a1 <= chk_harr_valid;
-      drn_valid_a2 <= drn_valid_a1;
-      drn_fail_a1  <= ~drn_chk_a0 | drn_arr_err_a0 | drn_failed_in;
-      drn_fail_a2  <= drn_fail_a1;
-    end
-  end
+  wire drn_fail_a1_d = ~drn_chk_a0 | drn_arr_err_a0 | drn_failed_in;
 
   // The flags parity is carried without the failed bit, which has been folded
   // into drn_fail_a1. A flip in these registers poisons the beat later.
@@ -265,10 +301,6 @@ module erm_drain #(
   end
 
   // Expected row
-  reg [ERM_SLOT_W-1:0] drn_exp_slot_q;
-  reg [ERM_ROW_W-1:0] drn_exp_row_q;
-  reg [ERM_FLAG_W-1:0] drn_flag_acc;
-
   wire [ENT_W-1:0] drn_ent_a2 = drn_slot_tab[drn_exp_slot_q];
   wire [ERM_ROW_W-1:0] drn_last_row_a2 = drn_ent_a2[ENT_LAST_LSB+:ERM_ROW_W];
   wire [ERM_TAG_W-1:0] drn_tag_a2 = drn_ent_a2[ENT_TAG_LSB+:ERM_TAG_W];
@@ -282,52 +314,53 @@ module erm_drain #(
   wire drn_poison_a2 = chk_hacc_poison | drn_ent_err_a2;
   wire drn_last_a2 = drn_exp_row_q == drn_last_row_a2;
 
-  wire [ERM_FLAG_W-1:0] drn_flags_prev_a2 = (drn_exp_row_q == {ERM_ROW_W{1'b0}}) ?
-      {ERM_FLAG_W{1'b0}} : drn_flag_acc;
+  reg [ERM_SLOT_W-1:0] drn_exp_slot_d;
+  reg [ERM_ROW_W-1:0] drn_exp_row_d;
 
-  // A flags flip in the arrival registers is stored as a meta parity error, so
-  // the beat leaves poisoned and is reported at the FIFO read. Its flags are
-  // left out of the instruction's flags like those of any poisoned row.
-  wire drn_ferr_a2 = ~drn_poison_a2 & (^{drn_flags_a2, drn_fpar_a2});
-
-  wire [ERM_FLAG_W-1:0] drn_flags_beat_a2 = drn_flags_prev_a2 |
-      ((drn_poison_a2 | drn_ferr_a2) ? {ERM_FLAG_W{1'b0}} : drn_flags_a2);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_exp_slot_q <= {ERM_SLOT_W{1'b0}};
-      drn_exp_row_q  <= {ERM_ROW_W{1'b0}};
-      drn_flag_acc   <= {ERM_FLAG_W{1'b0}};
-    end else if (drn_acc_a2) begin
-      drn_flag_acc <= drn_flags_beat_a2;
+  always @* begin
+    drn_exp_slot_d = drn_exp_slot_q;
+    drn_exp_row_d  = drn_exp_row_q;
+    if (drn_acc_a2) begin
       if (drn_last_a2) begin
-        drn_exp_row_q <= {ERM_ROW_W{1'b0}};
-        drn_exp_slot_q <= (drn_exp_slot_q == SLOT_LAST) ? {ERM_SLOT_W{1'b0}} :
-            drn_exp_slot_q + 1'b1;
+        drn_exp_row_d = {ERM_ROW_W{1'b0}};
+        drn_exp_slot_d = (drn_exp_slot_q == SLOT_LAST) ? {ERM_SLOT_W{1'b0}} : drn_exp_slot_q + 1'b1;
       end else begin
-        drn_exp_row_q <= drn_exp_row_q + 1'b1;
+        drn_exp_row_d = drn_exp_row_q + 1'b1;
       end
     end
   end
 
+  // A flags flip in the arrival registers is stored as a meta parity error, so
+  // the beat leaves poisoned and is reported at the FIFO read
+  wire drn_ferr_a2 = ~drn_poison_a2 & (^{drn_flags_a2, drn_fpar_a2});
+
+  // The FIFO holds each row's own flags. They are accumulated over the
+  // instruction only when a beat enters the output register, so that a beat
+  // poisoned at the FIFO read adds nothing to the beats after it.
+  wire [ERM_FLAG_W-1:0] drn_flags_own_a2 = drn_poison_a2 ? {ERM_FLAG_W{1'b0}} : drn_flags_a2;
+
   reg drn_state_err_q;
+  reg drn_vote_fix_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drn_state_err_q <= 1'b0;
+      drn_vote_fix_q  <= 1'b0;
     end else begin
       drn_state_err_q <= drn_acc_a2 & drn_ent_err_a2;
+      drn_vote_fix_q  <= drn_ctl_err;
     end
   end
 
   assign drn_state_err = drn_state_err_q;
+  assign drn_vote_fix  = drn_vote_fix_q;
 
   // Accepted beat
   wire [DATA_W-1:0] drn_data_a2 = drn_poison_a2 ? {DATA_W{1'b0}} : drn_p_a2;
   wire [PAR_W-1:0] drn_dpar_a2 = drn_poison_a2 ? {PAR_W{1'b0}} : drn_ppar_a2;
 
   wire [META_W-1:0] drn_meta_a2 = {
-    chk_hacc_slot, drn_last_a2, drn_tag_a2, chk_hacc_row, drn_flags_beat_a2, drn_poison_a2
+    chk_hacc_slot, drn_last_a2, drn_tag_a2, chk_hacc_row, drn_flags_own_a2, drn_poison_a2
   };
 
   wire drn_mpar_a2 = (^drn_meta_a2) ^ drn_ferr_a2;
@@ -343,12 +376,6 @@ module erm_drain #(
   wire drn_byp_err_a2 = ~drn_poison_a2 & ((|(drn_pcalc_a2 ^ drn_ppar_a2)) | drn_ferr_a2);
 
   // Result FIFO
-  reg [FIFO_AW-1:0] drn_wptr;
-  reg [FIFO_AW-1:0] drn_rptr;
-  reg [FIFO_CNT_W-1:0] drn_ram_cnt;
-  reg drn_rd_valid;
-  reg drn_out_valid;
-
   wire drn_out_load = ~drn_out_valid | m_r_tready;
   wire drn_rd_take = drn_out_load & drn_rd_valid;
   wire drn_ram_empty = drn_ram_cnt == {FIFO_CNT_W{1'b0}};
@@ -375,25 +402,18 @@ module erm_drain #(
       .ram_rdata(drn_ram_rdata)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_wptr     <= {FIFO_AW{1'b0}};
-      drn_rptr     <= {FIFO_AW{1'b0}};
-      drn_ram_cnt  <= {FIFO_CNT_W{1'b0}};
-      drn_rd_valid <= 1'b0;
+  wire [FIFO_AW-1:0] drn_wptr_d = drn_ram_we ? drn_wptr + 1'b1 : drn_wptr;
+  wire [FIFO_AW-1:0] drn_rptr_d = (drn_ram_re | drn_byp) ? drn_rptr + 1'b1 : drn_rptr;
+  wire drn_rd_valid_d = drn_ram_re | (drn_rd_valid & ~drn_rd_take);
+  reg [FIFO_CNT_W-1:0] drn_ram_cnt_d;
+
+  always @* begin
+    if (drn_ram_we & ~drn_byp & ~drn_ram_re) begin
+      drn_ram_cnt_d = drn_ram_cnt + FIFO_ONE;
+    end else if (~drn_ram_we & drn_ram_re) begin
+      drn_ram_cnt_d = drn_ram_cnt - FIFO_ONE;
     end else begin
-      if (drn_ram_we) begin
-        drn_wptr <= drn_wptr + 1'b1;
-      end
-      if (drn_ram_re | drn_byp) begin
-        drn_rptr <= drn_rptr + 1'b1;
-      end
-      if (drn_ram_we & ~drn_byp & ~drn_ram_re) begin
-        drn_ram_cnt <= drn_ram_cnt + FIFO_ONE;
-      end else if (~drn_ram_we & drn_ram_re) begin
-        drn_ram_cnt <= drn_ram_cnt - FIFO_ONE;
-      end
-      drn_rd_valid <= drn_ram_re | (drn_rd_valid & ~drn_rd_take);
+      drn_ram_cnt_d = drn_ram_cnt;
     end
   end
 
@@ -413,6 +433,24 @@ module erm_drain #(
 
   wire drn_err_rd = (|(drn_pcalc_rd ^ drn_dpar_rd)) | (^{drn_meta_rd, drn_mpar_rd});
 
+  // Beat loaded into the output register, from the FIFO or the bypass
+  wire drn_load_beat = drn_rd_take | drn_byp;
+  wire [META_W-1:0] drn_meta_ld = drn_rd_take ? drn_meta_rd : drn_meta_a2;
+  wire drn_err_ld = drn_rd_take ? drn_err_rd : drn_byp_err_a2;
+  wire [ERM_ROW_W-1:0] drn_row_ld = drn_meta_ld[ERM_RU_ROW_LSB+:ERM_ROW_W];
+  wire [ERM_FLAG_W-1:0] drn_own_ld = drn_err_ld ? {ERM_FLAG_W{1'b0}} :
+      drn_meta_ld[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+
+  // Instruction flags up to the loaded beat, restarting at row 0
+  wire [ERM_FLAG_W-1:0] drn_flags_ld = drn_own_ld |
+      ((drn_row_ld == {ERM_ROW_W{1'b0}}) ? {ERM_FLAG_W{1'b0}} : drn_flag_acc);
+  wire [ERM_FLAG_W-1:0] drn_flag_acc_d = drn_load_beat ? drn_flags_ld : drn_flag_acc;
+
+  wire [META_W-1:0] drn_meta_out;
+  assign drn_meta_out[ERM_RU_POISON_BIT] = drn_meta_ld[ERM_RU_POISON_BIT] | drn_err_ld;
+  assign drn_meta_out[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = drn_flags_ld;
+  assign drn_meta_out[META_W-1:ERM_RU_ROW_LSB] = drn_meta_ld[META_W-1:ERM_RU_ROW_LSB];
+
   // Output register
   reg [DATA_W-1:0] drn_out_data;
   reg [META_W-1:0] drn_out_meta;
@@ -420,21 +458,16 @@ module erm_drain #(
   reg [ERM_SLOT_W-1:0] drn_fifo_err_slot_q;
   reg [ERM_ROW_W-1:0] drn_fifo_err_row_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_out_valid <= 1'b0;
-    end else if (drn_out_load) begin
-      drn_out_valid <= drn_rd_valid | drn_byp;
-    end
-  end
+  wire drn_out_valid_d = drn_out_load ? (drn_rd_valid | drn_byp) : drn_out_valid;
 
   always @(posedge clk) begin
     if (drn_rd_take) begin
       drn_out_data <= drn_err_rd ? {DATA_W{1'b0}} : drn_data_rd;
-      drn_out_meta <= drn_meta_rd | {{(META_W - 1) {1'b0}}, drn_err_rd};
     end else if (drn_byp) begin
       drn_out_data <= drn_byp_err_a2 ? {DATA_W{1'b0}} : drn_data_a2;
-      drn_out_meta <= drn_meta_a2 | {{(META_W - 1) {1'b0}}, drn_byp_err_a2};
+    end
+    if (drn_load_beat) begin
+      drn_out_meta <= drn_meta_out;
     end
   end
 
@@ -460,27 +493,49 @@ module erm_drain #(
   wire drn_out_last = drn_out_meta[META_LAST];
   wire drn_out_poison = drn_out_meta[ERM_RU_POISON_BIT];
 
-  reg  drn_ret_poison_acc;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_ret_poison_acc <= 1'b0;
-    end else if (drn_out_take) begin
-      drn_ret_poison_acc <= ~drn_out_last & (drn_ret_poison_acc | drn_out_poison);
-    end
-  end
+  wire drn_ret_poison_acc_d = drn_out_take ? ~drn_out_last & (drn_ret_poison_acc | drn_out_poison) :
+      drn_ret_poison_acc;
 
   // Credits
-  reg [ERM_CRED_W-1:0] drn_cred;
-
   wire [ERM_CRED_W-1:0] drn_cred_dec = seq_cred_take ?
       {{(ERM_CRED_W - 4) {1'b0}}, seq_cred_num} : {ERM_CRED_W{1'b0}};
+  wire [ERM_CRED_W-1:0] drn_cred_d = drn_cred - drn_cred_dec +
+      {{(ERM_CRED_W - 1) {1'b0}}, drn_out_take};
 
+  // Control state registers. All three copies load the value computed from
+  // the vote in every cycle, so an upset in one copy is repaired at the next
+  // edge and reported once.
+  wire [CTL_W-1:0] drn_ctl_d = {
+    drn_exp_slot_d,
+    drn_exp_row_d,
+    drn_flag_acc_d,
+    chk_harr_valid,
+    drn_valid_a1,
+    drn_fail_a1_d,
+    drn_fail_a1,
+    drn_rec_det_d,
+    drn_rec_type_d,
+    drn_wptr_d,
+    drn_rptr_d,
+    drn_ram_cnt_d,
+    drn_rd_valid_d,
+    drn_out_valid_d,
+    drn_ret_poison_acc_d,
+    drn_cred_d
+  };
+
+  // The keep attribute stops synthesis from merging the three copies into
+  // one, which it does for identical registers with the same input.
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drn_cred <= CRED_RESET;
+      drn_ctl_a_q <= CTL_RESET;
+      drn_ctl_b_q <= CTL_RESET;
+      drn_ctl_c_q <= CTL_RESET;
     end else begin
-      drn_cred <= drn_cred - drn_cred_dec + {{(ERM_CRED_W - 1) {1'b0}}, drn_out_take};
+      drn_ctl_a_q <= drn_ctl_d;
+      drn_ctl_b_q <= drn_ctl_d;
+      drn_ctl_c_q <= drn_ctl_d;
     end
   end
 

@@ -73,7 +73,8 @@ module erm_seq #(
     output wire       seq_idle,
     output wire [3:0] seq_slots_used,
     output wire       seq_illegal_evt,
-    output wire       seq_state_err
+    output wire       seq_state_err,
+    output wire       seq_vote_fix
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -159,12 +160,114 @@ module erm_seq #(
     end
   end
 
+  // Triplicated control state, voted values under the usual register names
+  wire [CQ_AW-1:0] cq_wr_q;
+  wire [CQ_AW-1:0] cq_rd_q;
+  wire [CQ_CNT_W-1:0] cq_cnt_q;
+  wire [SW-1:0] sl_head_q;
+  wire [SW-1:0] sl_tail_q;
+  wire [SW-1:0] sl_used_q;
+  wire [NSLOT-1:0] sl_use_q;
+  wire afill_valid_q;
+  wire [SW-1:0] afill_slot_q;
+  wire [ERM_TAG_W-1:0] afill_tag_q;
+  wire [3:0] afill_beats_q;
+  wire bfill_valid_q;
+  wire [SW-1:0] bfill_slot_q;
+  wire [ERM_TAG_W-1:0] bfill_tag_q;
+  wire cfill_valid_q;
+  wire [SW-1:0] cfill_slot_q;
+  wire [ERM_TAG_W-1:0] cfill_tag_q;
+  wire [3:0] cfill_beats_q;
+  wire alloc_valid_q;
+  wire [SW-1:0] alloc_slot_q;
+  wire [3:0] alloc_rows_q;
+  wire [ERM_TAG_W-1:0] alloc_tag_q;
+  wire [SW-1:0] is_slot_q;
+  wire [ERM_ROW_W-1:0] is_row_q;
+  wire is_open_q;
+  wire [ERM_ROW_W-1:0] is_gap_q;
+  wire [ERM_ISN_W-1:0] is_isn_q;
+  wire [SW-1:0] is_age_q;
+  wire iss_valid_q;
+  wire [SW-1:0] iss_slot_q;
+  wire [ERM_ROW_W-1:0] iss_row_q;
+  wire [ERM_ISN_W-1:0] iss_isn_q;
+  wire iss_poison_q;
+  wire iss_czero_q;
+  wire iss_bsel_q;
+  wire iss_first_q;
+  wire iss_last_q;
+  wire cred_take_q;
+  wire [3:0] cred_num_q;
+  wire is_bank_q;
+
+  localparam integer CTL_CQ_W = 2 * CQ_AW + CQ_CNT_W;
+  localparam integer CTL_SL_W = 3 * SW + NSLOT;
+  localparam integer CTL_FILL_W = 3 * (1 + SW + ERM_TAG_W) + 2 * 4;
+  localparam integer CTL_ALLOC_W = 1 + SW + 4 + ERM_TAG_W;
+  localparam integer CTL_IS_W = 2 * SW + 2 * ERM_ROW_W + 1 + ERM_ISN_W;
+  localparam integer CTL_ISS_W = 1 + SW + ERM_ROW_W + ERM_ISN_W + 5;
+  localparam integer CTL_CRED_W = 1 + 4;
+  localparam integer CTL_W = CTL_CQ_W + CTL_SL_W + CTL_FILL_W + CTL_ALLOC_W + CTL_IS_W +
+      CTL_ISS_W + CTL_CRED_W + 1;
+
+  // The bank bit is the lowest bit and the only one that resets to 1
+  localparam [CTL_W-1:0] CTL_RESET = {{(CTL_W - 1) {1'b0}}, 1'b1};
+
+  reg [CTL_W-1:0] ctl_a_q;
+  reg [CTL_W-1:0] ctl_b_q;
+  reg [CTL_W-1:0] ctl_c_q;
+
+  wire [CTL_W-1:0] ctl_q = (ctl_a_q & ctl_b_q) | (ctl_a_q & ctl_c_q) | (ctl_b_q & ctl_c_q);
+  wire ctl_err = |((ctl_a_q ^ ctl_b_q) | (ctl_a_q ^ ctl_c_q));
+
+  assign {
+    cq_wr_q,
+    cq_rd_q,
+    cq_cnt_q,
+    sl_head_q,
+    sl_tail_q,
+    sl_used_q,
+    sl_use_q,
+    afill_valid_q,
+    afill_slot_q,
+    afill_tag_q,
+    afill_beats_q,
+    bfill_valid_q,
+    bfill_slot_q,
+    bfill_tag_q,
+    cfill_valid_q,
+    cfill_slot_q,
+    cfill_tag_q,
+    cfill_beats_q,
+    alloc_valid_q,
+    alloc_slot_q,
+    alloc_rows_q,
+    alloc_tag_q,
+    is_slot_q,
+    is_row_q,
+    is_open_q,
+    is_gap_q,
+    is_isn_q,
+    is_age_q,
+    iss_valid_q,
+    iss_slot_q,
+    iss_row_q,
+    iss_isn_q,
+    iss_poison_q,
+    iss_czero_q,
+    iss_bsel_q,
+    iss_first_q,
+    iss_last_q,
+    cred_take_q,
+    cred_num_q,
+    is_bank_q
+  } = ctl_q;
+
   // Command queue with parity generated on acceptance
   reg [ERM_CMD_W-1:0] cq_data_q[0:ERM_CMDQ_DEPTH-1];
   reg [ERM_CMDQ_DEPTH-1:0] cq_par_q;
-  reg [CQ_AW-1:0] cq_wr_q;
-  reg [CQ_AW-1:0] cq_rd_q;
-  reg [CQ_CNT_W-1:0] cq_cnt_q;
 
   wire cq_full = (cq_cnt_q == ERM_CMDQ_DEPTH[CQ_CNT_W-1:0]);
   wire cq_empty = (cq_cnt_q == {CQ_CNT_W{1'b0}});
@@ -181,23 +284,23 @@ module erm_seq #(
         cq_data_q[cq_i] <= {ERM_CMD_W{1'b0}};
       end
       cq_par_q <= {ERM_CMDQ_DEPTH{1'b0}};
-      cq_wr_q  <= {CQ_AW{1'b0}};
-      cq_rd_q  <= {CQ_AW{1'b0}};
-      cq_cnt_q <= {CQ_CNT_W{1'b0}};
+    end else if (cq_push) begin
+      cq_data_q[cq_wr_q] <= seq_cmd_data;
+      cq_par_q[cq_wr_q]  <= ^seq_cmd_data;
+    end
+  end
+
+  wire [CQ_AW-1:0] cq_wr_d = cq_push ? cq_wr_q + 1'b1 : cq_wr_q;
+  wire [CQ_AW-1:0] cq_rd_d = cq_pop ? cq_rd_q + 1'b1 : cq_rd_q;
+  reg [CQ_CNT_W-1:0] cq_cnt_d;
+
+  always @* begin
+    if (cq_push && !cq_pop) begin
+      cq_cnt_d = cq_cnt_q + 1'b1;
+    end else if (!cq_push && cq_pop) begin
+      cq_cnt_d = cq_cnt_q - 1'b1;
     end else begin
-      if (cq_push) begin
-        cq_data_q[cq_wr_q] <= seq_cmd_data;
-        cq_par_q[cq_wr_q] <= ^seq_cmd_data;
-        cq_wr_q <= cq_wr_q + 1'b1;
-      end
-      if (cq_pop) begin
-        cq_rd_q <= cq_rd_q + 1'b1;
-      end
-      if (cq_push && !cq_pop) begin
-        cq_cnt_q <= cq_cnt_q + 1'b1;
-      end else if (!cq_push && cq_pop) begin
-        cq_cnt_q <= cq_cnt_q - 1'b1;
-      end
+      cq_cnt_d = cq_cnt_q;
     end
   end
 
@@ -221,32 +324,22 @@ module erm_seq #(
   assign dec_rec[REC_TAG_LSB+:ERM_TAG_W] = dec_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
 
   // Slot queue
-  reg  [   SW-1:0] sl_head_q;
-  reg  [   SW-1:0] sl_tail_q;
-  reg  [   SW-1:0] sl_used_q;
-  reg  [NSLOT-1:0] sl_use_q;
-
-  wire             alloc_fire = !cq_empty && !sl_use_q[sl_tail_q];
-  wire             retire_fire = drn_retire_valid;
+  wire alloc_fire = !cq_empty && !sl_use_q[sl_tail_q];
+  wire retire_fire = drn_retire_valid;
   assign cq_pop = alloc_fire;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sl_head_q <= {SW{1'b0}};
-      sl_tail_q <= {SW{1'b0}};
-      sl_used_q <= {SW{1'b0}};
+  wire [SW-1:0] sl_tail_d = alloc_fire ? slot_inc(sl_tail_q) : sl_tail_q;
+  wire [SW-1:0] sl_head_d = retire_fire ? slot_inc(sl_head_q) : sl_head_q;
+  reg [SW-1:0] sl_used_d;
+  wire [NSLOT-1:0] sl_use_d;
+
+  always @* begin
+    if (alloc_fire && !retire_fire) begin
+      sl_used_d = sl_used_q + 1'b1;
+    end else if (!alloc_fire && retire_fire) begin
+      sl_used_d = sl_used_q - 1'b1;
     end else begin
-      if (alloc_fire) begin
-        sl_tail_q <= slot_inc(sl_tail_q);
-      end
-      if (retire_fire) begin
-        sl_head_q <= slot_inc(sl_head_q);
-      end
-      if (alloc_fire && !retire_fire) begin
-        sl_used_q <= sl_used_q + 1'b1;
-      end else if (!alloc_fire && retire_fire) begin
-        sl_used_q <= sl_used_q - 1'b1;
-      end
+      sl_used_d = sl_used_q;
     end
   end
 
@@ -270,19 +363,6 @@ module erm_seq #(
   wire [NSLOT-1:0] need_b;
   wire [NSLOT-1:0] need_c;
 
-  // Fill pointers
-  reg afill_valid_q;
-  reg [SW-1:0] afill_slot_q;
-  reg [ERM_TAG_W-1:0] afill_tag_q;
-  reg [3:0] afill_beats_q;
-  reg bfill_valid_q;
-  reg [SW-1:0] bfill_slot_q;
-  reg [ERM_TAG_W-1:0] bfill_tag_q;
-  reg cfill_valid_q;
-  reg [SW-1:0] cfill_slot_q;
-  reg [ERM_TAG_W-1:0] cfill_tag_q;
-  reg [3:0] cfill_beats_q;
-
   wire a_done = sbuf_adone && afill_valid_q;
   wire b_done = sbuf_bdone && bfill_valid_q;
   wire c_done = sbuf_cdone && cfill_valid_q;
@@ -303,6 +383,9 @@ module erm_seq #(
       wire [DYN_W-1:0] dyn_new;
       wire [DYN_W-1:0] dyn_init;
       wire alloc_here = alloc_fire && (sl_tail_q == gs);
+      wire retire_here = retire_fire && (drn_retire_slot == gs);
+
+      assign sl_use_d[gs] = alloc_here || (sl_use_q[gs] && !retire_here);
 
       assign rec_tag[gs] = stat[REC_TAG_LSB+:ERM_TAG_W];
       assign rec_rep[gs] = stat[REC_REP_LSB+:ERM_ROW_W];
@@ -352,7 +435,6 @@ module erm_seq #(
           rec_dyn_q[gs*DYN_W+:DYN_W] <= {DYN_W{1'b0}};
           rec_dpar_q[gs] <= 1'b0;
           rec_seen_q[gs] <= 1'b0;
-          sl_use_q[gs] <= 1'b0;
         end else if (alloc_here) begin
           rec_stat_q[gs*REC_W+:REC_W] <= dec_rec;
           rec_mpar_q[gs] <= ^dec_rec[REC_MODE_W-1:0];
@@ -360,15 +442,11 @@ module erm_seq #(
           rec_dyn_q[gs*DYN_W+:DYN_W] <= dyn_init;
           rec_dpar_q[gs] <= ^dyn_init;
           rec_seen_q[gs] <= 1'b0;
-          sl_use_q[gs] <= 1'b1;
         end else begin
           rec_dyn_q[gs*DYN_W+:DYN_W] <= dyn_new;
           rec_dpar_q[gs] <= rec_dpar_q[gs] ^ (^(dyn_new ^ dyn));
           if (rec_err[gs]) begin
             rec_seen_q[gs] <= 1'b1;
-          end
-          if (retire_fire && drn_retire_slot == gs) begin
-            sl_use_q[gs] <= 1'b0;
           end
         end
       end
@@ -377,7 +455,7 @@ module erm_seq #(
     end
   endgenerate
 
-  // Fill pointer update, the next slot is ready at the edge of the done
+  // Fill pointers, the next slot is ready at the edge of the done
   wire [SW:0] a_pick = pick_oldest(need_a, sl_head_q);
   wire [SW:0] b_pick = pick_oldest(need_b, sl_head_q);
   wire [SW:0] c_pick = pick_oldest(need_c, sl_head_q);
@@ -386,34 +464,8 @@ module erm_seq #(
   wire [ERM_TAG_W-1:0] c_tag = rec_tag[c_pick[SW-1:0]];
   wire [ERM_ROW_W-1:0] a_rep = rec_rep[a_pick[SW-1:0]];
   wire [ERM_ROW_W-1:0] c_rep = rec_rep[c_pick[SW-1:0]];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      afill_valid_q <= 1'b0;
-      afill_slot_q  <= {SW{1'b0}};
-      afill_tag_q   <= {ERM_TAG_W{1'b0}};
-      afill_beats_q <= 4'd0;
-      bfill_valid_q <= 1'b0;
-      bfill_slot_q  <= {SW{1'b0}};
-      bfill_tag_q   <= {ERM_TAG_W{1'b0}};
-      cfill_valid_q <= 1'b0;
-      cfill_slot_q  <= {SW{1'b0}};
-      cfill_tag_q   <= {ERM_TAG_W{1'b0}};
-      cfill_beats_q <= 4'd0;
-    end else begin
-      afill_valid_q <= a_pick[SW];
-      afill_slot_q  <= a_pick[SW-1:0];
-      afill_tag_q   <= a_tag;
-      afill_beats_q <= {1'b0, a_rep} + 4'd1;
-      bfill_valid_q <= b_pick[SW];
-      bfill_slot_q  <= b_pick[SW-1:0];
-      bfill_tag_q   <= b_tag;
-      cfill_valid_q <= c_pick[SW];
-      cfill_slot_q  <= c_pick[SW-1:0];
-      cfill_tag_q   <= c_tag;
-      cfill_beats_q <= {1'b0, c_rep} + 4'd1;
-    end
-  end
+  wire [3:0] a_beats = {1'b0, a_rep} + 4'd1;
+  wire [3:0] c_beats = {1'b0, c_rep} + 4'd1;
 
   assign seq_afill_valid = afill_valid_q;
   assign seq_afill_slot  = afill_slot_q;
@@ -429,30 +481,24 @@ module erm_seq #(
   assign seq_cfill_beats = cfill_beats_q;
 
   // Allocation notice and events
-  reg alloc_valid_q;
-  reg [SW-1:0] alloc_slot_q;
-  reg [3:0] alloc_rows_q;
-  reg [ERM_TAG_W-1:0] alloc_tag_q;
+  wire [SW-1:0] alloc_slot_d = alloc_fire ? sl_tail_q : alloc_slot_q;
+  wire [3:0] alloc_rows_d = alloc_fire ? {1'b0, dec_rec[REC_REP_LSB+:ERM_ROW_W]} + 4'd1 :
+      alloc_rows_q;
+  wire [ERM_TAG_W-1:0] alloc_tag_d = alloc_fire ? dec_rec[REC_TAG_LSB+:ERM_TAG_W] : alloc_tag_q;
+
   reg illegal_evt_q;
   reg state_err_q;
+  reg vote_fix_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_valid_q <= 1'b0;
-      alloc_slot_q  <= {SW{1'b0}};
-      alloc_rows_q  <= 4'd0;
-      alloc_tag_q   <= {ERM_TAG_W{1'b0}};
       illegal_evt_q <= 1'b0;
       state_err_q   <= 1'b0;
+      vote_fix_q    <= 1'b0;
     end else begin
-      alloc_valid_q <= alloc_fire;
-      if (alloc_fire) begin
-        alloc_slot_q <= sl_tail_q;
-        alloc_rows_q <= {1'b0, dec_rec[REC_REP_LSB+:ERM_ROW_W]} + 4'd1;
-        alloc_tag_q  <= dec_rec[REC_TAG_LSB+:ERM_TAG_W];
-      end
       illegal_evt_q <= alloc_fire && dec_illegal;
       state_err_q   <= (alloc_fire && dec_par_err) || |(rec_err & ~rec_seen_q);
+      vote_fix_q    <= ctl_err;
     end
   end
 
@@ -462,32 +508,9 @@ module erm_seq #(
   assign seq_alloc_tag = alloc_tag_q;
   assign seq_illegal_evt = illegal_evt_q;
   assign seq_state_err = state_err_q;
+  assign seq_vote_fix = vote_fix_q;
   assign seq_idle = cq_empty && (sl_used_q == {SW{1'b0}});
   assign seq_slots_used = sl_used_q;
-
-  // Issue state
-  reg [SW-1:0] is_slot_q;
-  reg [ERM_ROW_W-1:0] is_row_q;
-  reg is_open_q;
-  reg is_bank_q;
-  reg [ERM_ROW_W-1:0] is_gap_q;
-  reg [ERM_ISN_W-1:0] is_isn_q;
-  reg [SW-1:0] is_age_q;
-
-  // Issue outputs
-  reg iss_valid_q;
-  reg [SW-1:0] iss_slot_q;
-  reg [ERM_ROW_W-1:0] iss_row_q;
-  reg [ERM_ISN_W-1:0] iss_isn_q;
-  reg iss_poison_q;
-  reg iss_czero_q;
-  reg iss_bsel_q;
-  reg iss_first_q;
-  reg iss_last_q;
-  reg [REC_MODE_W-1:0] iss_mode_q;
-  reg iss_mpar_q;
-  reg cred_take_q;
-  reg [3:0] cred_num_q;
 
   // Issue decision for the next cycle, a restart overrides the pointer
   wire rs_valid = chk_restart_valid;
@@ -527,78 +550,85 @@ module erm_seq #(
   // bit reaches stage 0 as a sideband parity error
   wire cur_mpar = rec_mpar_q[iss_cur_slot];
 
+  // Next issue state
+  reg [SW-1:0] is_slot_d;
+  reg [ERM_ROW_W-1:0] is_row_d;
+  reg is_open_d;
+  reg is_bank_d;
+  reg [ERM_ROW_W-1:0] is_gap_d;
+  reg [ERM_ISN_W-1:0] is_isn_d;
+  reg [SW-1:0] iss_slot_d;
+  reg [ERM_ROW_W-1:0] iss_row_d;
+  reg [ERM_ISN_W-1:0] iss_isn_d;
+  reg iss_poison_d;
+  reg iss_czero_d;
+  reg iss_bsel_d;
+  reg iss_first_d;
+  reg iss_last_d;
+
+  wire [SW-1:0] is_age_d = cur_age + {{(SW - 1) {1'b0}}, present && cur_last} -
+      {{(SW - 1) {1'b0}}, retire_fire};
+  wire [3:0] cred_num_d = iss_take ? cur_rows : 4'd0;
+
+  always @* begin
+    is_bank_d = is_bank_q;
+    is_gap_d  = is_gap_q;
+    if (new_seg) begin
+      is_bank_d = seg_bank;
+      is_gap_d  = seg_wait;
+    end else if (is_gap_q != {ERM_ROW_W{1'b0}}) begin
+      is_gap_d = is_gap_q - 1'b1;
+    end
+
+    if (present) begin
+      iss_slot_d = iss_cur_slot;
+      iss_row_d = cur_row;
+      iss_isn_d = is_isn_q;
+      iss_poison_d = rec_poison[iss_cur_slot] || (rs_valid && chk_restart_poison);
+      iss_czero_d = rec_czero[iss_cur_slot];
+      iss_bsel_d = new_seg ? seg_bank : is_bank_q;
+      iss_first_d = (cur_row == {ERM_ROW_W{1'b0}});
+      iss_last_d = cur_last;
+      is_isn_d = is_isn_q + 1'b1;
+      if (cur_last) begin
+        is_slot_d = slot_inc(iss_cur_slot);
+        is_row_d  = {ERM_ROW_W{1'b0}};
+        is_open_d = 1'b0;
+      end else begin
+        is_slot_d = iss_cur_slot;
+        is_row_d  = cur_row + 1'b1;
+        is_open_d = 1'b1;
+      end
+    end else begin
+      iss_slot_d = {SW{1'b0}};
+      iss_row_d = {ERM_ROW_W{1'b0}};
+      iss_isn_d = {ERM_ISN_W{1'b0}};
+      iss_poison_d = 1'b0;
+      iss_czero_d = 1'b0;
+      iss_bsel_d = 1'b0;
+      iss_first_d = 1'b0;
+      iss_last_d = 1'b0;
+      is_isn_d = is_isn_q;
+      is_slot_d = iss_cur_slot;
+      is_row_d = cur_row;
+      is_open_d = cur_open;
+    end
+  end
+
+  // Modes of the issued row, covered by the sideband parity
+  reg [REC_MODE_W-1:0] iss_mode_q;
+  reg iss_mpar_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      is_slot_q <= {SW{1'b0}};
-      is_row_q <= {ERM_ROW_W{1'b0}};
-      is_open_q <= 1'b0;
-      is_bank_q <= 1'b1;
-      is_gap_q <= {ERM_ROW_W{1'b0}};
-      is_isn_q <= {ERM_ISN_W{1'b0}};
-      is_age_q <= {SW{1'b0}};
-      iss_valid_q <= 1'b0;
-      iss_slot_q <= {SW{1'b0}};
-      iss_row_q <= {ERM_ROW_W{1'b0}};
-      iss_isn_q <= {ERM_ISN_W{1'b0}};
-      iss_poison_q <= 1'b0;
-      iss_czero_q <= 1'b0;
-      iss_bsel_q <= 1'b0;
-      iss_first_q <= 1'b0;
-      iss_last_q <= 1'b0;
       iss_mode_q <= {REC_MODE_W{1'b0}};
       iss_mpar_q <= 1'b0;
-      cred_take_q <= 1'b0;
-      cred_num_q <= 4'd0;
+    end else if (present) begin
+      iss_mode_q <= cur_mode;
+      iss_mpar_q <= cur_mpar;
     end else begin
-      iss_valid_q <= present;
-      is_age_q <= cur_age + {{(SW - 1) {1'b0}}, present && cur_last} -
-          {{(SW - 1) {1'b0}}, retire_fire};
-      cred_take_q <= iss_take;
-      cred_num_q <= iss_take ? cur_rows : 4'd0;
-
-      if (new_seg) begin
-        is_bank_q <= seg_bank;
-        is_gap_q  <= seg_wait;
-      end else if (is_gap_q != {ERM_ROW_W{1'b0}}) begin
-        is_gap_q <= is_gap_q - 1'b1;
-      end
-
-      if (present) begin
-        iss_slot_q <= iss_cur_slot;
-        iss_row_q <= cur_row;
-        iss_isn_q <= is_isn_q;
-        iss_poison_q <= rec_poison[iss_cur_slot] || (rs_valid && chk_restart_poison);
-        iss_czero_q <= rec_czero[iss_cur_slot];
-        iss_bsel_q <= new_seg ? seg_bank : is_bank_q;
-        iss_first_q <= (cur_row == {ERM_ROW_W{1'b0}});
-        iss_last_q <= cur_last;
-        iss_mode_q <= cur_mode;
-        iss_mpar_q <= cur_mpar;
-        is_isn_q <= is_isn_q + 1'b1;
-        if (cur_last) begin
-          is_slot_q <= slot_inc(iss_cur_slot);
-          is_row_q  <= {ERM_ROW_W{1'b0}};
-          is_open_q <= 1'b0;
-        end else begin
-          is_slot_q <= iss_cur_slot;
-          is_row_q  <= cur_row + 1'b1;
-          is_open_q <= 1'b1;
-        end
-      end else begin
-        iss_slot_q <= {SW{1'b0}};
-        iss_row_q <= {ERM_ROW_W{1'b0}};
-        iss_isn_q <= {ERM_ISN_W{1'b0}};
-        iss_poison_q <= 1'b0;
-        iss_czero_q <= 1'b0;
-        iss_bsel_q <= 1'b0;
-        iss_first_q <= 1'b0;
-        iss_last_q <= 1'b0;
-        iss_mode_q <= {REC_MODE_W{1'b0}};
-        iss_mpar_q <= 1'b0;
-        is_slot_q <= iss_cur_slot;
-        is_row_q <= cur_row;
-        is_open_q <= cur_open;
-      end
+      iss_mode_q <= {REC_MODE_W{1'b0}};
+      iss_mpar_q <= 1'b0;
     end
   end
 
@@ -610,6 +640,67 @@ module erm_seq #(
   assign seq_iss_czero  = iss_czero_q;
   assign seq_cred_take  = cred_take_q;
   assign seq_cred_num   = cred_num_q;
+
+  // Control state registers. All three copies load the value computed from
+  // the vote in every cycle, so an upset in one copy is repaired at the next
+  // edge and reported once.
+  wire [CTL_W-1:0] ctl_d = {
+    cq_wr_d,
+    cq_rd_d,
+    cq_cnt_d,
+    sl_head_d,
+    sl_tail_d,
+    sl_used_d,
+    sl_use_d,
+    a_pick[SW],
+    a_pick[SW-1:0],
+    a_tag,
+    a_beats,
+    b_pick[SW],
+    b_pick[SW-1:0],
+    b_tag,
+    c_pick[SW],
+    c_pick[SW-1:0],
+    c_tag,
+    c_beats,
+    alloc_fire,
+    alloc_slot_d,
+    alloc_rows_d,
+    alloc_tag_d,
+    is_slot_d,
+    is_row_d,
+    is_open_d,
+    is_gap_d,
+    is_isn_d,
+    is_age_d,
+    present,
+    iss_slot_d,
+    iss_row_d,
+    iss_isn_d,
+    iss_poison_d,
+    iss_czero_d,
+    iss_bsel_d,
+    iss_first_d,
+    iss_last_d,
+    iss_take,
+    cred_num_d,
+    is_bank_d
+  };
+
+  // The keep attribute stops synthesis from merging the three copies into
+  // one, which it does for identical registers with the same input.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_a_q <= CTL_RESET;
+      ctl_b_q <= CTL_RESET;
+      ctl_c_q <= CTL_RESET;
+    end else begin
+      ctl_a_q <= ctl_d;
+      ctl_b_q <= ctl_d;
+      ctl_c_q <= ctl_d;
+    end
+  end
 
   // Sideband: row fields two cycles after issue, preload mark with the
   // segment's first row

@@ -23,6 +23,9 @@ module erm_apb_regs_sva (
     input wire        reg_log_clear,
     input wire        chk_log_valid,
     input wire        chk_log_multi,
+    input wire        ctl_vote_fix,
+    input wire        reg_replay_corr,
+    input wire [ 1:0] reg_corr_count,
     input wire [31:0] reg_cnt_corr_q,
     input wire [31:0] reg_cnt_uncorr_q,
     input wire [31:0] reg_cnt_retired_q,
@@ -31,6 +34,10 @@ module erm_apb_regs_sva (
     input wire        reg_wr_cnt_retired,
     input wire        reg_sel_mapped
 );
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
 
   localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
 
@@ -138,12 +145,36 @@ module erm_apb_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_cnt_retired_q == CNT_MAX && !reg_wr_cnt_retired |=> reg_cnt_retired_q == CNT_MAX);
 
-  a_cnt_steps_by_one :
+  // Corrected counter: a vote repair and a replay-corrected retire each count
+  wire [32:0] cnt_corr_sum = {1'b0, reg_cnt_corr_q} + {31'd0, reg_corr_count};
+  wire [31:0] cnt_corr_next = cnt_corr_sum[32] ? CNT_MAX : cnt_corr_sum[31:0];
+
+  a_corr_count_sources :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_corr_count == 2'({1'b0, ctl_vote_fix} + {1'b0, reg_replay_corr}));
+
+  a_cnt_corr_step :
   assert property (@(posedge clk) disable iff (!rst_n) !reg_wr_cnt_corr |=> reg_cnt_corr_q == $past(
-      reg_cnt_corr_q
-  ) || reg_cnt_corr_q == $past(
-      reg_cnt_corr_q
-  ) + 32'd1);
+      cnt_corr_next
+  ));
+
+  a_cnt_corr_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_wr_cnt_corr |=> reg_cnt_corr_q == 32'($past(
+      reg_corr_count
+  )));
+
+  a_vote_fix_sets_corr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_vote_fix |=> reg_int_status_q[ERM_INT_CORR]);
+
+  // Only a checker event or a clear changes the error log
+  a_log_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_log_valid && !reg_log_clear |=> $stable(
+      reg_log_valid_q
+  ) && $stable(
+      reg_log_overflow_q
+  ));
 
   // Covers
   c_write :
@@ -162,6 +193,10 @@ module erm_apb_regs_sva (
   cover property (@(posedge clk) disable iff (!rst_n) $rose(reg_log_overflow_q));
   c_log_clear_capture :
   cover property (@(posedge clk) disable iff (!rst_n) reg_log_clear && chk_log_valid);
+  c_vote_fix :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_vote_fix);
+  c_vote_fix_and_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_vote_fix && reg_replay_corr);
   c_cnt_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) reg_cnt_retired_q == CNT_MAX);
   c_irq :
@@ -191,6 +226,9 @@ bind erm_apb_regs erm_apb_regs_sva u_erm_apb_regs_sva (
     .reg_log_clear     (reg_log_clear),
     .chk_log_valid     (chk_log_valid),
     .chk_log_multi     (chk_log_multi),
+    .ctl_vote_fix      (ctl_vote_fix),
+    .reg_replay_corr   (reg_replay_corr),
+    .reg_corr_count    (reg_corr_count),
     .reg_cnt_corr_q    (reg_cnt_corr_q),
     .reg_cnt_uncorr_q  (reg_cnt_uncorr_q),
     .reg_cnt_retired_q (reg_cnt_retired_q),

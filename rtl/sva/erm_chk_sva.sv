@@ -26,8 +26,11 @@ module erm_chk_sva #(
 
     input logic [9:0] chk_replayed,
     input logic       chk_log_valid,
+    input logic [3:0] chk_log_type,
+    input logic [3:0] chk_log_stage,
     input logic       chk_uncorr_evt,
     input logic       drn_fifo_err,
+    input logic       ctl_state_err,
 
     // Internal state
     input logic            hist_err,
@@ -82,6 +85,18 @@ module erm_chk_sva #(
   a_fifo_logged :
   assert property (@(posedge clk) disable iff (!rst_n) drn_fifo_err |=> chk_log_valid);
 
+  // Repaired control state upsets do not reach the checker, so every log
+  // entry has one of its own sources behind it
+  a_log_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid |-> $past(
+      drn_fifo_err || ctl_state_err || hist_err || rec_poison
+  ));
+
+  a_ctl_state_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_state_err && !drn_fifo_err |=> chk_log_valid &&
+          chk_log_type == 4'(ERM_CHK_STATEPAR) && chk_log_stage == ERM_LOG_STAGE_CTRL);
+
   // Drain taps
   a_hacc_live_valid :
   assert property (@(posedge clk) disable iff (!rst_n) chk_hacc_live |-> chk_hacc_valid);
@@ -103,6 +118,8 @@ module erm_chk_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
   c_fifo_err :
   cover property (@(posedge clk) disable iff (!rst_n) drn_fifo_err);
+  c_ctl_state_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_state_err);
   c_accept_poison :
   cover property (@(posedge clk) disable iff (!rst_n)
       chk_hacc_valid && chk_hacc_live && chk_hacc_poison);

@@ -39,8 +39,11 @@ module erm_drain_sva #(
     input logic drn_retire_valid,
     input logic drn_retire_poison,
     input logic drn_fifo_err,
+    input logic drn_state_err,
+    input logic drn_vote_fix,
 
     // Internal state
+    input logic       drn_ctl_err,
     input logic       drn_acc_a2,
     input logic       drn_match_a2,
     input logic       drn_fail_a2,
@@ -76,6 +79,23 @@ module erm_drain_sva #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // Last beat taken on the result port
+  logic [3:0] sva_flags_prev;
+  logic [2:0] sva_row_prev;
+  logic sva_in_ins;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_flags_prev <= 4'd0;
+      sva_row_prev <= 3'd0;
+      sva_in_ins <= 1'b0;
+    end else if (m_r_tvalid && m_r_tready) begin
+      sva_flags_prev <= m_r_tuser[ERM_RU_FLAGS_LSB+:4];
+      sva_row_prev <= m_r_tuser[ERM_RU_ROW_LSB+:3];
+      sva_in_ins <= !m_r_tlast;
+    end
+  end
 
   // Result port handshake
   a_r_hold :
@@ -161,6 +181,19 @@ module erm_drain_sva #(
   a_retire_poison :
   assert property (drn_retire_valid && m_r_tuser[ERM_RU_POISON_BIT] |-> drn_retire_poison);
 
+  // Rows leave in order, and the instruction flags only grow until TLAST
+  a_r_row_order :
+  assert property (m_r_tvalid && m_r_tready |->
+      m_r_tuser[ERM_RU_ROW_LSB+:3] == (sva_in_ins ? sva_row_prev + 3'd1 : 3'd0));
+
+  a_r_flags_grow :
+  assert property (m_r_tvalid && m_r_tready && sva_in_ins |->
+      (m_r_tuser[ERM_RU_FLAGS_LSB+:4] & sva_flags_prev) == sva_flags_prev);
+
+  // One vote-fix pulse for each cycle with disagreeing copies, and nothing else
+  a_vote_fix_exact :
+  assert property (drn_vote_fix == $past(drn_ctl_err));
+
   a_fifo_err_beat :
   assert property (drn_fifo_err |-> m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT]);
 
@@ -201,6 +234,12 @@ module erm_drain_sva #(
   c_fifo_err :
   cover property (drn_fifo_err);
 
+  c_fifo_err_flags :
+  cover property (drn_fifo_err && sva_in_ins && m_r_tuser[ERM_RU_FLAGS_LSB+:4] != 4'd0);
+
+  c_ctl_err :
+  cover property (drn_ctl_err);
+
   c_retire_poisoned :
   cover property (drn_retire_valid && drn_retire_poison);
 
@@ -236,6 +275,9 @@ bind erm_drain erm_drain_sva #(
     .drn_retire_valid (drn_retire_valid),
     .drn_retire_poison(drn_retire_poison),
     .drn_fifo_err     (drn_fifo_err),
+    .drn_state_err    (drn_state_err),
+    .drn_vote_fix     (drn_vote_fix),
+    .drn_ctl_err      (drn_ctl_err),
     .drn_acc_a2       (drn_acc_a2),
     .drn_match_a2     (drn_match_a2),
     .drn_fail_a2      (drn_fail_a2),

@@ -45,6 +45,8 @@ module erm_seq_sva (
 
     input logic [3:0] seq_slots_used,
     input logic       seq_illegal_evt,
+    input logic       seq_state_err,
+    input logic       seq_vote_fix,
 
     // Internal state
     input logic [2:0] cq_cnt_q,
@@ -62,7 +64,8 @@ module erm_seq_sva (
     input logic       iss_bsel_q,
     input logic       iss_first_q,
     input logic       iss_last_q,
-    input logic       cur_ready
+    input logic       cur_ready,
+    input logic       ctl_err
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -259,7 +262,13 @@ module erm_seq_sva (
       iss_bsel_q
   ) == seq_sb[ERM_SB_PRE_BANK]));
 
+  // One vote-fix pulse for each cycle with disagreeing copies, and nothing else
+  a_vote_fix_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_vote_fix == $past(ctl_err));
+
   // Covers
+  c_ctl_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_err);
   c_restart :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid);
   c_restart_b2b :

@@ -65,6 +65,7 @@ module tb_apb_regs;
   reg  [ 3:0] chk_log_type = 4'd0;
   reg         chk_log_multi = 1'b0;
   reg         chk_uncorr_evt = 1'b0;
+  reg         ctl_vote_fix = 1'b0;
 
   erm_apb_regs #(
       .VARIANT(ERM_VARIANT_LP),
@@ -101,6 +102,7 @@ module tb_apb_regs;
       .chk_log_type     (chk_log_type),
       .chk_log_multi    (chk_log_multi),
       .chk_uncorr_evt   (chk_uncorr_evt),
+      .ctl_vote_fix     (ctl_vote_fix),
       .irq              (irq)
   );
 
@@ -171,15 +173,16 @@ module tb_apb_regs;
   reg [31:0] m_cnt_uncorr;
   reg [31:0] m_cnt_retired;
 
-  function automatic [31:0] sat_count(input [31:0] value, input bit count, input bit clear);
-    if (clear) return count ? 32'd1 : 32'd0;
-    if (count && value != 32'hFFFF_FFFF) return value + 32'd1;
-    return value;
+  function automatic [31:0] sat_count(input [31:0] value, input int count, input bit clear);
+    if (clear) return 32'(count);
+    if (64'(value) + 64'(count) > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
+    return value + 32'(count);
   endfunction
 
   // Next-state terms of the model
   bit       m_wr;
   bit       m_corr;
+  int       m_corr_count;
   bit [2:0] m_int_set;
   bit [2:0] m_int_clr;
   bit       m_log_clr;
@@ -191,7 +194,8 @@ module tb_apb_regs;
     m_wr = psel && penable && pwrite && m_live;
     m_corr = drn_retire_valid && drn_retire_slot < 4'd10 && chk_replayed[drn_retire_slot]
         && !drn_retire_poison;
-    m_int_set = {m_corr, |pe_evt, chk_uncorr_evt};
+    m_corr_count = int'(m_corr) + int'(ctl_vote_fix);
+    m_int_set = {m_corr || ctl_vote_fix, |pe_evt, chk_uncorr_evt};
     m_int_clr = (m_wr && paddr == OFS_INT_STATUS) ? pwdata[2:0] : 3'd0;
     m_log_clr = m_wr && paddr == OFS_ERRLOG0 && pwdata[0];
     m_log_valid_next = m_log_valid && !m_log_clr;
@@ -245,9 +249,13 @@ module tb_apb_regs;
         m_log_stage <= chk_log_stage;
         m_log_lane  <= chk_log_lane;
       end
-      m_cnt_corr <= sat_count(m_cnt_corr, m_corr, m_wr && paddr == OFS_CNT_CORR);
-      m_cnt_uncorr <= sat_count(m_cnt_uncorr, chk_uncorr_evt, m_wr && paddr == OFS_CNT_UNCORR);
-      m_cnt_retired <= sat_count(m_cnt_retired, drn_retire_valid, m_wr && paddr == OFS_CNT_RETIRED);
+      m_cnt_corr <= sat_count(m_cnt_corr, m_corr_count, m_wr && paddr == OFS_CNT_CORR);
+      m_cnt_uncorr <= sat_count(
+          m_cnt_uncorr, int'(chk_uncorr_evt), m_wr && paddr == OFS_CNT_UNCORR
+      );
+      m_cnt_retired <= sat_count(
+          m_cnt_retired, int'(drn_retire_valid), m_wr && paddr == OFS_CNT_RETIRED
+      );
     end
   end
 
@@ -330,6 +338,7 @@ module tb_apb_regs;
     drn_retire_poison = ($urandom % 4 == 0);
     drn_retire_flags = 4'($urandom);
     chk_uncorr_evt = ($urandom % 12 == 0);
+    ctl_vote_fix = ($urandom % 10 == 0);
     chk_log_valid = ($urandom % 14 == 0);
     chk_log_multi = ($urandom % 4 == 0);
     {chk_log_tag, chk_log_slot, chk_log_row} = 15'($urandom);
@@ -352,6 +361,7 @@ module tb_apb_regs;
     chk_log_valid = 1'b0;
     chk_log_multi = 1'b0;
     chk_uncorr_evt = 1'b0;
+    ctl_vote_fix = 1'b0;
     if (random_events) random_event_inputs();
   endtask
 
@@ -702,6 +712,11 @@ module tb_apb_regs;
     drn_retire_flags  = flags;
   endtask
 
+  task automatic pulse_vote_fix;
+    next_cycle();
+    ctl_vote_fix = 1'b1;
+  endtask
+
   task automatic pulse_log(input [3:0] stype, input [3:0] slot, input [2:0] row, input [7:0] tag,
                            input [3:0] stage, input [3:0] lane);
     next_cycle();
@@ -953,11 +968,11 @@ module tb_apb_regs;
   // The preset jumps the counters, so the step assertion is paused around it.
   task automatic test_saturation;
     chk_replayed = 10'h3FF;
-    $assertoff(0, dut.u_erm_apb_regs_sva.a_cnt_steps_by_one);
+    $assertoff(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
     idle(1);
     preset_counters(32'hFFFF_FFFD);
     idle(1);
-    $asserton(0, dut.u_erm_apb_regs_sva.a_cnt_steps_by_one);
+    $asserton(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
     expect_read(OFS_CNT_CORR, 32'hFFFF_FFFD, "CNT_CORR preset");
     repeat (5) begin
       next_cycle();
@@ -980,6 +995,123 @@ module tb_apb_regs;
     apb_write(OFS_CNT_UNCORR, 32'h0);
     apb_write(OFS_CNT_RETIRED, 32'h0);
     expect_read(OFS_CNT_CORR, 32'h0, "CNT_CORR cleared after saturation");
+    apb_write(OFS_INT_STATUS, 32'h7);
+    chk_replayed = 10'h0;
+  endtask
+
+  // Control state repaired by the vote counts as corrected
+  task automatic test_vote_fix;
+    bit [31:0] log0;
+    bit [31:0] log1;
+
+    // Alone: CNT_CORR and INT_STATUS.corr, nothing uncorrected, no log
+    apb_read(OFS_ERRLOG0, log0);
+    apb_read(OFS_ERRLOG1, log1);
+    check(log0[0] == 1'b0, "error log empty before the vote fix tests");
+    pulse_vote_fix();
+    idle(1);
+    expect_read(OFS_CNT_CORR, 32'd1, "CNT_CORR after a vote fix");
+    expect_read(OFS_CNT_UNCORR, 32'd0, "CNT_UNCORR after a vote fix");
+    expect_read(OFS_CNT_RETIRED, 32'd0, "CNT_RETIRED after a vote fix");
+    expect_read(OFS_INT_STATUS, 32'h4, "INT_STATUS after a vote fix");
+    expect_read(OFS_ERRLOG0, log0, "ERRLOG0 after a vote fix");
+    expect_read(OFS_ERRLOG1, log1, "ERRLOG1 after a vote fix");
+    apb_write(OFS_INT_ENABLE, 32'h4);
+    idle(1);
+    #1 check(irq == 1'b1, "irq for a vote fix with corr enabled");
+    apb_write(OFS_INT_STATUS, 32'h4);
+    idle(1);
+    #1 check(irq == 1'b0, "irq after the corr bit is cleared");
+    pulse_vote_fix();
+    idle(1);
+    #1 check(irq == 1'b1, "irq for a second vote fix");
+    apb_write(OFS_INT_ENABLE, 32'h0);
+    apb_write(OFS_INT_STATUS, 32'h7);
+
+    // With a replay-corrected retire in the same cycle: two counts
+    chk_replayed = 10'h008;
+    apb_write(OFS_CNT_CORR, 32'h0);
+    pulse_retire(4'd3, 1'b0, 4'h0);
+    ctl_vote_fix = 1'b1;
+    idle(1);
+    expect_read(OFS_CNT_CORR, 32'd2, "vote fix and replay-corrected retire together");
+    expect_read(OFS_CNT_RETIRED, 32'd1, "CNT_RETIRED with a vote fix");
+
+    // A poisoned or unreplayed retire adds nothing beside the vote fix
+    pulse_retire(4'd3, 1'b1, 4'h0);
+    ctl_vote_fix = 1'b1;
+    pulse_retire(4'd4, 1'b0, 4'h0);
+    ctl_vote_fix = 1'b1;
+    idle(1);
+    expect_read(OFS_CNT_CORR, 32'd4, "vote fix beside retires that were not corrected");
+
+    // Back to back, one count each
+    repeat (3) pulse_vote_fix();
+    idle(1);
+    expect_read(OFS_CNT_CORR, 32'd7, "vote fixes in consecutive cycles");
+
+    // Write of the counter in the same cycle reads the amount of that cycle
+    write_start(OFS_CNT_CORR, 32'h0);
+    ctl_vote_fix = 1'b1;
+    xfer_end();
+    expect_read(OFS_CNT_CORR, 32'd1, "CNT_CORR written with a vote fix");
+    write_start(OFS_CNT_CORR, 32'hFFFF_FFFF);
+    ctl_vote_fix = 1'b1;
+    drn_retire_valid = 1'b1;
+    drn_retire_slot = 4'd3;
+    drn_retire_poison = 1'b0;
+    xfer_end();
+    expect_read(OFS_CNT_CORR, 32'd2, "CNT_CORR written with a vote fix and a corrected retire");
+
+    // The corrected bit stays set against a W1C in the same cycle
+    write_start(OFS_INT_STATUS, 32'h7);
+    ctl_vote_fix = 1'b1;
+    xfer_end();
+    expect_read(OFS_INT_STATUS, 32'h4, "INT_STATUS.corr set by a vote fix and W1C together");
+    apb_write(OFS_INT_STATUS, 32'h7);
+
+    // The log keeps its first event, overflow stays clear
+    pulse_log(4'd3, 4'd6, 3'd5, 8'h6B, 4'd4, 4'd10);
+    idle(1);
+    apb_read(OFS_ERRLOG0, log0);
+    apb_read(OFS_ERRLOG1, log1);
+    repeat (4) pulse_vote_fix();
+    idle(1);
+    expect_read(OFS_ERRLOG0, log0, "ERRLOG0 held across vote fixes");
+    expect_read(OFS_ERRLOG1, log1, "ERRLOG1 held across vote fixes");
+    check(log0[1:0] == 2'b01, "log valid without overflow before the vote fixes");
+    apb_write(OFS_ERRLOG0, 32'h1);
+    pulse_vote_fix();
+    idle(1);
+    expect_read(OFS_ERRLOG0, {log0[31:2], 2'b00}, "ERRLOG0 stays empty after a vote fix");
+    apb_write(OFS_CNT_CORR, 32'h0);
+    apb_write(OFS_CNT_RETIRED, 32'h0);
+    apb_write(OFS_INT_STATUS, 32'h7);
+    chk_replayed = 10'h0;
+  endtask
+
+  // Two counts at the top of CNT_CORR saturate
+  task automatic test_vote_fix_saturation;
+    bit [31:0] start_value[3] = '{32'hFFFF_FFFD, 32'hFFFF_FFFE, 32'hFFFF_FFFF};
+    chk_replayed = 10'h3FF;
+    foreach (start_value[i]) begin
+      $assertoff(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
+      idle(1);
+      preset_counters(start_value[i]);
+      idle(1);
+      $asserton(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
+      pulse_retire(4'd7, 1'b0, 4'h0);
+      ctl_vote_fix = 1'b1;
+      idle(1);
+      expect_read(OFS_CNT_CORR, 32'hFFFF_FFFF, $sformatf(
+                  "CNT_CORR from 0x%08h plus two", start_value[i]));
+    end
+    pulse_vote_fix();
+    idle(1);
+    expect_read(OFS_CNT_CORR, 32'hFFFF_FFFF, "CNT_CORR saturated plus a vote fix");
+    apb_write(OFS_CNT_CORR, 32'h0);
+    apb_write(OFS_CNT_UNCORR, 32'h0);
+    apb_write(OFS_CNT_RETIRED, 32'h0);
     apb_write(OFS_INT_STATUS, 32'h7);
     chk_replayed = 10'h0;
   endtask
@@ -1158,6 +1290,8 @@ module tb_apb_regs;
     test_w1c();
     test_same_cycle();
     test_saturation();
+    test_vote_fix();
+    test_vote_fix_saturation();
     test_error_log();
     test_irq();
     test_reset_release();

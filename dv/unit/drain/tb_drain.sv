@@ -36,6 +36,9 @@ module tb_drain #(
   localparam int FIFO_PAR_LSB = DATA_W;
   localparam int FIFO_MPAR = DATA_W + PAR_W + FIFO_META_W;
   localparam int ENT_PAR = 11;
+  localparam int FIFO_AW = 6;
+  localparam int CTL_W = ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
+      2 * FIFO_AW + FIFO_AW + 1 + 3 + ERM_CRED_W;
 
   // Faults planned on one copy of a row
   localparam int F_NONE = 0;
@@ -144,6 +147,8 @@ module tb_drain #(
   logic [2:0] drn_fifo_err_row;
 
   logic drn_empty;
+  logic drn_state_err;
+  logic drn_vote_fix;
 
   erm_drain #(
       .VARIANT(VARIANT),
@@ -193,7 +198,8 @@ module tb_drain #(
       .drn_fifo_err     (drn_fifo_err),
       .drn_fifo_err_slot(drn_fifo_err_slot),
       .drn_fifo_err_row (drn_fifo_err_row),
-      .drn_state_err    (),
+      .drn_state_err    (drn_state_err),
+      .drn_vote_fix     (drn_vote_fix),
       .drn_empty        (drn_empty)
   );
 
@@ -308,6 +314,19 @@ module tb_drain #(
   int n_retire;
   int n_retire_poison;
   int n_stall;
+  int n_state_err;
+  int n_state_exp;
+
+  // Directed TUSER case and control state flips
+  int tuser_ins;
+  int tuser_row;
+  bit tuser_checked;
+  bit ctl_flip_on;
+  int ctl_flip_pos;
+  int ctl_flip_wait;
+  int n_ctl_flips;
+  int n_vote_fix;
+  int ctl_flip_cyc;
 
   task automatic fail(string msg);
     errors++;
@@ -514,8 +533,20 @@ module tb_drain #(
     want_data = 512'(b.data);
     if (b.fifo_err) begin
       want_user[ERM_RU_POISON_BIT] = 1'b1;
+      want_user[ERM_RU_FLAGS_LSB+:4] = 4'd0;
       want_data = '0;
       if (!front_err_seen) fail("poisoned FIFO beat left without an error pulse");
+    end
+    if (b.user[ERM_RU_ROW_LSB+:3] != 3'd0) begin
+      want_user[ERM_RU_FLAGS_LSB+:4] = want_user[ERM_RU_FLAGS_LSB+:4] | flag_acc;
+    end
+    flag_acc = want_user[ERM_RU_FLAGS_LSB+:4];
+    if (b.ins == tuser_ins && b.last) begin
+      tuser_checked = 1'b1;
+      if (m_r_tuser[ERM_RU_FLAGS_LSB+:4] != 4'd0)
+        fail($sformatf(
+             "flags %h of a beat poisoned in the FIFO reached TLAST", m_r_tuser[ERM_RU_FLAGS_LSB+:4]
+             ));
     end
     if (m_r_tdata !== want_data) fail($sformatf("beat %0d data mismatch", b.idx));
     if (m_r_tuser !== want_user)
@@ -544,6 +575,24 @@ module tb_drain #(
     cred_model++;
     front_err_seen = 1'b0;
     front_seen = 1'b0;
+  endtask
+
+  // Data flip in the stored beat of one chosen row
+  task automatic inject_target_flip();
+    int addr;
+    if (tuser_ins < 0 || tuser_checked) return;
+    if (m_r_tready || !u_dut.drn_out_valid || !u_dut.drn_rd_valid) return;
+    for (int p = 2; p < exp_q.size(); p++) begin
+      if (exp_q[p].ins == tuser_ins && 32'(exp_q[p].user[ERM_RU_ROW_LSB+:3]) == 32'(tuser_row) &&
+          !exp_q[p].fifo_err) begin
+        addr = int'(exp_q[p].idx % 32'(ERM_FIFO_ROWS));
+        u_dut.u_fifo_ram.ram_mem[addr][3] = ~u_dut.u_fifo_ram.ram_mem[addr][3];
+        exp_q[p].fifo_err = 1'b1;
+        n_flips[FLIP_RAM_DATA]++;
+        tuser_row = -1;
+        return;
+      end
+    end
   endtask
 
   // Storage flip in the result FIFO RAM, placed on a beat that waits in it
@@ -598,8 +647,8 @@ module tb_drain #(
     end
 
     poison = e.poison || ins_ent_bad[texp_ins];
-    flags  = texp_row == 0 ? 4'd0 : flag_acc;
-    if (!poison && flip_now != FLIP_A2_FLAGS) flags = flags | ins_flags[texp_ins][texp_row];
+    flags  = poison ? 4'd0 : ins_flags[texp_ins][texp_row];
+    if (ins_ent_bad[texp_ins]) n_state_exp++;
     if (poison && arrival_type(e.fault) == 4'(ERM_CHK_LOST) && arrival_fault(e.fault))
       n_lost_poisoned++;
 
@@ -620,7 +669,6 @@ module tb_drain #(
     exp_q.push_back(b);
     n_acc++;
 
-    flag_acc = flags;
     if (b.last) begin
       texp_ins++;
       texp_row = 0;
@@ -774,6 +822,12 @@ module tb_drain #(
       fail($sformatf(
            "record %0d/%0d, expected %0d/%0d", drn_rec_det, drn_rec_type, pred_det, pred_type));
     if (drn_rec_det) n_rec[drn_rec_type]++;
+    if (drn_state_err) n_state_err++;
+    if (drn_vote_fix) begin
+      n_vote_fix++;
+      if (cyc != ctl_flip_cyc + 1)
+        fail($sformatf("vote fix in cycle %0d, the last flip was in cycle %0d", cyc, ctl_flip_cyc));
+    end
     if (texp_ins < n_created &&
         (32'(drn_exp_slot) != 32'(ins_slot[texp_ins]) || 32'(drn_exp_row) != 32'(texp_row)))
       fail("expected row mismatch");
@@ -791,6 +845,7 @@ module tb_drain #(
     cred_model = cred_model - cred_used;
 
     inject_ram_flip();
+    inject_target_flip();
     check_port();
     exp_ins = texp_ins;
     exp_row = texp_row;
@@ -848,6 +903,25 @@ module tb_drain #(
         u_dut.drn_flags_a2[2] = ~u_dut.drn_flags_a2[2];
         flip_now = FLIP_A2_FLAGS;
         flip_req = FLIP_NONE;
+      end
+    end
+
+    // One copy of the triplicated control state, one bit at a time
+    if (rst_n && ctl_flip_on && ctl_flip_pos < 2 * CTL_W) begin
+      if (ctl_flip_wait > 0) begin
+        ctl_flip_wait--;
+      end else begin
+        automatic int pos = ctl_flip_pos % CTL_W;
+        automatic int copy = rnd_below(3);
+        case (copy)
+          0: u_dut.drn_ctl_a_q[pos] = ~u_dut.drn_ctl_a_q[pos];
+          1: u_dut.drn_ctl_b_q[pos] = ~u_dut.drn_ctl_b_q[pos];
+          default: u_dut.drn_ctl_c_q[pos] = ~u_dut.drn_ctl_c_q[pos];
+        endcase
+        ctl_flip_pos++;
+        n_ctl_flips++;
+        ctl_flip_cyc  = cyc;
+        ctl_flip_wait = 2 + rnd_below(5);
       end
     end
 
@@ -970,6 +1044,17 @@ module tb_drain #(
     n_retire = 0;
     n_retire_poison = 0;
     n_stall = 0;
+    n_state_err = 0;
+    n_state_exp = 0;
+    tuser_ins = -1;
+    tuser_row = -1;
+    tuser_checked = 1'b0;
+    ctl_flip_on = 1'b0;
+    ctl_flip_pos = 0;
+    ctl_flip_wait = 0;
+    n_ctl_flips = 0;
+    n_vote_fix = 0;
+    ctl_flip_cyc = -10;
     cyc = 0;
     issue_pct = 100;
     ready_pct = 100;
@@ -1087,7 +1172,24 @@ module tb_drain #(
     for (int k = 0; k < 6; k++) idx = new_ins(8, 1'b0);
     wait_drained("fifo flip");
     if (flip_req != FLIP_NONE) fail("arrival flags flip could not be placed");
-    flip_req   = FLIP_NONE;
+    flip_req  = FLIP_NONE;
+
+    // A beat with a flag is poisoned in the FIFO, the beats after it have
+    // none, so TLAST must carry no flag
+    ready_pct = 0;
+    for (int k = 0; k < 2; k++) begin
+      idx = new_ins(8, 1'b0);
+      for (int r = 0; r < 8; r++) ins_flags[idx][r] = 4'd0;
+    end
+    tuser_ins = idx;
+    tuser_row = 1;
+    ins_flags[idx][1] = 4'b1001;
+    idx = new_ins(4, 1'b0);
+    repeat (60) @(posedge clk);
+    if (tuser_row >= 0) fail("TUSER flip could not be placed");
+    ready_pct = 100;
+    wait_drained("tuser");
+    if (!tuser_checked) fail("TUSER case never reached TLAST");
 
     // One beat per cycle with the port always ready
     ready_pct  = 100;
@@ -1100,6 +1202,20 @@ module tb_drain #(
       fail($sformatf(
            "sustained: %0d beats over %0d cycles", sustain_takes, sustain_last - sustain_first + 1
            ));
+
+    // Every control state bit flipped twice in one copy, in random traffic
+    if ($bits(u_dut.drn_ctl_a_q) != CTL_W) fail("control state width");
+    issue_pct   = 80;
+    ready_pct   = 60;
+    ctl_flip_on = 1'b1;
+    for (int k = 0; k < 90; k++) begin
+      idx = new_ins(1 + rnd_below(8), rnd_below(40) == 0);
+      if (rnd_below(4) == 0) plan(idx, rnd_below(ins_m[idx]), 0, random_fault());
+    end
+    wait_drained("control flips");
+    ctl_flip_on = 1'b0;
+    if (n_ctl_flips != 2 * CTL_W)
+      fail($sformatf("control flips: %0d placed, expected %0d", n_ctl_flips, 2 * CTL_W));
 
     // Random traffic, stalls and faults
     for (int round = 0; round < 8; round++) begin
@@ -1142,11 +1258,18 @@ module tb_drain #(
         n_flips[FLIP_RAM_MPAR] == 0 || n_flips[FLIP_A2_DATA] == 0 ||
         n_flips[FLIP_A2_FLAGS] == 0)
       fail("a storage flip was never placed");
-    if (n_fifo_err != 5) fail($sformatf("%0d FIFO error pulses, expected 5", n_fifo_err));
+    if (n_fifo_err != 6) fail($sformatf("%0d FIFO error pulses, expected 6", n_fifo_err));
+    if (n_state_err != n_state_exp)
+      fail($sformatf(
+           "%0d state error pulses, expected %0d from the slot table", n_state_err, n_state_exp));
+    if (n_vote_fix != n_ctl_flips)
+      fail($sformatf("%0d vote fixes for %0d control flips", n_vote_fix, n_ctl_flips));
     if (n_retire_poison == 0) fail("no poisoned retire");
     if (n_ent_flips != 1) fail("slot table flip not placed");
     if (n_stall == 0) fail("no stall");
 
+    $display("control flips %0d, vote fixes %0d, state error pulses %0d", n_ctl_flips, n_vote_fix,
+             n_state_err);
     $display("beats %0d, retired %0d, poisoned %0d, bypass %0d, stall cycles %0d", n_beats,
              n_retire, n_poison_beats, n_bypass, n_stall);
     $display("records LOST %0d PPAR %0d FLGPAR %0d, drops dead %0d unexpected %0d failed %0d",

@@ -96,6 +96,7 @@ module tb_seq;
   logic [3:0] slots_used;
   logic illegal_evt;
   logic state_err;
+  logic vote_fix;
 
   logic [NREC-1:0] rec_det;
   logic [NREC*4-1:0] rec_lane;
@@ -176,7 +177,8 @@ module tb_seq;
       .seq_idle          (seq_idle),
       .seq_slots_used    (slots_used),
       .seq_illegal_evt   (illegal_evt),
-      .seq_state_err     (state_err)
+      .seq_state_err     (state_err),
+      .seq_vote_fix      (vote_fix)
   );
 
   erm_chk #(
@@ -204,7 +206,7 @@ module tb_seq;
       .drn_fifo_err      (fifo_err),
       .drn_fifo_err_slot (fifo_err_slot),
       .drn_fifo_err_row  (fifo_err_row),
-      .ctl_state_err     (1'b0),
+      .ctl_state_err     (state_err),
       .chk_restart_valid (rs_valid),
       .chk_restart_slot  (rs_slot),
       .chk_restart_row   (rs_row),
@@ -279,6 +281,8 @@ module tb_seq;
   // Counters of one phase
   int n_illegal_evt;
   int n_state_err;
+  int n_vote_fix;
+  int flip_cyc;
   int n_restart;
   int n_fifo;
   int n_rs_unissued;
@@ -490,6 +494,7 @@ module tb_seq;
   int exp_log_type;
   int exp_log_lane;
   int hflip_at;
+  bit exp_log_ctl;
 
   task automatic schedule(input int t0, input int idx, input int land);
     int r = land % RING;
@@ -567,6 +572,7 @@ module tb_seq;
       kill_next = 1'b0;
       exp_rs = 1'b0;
       exp_log = 1'b0;
+      exp_log_ctl = 1'b0;
       exp_cmd = 0;
       exp_r = 0;
       exp_slot <= 4'd0;
@@ -620,7 +626,11 @@ module tb_seq;
         if (rs_poison != exp_rs_poison) fail("restart poison");
       end
       if (log_valid !== exp_log) fail($sformatf("log %0b, expected %0b", log_valid, exp_log));
-      else if (exp_log) begin
+      else if (exp_log && exp_log_ctl) begin
+        n_log++;
+        if (log_stage != ERM_LOG_STAGE_CTRL || log_type != 4'(ERM_CHK_STATEPAR))
+          fail($sformatf("control state log stage %0d type %0d", log_stage, log_type));
+      end else if (exp_log) begin
         n_log++;
         if (log_slot != 4'(cmd_slot(exp_log_cmd)) || log_row != 3'(exp_log_row))
           fail($sformatf(
@@ -644,6 +654,11 @@ module tb_seq;
           fail($sformatf("replayed bit of slot %0d is %0b", sl, replayed[sl]));
       end
       if (state_err) n_state_err++;
+      if (vote_fix) begin
+        n_vote_fix++;
+        if (cyc != flip_cyc + 1)
+          fail($sformatf("vote fix in cycle %0d, the last flip was in cycle %0d", cyc, flip_cyc));
+      end
 
       // Row presented in this cycle
       iss_valid_at[r] = iss_valid;
@@ -914,6 +929,12 @@ module tb_seq;
         exp_log_type = ERM_CHK_FIFOPAR;
         exp_log_lane = 0;
       end
+      // Control state errors are logged after FIFO errors and ahead of rows
+      exp_log_ctl = 1'b0;
+      if (state_err && !fifo_err) begin
+        exp_log = 1'b1;
+        exp_log_ctl = 1'b1;
+      end
       fifo_err <= (fifo_at == c + 1);
       fifo_err_slot <= 4'(cmd_slot(fifo_cmd));
       fifo_err_row <= 3'(fifo_row);
@@ -983,6 +1004,12 @@ module tb_seq;
   // Phases
 
   int seed;
+  int want_state;
+  int want_vote;
+  int ctl_w;
+  int n_ctl_flips = 0;
+  int flip_bit;
+  int flip_copy;
 
   function automatic logic [63:0] make_cmd(input int k, input int m, input bit czero,
                                            input int fmt);
@@ -1011,6 +1038,10 @@ module tb_seq;
     rate_rows = 0;
     n_illegal_evt = 0;
     n_state_err = 0;
+    want_state = 0;
+    n_vote_fix = 0;
+    want_vote = 0;
+    flip_cyc = -10;
     n_restart = 0;
     n_log = 0;
     n_beats = 0;
@@ -1092,13 +1123,18 @@ module tb_seq;
     for (int t = 0; t < n_trig; t++) begin
       if (!trig[t].used) fail($sformatf("%s: trigger %0d never fired", name, t));
     end
+    if (n_state_err != want_state)
+      fail($sformatf("%s: %0d state errors, expected %0d", name, n_state_err, want_state));
+    if (n_vote_fix != want_vote)
+      fail($sformatf("%s: %0d vote fixes, expected %0d", name, n_vote_fix, want_vote));
     if (exp_restarts >= 0 && n_restart != exp_restarts)
       fail($sformatf("%s: %0d restarts, expected %0d", name, n_restart, exp_restarts));
     if (exp_logs >= 0 && n_log != exp_logs)
       fail($sformatf("%s: %0d log events, expected %0d", name, n_log, exp_logs));
-    $display("phase %-12s cycles %6d beats %4d restarts %0d logs %0d illegal %0d state %0d %s",
-             name, cyc - start, n_beats, n_restart, n_log, n_illegal_evt, n_state_err,
-             (errors == fails_before) ? "ok" : "FAILED");
+    $display(
+        "phase %-12s cycles %6d beats %4d restarts %0d logs %0d illegal %0d state %0d vote %0d %s",
+        name, cyc - start, n_beats, n_restart, n_log, n_illegal_evt, n_state_err, n_vote_fix,
+        (errors == fails_before) ? "ok" : "FAILED");
   endtask
 
   initial begin
@@ -1169,7 +1205,8 @@ module tb_seq;
         a_hold = 1'b0;
       end
     join_none
-    run_phase("cmdparity", 0, 0);
+    want_state = 1;
+    run_phase("cmdparity", 0, 1);
     if (n_state_err != 1) fail($sformatf("%0d state errors, expected 1", n_state_err));
 
     // Slot record flips: a tag bit and an operand done bit
@@ -1201,7 +1238,8 @@ module tb_seq;
         a_hold = 1'b0;
       end
     join_none
-    run_phase("recparity", 0, 0);
+    want_state = 2;
+    run_phase("recparity", 0, 2);
     if (n_state_err != 2) fail($sformatf("%0d state errors, expected 2", n_state_err));
 
     // Enable low: no command is taken
@@ -1368,6 +1406,40 @@ module tb_seq;
     };
     n_trig = 2;
     run_phase("histpoison", 2, 1);
+
+    // Every control state bit flipped twice in one of its three copies, in
+    // random traffic with restarts. Each flip is voted out and gives one
+    // vote-fix pulse in the next cycle, with no state error and no log.
+    clear_phase();
+    add_random(160);
+    port_stall_pct = 20;
+    cmd_gap_pct = 10;
+    cred_delay = 3;
+    for (int t = 0; t < 5; t++) begin
+      add_trig(8 + t * 30, $urandom_range(0, 7), 1'b0, $urandom_range(0, 7), $urandom_range(0, 5));
+      if (trig[t].row >= cmd_m[trig[t].cmd]) trig[t].row = 0;
+    end
+    ctl_w = $bits(u_seq.ctl_a_q);
+    want_vote = 2 * ctl_w;
+    fork
+      begin
+        wait (rst_n);
+        while (n_ctl_flips < 2 * ctl_w) begin
+          repeat ($urandom_range(2, 4)) @(posedge clk);
+          @(negedge clk);
+          flip_bit  = n_ctl_flips % ctl_w;
+          flip_copy = $urandom_range(2);
+          if (flip_copy == 0) u_seq.ctl_a_q[flip_bit] = !u_seq.ctl_a_q[flip_bit];
+          else if (flip_copy == 1) u_seq.ctl_b_q[flip_bit] = !u_seq.ctl_b_q[flip_bit];
+          else u_seq.ctl_c_q[flip_bit] = !u_seq.ctl_c_q[flip_bit];
+          n_ctl_flips++;
+          flip_cyc = cyc;
+        end
+      end
+    join_none
+    run_phase("ctlflip", -1, 0);
+    if (n_ctl_flips != 2 * ctl_w) fail($sformatf("%0d control flips placed", n_ctl_flips));
+    $display("  %0d control state bits, %0d flips", ctl_w, n_ctl_flips);
 
     // Random traffic with random single faults
     clear_phase();
