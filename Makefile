@@ -26,7 +26,7 @@ SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal venv clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 venv clean
 
 all: ci
 ci: lint test elab mutants
@@ -97,11 +97,20 @@ test: venv
 # Multiplier proofs in steps at reduced widths (about ten minutes, not yet in ci)
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
-formal: $(addprefix formal-mul-,$(FORMAL_MUL))
+formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8
 
 formal-mul-%:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/mul && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+
+# Radix-8 encoder and rows of the DP multiplier, combinational proofs of depth 1
+FORMAL_MUL8 := booth8_enc booth8_pp
+
+formal-mul8: $(addprefix formal-mul8-,$(FORMAL_MUL8))
+
+formal-mul8-%:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/mul8 && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
 clean:
 	rm -rf $(BUILD)

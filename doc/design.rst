@@ -459,6 +459,137 @@ The DP multiplier is a 53x53 radix-8 Booth array with a 3B multiple, in the
 three multiplier steps M0 to M2, so a DP stage has seven steps (M0, M1, M2, P0
 to P3) and its records are indexed s * 7 + j.
 
+DP multiplier
+^^^^^^^^^^^^^
+
+``erm_mul_dp`` multiplies the two 53-bit significands in the steps M0 to M2.
+In M0, ``erm_booth8_enc`` splits x into 18 radix-8 digits, each a sign and a
+one-hot magnitude of 1, 2, 3 or 4, and the digits are registered with y and
+the triple 3y that the cell forms in the same cycle. In M1, ``erm_booth8_pp``
+selects 19 rows of 106 bits (one per digit, plus a row that holds the
+sign-extension constant and the negation bits), and ``erm_csa_tree`` compresses
+them to four registered rows. M2 compresses those to the pair s and c and
+registers the carry out of s + c as ``mul_wrap_p0``. The rows are exact only
+modulo 2^106, so the product is s + c - wrap * 2^106 and no carry-propagate
+add is needed before the alignment. For example, when s + c is 2^106 + P the
+wrap bit is 1 and the product is P.
+
+The product residue is formed in M0 from the operands alone. Two ``erm_mod3``
+trees reduce x and y and ``erm_mod3_mul`` multiplies the two residues, so the
+prediction never sees the digits, the triple or the rows. It moves with the
+step enables and leaves as ``mul_res_p0`` beside the pair. In P0 a single
+``erm_mod3`` tree reduces the 212-bit word {c, s}. Because 2^106 mod 3 is 1,
+that is r(s) + r(c), and the wrap bit is subtracted with weight 1.
+
+.. list-table:: DP multiplier residue outputs
+   :header-rows: 1
+
+   * - Port
+     - Step
+     - Meaning
+   * - ``mul_res_p0``
+     - P0
+     - (x * y) mod 3, registered through M1 and M2
+   * - ``mul_res_err_p0``
+     - P0
+     - r(s) + r(c) - wrap, mod 3, differs from ``mul_res_p0``
+   * - ``mul_y3_err_m1``
+     - M1
+     - The registered triple is not a multiple of 3
+
+Both error outputs are combinational and are not qualified by valid. The
+multiplier registers have no reset, so either output can be high after reset
+until the first operation has passed its step, and the cell must gate them
+with its own step valid.
+
+The residue logic is a tree of 2-bit modulo-3 adders beside each step. The
+operand trees in M0 and the triple tree in M1 are five levels deep, and the P0
+check is seven levels plus the wrap subtraction and a 2-bit compare.
+
+A mod-3 code misses every error that is a multiple of 3. A flip in s, c or the
+wrap bit changes the product by a power of two and is always caught, a flip in
+the triple raises ``mul_y3_err_m1``, and a flip in a residue register raises
+``mul_res_err_p0`` with the product intact. The other registers have escapes
+that belong to the code rather than to the implementation:
+
+* A flip of bit k in ``mul_y_m1`` changes the rows that use y by 2^k times the
+  part of x held in digits other than 3. The 3y rows are multiples of 3, so
+  that part has the residue of x and the flip escapes exactly when x is a
+  multiple of 3.
+* A flip in a digit register changes one row by a multiple of y, which escapes
+  when y is a multiple of 3. A flip of the 3y select, or of the sign of a digit
+  of magnitude 3, adds, removes or negates a 3y row and always escapes. A flip
+  that sets a second select ORs two multiples of y, and that row has an
+  arbitrary residue.
+* A flip in ``mul_cut_m2`` or in a top digit row can push the row sum across
+  2^106. The product then changes by 2^k - 2^106 (or its negative), which is a
+  multiple of 3 for even k. With x and y above 7/8 of 2^53 the product is above
+  3 * 2^104 and a flip of bit 104 of a row wraps.
+
+Parity on the M1 operand and digit registers, carried from M0, would close
+the first two classes. It is not implemented, and the port contract of the
+multiplier has no output for it.
+
+The unit test ``tb_mul_dp`` (``make unit-mul_dp``) checks the multiplier
+against a 128-bit product in the testbench. The first part runs random
+products with the three step enables toggling (full rate, independent random
+enables, a valid stream with bubbles, and whole-pipe stalls). Operands are
+random, all ones, powers of two, normal significands and zero. Every P0 value
+must equal x * y, ``mul_res_p0`` must equal (x * y) mod 3, and both error
+outputs must stay low while the testbench's own pipeline marks a step valid.
+
+The second part flips every bit of every multiplier register in turn, in the
+step where the register holds a live operation, for 18 operand sets (each
+residue pair of x and y, once with normal significands and once with the top
+three bits set). The register list comes from a Yosys netlist of
+``erm_mul_dp`` after ``proc`` and ``flatten``, and the flips go through VPI.
+For every flip the testbench also predicts the faulty value from its own
+Booth digits and the flipped bit. The test fails on a flip whose value
+differs from that prediction, and on an escape outside the classes above,
+which includes every escape from s, c, the wrap bit, the triple and the
+residue registers. Each escape is printed with its class in
+``build/unit/mul_dp/run.log``.
+
+.. list-table:: ``make unit-mul_dp`` results
+   :header-rows: 1
+
+   * - Part
+     - Result
+   * - Random products
+     - 1,000,028 products, 334,885 held cycles, no error output raised
+   * - Flips
+     - 15,138 flips of 841 register bits, 14,997 change the product
+   * - Detected
+     - 14,049 with a changed product, 108 with the product intact
+   * - Escapes
+     - 948, all in the classes above: 318 with x a multiple of 3, 166 with y
+       a multiple of 3, 183 on a 3y row, 256 with two selects set and 25 by
+       the wrap modulo 2^106
+
+``make formal-mul8`` proves the encoder and the rows with SymbiYosys, and
+``make formal`` runs it after the LP proofs. Both harnesses are
+combinational, so depth 1 is a complete proof at each width.
+
+.. list-table:: Radix-8 multiplier proofs
+   :header-rows: 1
+
+   * - Proof
+     - Widths
+     - Property
+   * - ``booth8_enc``
+     - 5, 6, 8, 12, 53
+     - The digits recombine to x, every digit has at most one magnitude
+       select, and the top digit is never negative
+   * - ``booth8_pp``
+     - 5, 6, 8
+     - For any digits with at most one select each and y3 = 3y, the rows sum
+       to the digits' value times y modulo 2^(2 * WIDTH)
+
+Cover tasks reach the extreme digit values, the -0 pattern (sign set, no
+select) and all-ones operands. The rows at 53 bits and the DP tree
+configuration (19 rows to four, then to two, at 106 bits) are not proved and
+are checked only by the unit test above.
+
 Issue history and checker
 -------------------------
 

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""List every flop and memory word of a design, with paths as Verilator's VPI names them."""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+SLICE = re.compile(r"^(.*)\[(\d+):(\d+)\]$")
+
+
+def fail(text):
+    print(f"erm_flops.py: {text}", file=sys.stderr)
+    sys.exit(1)
+
+
+def read_file_list(path, sources, includes):
+    if not os.path.isfile(path):
+        fail(f"file list {path} not found")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("//")[0].strip()
+            if not line or line.startswith("#"):
+                continue
+            if line.startswith("+incdir+"):
+                includes.extend(part for part in line[len("+incdir+"):].split("+") if part)
+            elif line.startswith("-f "):
+                read_file_list(line[3:].strip(), sources, includes)
+            elif line.startswith(("+", "-")):
+                fail(f"{path}:{number}: option {line} not understood")
+            else:
+                sources.append(line)
+
+
+def run_yosys(sources, includes, top, params, json_path, yosys):
+    include_args = " ".join(f"-I {folder}" for folder in includes)
+    param_args = " ".join(f"-G {param}" for param in params)
+    script = (
+        f"read_slang {include_args} --top {top} {param_args} {' '.join(sources)}; "
+        f"hierarchy -top {top}; proc; flatten; memory_collect; "
+        f"select t:$*dff* t:$mem_v2 w:*; write_json -selected {json_path}"
+    )
+    env = dict(os.environ, TMPDIR="/tmp")
+    result = subprocess.run([yosys, "-q", "-p", script], env=env, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.stderr.write(result.stdout[-4000:] + result.stderr[-4000:])
+        fail(f"yosys exited with {result.returncode}")
+
+
+def public(name):
+    return not name.startswith("$")
+
+
+def register_name(cell_name, cell, bit_wires):
+    """Name of the register a flop cell drives, taken from its driver name or from its Q wire."""
+    if cell_name.startswith("$driver$"):
+        return cell_name[len("$driver$"):]
+    votes = {}
+    for bit in cell["connections"]["Q"]:
+        for wire in bit_wires.get(bit, ()):
+            votes[wire] = votes.get(wire, 0) + 1
+    if not votes:
+        return None
+    return max(sorted(votes), key=lambda wire: votes[wire])
+
+
+def collect(design, top):
+    module = design["modules"].get(top)
+    if module is None:
+        fail(f"top module {top} missing from the Yosys netlist")
+
+    wire_width = {}
+    bit_wires = {}
+    for name, net in module["netnames"].items():
+        if not public(name) or net.get("hide_name"):
+            continue
+        wire_width[name] = len(net["bits"])
+        for bit in net["bits"]:
+            if isinstance(bit, int):
+                bit_wires.setdefault(bit, []).append(name)
+
+    registers = {}
+    memories = []
+    unnamed = []
+    for cell_name, cell in module["cells"].items():
+        kind = cell["type"]
+        if kind == "$mem_v2":
+            parameters = cell["parameters"]
+            memid = parameters["MEMID"].lstrip("\\")
+            size = int(parameters["SIZE"], 2)
+            width = int(parameters["WIDTH"], 2)
+            offset = int(parameters["OFFSET"], 2)
+            memories.append((memid, offset, size, width))
+            continue
+        if not kind.startswith("$") or "dff" not in kind:
+            continue
+        name = register_name(cell_name, cell, bit_wires)
+        if name is None:
+            unnamed.append(cell_name)
+            continue
+        width = len(cell["connections"]["Q"])
+
+        # Slices driven from separate processes are one packed register
+        slice_match = SLICE.match(name)
+        if slice_match and slice_match.group(1) in wire_width:
+            name = slice_match.group(1)
+        if name in wire_width:
+            width = wire_width[name]
+        registers[name] = width
+
+    if unnamed:
+        fail(f"{len(unnamed)} flops drive no named wire, first {unnamed[0]}")
+    return registers, memories
+
+
+def sort_key(name):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--files", action="append", required=True, help="file list (.f)")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--json", help="keep the Yosys netlist here")
+    args = parser.parse_args()
+
+    sources = []
+    includes = ["rtl"]
+    for file_list in args.files:
+        read_file_list(file_list, sources, includes)
+    if not sources:
+        fail("no source file in the file lists")
+    for param in args.param:
+        if not re.match(r"^\w+=\S+$", param):
+            fail(f"parameter {param} is not NAME=VALUE")
+
+    with tempfile.TemporaryDirectory(dir="/tmp") as folder:
+        json_path = args.json or os.path.join(folder, "flops.json")
+        run_yosys(sources, list(dict.fromkeys(includes)), args.top, args.param, json_path,
+                  args.yosys)
+        if not os.path.isfile(json_path):
+            fail("yosys wrote no netlist")
+        with open(json_path) as handle:
+            design = json.load(handle)
+
+    registers, memories = collect(design, args.top)
+    lines = [f"{name} {registers[name]} flop" for name in sorted(registers, key=sort_key)]
+    for memid, offset, size, width in sorted(memories):
+        lines += [f"{memid}[{index}] {width} mem" for index in range(offset, offset + size)]
+    if not lines:
+        fail("the design has no flop")
+
+    bits = sum(registers.values()) + sum(size * width for _, _, size, width in memories)
+    with open(args.out, "w") as handle:
+        handle.write(f"# {args.top} {' '.join(args.param)}\n")
+        handle.write(f"# {len(registers)} registers, {len(memories)} memories, {bits} bits\n")
+        handle.write("\n".join(lines) + "\n")
+    print(f"{args.out}: {len(registers)} registers, {len(memories)} memories, {bits} bits")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/erm_mod3.v
+rtl/erm_csa_32.v
+rtl/erm_csa_tree.v
+rtl/erm_booth8_enc.v
+rtl/erm_booth8_pp.v
+rtl/erm_mul_dp.v

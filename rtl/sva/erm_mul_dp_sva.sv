@@ -1,0 +1,153 @@
+// Bound checker of the DP multiplier
+module erm_mul_dp_sva (
+    input wire clk,
+    input wire rst_n,
+
+    input wire         mul_en_m0,
+    input wire         mul_en_m1,
+    input wire         mul_en_m2,
+    input wire [ 52:0] mul_x_m0,
+    input wire [ 52:0] mul_y_m0,
+    input wire [ 54:0] mul_y3_m0,
+    input wire [105:0] mul_s_p0,
+    input wire [105:0] mul_c_p0,
+    input wire         mul_wrap_p0,
+    input wire [  1:0] mul_res_p0,
+    input wire         mul_res_err_p0,
+    input wire         mul_y3_err_m1
+);
+
+  localparam integer WIDTH = 53;
+  localparam integer PROD_W = 2 * WIDTH;
+  localparam integer WIDE_W = PROD_W + 2;
+
+  // Plain product and bitwise residue, kept apart from the Booth rows and erm_mod3
+  function automatic [WIDE_W-1:0] sva_product;
+    input [WIDTH-1:0] x;
+    input [WIDTH-1:0] y;
+    begin
+      sva_product = {{(WIDE_W - WIDTH) {1'b0}}, x} * {{(WIDE_W - WIDTH) {1'b0}}, y};
+    end
+  endfunction
+
+  function automatic [1:0] sva_residue;
+    input [WIDE_W-1:0] value;
+    integer index;
+    reg [2:0] sum;
+    begin
+      sum = 3'd0;
+      for (index = 0; index < WIDE_W; index = index + 1) begin
+        if (value[index]) sum = sum + (index[0] ? 3'd2 : 3'd1);
+        if (sum >= 3'd3) sum = sum - 3'd3;
+      end
+      sva_residue = sum[1:0];
+    end
+  endfunction
+
+  // Expected product through the steps
+  reg [WIDE_W-1:0] sva_prod_m1;
+  reg [WIDE_W-1:0] sva_prod_m2;
+  reg [WIDE_W-1:0] sva_prod_p0;
+  reg              sva_valid_m1;
+  reg              sva_valid_m2;
+  reg              sva_valid_p0;
+  reg              sva_triple_m1;
+  reg [PROD_W-1:0] sva_s_last;
+  reg [PROD_W-1:0] sva_c_last;
+  reg              sva_wrap_last;
+  reg [       1:0] sva_res_last;
+
+  // Synchronous reset, because rst_n also disables the properties
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sva_valid_m1  <= 1'b0;
+      sva_valid_m2  <= 1'b0;
+      sva_valid_p0  <= 1'b0;
+      sva_triple_m1 <= 1'b0;
+    end else begin
+      if (mul_en_m0) begin
+        sva_valid_m1  <= 1'b1;
+        sva_triple_m1 <= {2'b00, mul_y_m0} * 3 == mul_y3_m0;
+      end
+      if (mul_en_m1) sva_valid_m2 <= sva_valid_m1;
+      if (mul_en_m2) sva_valid_p0 <= sva_valid_m2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mul_en_m0) sva_prod_m1 <= sva_product(mul_x_m0, mul_y_m0);
+    if (mul_en_m1) sva_prod_m2 <= sva_prod_m1;
+    if (mul_en_m2) sva_prod_p0 <= sva_prod_m2;
+    sva_s_last    <= mul_s_p0;
+    sva_c_last    <= mul_c_p0;
+    sva_wrap_last <= mul_wrap_p0;
+    sva_res_last  <= mul_res_p0;
+  end
+
+  wire [WIDE_W-1:0] sva_pair_p0 = {2'b00, mul_s_p0} + {2'b00, mul_c_p0}
+      - {1'b0, mul_wrap_p0, {PROD_W{1'b0}}};
+
+  a_en_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mul_en_m0, mul_en_m1, mul_en_m2}
+  ));
+
+  a_product :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_valid_p0 |-> sva_pair_p0 == sva_prod_p0);
+
+  a_residue :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_valid_p0 |-> mul_res_p0 == sva_residue(
+      sva_prod_p0
+  ));
+
+  a_res_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_valid_p0 |-> !mul_res_err_p0);
+
+  a_y3_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_valid_m1 && sva_triple_m1 |-> !mul_y3_err_m1);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_valid_p0 |-> !$isunknown(
+      {mul_s_p0, mul_c_p0, mul_wrap_p0, mul_res_p0, mul_res_err_p0}
+  ));
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mul_en_m2 |=> mul_s_p0 == sva_s_last && mul_c_p0 == sva_c_last
+          && mul_wrap_p0 == sva_wrap_last && mul_res_p0 == sva_res_last);
+
+  // Interesting cases
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mul_en_m0 ##1 mul_en_m0 && mul_en_m1 ##1 mul_en_m1 && mul_en_m2 ##1 mul_en_m2);
+
+  c_held_m1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mul_en_m0 ##1 !mul_en_m1 && !mul_en_m0 ##1 mul_en_m1);
+
+  c_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) sva_valid_p0 && mul_wrap_p0);
+
+  c_residue_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sva_valid_p0 && mul_res_p0 == 2'd0 && sva_prod_p0 != 0);
+
+endmodule
+
+bind erm_mul_dp erm_mul_dp_sva u_mul_dp_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mul_en_m0     (mul_en_m0),
+    .mul_en_m1     (mul_en_m1),
+    .mul_en_m2     (mul_en_m2),
+    .mul_x_m0      (mul_x_m0),
+    .mul_y_m0      (mul_y_m0),
+    .mul_y3_m0     (mul_y3_m0),
+    .mul_s_p0      (mul_s_p0),
+    .mul_c_p0      (mul_c_p0),
+    .mul_wrap_p0   (mul_wrap_p0),
+    .mul_res_p0    (mul_res_p0),
+    .mul_res_err_p0(mul_res_err_p0),
+    .mul_y3_err_m1 (mul_y3_err_m1)
+);
