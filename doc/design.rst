@@ -459,6 +459,240 @@ The DP multiplier is a 53x53 radix-8 Booth array with a 3B multiple, in the
 three multiplier steps M0 to M2, so a DP stage has seven steps (M0, M1, M2, P0
 to P3) and its records are indexed s * 7 + j.
 
+.. list-table:: DP cell steps
+   :header-rows: 1
+
+   * - Step
+     - Work
+     - Checks (type)
+   * - M0
+     - Unpack of A and B, triple of B, Booth encoding, product exponent and
+       classes
+     - A parity (1), B parity (2)
+   * - M1
+     - Booth rows, first compressor levels, product exponent offsets
+     - Triple residue (6), product side parity (7)
+   * - M2
+     - Remaining compressor levels, carry out of the pair
+     - Product side parity (7)
+   * - P0
+     - Unpack of the partial, alignment with sticky, special cases, frame
+       exponent
+     - Partial parity (4), multiplier residue (6), product side parity (7)
+   * - P1
+     - 3:2 row, 168-bit carry-select add, magnitude and sign
+     - Alignment residue and parity (7)
+   * - P2
+     - Leading-zero count, normalize shift, result exponent
+     - Adder residue and parity (8)
+   * - P3
+     - Round, pack, flush, flags, result parity
+     - Rounding residue and parity (9)
+
+DP residue checks
+^^^^^^^^^^^^^^^^^
+
+A mod-3 residue follows the significand from the multiplier to the packed
+result. Each unit predicts the residue of the value it registers from the
+residue it was given and from a few bits on the side, and the step after it
+compares the prediction with the residue of the register itself. A single
+flipped bit moves a value by 2^k, which is never a multiple of 3, so every
+flip in a register under a residue check is seen, as long as no bit of the
+faulty value is cut off before the check. We use 2^k mod 3 = 1 for even k
+and 2 for odd k, and that 2^k is its own inverse modulo 3. All residues are
+2-bit codes 0 to 2 formed by ``erm_mod3``.
+
+The multiplier delivers the residue of the exact product x*y with its
+carry-save pair in P0 (``mul_res_p0``, see the multiplier paragraph). The cell
+carries it to P1 beside the pair.
+
+Alignment (P0, checked in P1). The addend frame is 164 bits, and for a shift
+distance d it holds floor(sig * 2^(111 - d)) with the sticky bit ORed into
+bit 0. Significand bit i falls off the frame when frame bit 111 + i lies
+below d, so a mask of d marks the lost bits (none when d is at most 111) and
+its edge marks the kept LSB. The prediction is::
+
+    r(addend) = (r(sig) - r(lost)) * 2^(d - 111) + (1 if sticky and the kept LSB is 0)
+
+The factor is 1 for odd d and 2 for even d. For example, sig = 5 at d = 112
+loses bit 0 and keeps 2, and the prediction (2 - 1) * 2 + 1 = 0 matches the
+frame value 3. Nothing in the prediction uses the shifter's output.
+
+P0 holds the partial's input path, so r(lost) is not summed after the mask.
+``erm_mod3_prefix_dp`` forms the residue of every low part of the
+significand while the distance is still being computed, and the mask edge
+selects one of them. The prefix reads the significand from the partial's
+fields rather than from the unpacked value, which waits for the zero test of
+the whole fraction, and a partial read as zero forces the prediction to zero.
+A subtracted addend is not complemented here, so its complement is handled
+by the adder.
+
+Adder (P1, checked in P2). The frame sum is exact, and the magnitude is
+8P + A, 8P - A or A - 8P, where the last two are told apart by the sign of the
+sum as the magnitude mux does. The complement of a subtracted addend over the
+168-bit frame and the carry-in of 1 cancel, because 2^168 mod 3 is 1, so the
+prediction is 2 r(P) + r(A), 2 r(P) - r(A) or r(A) - 2 r(P). The check takes
+the residue of the whole 168-bit magnitude. The three top bits are zero in a
+correct sum but are registered for the check, because a wrong wrap bit moves
+the low 165 bits by 2^165 - 2^109, which is a multiple of 3.
+
+Normalize (P2, checked in P3). A left shift by s never drops a one, so the
+prediction is r(mag) * 2^s. A right shift below the denormal grid keeps
+(mag - lost) / 2^s, and the lost bits come from the same mask that forms
+``nrm_lost_p3``.
+
+Round (P3, checked in P3). The significand register is compared with its
+carried residue in three pieces, split at frame bit 112 and bit 141, which are
+the binary64 and binary32 rounding positions. Given that match, the kept
+significand's residue equals (r(sig) - r(dropped)) * 2^-lsb, and it is taken
+from the pieces above the rounding position so that the prediction does not
+wait for the 112-bit piece. The packed word adds w times the exponent field
+less the hidden bit, plus the round increment, where w is 1 for binary64 and
+2 for binary32. A carry out of the fraction needs no special case, because
+the increment is an integer add on the packed word. The special paths
+replace the prediction with a constant.
+
+.. list-table:: Residues of the constant magnitudes
+   :header-rows: 1
+
+   * - Result
+     - binary64
+     - binary32
+   * - Quiet NaN
+     - 0
+     - 1
+   * - Infinity
+     - 1
+     - 0
+   * - Zero (exact zero sum or flush)
+     - 0
+     - 0
+
+The compare is made on the magnitude that goes into the result register,
+before the result parity is formed from it.
+
+The side registers carry parity instead. A parity bit is formed from the
+values that a step writes, with each value taken from registers that are
+already checked in that step or from logic on them. The bit is compared with
+the register contents in the next step. The sum sign is a single flop and is
+kept twice instead, once inverted so that synthesis cannot merge the copies.
+Every check is masked with the valid bit of its step, because the registers
+load only for valid rows and hold old data otherwise.
+
+DP register coverage
+^^^^^^^^^^^^^^^^^^^^
+
+The DP cell has no control state. Its format and mode inputs come from the
+stage's control pipeline, which carries its own parity, and every cell register
+below loads only with the step's valid bit.
+
+.. list-table:: DP cell registers and their checks
+   :header-rows: 1
+
+   * - Registers
+     - Protection
+     - Checked in (type)
+   * - Booth digits and y (``u_mul.mul_*_m1``)
+     - Multiplier parity, product residue
+     - P0 (6)
+   * - Triple of y (``u_mul.mul_y3_m1``)
+     - Triple residue
+     - M1 (6)
+   * - Compressor rows (``u_mul.mul_cut_m2``)
+     - Row parity, product residue
+     - P0 (6)
+   * - Carry-save pair and wrap (``u_mul.mul_s_p0``, ``mul_c_p0``,
+       ``mul_wrap_p0``)
+     - Product residue
+     - P0 (6)
+   * - Product residue pipeline and multiplier parity bits
+       (``u_mul.mul_res_*``, ``u_mul.mul_*par*``, ``u_mul.mul_reg_err_*``)
+     - Compared with the pair or the registers they cover
+     - P0 (6)
+   * - Product exponent and classes (``cell_prod_*_m1``)
+     - Parity ``cell_prod_par_m1``
+     - M1 (7)
+   * - Product shift, reference exponent and classes (``cell_prod_*_m2``,
+       ``cell_prod_*_p0``)
+     - Parity ``cell_prod_par_m2``, ``cell_prod_par_p0``
+     - M2 (7), P0 (7)
+   * - Aligned addend and its residue (``aln_addend_p1``, ``aln_res_p1``)
+     - Alignment residue
+     - P1 (7)
+   * - Alignment side registers: subtract, sign, frame exponent, normal limit,
+       NaN, invalid, infinity and its sign, negative zero (``aln_*_p1``)
+     - Parity ``aln_par_p1``
+     - P1 (7)
+   * - Product pair, wrap and residue copies (``aln_mul_*_p1``)
+     - Adder residue
+     - P2 (8)
+   * - Magnitude, top bits and residue (``add_mag_p2``, ``add_mag_top_p2``,
+       ``add_res_p2``)
+     - Adder residue
+     - P2 (8)
+   * - Sum sign (``add_sign_p2``)
+     - Inverted copy ``add_sign_inv_p2``
+     - P2 (8)
+   * - Row summary in P2 (``cell_*_p2``)
+     - Parity ``cell_sum_par_p2``
+     - P2 (8)
+   * - Normalized significand and residue (``nrm_sig_p3``, ``nrm_res_p3``)
+     - Significand residue
+     - P3 (9)
+   * - Result exponent, lost and zero bits (``nrm_exp_p3``, ``nrm_lost_p3``,
+       ``nrm_zero_p3``)
+     - Parity ``nrm_par_p3``
+     - P3 (9)
+   * - Row summary in P3 (``cell_*_p3``)
+     - Parity ``cell_sum_par_p3``
+     - P3 (9)
+   * - Result and its parity (``rnd_r_out``, ``rnd_rpar_out``)
+     - Byte parity
+     - Partial parity of the next stage or the drain (4)
+   * - Flags (``rnd_flags_out``)
+     - None in the cell
+     - Not checked, see below
+
+The flags register is the one gap. The stage forms the flags parity from the
+cell's registered flags, so a flipped flag leaves the stage with good parity.
+Closing it needs a flags parity output from the cell that the stage compares,
+which is a change to the stage.
+
+The residue checks are blind to an error that is a multiple of 3. In the
+alignment, adder, normalize and round units this cannot come from one flipped
+register bit. In the multiplier it can: a flipped bit of the registered y
+changes the product by x * 2^k, which is a multiple of 3 whenever x is, and a
+flipped Booth digit that selects 3y or drops it changes the product by a
+multiple of 3y. The multiplier therefore also keeps parity over its M1 and M2
+registers.
+
+The unit test (``make unit-cell_dp``) flips every bit of every cell register
+listed by ``dv/fault/erm_flops.py`` in the cycle that register holds a live
+row, for five operations, and compares each result with the operation's
+fault-free run. A result-altering flip that no cell check catches is printed,
+unless its register is waived in ``dv/unit/cell_dp/flip_waivers.txt`` with a
+reason. The same test first compares the cell with SoftFloat on the directed
+corners and the random vectors of ``gen_cell_dp.py``, and then runs random
+operations for which it checks only that no check fires.
+
+.. list-table:: Flip campaign of ``make unit-cell_dp`` (seed 1)
+   :header-rows: 1
+
+   * - Outcome
+     - Runs
+   * - Flips (89 registers, 1,816 bits, five operations each)
+     - 9,080
+   * - Result or flags altered
+     - 3,763
+   * - Altered and caught by a cell check
+     - 3,383
+   * - Altered, left to the result parity (``rnd_r_out``, ``rnd_rpar_out``)
+     - 360
+   * - Altered, flags register (waived)
+     - 20
+   * - Altered and missed
+     - 0
+
 DP multiplier
 ^^^^^^^^^^^^^
 

@@ -8,6 +8,7 @@ rtl/erm_stage_buf_port.v
 rtl/erm_stage_buf.v
 rtl/erm_bhold.v
 rtl/erm_mod3.v
+rtl/erm_mod3_prefix_dp.v
 rtl/erm_csa_32.v
 rtl/erm_csa_tree.v
 rtl/erm_lzc.v

@@ -3,7 +3,9 @@
 // in 0 and 1 together. For a subtraction the addend enters inverted, so the
 // sum with carry in 0 is P - A - 1. When that is negative its complement is
 // the magnitude A - P, otherwise the sum with carry in 1 is, and the adder
-// never needs a second pass to negate.
+// never needs a second pass to negate. The residue of the magnitude is
+// predicted from the product and addend residues and checked in P2 over the
+// whole sum, top bits included.
 module erm_fma_dp_add (
     input wire clk,
 
@@ -17,13 +19,20 @@ module erm_fma_dp_add (
     input wire [163:0] add_addend_p1,
     input wire         add_sub_p1,
     input wire         add_sign_p1,
+    input wire [  1:0] add_mul_res_p1,
+    input wire [  1:0] add_aln_res_p1,
 
     // Magnitude and sign, registered at the end of P1
     output reg [164:0] add_mag_p2,
-    output reg         add_sign_p2
+    output reg         add_sign_p2,
+    output reg [  1:0] add_res_p2,
+
+    // Sum residue or sign copy wrong, P2, not masked
+    output wire add_err_p2
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer SUM_W = 168;
   localparam integer BLOCK_W = 42;
@@ -114,15 +123,44 @@ module erm_fma_dp_add (
   wire [SUM_W-1:0] add_mag_full_p1 = ~add_sub_p1 ? add_total0_p1
       : add_neg_p1 ? ~add_total0_p1 : add_total1_p1;
 
-  // The top bits are the sign positions of the frame
-  wire [SUM_W-MAG_W-1:0] add_mag_top_unused;
-  assign add_mag_top_unused = add_mag_full_p1[SUM_W-1:MAG_W];
+  // Magnitude residue. The frame holds 8P + A, 8P - A or A - 8P exactly,
+  // and 8 is 2 modulo 3. The choice between the last two follows the sign
+  // of the sum, as the magnitude mux does.
+  wire [1:0] add_prod_res_p1 = erm_mod3_add(add_mul_res_p1, add_mul_res_p1);
+  wire [1:0] add_sum_res_p1 = erm_mod3_add(add_prod_res_p1, add_aln_res_p1);
+  wire [1:0] add_diff_res_p1 = erm_mod3_sub(add_prod_res_p1, add_aln_res_p1);
+  wire [1:0] add_rdiff_res_p1 = erm_mod3_sub(add_aln_res_p1, add_prod_res_p1);
+  wire [1:0] add_res_p1 = ~add_sub_p1 ? add_sum_res_p1
+      : add_neg_p1 ? add_rdiff_res_p1 : add_diff_res_p1;
+
+  // The top bits are the sign positions of the frame. They are zero in a
+  // correct sum and are registered only for the residue check, because a
+  // wrong wrap can move the low bits by a multiple of 3 (2^165 - 2^109). The
+  // sign is kept a second time inverted, so that synthesis does not merge
+  // the two flops.
+  reg [SUM_W-MAG_W-1:0] add_mag_top_p2;
+  reg add_sign_inv_p2;
 
   always @(posedge clk) begin
     if (add_valid_p1) begin
-      add_mag_p2  <= add_mag_full_p1[MAG_W-1:0];
-      add_sign_p2 <= add_sign_p1 ^ add_neg_p1;
+      add_mag_p2      <= add_mag_full_p1[MAG_W-1:0];
+      add_mag_top_p2  <= add_mag_full_p1[SUM_W-1:MAG_W];
+      add_sign_p2     <= add_sign_p1 ^ add_neg_p1;
+      add_sign_inv_p2 <= ~(add_sign_p1 ^ add_neg_p1);
+      add_res_p2      <= add_res_p1;
     end
   end
+
+  // P2 check
+  wire [1:0] add_mag_res_p2;
+
+  erm_mod3 #(
+      .WIDTH(SUM_W)
+  ) u_mag_mod3 (
+      .mod3_in ({add_mag_top_p2, add_mag_p2}),
+      .mod3_out(add_mag_res_p2)
+  );
+
+  assign add_err_p2 = (add_mag_res_p2 != add_res_p2) | (add_sign_p2 == add_sign_inv_p2);
 
 endmodule

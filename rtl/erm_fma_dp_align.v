@@ -3,6 +3,9 @@
 // the bits shifted out are ORed into bit 0 below two guard bits. A partial far
 // above the product is clamped to the top, and the frame then takes its
 // exponent. The special cases of the whole operation are resolved here too.
+// The residue of the aligned addend is predicted beside the shifter and
+// checked against the registered addend in P1, and the side registers carry
+// one parity bit, also checked in P1.
 module erm_fma_dp_align (
     input wire clk,
 
@@ -24,6 +27,7 @@ module erm_fma_dp_align (
     input wire         aln_prod_nan_p0,
     input wire         aln_prod_snan_p0,
     input wire         aln_prod_inv_p0,
+    input wire [  1:0] aln_mul_res_p0,
 
     // Product and aligned addend, registered at the end of P0
     output reg [105:0] aln_mul_s_p1,
@@ -34,16 +38,22 @@ module erm_fma_dp_align (
     output reg         aln_sign_p1,
     output reg [ 12:0] aln_exp_base_p1,
     output reg [ 12:0] aln_limit_p1,
+    output reg [  1:0] aln_mul_res_p1,
+    output reg [  1:0] aln_res_p1,
 
     // Row summary
     output reg aln_nan_p1,
     output reg aln_nv_p1,
     output reg aln_inf_p1,
     output reg aln_inf_neg_p1,
-    output reg aln_zero_neg_p1
+    output reg aln_zero_neg_p1,
+
+    // Addend residue or side parity wrong, P1, not masked
+    output wire aln_err_p1
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer FRAME_W = 164;
   localparam integer SIG_W = 53;
@@ -125,13 +135,80 @@ module erm_fma_dp_align (
   // Only a sum of two negative zeros is negative zero
   wire aln_zero_neg_p0 = aln_prod_zero_p0 & aln_c_zero_p0 & aln_prod_sign_p0 & aln_c_sign_p0;
 
+  // Addend residue. The frame holds floor(sig * 2^(111 - shift)), so its
+  // residue is (sig - lost) * 2^(shift - 111), and 2^k is its own inverse
+  // modulo 3. Bit i of the significand is lost when frame bit 111 + i lies
+  // below the shift, so a mask of the shift marks the lost bits and its edge
+  // the kept LSB. The residues of all low parts of the significand are formed
+  // while the distance is computed, and the edge picks one. The sticky adds
+  // one when it lands on a zero LSB.
+  //
+  // The prediction reads the significand straight from the partial's fields,
+  // because the unpacked one waits for the zero test of the whole fraction.
+  // The two differ only for a partial read as zero, whose addend residue is
+  // forced to zero at the end.
+  wire [SIG_W-1:0] aln_c_field_p0 = aln_fp32_p0 ? {|aln_c_p0[30:23], aln_c_p0[22:0], 29'd0}
+      : {|aln_c_p0[62:52], aln_c_p0[51:0]};
+  wire [2*(SIG_W+1)-1:0] aln_c_pre_p0;
+
+  erm_mod3_prefix_dp #(
+      .WIDTH(SIG_W)
+  ) u_c_prefix (
+      .pre_in (aln_c_field_p0),
+      .pre_out(aln_c_pre_p0)
+  );
+
+  wire [FRAME_W-1:0] aln_below_p0 = ~({FRAME_W{1'b1}} << aln_shift_p0);
+  wire [SIG_W-1:0] aln_loss_mask_p0 = aln_below_p0[FRAME_W-1:FRAME_W-SIG_W];
+  wire [FRAME_W-SIG_W-1:0] aln_below_unused;
+  assign aln_below_unused = aln_below_p0[FRAME_W-SIG_W-1:0];
+  wire [SIG_W:0] aln_edge_p0 = {aln_loss_mask_p0, 1'b1} & ~{1'b0, aln_loss_mask_p0};
+  wire aln_lost_any_p0 = |(aln_c_field_p0 & aln_loss_mask_p0);
+  wire aln_lsb_p0 = |(aln_c_field_p0 & aln_edge_p0[SIG_W-1:0]);
+
+  reg [1:0] aln_lost_res_p0;
+  integer part;
+
+  always @(*) begin
+    aln_lost_res_p0 = 2'd0;
+    for (part = 0; part <= SIG_W; part = part + 1) begin
+      aln_lost_res_p0 = aln_lost_res_p0 | ({2{aln_edge_p0[part]}} & aln_c_pre_p0[2*part+:2]);
+    end
+  end
+
+  wire [1:0] aln_c_res_p0 = aln_c_pre_p0[2*SIG_W+:2];
+  wire [1:0] aln_kept_res_p0 = erm_mod3_mul(
+      erm_mod3_sub(aln_c_res_p0, aln_lost_res_p0), erm_mod3_pow2(~aln_shift_p0[0])
+  );
+  wire [1:0] aln_res_p0 = aln_c_zero_p0 ? 2'd0 : erm_mod3_add(
+      aln_kept_res_p0, {1'b0, aln_lost_any_p0 & ~aln_lsb_p0}
+  );
+
+  // Side register parity
+  wire aln_sub_p0 = aln_prod_sign_p0 ^ aln_c_sign_p0;
+  wire aln_par_p0 = ^{
+    aln_sub_p0,
+    aln_prod_sign_p0,
+    aln_exp_base_p0,
+    aln_limit_p0,
+    aln_nan_p0,
+    aln_nv_p0,
+    aln_inf_p0,
+    aln_inf_neg_p0,
+    aln_zero_neg_p0
+  };
+  reg aln_par_p1;
+
   always @(posedge clk) begin
     if (aln_valid_p0) begin
       aln_mul_s_p1 <= aln_mul_s_p0;
       aln_mul_c_p1 <= aln_mul_c_p0;
       aln_mul_wrap_p1 <= aln_mul_wrap_p0;
       aln_addend_p1 <= aln_addend_p0;
-      aln_sub_p1 <= aln_prod_sign_p0 ^ aln_c_sign_p0;
+      aln_mul_res_p1 <= aln_mul_res_p0;
+      aln_res_p1 <= aln_res_p0;
+      aln_par_p1 <= aln_par_p0;
+      aln_sub_p1 <= aln_sub_p0;
       aln_sign_p1 <= aln_prod_sign_p0;
       aln_exp_base_p1 <= aln_exp_base_p0;
       aln_limit_p1 <= aln_limit_p0;
@@ -142,5 +219,29 @@ module erm_fma_dp_align (
       aln_zero_neg_p1 <= aln_zero_neg_p0;
     end
   end
+
+  // P1 checks
+  wire [1:0] aln_addend_res_p1;
+
+  erm_mod3 #(
+      .WIDTH(FRAME_W)
+  ) u_addend_mod3 (
+      .mod3_in (aln_addend_p1),
+      .mod3_out(aln_addend_res_p1)
+  );
+
+  wire aln_par_err_p1 = aln_par_p1 ^ (^{
+    aln_sub_p1,
+    aln_sign_p1,
+    aln_exp_base_p1,
+    aln_limit_p1,
+    aln_nan_p1,
+    aln_nv_p1,
+    aln_inf_p1,
+    aln_inf_neg_p1,
+    aln_zero_neg_p1
+  });
+
+  assign aln_err_p1 = (aln_addend_res_p1 != aln_res_p1) | aln_par_err_p1;
 
 endmodule

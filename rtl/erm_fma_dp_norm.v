@@ -2,6 +2,8 @@
 // less so that it stops on the denormal grid, or right when the whole frame
 // lies below the grid. Afterwards bit 164 has the weight of the smallest
 // normal number or more, so P3 rounds at one fixed position per format.
+// The residue of the shifted significand is predicted from the sum residue,
+// the shift and the bits shifted out, and checked in P3.
 module erm_fma_dp_norm (
     input wire clk,
 
@@ -12,15 +14,19 @@ module erm_fma_dp_norm (
     input wire [164:0] nrm_mag_p2,
     input wire [ 12:0] nrm_exp_base_p2,
     input wire [ 12:0] nrm_limit_p2,
+    input wire [  1:0] nrm_res_p2,
 
     // Normalized significand, registered at the end of P2
     output reg [164:0] nrm_sig_p3,
     output reg         nrm_lost_p3,
     output reg         nrm_zero_p3,
-    output reg [ 12:0] nrm_exp_p3
+    output reg [ 12:0] nrm_exp_p3,
+    output reg [  1:0] nrm_res_p3,
+    output reg         nrm_par_p3
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer MAG_W = 165;
   localparam integer SHIFT_W = 8;
@@ -56,12 +62,33 @@ module erm_fma_dp_norm (
   wire [MAG_W-1:0] nrm_rmask_p2 = ~({MAG_W{1'b1}} << nrm_rshift_p2);
   wire nrm_rlost_p2 = |(nrm_mag_p2 & nrm_rmask_p2);
 
+  // Significand residue. A left shift never drops a one, and a right shift
+  // keeps (mag - lost) / 2^shift.
+  wire [1:0] nrm_rlost_res_p2;
+
+  erm_mod3 #(
+      .WIDTH(MAG_W)
+  ) u_rlost_mod3 (
+      .mod3_in (nrm_mag_p2 & nrm_rmask_p2),
+      .mod3_out(nrm_rlost_res_p2)
+  );
+
+  wire [1:0] nrm_right_res_p2 = erm_mod3_mul(
+      erm_mod3_sub(nrm_res_p2, nrm_rlost_res_p2), erm_mod3_pow2(nrm_rshift_p2[0])
+  );
+  wire [1:0] nrm_left_res_p2 = erm_mod3_mul(nrm_res_p2, erm_mod3_pow2(nrm_lshift_p2[0]));
+
+  wire nrm_lost_p2 = nrm_below_p2 & nrm_rlost_p2;
+  wire [12:0] nrm_exp_p2 = nrm_exp_base_p2 - {{(13 - SHIFT_W) {1'b0}}, nrm_lshift_p2};
+
   always @(posedge clk) begin
     if (nrm_valid_p2) begin
       nrm_sig_p3  <= nrm_below_p2 ? nrm_right_p2 : nrm_left_p2;
-      nrm_lost_p3 <= nrm_below_p2 & nrm_rlost_p2;
+      nrm_lost_p3 <= nrm_lost_p2;
       nrm_zero_p3 <= nrm_zero_p2;
-      nrm_exp_p3  <= nrm_exp_base_p2 - {{(13 - SHIFT_W) {1'b0}}, nrm_lshift_p2};
+      nrm_exp_p3  <= nrm_exp_p2;
+      nrm_res_p3  <= nrm_below_p2 ? nrm_right_res_p2 : nrm_left_res_p2;
+      nrm_par_p3  <= ^{nrm_lost_p2, nrm_zero_p2, nrm_exp_p2};
     end
   end
 

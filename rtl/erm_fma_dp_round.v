@@ -3,6 +3,9 @@
 // fraction are incremented together, so a carry out of the fraction moves the
 // exponent, and both the packed value and its increment are formed before
 // the rounding decision to keep the sticky tree off the incrementer path.
+// Two residue checks run in P3: the registered significand against the
+// residue carried from P2, and the result magnitude against the residue
+// predicted through the rounding and the special-value paths.
 module erm_fma_dp_round (
     input wire clk,
 
@@ -15,6 +18,8 @@ module erm_fma_dp_round (
     input wire         rnd_zero_p3,
     input wire [ 12:0] rnd_exp_p3,
     input wire         rnd_sign_p3,
+    input wire [  1:0] rnd_res_p3,
+    input wire         rnd_par_p3,
 
     // Row summary, P3
     input wire rnd_nan_p3,
@@ -26,16 +31,26 @@ module erm_fma_dp_round (
     // Result, registered at the end of P3
     output reg [63:0] rnd_r_out,
     output reg [ 7:0] rnd_rpar_out,
-    output reg [ 3:0] rnd_flags_out
+    output reg [ 3:0] rnd_flags_out,
+
+    // Residue or side parity wrong, P3, not masked
+    output wire rnd_err_p3
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer TOP = 164;
   localparam integer LSB_FP64 = TOP - 52;
   localparam integer LSB_FP32 = TOP - 23;
   localparam [12:0] EXP_MAX_FP64 = 13'd2047;
   localparam [12:0] EXP_MAX_FP32 = 13'd255;
+
+  // Residues of the NaN and infinity magnitudes
+  localparam [1:0] RES_QNAN_FP64 = 2'd0;
+  localparam [1:0] RES_INF_FP64 = 2'd1;
+  localparam [1:0] RES_QNAN_FP32 = 2'd1;
+  localparam [1:0] RES_INF_FP32 = 2'd0;
 
   wire rnd_valid_p3 = rnd_ctl_p3[ERM_CTL_VALID];
   wire rnd_fp32_p3 = (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP32);
@@ -115,6 +130,88 @@ module erm_fma_dp_round (
     rnd_r_p3 = rnd_fp32_p3 ? {32'd0, rnd_res_sign_p3, rnd_res_mag_p3[30:0]}
         : {rnd_res_sign_p3, rnd_res_mag_p3};
   end
+
+  // Significand residue in three pieces split at the two rounding positions,
+  // which weigh 2^112 = 1 and 2^141 = 2 modulo 3. The middle piece weighs
+  // 2^29 = 2 inside the binary64 significand.
+  wire [1:0] rnd_low_res_p3;
+  wire [1:0] rnd_mid_res_p3;
+  wire [1:0] rnd_high_res_p3;
+
+  erm_mod3 #(
+      .WIDTH(LSB_FP64)
+  ) u_low_mod3 (
+      .mod3_in (rnd_sig_p3[LSB_FP64-1:0]),
+      .mod3_out(rnd_low_res_p3)
+  );
+
+  erm_mod3 #(
+      .WIDTH(LSB_FP32 - LSB_FP64)
+  ) u_mid_mod3 (
+      .mod3_in (rnd_sig_p3[LSB_FP32-1:LSB_FP64]),
+      .mod3_out(rnd_mid_res_p3)
+  );
+
+  erm_mod3 #(
+      .WIDTH(TOP + 1 - LSB_FP32)
+  ) u_high_mod3 (
+      .mod3_in (rnd_sig_p3[TOP:LSB_FP32]),
+      .mod3_out(rnd_high_res_p3)
+  );
+
+  wire [1:0] rnd_sig_res_p3 = erm_mod3_add(
+      erm_mod3_add(rnd_low_res_p3, rnd_mid_res_p3), erm_mod3_mul(rnd_high_res_p3, 2'd2)
+  );
+
+  // Predicted magnitude. Once the register matches its carried residue, the
+  // kept significand's residue is that of the pieces above the rounding
+  // position, which avoids waiting for the wide low piece. The packed word
+  // adds the exponent field and removes the hidden bit at the hidden bit's
+  // weight, which is 1 modulo 3 for binary64 and 2 for binary32.
+  wire [1:0] rnd_weight_p3 = rnd_fp32_p3 ? 2'd2 : 2'd1;
+  wire [1:0] rnd_kept_res_p3 = rnd_fp32_p3 ? rnd_high_res_p3 : erm_mod3_add(
+      rnd_mid_res_p3, erm_mod3_mul(rnd_high_res_p3, 2'd2)
+  );
+  wire [1:0] rnd_exp_res_p3;
+
+  erm_mod3 #(
+      .WIDTH(11)
+  ) u_exp_mod3 (
+      .mod3_in (rnd_fp32_p3 ? {3'd0, rnd_exp_pre_p3[7:0]} : rnd_exp_pre_p3),
+      .mod3_out(rnd_exp_res_p3)
+  );
+
+  wire [1:0] rnd_field_res_p3 = erm_mod3_mul(
+      erm_mod3_sub(rnd_exp_res_p3, {1'b0, rnd_normal_p3}), rnd_weight_p3
+  );
+  wire [1:0] rnd_rounded_res_p3 = erm_mod3_add(
+      erm_mod3_add(rnd_kept_res_p3, rnd_field_res_p3), {1'b0, rnd_up_p3}
+  );
+
+  reg [1:0] rnd_pred_res_p3;
+
+  always @(*) begin
+    if (rnd_nan_p3) rnd_pred_res_p3 = rnd_fp32_p3 ? RES_QNAN_FP32 : RES_QNAN_FP64;
+    else if (rnd_inf_p3 | rnd_ovf_p3) rnd_pred_res_p3 = rnd_fp32_p3 ? RES_INF_FP32 : RES_INF_FP64;
+    else if (rnd_zero_p3 | rnd_flush_p3) rnd_pred_res_p3 = 2'd0;
+    else rnd_pred_res_p3 = rnd_rounded_res_p3;
+  end
+
+  // Magnitude residue. The upper half of the word is zero for binary32, so
+  // the tree takes the whole word and stays off the format select.
+  wire [1:0] rnd_mag_res_p3;
+
+  erm_mod3 #(
+      .WIDTH(63)
+  ) u_mag_mod3 (
+      .mod3_in (rnd_res_mag_p3),
+      .mod3_out(rnd_mag_res_p3)
+  );
+
+  wire rnd_par_err_p3 = rnd_par_p3 ^ (^{rnd_lost_p3, rnd_zero_p3, rnd_exp_p3});
+
+  assign rnd_err_p3 = (rnd_sig_res_p3 != rnd_res_p3) | (rnd_mag_res_p3 != rnd_pred_res_p3)
+      | rnd_par_err_p3;
 
   // Result byte parity
   wire [7:0] rnd_rpar_p3;

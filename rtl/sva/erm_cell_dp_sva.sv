@@ -19,6 +19,10 @@ module erm_cell_dp_sva (
     input logic [164:0] cell_sig_p3,
     input logic         cell_lost_p3,
     input logic         cell_zero_p3,
+    input logic [  1:0] cell_mul_res_p0,
+    input logic [  1:0] cell_aln_res_p1,
+    input logic [  1:0] cell_add_res_p2,
+    input logic [  1:0] cell_nrm_res_p3,
 
     input logic [63:0] cell_r_out,
     input logic [ 7:0] cell_rpar_out,
@@ -37,12 +41,15 @@ module erm_cell_dp_sva (
 
   // Check types that the cell may raise in this build
   localparam logic [15:0] CELL_MASK = (16'd1 << ERM_CHK_APAR) | (16'd1 << ERM_CHK_BPAR)
-      | (16'd1 << ERM_CHK_PPAR);
+      | (16'd1 << ERM_CHK_PPAR) | (16'd1 << ERM_CHK_MULRES) | (16'd1 << ERM_CHK_ALNRES)
+      | (16'd1 << ERM_CHK_ADDRES) | (16'd1 << ERM_CHK_RNDRES);
 
   wire valid_m0 = cell_ctl_m0[ERM_CTL_VALID];
   wire valid_m1 = cell_ctl_m1[ERM_CTL_VALID];
   wire valid_m2 = cell_ctl_m2[ERM_CTL_VALID];
   wire valid_p0 = cell_ctl_p0[ERM_CTL_VALID];
+  wire valid_p1 = cell_ctl_p1[ERM_CTL_VALID];
+  wire valid_p2 = cell_ctl_p2[ERM_CTL_VALID];
   wire valid_p3 = cell_ctl_p3[ERM_CTL_VALID];
   wire fp32_p3 = (cell_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP32);
   wire fp64_p3 = (cell_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP64);
@@ -115,6 +122,12 @@ module erm_cell_dp_sva (
       ((cell_chk_m0 | cell_chk_m1 | cell_chk_m2 | cell_chk_p0 | cell_chk_p1 | cell_chk_p2
         | cell_chk_p3) & ~CELL_MASK) == 16'd0);
 
+  // Residue codes
+  a_res_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!valid_p0 || cell_mul_res_p0 != 2'd3) && (!valid_p1 || cell_aln_res_p1 != 2'd3)
+      && (!valid_p2 || cell_add_res_p2 != 2'd3) && (!valid_p3 || cell_nrm_res_p3 != 2'd3));
+
   // Normalized significand
   a_zero_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -182,6 +195,15 @@ module erm_cell_dp_sva (
   cover property (@(posedge clk) cell_chk_m0[ERM_CHK_BPAR]);
   c_ppar :
   cover property (@(posedge clk) cell_chk_p0[ERM_CHK_PPAR]);
+  c_mulres :
+  cover property (@(posedge clk) cell_chk_m1[ERM_CHK_MULRES] || cell_chk_p0[ERM_CHK_MULRES]);
+  c_alnres :
+  cover property (@(posedge clk) cell_chk_m1[ERM_CHK_ALNRES] || cell_chk_m2[ERM_CHK_ALNRES]
+      || cell_chk_p0[ERM_CHK_ALNRES] || cell_chk_p1[ERM_CHK_ALNRES]);
+  c_addres :
+  cover property (@(posedge clk) cell_chk_p2[ERM_CHK_ADDRES]);
+  c_rndres :
+  cover property (@(posedge clk) cell_chk_p3[ERM_CHK_RNDRES]);
 
 endmodule
 
@@ -203,6 +225,10 @@ bind erm_cell_dp erm_cell_dp_sva u_erm_cell_dp_sva (
     .cell_sig_p3     (cell_sig_p3),
     .cell_lost_p3    (cell_lost_p3),
     .cell_zero_p3    (cell_zero_p3),
+    .cell_mul_res_p0 (cell_mul_res_p0),
+    .cell_aln_res_p1 (cell_aln_res_p1),
+    .cell_add_res_p2 (cell_add_res_p2),
+    .cell_nrm_res_p3 (cell_nrm_res_p3),
     .cell_r_out      (cell_r_out),
     .cell_rpar_out   (cell_rpar_out),
     .cell_flags_out  (cell_flags_out),

@@ -1,4 +1,6 @@
 +incdir+rtl
+rtl/erm_mod3.v
+rtl/erm_mod3_prefix_dp.v
 rtl/erm_csa_32.v
 rtl/erm_csa_tree.v
 rtl/erm_lzc.v
@@ -14,3 +16,6 @@ rtl/erm_fma_dp_round.v
 rtl/erm_cell_dp.v
 rtl/sva/erm_cell_dp_sva.sv
 dv/unit/cell_dp/tb_cell_dp.sv
+--vpi
+--public-flat-rw
+dv/fault/erm_flip.cpp

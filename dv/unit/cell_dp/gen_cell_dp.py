@@ -258,6 +258,78 @@ def case(rng, form):
     return p.finite(), p.finite(), p.finite()
 
 
+# Operations of the flip campaign, first in the file: an effective
+# subtraction, an addend with sticky bits, a result below the denormal grid,
+# a binary32 operation and a partial far above the product
+FLIP_OPS = (
+    (FP64, 0x3FF8123456789ABC, 0x40045555AAAA3333, 0xC01F0F0F12345678),
+    (FP64, 0x4010000000000001, 0x3FF123456789ABCD, 0x3C80000000000003),
+    (FP64, 0x0018000000000001, 0x3CD0000000000007, 0x0000000000000000),
+    (FP32, 0x123456783FC00001, 0x9ABCDEF040490FDB, 0x55555555C0A00003),
+    (FP64, 0x3FF0000000000003, 0x3FF0000000000005, 0x4340000000000001),
+)
+
+
+def directed(form):
+    """Corner triples written ahead of the random ones."""
+    bias = form.bias
+    fb = form.frac_bits
+    top = form.exp_max - 1
+
+    def num(sign, exp, frac=0):
+        return form.pack(sign, exp, frac)
+
+    one = num(0, bias)
+    two = num(0, bias + 1)
+    half = num(0, bias - 1)
+    three_halves = num(0, bias, 1 << (fb - 1))
+    three = num(0, bias + 1, 1 << (fb - 1))
+    inf = num(0, form.exp_max)
+    qnan = form.qnan
+    snan = num(0, form.exp_max, 1)
+    zero = 0
+    neg_zero = form.sign_bit
+    max_finite = num(0, top, form.frac_mask)
+    min_normal = num(0, 1)
+    min_denormal = num(0, 0, 1)
+    max_denormal = num(0, 0, form.frac_mask)
+    neg = form.sign_bit
+    cases = [
+        # Infinity times zero, beside every kind of addend
+        (inf, zero, one), (zero, inf | neg, qnan), (inf, neg_zero, snan), (inf, zero, inf | neg),
+        (max_denormal, inf, one),
+        # Exact cancellation and the sign of zero
+        (three_halves, two, three | neg), (three_halves | neg, two, three), (zero, one, neg_zero),
+        (neg_zero, one, neg_zero), (neg_zero, one, zero), (zero | neg, neg_zero, zero),
+        (one, one, one | neg), (max_finite, one, max_finite | neg),
+        # Results on both sides of the denormal boundary
+        (min_normal, half, zero), (min_normal, half, neg_zero), (min_normal | neg, half, zero),
+        (max_denormal, one, min_denormal), (min_normal, one, min_denormal | neg),
+        (num(0, bias, form.frac_mask), min_normal, zero),
+        (num(0, bias - 1, form.frac_mask), min_normal, zero),
+        (min_denormal, half, zero), (min_denormal, num(0, bias - 2), min_denormal),
+        # Overflow threshold
+        (max_finite, one, num(0, top - fb - 1)), (max_finite, one, num(0, top - fb - 2)),
+        (max_finite, one, num(0, top - fb - 1, 1)), (max_finite, two, zero),
+        (max_finite, one, max_finite), (max_finite | neg, one, max_finite | neg),
+        (num(0, top, form.frac_mask - 1), one, num(0, top - fb - 1)),
+        # NaN inputs, quiet and signaling, in every position
+        (qnan, one, one), (one, qnan | neg, one), (one, one, qnan), (snan, one, one),
+        (one, snan | neg, one), (one, one, snan), (qnan, snan, qnan), (snan, inf, zero),
+        (inf, one, inf | neg), (inf | neg, one, inf),
+        # Largest alignment distances both ways
+        (max_finite, max_finite, min_denormal), (min_denormal, min_denormal, max_finite),
+        (min_denormal, min_denormal, max_finite | neg), (max_finite, one, min_denormal | neg),
+        (min_denormal, min_denormal, min_denormal), (min_denormal, one, max_finite),
+        # Sticky-only addends at and past the frame edge
+        (one, one, num(0, bias - 2 * fb - 3)), (one, one, num(1, bias - 2 * fb - 4)),
+        (one, one, num(0, max(1, bias - 110), form.frac_mask)),
+        (one, one, num(1, max(1, bias - 111), 1)), (one, one, num(0, max(1, bias - 112))),
+        (one, one, num(0, max(1, bias - 164))), (three, three, num(1, max(1, bias - 200))),
+    ]
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -268,6 +340,17 @@ def main():
     rng = random.Random(args.seed)
     with open(args.out, "w", encoding="ascii") as out:
         out.write("# fmt inflush outflush a b c r flags\n")
+        for form, a, b, c in FLIP_OPS:
+            mask = (1 << form.width) - 1
+            r, flags = reference(form, 0, 0, a & mask, b & mask, c & mask)
+            out.write(f"{form.code:x} 0 0 {a:016x} {b:016x} {c:016x} {r:016x} {flags:x}\n")
+        for form in (FP64, FP32):
+            for a, b, c in directed(form):
+                for in_flush in (0, 1):
+                    for out_flush in (0, 1):
+                        r, flags = reference(form, in_flush, out_flush, a, b, c)
+                        out.write(f"{form.code:x} {in_flush} {out_flush} "
+                                  f"{a:016x} {b:016x} {c:016x} {r:016x} {flags:x}\n")
         for _ in range(args.count):
             form = FP64 if rng.randrange(3) else FP32
             in_flush = rng.randrange(3) == 0

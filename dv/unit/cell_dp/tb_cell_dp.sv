@@ -4,9 +4,24 @@ module tb_cell_dp;
 
   `include "erm_dpas_defs.vh"
 
-  localparam integer MAX_VECS = 200000;
+  import "DPI-C" function int erm_flip(
+    input string path,
+    input int bit_index
+  );
+  import "DPI-C" function int erm_flip_width(input string path);
+
+  localparam integer MAX_VECS = 250000;
   localparam integer SEED_DEFAULT = 1;
-  localparam integer GEN_COUNT = 20000;
+  localparam integer GEN_COUNT = 200000;
+  localparam integer SILENT_COUNT = 850000;
+  localparam integer MAX_FLOPS = 512;
+  localparam integer FLIP_OPS = 5;
+  localparam integer OUT_STEP = 7;
+
+  localparam integer PHASE_VEC = 0;
+  localparam integer PHASE_SILENT = 1;
+  localparam integer PHASE_DRAIN = 2;
+  localparam integer PHASE_FLIP = 3;
 
   // Clock and reset
   logic clk;
@@ -126,12 +141,88 @@ module tb_cell_dp;
     return ($urandom_range(0, 19) == 0) ? (8'd1 << $urandom_range(0, 7)) : 8'd0;
   endfunction
 
+  // Random operands for the silent phase, biased to the classes that reach
+  // the special paths, the denormal grid and deep cancellation
+  function automatic logic [63:0] rand_field(input bit fp32, input integer exp, input bit sign);
+    logic [63:0] frac;
+    integer kind;
+    integer exp_max;
+    exp_max = fp32 ? 255 : 2047;
+    kind = $urandom_range(0, 7);
+    frac = {$urandom, $urandom};
+    if (kind == 0) frac = '1;
+    else if (kind == 1) frac = 64'd1 << $urandom_range(0, fp32 ? 22 : 51);
+    else if (kind == 2) frac = frac << $urandom_range(fp32 ? 12 : 26, fp32 ? 22 : 51);
+    else if (kind == 3) frac = 64'd0;
+    if (exp < 0) exp = 0;
+    if (exp > exp_max) exp = exp_max;
+    if (fp32) return {$urandom, sign, 8'(exp), frac[22:0]};
+    return {sign, 11'(exp), frac[51:0]};
+  endfunction
+
+  function automatic logic [63:0] rand_special(input bit fp32);
+    logic [63:0] word;
+    word = rand_field(fp32, 0, 1'($urandom));
+    case ($urandom_range(
+        0, 7
+    ))
+      0: word = rand_field(fp32, 0, 1'($urandom));
+      1: word = fp32 ? {word[63:31], 31'h7F80_0000} : {word[63], 63'h7FF0_0000_0000_0000};
+      2: word = fp32 ? {word[63:31], 31'h7FC0_0001} : {word[63], 63'h7FF8_0000_0000_0001};
+      3: word = fp32 ? {word[63:31], 31'h7F80_0003} : {word[63], 63'h7FF0_0000_0000_0005};
+      4: word = fp32 ? {word[63:31], 31'd0} : {word[63], 63'd0};
+      5: word = fp32 ? {word[63:31], 31'd1} : {word[63], 63'd1};
+      6: word = rand_field(fp32, fp32 ? 254 : 2046, 1'($urandom));
+      default: word = rand_field(fp32, 1, 1'($urandom));
+    endcase
+    return word;
+  endfunction
+
+  task automatic rand_row(output logic [3:0] fmt, output logic [1:0] modes, output logic [63:0] a,
+                          output logic [63:0] b, output logic [63:0] c);
+    bit fp32;
+    integer bias, exp_max, ea, eb, ec, kind;
+    fp32 = ($urandom_range(0, 2) == 0);
+    fmt = fp32 ? ERM_FMT_FP32 : ERM_FMT_FP64;
+    modes = 2'($urandom);
+    bias = fp32 ? 127 : 1023;
+    exp_max = fp32 ? 254 : 2046;
+    kind = $urandom_range(0, 15);
+    if (kind < 8) begin
+      ea = bias + $signed($urandom_range(0, 80)) - 40;
+      eb = bias + $signed($urandom_range(0, 80)) - 40;
+    end else begin
+      ea = $urandom_range(1, exp_max);
+      eb = $urandom_range(1, exp_max);
+    end
+    ec = ea + eb - bias + $signed($urandom_range(0, 240)) - 120;
+    a  = rand_field(fp32, ea, 1'($urandom));
+    b  = rand_field(fp32, eb, 1'($urandom));
+    c  = rand_field(fp32, ec, 1'($urandom));
+    if (kind == 0) a = rand_special(fp32);
+    if (kind == 1) b = rand_special(fp32);
+    if (kind == 2) c = rand_special(fp32);
+    if (kind == 3) c = {$urandom, $urandom};
+    if (kind == 4 && !fp32) begin
+      // Deep cancellation against the product rounded by the host
+      c = $realtobits(-($bitstoreal(a) * $bitstoreal(b)));
+      c[3:0] = c[3:0] ^ 4'($urandom_range(0, 3));
+    end
+  endtask
+
   // Row pipeline, one register per step as the stage wrapper keeps it
   integer idx_m0, idx_m1, idx_m2, idx_p0, idx_p1, idx_p2, idx_p3, idx_out;
+  logic [63:0] pc_m0, pc_m1, pc_m2;
   logic valid_out;
   logic fault_a_m0, fault_b_m0, fault_c_p0;
 
+  integer phase;
   integer next_vec;
+  integer silent_count;
+  integer silent_sent;
+  integer rows_in;
+  integer rows_out;
+  integer silent_done;
   integer checked[2];
   integer failed[2];
   integer flag_seen[4];
@@ -143,25 +234,39 @@ module tb_cell_dp;
   integer seed;
   bit done;
 
-  task automatic drive_row(input integer idx);
-    logic [7:0] flip_a, flip_b;
-    ctl_m0 <= {2'b00, vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1};
-    a_m0   <= vec_a[idx];
-    b_m0   <= vec_b[idx];
-    flip_a = par_fault();
-    flip_b = par_fault();
-    apar_m0 <= byte_par(vec_a[idx]) ^ flip_a;
-    bpar_m0 <= byte_par(vec_b[idx]) ^ flip_b;
-    fault_a_m0 <= |flip_a;
-    fault_b_m0 <= |flip_b;
+  // Flip campaign handshake
+  bit flip_go;
+  logic [3:0] flip_fmt;
+  logic [1:0] flip_modes;
+  logic [63:0] flip_a, flip_b, flip_c;
+  logic [15:0] flip_chk_acc;
+  logic [63:0] last_r;
+  logic [7:0] last_rpar;
+  logic [3:0] last_flags;
+  integer results_seen;
+
+  task automatic drive_row(input logic [3:0] fmt, input logic [1:0] modes, input logic [63:0] a,
+                           input logic [63:0] b, input logic [63:0] c, input integer idx,
+                           input bit faults);
+    logic [7:0] flip_pa, flip_pb;
+    ctl_m0 <= {2'b00, modes[1], modes[0], fmt, 1'b1};
+    a_m0   <= a;
+    b_m0   <= b;
+    pc_m0  <= c;
+    flip_pa = faults ? par_fault() : 8'd0;
+    flip_pb = faults ? par_fault() : 8'd0;
+    apar_m0 <= byte_par(a) ^ flip_pa;
+    bpar_m0 <= byte_par(b) ^ flip_pb;
+    fault_a_m0 <= |flip_pa;
+    fault_b_m0 <= |flip_pb;
     idx_m0 <= idx;
   endtask
 
-  task automatic drive_partial(input integer idx);
+  task automatic drive_partial(input logic [63:0] c, input bit faults);
     logic [7:0] flip;
-    flip = par_fault();
-    c_p0 <= vec_c[idx];
-    cpar_p0 <= byte_par(vec_c[idx]) ^ flip;
+    flip = faults ? par_fault() : 8'd0;
+    c_p0 <= c;
+    cpar_p0 <= byte_par(c) ^ flip;
     fault_c_p0 <= |flip;
   endtask
 
@@ -170,6 +275,7 @@ module tb_cell_dp;
     ctl_m0 <= {8'($urandom), 1'b0};
     a_m0 <= {$urandom, $urandom};
     b_m0 <= {$urandom, $urandom};
+    pc_m0 <= {$urandom, $urandom};
     apar_m0 <= 8'($urandom);
     bpar_m0 <= 8'($urandom);
     fault_a_m0 <= 1'b0;
@@ -177,12 +283,17 @@ module tb_cell_dp;
     idx_m0 <= -1;
   endtask
 
-  // Check vectors of the steps in flight
+  // Check vectors of the steps in flight. Only the injected parity faults
+  // may fire while the stream runs.
   task automatic check_steps();
     logic [15:0] exp_m0;
     logic [15:0] exp_p0;
     exp_m0 = '0;
     exp_p0 = '0;
+    if (phase == PHASE_FLIP) begin
+      flip_chk_acc |= chk_m0 | chk_m1 | chk_m2 | chk_p0 | chk_p1 | chk_p2 | chk_p3;
+      return;
+    end
     if (ctl_m0[ERM_CTL_VALID]) begin
       exp_m0[ERM_CHK_APAR] = fault_a_m0;
       exp_m0[ERM_CHK_BPAR] = fault_b_m0;
@@ -216,6 +327,12 @@ module tb_cell_dp;
   task automatic check_result(input integer idx);
     integer fi;
     integer total_failed;
+    rows_out++;
+    last_r = r_out;
+    last_rpar = rpar_out;
+    last_flags = flags_out;
+    results_seen++;
+    if (idx < 0) return;
     fi = fmt_index(vec_fmt[idx]);
     checked[fi]++;
     for (int k = 0; k < 4; k++) flag_seen[k] += int'(vec_flags[idx][k]);
@@ -241,17 +358,31 @@ module tb_cell_dp;
             vec_flags[idx]
         );
     end
-    if (idx == vec_count - 1) done = 1'b1;
   endtask
 
   always @(posedge clk) begin
+    logic [3:0] row_fmt;
+    logic [1:0] row_modes;
+    logic [63:0] row_a, row_b, row_c;
     if (rst_n && !done) begin
       cycle <= cycle + 1;
 
       // Input side, M0
-      if (next_vec < vec_count && $urandom_range(0, 3) != 0) begin
-        drive_row(next_vec);
+      if (phase == PHASE_VEC && $urandom_range(0, 3) != 0) begin
+        drive_row(vec_fmt[next_vec], vec_modes[next_vec], vec_a[next_vec], vec_b[next_vec],
+                  vec_c[next_vec], next_vec, 1'b1);
+        rows_in <= rows_in + 1;
+        if (next_vec + 1 >= vec_count) phase <= (silent_count > 0) ? PHASE_SILENT : PHASE_DRAIN;
         next_vec <= next_vec + 1;
+      end else if (phase == PHASE_SILENT && $urandom_range(0, 7) != 0) begin
+        rand_row(row_fmt, row_modes, row_a, row_b, row_c);
+        drive_row(row_fmt, row_modes, row_a, row_b, row_c, -2, 1'b1);
+        rows_in <= rows_in + 1;
+        if (silent_sent + 1 >= silent_count) phase <= PHASE_DRAIN;
+        silent_sent <= silent_sent + 1;
+      end else if (phase == PHASE_FLIP && flip_go) begin
+        drive_row(flip_fmt, flip_modes, flip_a, flip_b, flip_c, -3, 1'b0);
+        flip_go <= 1'b0;
       end else begin
         drive_bubble();
         bubbles <= bubbles + 1;
@@ -260,12 +391,14 @@ module tb_cell_dp;
       // Step pipeline, the partial enters at P0 = M0 + 3
       ctl_m1 <= ctl_m0;
       idx_m1 <= idx_m0;
+      pc_m1  <= pc_m0;
       ctl_m2 <= ctl_m1;
       idx_m2 <= idx_m1;
+      pc_m2  <= pc_m1;
       ctl_p0 <= ctl_m2;
       idx_p0 <= idx_m2;
       if (ctl_m2[ERM_CTL_VALID]) begin
-        drive_partial(idx_m2);
+        drive_partial(pc_m2, phase != PHASE_FLIP);
       end else begin
         c_p0 <= {$urandom, $urandom};
         cpar_p0 <= 8'($urandom);
@@ -282,6 +415,7 @@ module tb_cell_dp;
 
       check_steps();
       if (valid_out) check_result(idx_out);
+      if (phase == PHASE_DRAIN && rows_out == rows_in) silent_done <= 1;
 
       if (cycle > watchdog_limit) begin
         $display("ERROR: watchdog after %0d cycles", cycle);
@@ -291,20 +425,232 @@ module tb_cell_dp;
     end
   end
 
+  // Flip campaign. Every bit of every cell register from the flop list is
+  // flipped in the cycle in which it holds a live row, and the row's result
+  // is compared with its fault-free run.
+  string flop_path[MAX_FLOPS];
+  integer flop_width[MAX_FLOPS];
+  integer flop_count;
+  string waived_path[$];
+  string waived_reason[$];
+  integer flip_errors;
+
+  task automatic load_flops(input string path);
+    integer fd;
+    string line, name, kind;
+    integer width, fields;
+    flop_count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open flop list %s", path);
+      flip_errors++;
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      fields = $sscanf(line, "%s %d %s", name, width, kind);
+      if (fields != 3 || kind != "flop" || width < 1) begin
+        $display("ERROR: flop list line not understood: %s", line);
+        flip_errors++;
+        continue;
+      end
+      if (flop_count >= MAX_FLOPS) begin
+        $display("ERROR: more than %0d registers in the flop list", MAX_FLOPS);
+        flip_errors++;
+        break;
+      end
+      flop_path[flop_count]  = name;
+      flop_width[flop_count] = width;
+      flop_count++;
+    end
+    $fclose(fd);
+    $display("flop list %s, %0d registers", path, flop_count);
+    if (flop_count == 0) flip_errors++;
+  endtask
+
+  task automatic load_waivers(input string path);
+    integer fd;
+    string line, name;
+    integer split;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open waiver file %s", path);
+      flip_errors++;
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      split = 0;
+      while (split < line.len() && line[split] != " ") split++;
+      waived_path.push_back(line.substr(0, split - 1));
+      waived_reason.push_back(line.substr(split + 1, line.len() - 2));
+    end
+    $fclose(fd);
+  endtask
+
+  // Step in which a register holds the row, from its name suffix
+  function automatic integer step_of(input string path);
+    string tail;
+    if (path.len() < 4) return -1;
+    tail = path.substr(path.len() - 3, path.len() - 1);
+    if (tail == "_m1") return 1;
+    if (tail == "_m2") return 2;
+    if (tail == "_p0") return 3;
+    if (tail == "_p1") return 4;
+    if (tail == "_p2") return 5;
+    if (tail == "_p3") return 6;
+    if (path.len() >= 5 && path.substr(path.len() - 4, path.len() - 1) == "_out") return OUT_STEP;
+    return -1;
+  endfunction
+
+  function automatic string step_name(input integer step);
+    string names[8] = '{"m0", "m1", "m2", "p0", "p1", "p2", "p3", "out"};
+    return (step >= 0 && step < 8) ? names[step] : "?";
+  endfunction
+
+  function automatic integer waiver_of(input string path);
+    foreach (waived_path[k]) if (waived_path[k] == path) return k;
+    return -1;
+  endfunction
+
+  // One operation through the cell, with an optional flip at a step
+  task automatic run_op(input integer op, input string path, input integer bit_index,
+                        input integer step, output logic [15:0] chk, output logic [63:0] r,
+                        output logic [7:0] rpar, output logic [3:0] flags);
+    integer seen;
+    @(negedge clk);
+    flip_fmt = vec_fmt[op];
+    flip_modes = vec_modes[op];
+    flip_a = vec_a[op];
+    flip_b = vec_b[op];
+    flip_c = vec_c[op];
+    flip_chk_acc = '0;
+    seen = results_seen;
+    flip_go = 1'b1;
+    @(posedge clk);
+    if (step >= 0) begin
+      repeat (step) @(posedge clk);
+      @(negedge clk);
+      if (erm_flip({"tb_cell_dp.dut.", path}, bit_index) != 0) begin
+        $display("ERROR: flip of %s bit %0d failed", path, bit_index);
+        flip_errors++;
+      end
+    end
+    while (results_seen == seen) @(posedge clk);
+    @(negedge clk);
+    chk = flip_chk_acc;
+    r = last_r;
+    rpar = last_rpar;
+    flags = last_flags;
+  endtask
+
+  task automatic flip_campaign(input string list_path, input string waiver_path);
+    logic [15:0] chk, gold_chk;
+    logic [63:0] r, gold_r[FLIP_OPS];
+    logic [7:0] rpar, gold_rpar[FLIP_OPS];
+    logic [3:0] flags, gold_flags[FLIP_OPS];
+    integer step, width, waiver;
+    integer flips, altered, caught, downstream, missed, waived, masked;
+    integer bits_total;
+    integer op_idx[FLIP_OPS];
+
+    load_flops(list_path);
+    load_waivers(waiver_path);
+    if (flip_errors != 0) return;
+
+    // The generator writes the campaign's operations first
+    for (int k = 0; k < FLIP_OPS; k++) begin
+      op_idx[k] = k;
+      run_op(op_idx[k], "", 0, -1, gold_chk, gold_r[k], gold_rpar[k], gold_flags[k]);
+      if (gold_chk != 16'd0 || gold_r[k] !== vec_r[op_idx[k]]
+          || gold_flags[k] !== vec_flags[op_idx[k]]) begin
+        $display("ERROR: fault-free run of vector %0d: chk %h r %h/%h exp %h/%h", op_idx[k],
+                 gold_chk, gold_r[k], gold_flags[k], vec_r[op_idx[k]], vec_flags[op_idx[k]]);
+        flip_errors++;
+      end
+    end
+
+    flips = 0;
+    altered = 0;
+    caught = 0;
+    downstream = 0;
+    missed = 0;
+    waived = 0;
+    masked = 0;
+    bits_total = 0;
+    for (int f = 0; f < flop_count; f++) begin
+      step  = step_of(flop_path[f]);
+      width = erm_flip_width({"tb_cell_dp.dut.", flop_path[f]});
+      if (step < 0 || width != flop_width[f]) begin
+        $display("ERROR: register %s: step %0d, width %0d in the model, %0d in the list",
+                 flop_path[f], step, width, flop_width[f]);
+        flip_errors++;
+        continue;
+      end
+      bits_total += width;
+      waiver = waiver_of(flop_path[f]);
+      for (int b = 0; b < width; b++) begin
+        for (int k = 0; k < FLIP_OPS; k++) begin
+          run_op(op_idx[k], flop_path[f], b, step, chk, r, rpar, flags);
+          flips++;
+          if (chk != 16'd0) caught++;
+          if (r === gold_r[k] && flags === gold_flags[k] && rpar === gold_rpar[k]) begin
+            masked += int'(chk == 16'd0);
+            continue;
+          end
+          altered++;
+          if (chk != 16'd0) continue;
+          if (rpar !== byte_par(r)) begin
+            downstream++;
+            continue;
+          end
+          if (waiver >= 0) begin
+            waived++;
+            continue;
+          end
+          missed++;
+          $display("MISS %s bit %0d step %s op %0d: r %h/%h, fault-free %h/%h", flop_path[f], b,
+                   step_name(step), k, r, flags, gold_r[k], gold_flags[k]);
+        end
+      end
+    end
+    foreach (waived_path[k]) begin
+      if (waived_path[k] != "") $display("  waived %s: %s", waived_path[k], waived_reason[k]);
+    end
+    $display("  flips: %0d registers, %0d bits, %0d runs, %0d caught by a cell check", flop_count,
+             bits_total, flips, caught);
+    $display("  result altered %0d: caught in the cell %0d, by result parity only %0d,", altered,
+             altered - downstream - waived - missed, downstream);
+    $display("  waived %0d, missed %0d; neither altered nor caught %0d", waived, missed, masked);
+    if (missed != 0) flip_errors++;
+  endtask
+
   // Main sequence
   initial begin
-    string root, build, vec_path, cmd;
+    string root, build, vec_path, cmd, list_path;
     integer total_checked, total_failed;
     integer gen_count;
     bit pass;
+    bit flips_on;
 
     vec_count = 0;
     load_errors = 0;
+    flip_errors = 0;
     rst_n = 1'b0;
 
     if (!$value$plusargs("root=%s", root)) root = ".";
     if (!$value$plusargs("build=%s", build)) build = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
+    if (!$value$plusargs("silent=%d", silent_count)) silent_count = SILENT_COUNT;
+    flips_on = !$test$plusargs("noflip");
     void'($urandom(seed));
 
     // Vectors come from SoftFloat through the generator, regenerated on every
@@ -336,7 +682,7 @@ module tb_cell_dp;
       failed[k]  = 0;
     end
     for (int k = 0; k < 4; k++) flag_seen[k] = 0;
-    watchdog_limit = 4 * vec_count + 1000;
+    watchdog_limit = 4 * (vec_count + silent_count) + 1000;
 
     ctl_m0 = '0;
     ctl_m1 = '0;
@@ -352,21 +698,30 @@ module tb_cell_dp;
     a_m0 = '0;
     b_m0 = '0;
     c_p0 = '0;
+    pc_m0 = '0;
+    pc_m1 = '0;
+    pc_m2 = '0;
     apar_m0 = '0;
     bpar_m0 = '0;
     cpar_p0 = '0;
     idx_m0 = -1;
     next_vec = 0;
+    silent_sent = 0;
+    silent_done = 0;
+    rows_in = 0;
+    rows_out = 0;
+    results_seen = 0;
+    flip_go = 1'b0;
     chk_failed = 0;
     chk_faults = 0;
     bubbles = 0;
     cycle = 0;
-    done = (vec_count == 0);
+    phase = (vec_count > 0) ? PHASE_VEC : PHASE_DRAIN;
+    done = 1'b0;
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
-    wait (done);
-    repeat (2) @(posedge clk);
+    wait (silent_done != 0 || done);
 
     total_checked = checked[0] + checked[1];
     total_failed  = failed[0] + failed[1];
@@ -375,12 +730,44 @@ module tb_cell_dp;
     end
     $display("  expected flags: nv %0d, of %0d, uf %0d, nx %0d", flag_seen[ERM_FLAG_NV],
              flag_seen[ERM_FLAG_OF], flag_seen[ERM_FLAG_UF], flag_seen[ERM_FLAG_NX]);
-    $display("  rows %0d of %0d, bubbles %0d, parity faults %0d, check mismatches %0d",
-             total_checked, vec_count, bubbles, chk_faults, chk_failed);
-    pass = (load_errors == 0) && (total_failed == 0) && (chk_failed == 0)
-        && (total_checked == vec_count) && (vec_count > 0);
-    $display("%0d passed, %0d failed", total_checked - total_failed,
-             total_failed + (vec_count - total_checked));
+    $display("  rows %0d compared of %0d, %0d random rows for check silence only", total_checked,
+             vec_count, silent_sent);
+    $display("  bubbles %0d, parity faults %0d, check mismatches %0d", bubbles, chk_faults,
+             chk_failed);
+
+    // Flip campaign on the register list from the RTL
+    if (flips_on && !done) begin
+      // The bound checkers assert fault-free behaviour, which the flips break
+      $assertoff;
+      phase = PHASE_FLIP;
+      watchdog_limit = 32'h7fff_ffff;
+      list_path = {build, "/cell_dp_flops.txt"};
+      cmd = $sformatf(
+          {
+            "rm -f \"%s\" && cd \"%s\" && \"${PY:-python3}\" dv/fault/erm_flops.py",
+            " --files rtl/erm_dpas_dp.f --top erm_cell_dp --out \"%s\" > \"%s.log\" 2>&1"
+          },
+          list_path,
+          root,
+          list_path,
+          list_path
+      );
+      $display("listing flops: %s", cmd);
+      if ($system(cmd) != 0) begin
+        $display("ERROR: flop listing failed, see %s.log", list_path);
+        flip_errors++;
+      end else begin
+        flip_campaign(list_path, {root, "/dv/unit/cell_dp/flip_waivers.txt"});
+      end
+    end else if (!flips_on) begin
+      $display("flip campaign not run (+noflip), which fails the test");
+      flip_errors++;
+    end
+
+    pass = (load_errors == 0) && (total_failed == 0) && (chk_failed == 0) && (flip_errors == 0)
+        && (total_checked == vec_count) && (vec_count > 0) && (silent_sent == silent_count);
+    $display("%0d passed, %0d failed, %0d flip campaign errors", total_checked - total_failed,
+             total_failed + (vec_count - total_checked), flip_errors);
     if (pass) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
