@@ -437,6 +437,84 @@ where ulp(R) is the FP32 unit in the last place of R (2^-149 for denormals and
 zero). When all addends fit in the window without sticky bits the result is the
 correctly rounded sum.
 
+LP multiplier
+~~~~~~~~~~~~~
+
+``erm_mul_lp`` holds four signed 12x12 slices (``erm_mul_slice``), one per
+significand pair. A slice Booth-encodes x in radix 4 at M0, builds six digit
+rows and one correction row, and reduces them with 3:2 counter rows to four
+rows, which are registered. M1 reduces these to a carry-save pair, which is
+registered for P0. The pair is 25 bits wide and sums to exactly
+x * y + 2^24 with no carry lost, so the cell resolves the product from bits
+23 to 0 (``mul_s_p0``, ``mul_c_p0``). Every slice has its own enables, and the
+cell holds slices 2 and 3 for 16-bit formats.
+
+A mod-3 residue of the product travels beside the rows. At M0 we reduce x and
+y to their residues straight from the operand bits, apart from the Booth
+digits and partial products, and multiply them mod 3. A signed operand's sign
+bit weighs -2^11, so its residue is the unsigned residue minus one when the
+sign is set. The product residue is registered with the slice's M0 and M1
+enables, next to the rows and the pair. In P0 the sum and carry vectors are
+reduced mod 3 separately, all 25 bits each, and added mod 3 without resolving
+them. Because 2^24 is 1 mod 3, this must equal the registered residue plus
+one. For example, x = -3 and y = 5 give the product -15, residue 0, and a pair
+that sums to 2^24 - 15, residue 1.
+
+.. list-table:: Residue outputs of ``erm_mul_lp``
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Cycle
+     - Meaning
+   * - ``mul_res_p0``
+     - 8
+     - P0
+     - Bits 2k+1 to 2k are the residue (0, 1 or 2) of the signed product of
+       slice k, so a product of -1 gives 2
+   * - ``mul_res_err_p0``
+     - 4
+     - P0
+     - Bit k is asserted when the residue of slice k's pair disagrees with
+       its registered residue, or the residue register holds the unused code 3
+
+The error bits are combinational in P0 and not masked. The cell masks them
+with the row's valid and the slices in use. The pair and residue registers
+are datapath flops without reset, so a slice's error bit is only defined after
+its P0 registers have been loaded once.
+
+A flip of one bit i in the four M1 rows or the pair moves the pair sum by
+2^i, and a flip in a residue register changes the residue itself. No power of
+two is 0 mod 3, so every such flip is detected. Bit 24 is the one case where
+the M1 counters can drop a carry, which moves the sum by 2^24 - 2^25 instead,
+and that is 2 mod 3. Bit 24 does not reach the product, but its flips are
+reported all the same. A fault in the Booth encoder, the
+rows or a counter is caught unless it moves the product by a multiple of 3.
+Faults in the operands before M0 belong to the A and B parity checks.
+
+The P0 check sits beside the product resolve. It is two 25-bit ``erm_mod3``
+trees (a digit fold and four levels of 2-bit mod-3 adders), one more mod-3
+adder and a 2-bit compare, while the offset is added to the registered residue
+in parallel. The check has not been through synthesis or timing yet.
+
+.. list-table:: Multiplier verification
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make unit-mul_lp``
+     - All 2^24 operand pairs, every Booth digit pattern, and more than one
+       million random products with random enables and 16-bit row streams
+       against the integer product. The residue must equal (x * y) mod 3 and
+       the error bit must stay clear on every slice that holds a product. Then
+       every flop bit of a Yosys netlist of ``erm_mul_lp`` is flipped through
+       VPI during a live operation, in M1 and in P0 with four operand sets,
+       and a changed product without an error bit fails the test. The last
+       run flipped 616 flop bits, caught every one and had no escape.
+   * - ``make formal-mul-mul_slice``
+     - The exact pair sum at widths 6 and 8, and the residue registers and a
+       silent error bit at width 6, proved by k-induction
+
 DP stage
 ~~~~~~~~
 

@@ -14,13 +14,18 @@ module erm_mul_lp (
 
     // Carry-save products, (s + c) mod 2^24 = x * y, cycle P0
     output wire [95:0] mul_s_p0,
-    output wire [95:0] mul_c_p0
+    output wire [95:0] mul_c_p0,
+
+    // Per-slice residue of x * y, and its mismatch with the pair, cycle P0
+    output wire [7:0] mul_res_p0,
+    output wire [3:0] mul_res_err_p0
 );
 
   localparam integer SLICES = 4;
   localparam integer SLICE_W = 12;
   localparam integer PROD_W = 2 * SLICE_W;
   localparam integer CUT_ROWS = 4;
+  localparam integer RES_W = 2;
 
   // Datapath only, no reset
   wire mul_rst_unused;
@@ -36,19 +41,21 @@ module erm_mul_lp (
           .WIDTH   (SLICE_W),
           .CUT_ROWS(CUT_ROWS)
       ) u_slice (
-          .clk        (clk),
-          .slice_en_m0(mul_en_m0[slice]),
-          .slice_en_m1(mul_en_m1[slice]),
-          .slice_x_m0 (mul_x_m0[slice*SLICE_W+:SLICE_W]),
-          .slice_y_m0 (mul_y_m0[slice*SLICE_W+:SLICE_W]),
-          .slice_s_p0 (mul_s_slice_p0),
-          .slice_c_p0 (mul_c_slice_p0)
+          .clk             (clk),
+          .slice_en_m0     (mul_en_m0[slice]),
+          .slice_en_m1     (mul_en_m1[slice]),
+          .slice_x_m0      (mul_x_m0[slice*SLICE_W+:SLICE_W]),
+          .slice_y_m0      (mul_y_m0[slice*SLICE_W+:SLICE_W]),
+          .slice_s_p0      (mul_s_slice_p0),
+          .slice_c_p0      (mul_c_slice_p0),
+          .slice_res_p0    (mul_res_p0[slice*RES_W+:RES_W]),
+          .slice_res_err_p0(mul_res_err_p0[slice])
       );
 
       assign mul_s_p0[slice*PROD_W+:PROD_W] = mul_s_slice_p0[PROD_W-1:0];
       assign mul_c_p0[slice*PROD_W+:PROD_W] = mul_c_slice_p0[PROD_W-1:0];
 
-      // Bit 24 of the pair is kept for the residue check
+      // Bit 24 of the pair only enters the slice's own residue check
       wire [1:0] mul_carry_unused;
       assign mul_carry_unused = {mul_s_slice_p0[PROD_W], mul_c_slice_p0[PROD_W]};
     end

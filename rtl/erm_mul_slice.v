@@ -1,8 +1,9 @@
 // One signed WIDTH x WIDTH multiplier slice in two steps. M0 encodes x,
 // builds the Booth rows and compresses them to CUT_ROWS rows, and M1 finishes
 // the tree and registers the carry-save pair. The pair is one bit wider than
-// the product and sums to exactly x * y + 2^(2*WIDTH), so a residue of it can
-// be compared with residues of x and y without tracking lost carries.
+// the product and sums to exactly x * y + 2^(2*WIDTH), so in P0 we compare its
+// residue mod 3 with the product of the residues of x and y, which travels
+// beside the rows through both registers.
 module erm_mul_slice #(
     parameter integer WIDTH    = 12,
     parameter integer CUT_ROWS = 4
@@ -16,12 +17,51 @@ module erm_mul_slice #(
     input wire [WIDTH-1:0] slice_y_m0,
 
     output wire [2*WIDTH:0] slice_s_p0,
-    output wire [2*WIDTH:0] slice_c_p0
+    output wire [2*WIDTH:0] slice_c_p0,
+
+    // Residue of x * y, and the pair disagreeing with it
+    output wire [1:0] slice_res_p0,
+    output wire       slice_res_err_p0
 );
+
+  `include "erm_mod3.vh"
 
   localparam integer DIGITS = (WIDTH + 1) / 2;
   localparam integer ROWS = DIGITS + 1;
   localparam integer SUM_W = 2 * WIDTH + 1;
+  localparam integer RES_W = 2;
+
+  // The sign bit of an operand weighs -2^WIDTH more than its unsigned weight
+  localparam [RES_W-1:0] SIGN_RES = erm_mod3_pow2((WIDTH % 2) == 1);
+
+  // The pair carries 2^(2*WIDTH) on top of the product
+  localparam [RES_W-1:0] OFFSET_RES = erm_mod3_pow2(1'b0);
+
+  // M0 operand residues
+  wire [RES_W-1:0] slice_x_raw_res_m0;
+  wire [RES_W-1:0] slice_y_raw_res_m0;
+
+  erm_mod3 #(
+      .WIDTH(WIDTH)
+  ) u_x_res (
+      .mod3_in (slice_x_m0),
+      .mod3_out(slice_x_raw_res_m0)
+  );
+
+  erm_mod3 #(
+      .WIDTH(WIDTH)
+  ) u_y_res (
+      .mod3_in (slice_y_m0),
+      .mod3_out(slice_y_raw_res_m0)
+  );
+
+  wire [RES_W-1:0] slice_x_res_m0 = erm_mod3_sub(
+      slice_x_raw_res_m0, slice_x_m0[WIDTH-1] ? SIGN_RES : 2'd0
+  );
+  wire [RES_W-1:0] slice_y_res_m0 = erm_mod3_sub(
+      slice_y_raw_res_m0, slice_y_m0[WIDTH-1] ? SIGN_RES : 2'd0
+  );
+  wire [RES_W-1:0] slice_res_m0 = erm_mod3_mul(slice_x_res_m0, slice_y_res_m0);
 
   // M0 Booth digits
   wire [DIGITS-1:0] slice_neg_m0;
@@ -67,10 +107,12 @@ module erm_mul_slice #(
   );
 
   reg [CUT_ROWS*SUM_W-1:0] slice_cut_m1;
+  reg [RES_W-1:0] slice_res_m1;
 
   always @(posedge clk) begin
     if (slice_en_m0) begin
       slice_cut_m1 <= slice_cut_m0;
+      slice_res_m1 <= slice_res_m0;
     end
   end
 
@@ -88,15 +130,43 @@ module erm_mul_slice #(
 
   reg [SUM_W-1:0] slice_s_q;
   reg [SUM_W-1:0] slice_c_q;
+  reg [RES_W-1:0] slice_res_q;
 
   always @(posedge clk) begin
     if (slice_en_m1) begin
-      slice_s_q <= slice_pair_m1[SUM_W-1:0];
-      slice_c_q <= slice_pair_m1[2*SUM_W-1:SUM_W];
+      slice_s_q   <= slice_pair_m1[SUM_W-1:0];
+      slice_c_q   <= slice_pair_m1[2*SUM_W-1:SUM_W];
+      slice_res_q <= slice_res_m1;
     end
   end
 
-  assign slice_s_p0 = slice_s_q;
-  assign slice_c_p0 = slice_c_q;
+  assign slice_s_p0   = slice_s_q;
+  assign slice_c_p0   = slice_c_q;
+  assign slice_res_p0 = slice_res_q;
+
+  // P0 pair residue, the two vectors are reduced apart and never resolved
+  wire [RES_W-1:0] slice_s_res_p0;
+  wire [RES_W-1:0] slice_c_res_p0;
+
+  erm_mod3 #(
+      .WIDTH(SUM_W)
+  ) u_s_res (
+      .mod3_in (slice_s_q),
+      .mod3_out(slice_s_res_p0)
+  );
+
+  erm_mod3 #(
+      .WIDTH(SUM_W)
+  ) u_c_res (
+      .mod3_in (slice_c_q),
+      .mod3_out(slice_c_res_p0)
+  );
+
+  // The offset is added on the register side, off the reduction path. The
+  // code 3 is never written, so it flags a flipped residue register outright.
+  wire [RES_W-1:0] slice_pair_res_p0 = erm_mod3_add(slice_s_res_p0, slice_c_res_p0);
+  wire [RES_W-1:0] slice_expect_res_p0 = erm_mod3_add(slice_res_q, OFFSET_RES);
+
+  assign slice_res_err_p0 = (slice_pair_res_p0 != slice_expect_res_p0) | (slice_res_q == 2'd3);
 
 endmodule

@@ -1,4 +1,8 @@
 // Bound checker of the LP multiplier
+
+// The checker samples rst_n for disable iff and resets its own load flags
+// asynchronously with it.
+// verilator lint_off SYNCASYNCNET
 module erm_mul_lp_sva (
     input wire clk,
     input wire rst_n,
@@ -8,12 +12,15 @@ module erm_mul_lp_sva (
     input wire [47:0] mul_x_m0,
     input wire [47:0] mul_y_m0,
     input wire [95:0] mul_s_p0,
-    input wire [95:0] mul_c_p0
+    input wire [95:0] mul_c_p0,
+    input wire [ 7:0] mul_res_p0,
+    input wire [ 3:0] mul_res_err_p0
 );
 
   localparam integer SLICES = 4;
   localparam integer SLICE_W = 12;
   localparam integer PROD_W = 2 * SLICE_W;
+  localparam integer RES_W = 2;
 
   // Shift-and-add product, kept apart from the Booth datapath
   function automatic [PROD_W-1:0] sva_product;
@@ -31,6 +38,22 @@ module erm_mul_lp_sva (
     end
   endfunction
 
+  // Residue of a signed product, bit by bit from the top. The sign bit
+  // weighs -2^(PROD_W-1), which is 2 * 2^(PROD_W-1) mod 3.
+  function automatic [RES_W-1:0] sva_mod3;
+    input [PROD_W-1:0] value;
+    reg [RES_W:0] remainder;
+    integer index;
+    begin
+      remainder = value[PROD_W-1] ? 3'd2 : 3'd0;
+      for (index = PROD_W - 2; index >= 0; index = index - 1) begin
+        remainder = {remainder[RES_W-1:0], 1'b0} + {{RES_W{1'b0}}, value[index]};
+        if (remainder >= 3'd3) remainder = remainder - 3'd3;
+      end
+      sva_mod3 = remainder[RES_W-1:0];
+    end
+  endfunction
+
   a_en_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mul_en_m0, mul_en_m1}));
 
@@ -44,6 +67,7 @@ module erm_mul_lp_sva (
   reg [SLICES*PROD_W-1:0] sva_prod_p0;
   reg [SLICES*PROD_W-1:0] sva_s_last;
   reg [SLICES*PROD_W-1:0] sva_c_last;
+  reg [SLICES*RES_W-1:0] sva_res_last;
   integer slice_index;
 
   always @(posedge clk) begin
@@ -51,9 +75,25 @@ module erm_mul_lp_sva (
       sva_prod_m1[slice_index*PROD_W+:PROD_W] <= sva_product(
           mul_x_m0[slice_index*SLICE_W+:SLICE_W], mul_y_m0[slice_index*SLICE_W+:SLICE_W]);
     end
-    sva_prod_p0 <= sva_prod_m1;
-    sva_s_last  <= mul_s_p0;
-    sva_c_last  <= mul_c_p0;
+    sva_prod_p0  <= sva_prod_m1;
+    sva_s_last   <= mul_s_p0;
+    sva_c_last   <= mul_c_p0;
+    sva_res_last <= mul_res_p0;
+  end
+
+  // Slices whose M1 and P0 registers have been loaded since reset. The pair
+  // registers have no reset, so the residue check is only known from then on.
+  reg [SLICES-1:0] sva_loaded_m1;
+  reg [SLICES-1:0] sva_loaded_p0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_loaded_m1 <= {SLICES{1'b0}};
+      sva_loaded_p0 <= {SLICES{1'b0}};
+    end else begin
+      sva_loaded_m1 <= sva_loaded_m1 | mul_en_m0;
+      sva_loaded_p0 <= sva_loaded_p0 | (mul_en_m1 & sva_loaded_m1);
+    end
   end
 
   genvar slice;
@@ -65,6 +105,8 @@ module erm_mul_lp_sva (
       wire [2*PROD_W-1:0] sva_pair_p0 = {sva_s_p0, sva_c_p0};
       wire [ SLICE_W-1:0] sva_x_m0 = mul_x_m0[slice*SLICE_W+:SLICE_W];
       wire [ SLICE_W-1:0] sva_y_m0 = mul_y_m0[slice*SLICE_W+:SLICE_W];
+      wire [   RES_W-1:0] sva_res_p0 = mul_res_p0[slice*RES_W+:RES_W];
+      wire [   RES_W-1:0] sva_res_expect_p0 = sva_mod3(sva_prod_p0[slice*PROD_W+:PROD_W]);
 
       // Product two cycles after M0
       a_product :
@@ -83,6 +125,21 @@ module erm_mul_lp_sva (
           !mul_en_m1[slice]
           |=> sva_s_p0 == sva_s_last[slice*PROD_W+:PROD_W]
               && sva_c_p0 == sva_c_last[slice*PROD_W+:PROD_W]);
+
+      // Residue of the product and a silent check
+      a_residue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 mul_en_m1[slice]
+          |=> sva_res_p0 == sva_res_expect_p0 && !mul_res_err_p0[slice]);
+
+      a_residue_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !mul_en_m1[slice] |=> sva_res_p0 == sva_res_last[slice*RES_W+:RES_W]);
+
+      a_residue_known :
+      assert property (@(posedge clk) disable iff (!rst_n) sva_loaded_p0[slice] |-> !$isunknown(
+          {mul_res_err_p0[slice], sva_res_p0}
+      ));
 
       // Interesting cases
       c_back_to_back :
@@ -106,12 +163,14 @@ module erm_mul_lp_sva (
 endmodule
 
 bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .mul_en_m0(mul_en_m0),
-    .mul_en_m1(mul_en_m1),
-    .mul_x_m0 (mul_x_m0),
-    .mul_y_m0 (mul_y_m0),
-    .mul_s_p0 (mul_s_p0),
-    .mul_c_p0 (mul_c_p0)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mul_en_m0     (mul_en_m0),
+    .mul_en_m1     (mul_en_m1),
+    .mul_x_m0      (mul_x_m0),
+    .mul_y_m0      (mul_y_m0),
+    .mul_s_p0      (mul_s_p0),
+    .mul_c_p0      (mul_c_p0),
+    .mul_res_p0    (mul_res_p0),
+    .mul_res_err_p0(mul_res_err_p0)
 );

@@ -1,7 +1,9 @@
-// Slice carry-save pair sums to x * y + 2^(2*WIDTH) through both registers
+// Slice carry-save pair sums to x * y + 2^(2*WIDTH) through both registers,
+// and its residue check stays silent
 module fv_mul_slice #(
     parameter integer WIDTH    = 6,
-    parameter integer CUT_ROWS = 3
+    parameter integer CUT_ROWS = 3,
+    parameter integer CHECK_RESIDUE  = 1
 ) (
     input wire clk,
 
@@ -16,18 +18,22 @@ module fv_mul_slice #(
 
   wire [ROW_W-1:0] fv_s_p0;
   wire [ROW_W-1:0] fv_c_p0;
+  wire [1:0] fv_res_p0;
+  wire fv_res_err_p0;
 
   erm_mul_slice #(
       .WIDTH   (WIDTH),
       .CUT_ROWS(CUT_ROWS)
   ) u_dut (
-      .clk        (clk),
-      .slice_en_m0(fv_en_m0),
-      .slice_en_m1(fv_en_m1),
-      .slice_x_m0 (fv_x_m0),
-      .slice_y_m0 (fv_y_m0),
-      .slice_s_p0 (fv_s_p0),
-      .slice_c_p0 (fv_c_p0)
+      .clk             (clk),
+      .slice_en_m0     (fv_en_m0),
+      .slice_en_m1     (fv_en_m1),
+      .slice_x_m0      (fv_x_m0),
+      .slice_y_m0      (fv_y_m0),
+      .slice_s_p0      (fv_s_p0),
+      .slice_c_p0      (fv_c_p0),
+      .slice_res_p0    (fv_res_p0),
+      .slice_res_err_p0(fv_res_err_p0)
   );
 
   // Expected products in the M1 and P0 registers. They are kept at product
@@ -82,9 +88,40 @@ module fv_mul_slice #(
 
   wire [SUM_W-1:0] fv_pair_sum = {{(SUM_W - ROW_W) {1'b0}}, fv_s_p0} + {{(SUM_W - ROW_W) {1'b0}}, fv_c_p0};
 
+  // Residues of the expected products, bit by bit from the top. The sign
+  // bit weighs -2^(PROD_W-1), which is 2 * 2^(PROD_W-1) mod 3, so it enters
+  // as digit 2.
+  function automatic [1:0] fv_mod3;
+    input [PROD_W-1:0] value;
+    reg [2:0] remainder;
+    integer index;
+    begin
+      remainder = value[PROD_W-1] ? 3'd2 : 3'd0;
+      for (index = PROD_W - 2; index >= 0; index = index - 1) begin
+        remainder = {remainder[1:0], 1'b0} + {2'd0, value[index]};
+        if (remainder >= 3'd3) remainder = remainder - 3'd3;
+      end
+      fv_mod3 = remainder[1:0];
+    end
+  endfunction
+
+  wire [1:0] fv_res_m1 = fv_mod3(fv_product_m1);
+  wire [1:0] fv_res_expect_p0 = fv_mod3(fv_product_p0);
+
   always @* begin
     if (fv_valid_m1) assert (fv_cut_sum == fv_expect_m1);
     if (fv_valid_p0) assert (fv_pair_sum == fv_expect_p0);
+  end
+
+  // A product residue is a hard multiplier identity for the solver. The w8
+  // tasks leave these out, as their base case ran past ten minutes under
+  // make formal-mul-mul_slice.
+  always @* begin
+    if (CHECK_RESIDUE != 0) begin
+      if (fv_valid_m1) assert (u_dut.slice_res_m1 == fv_res_m1);
+      if (fv_valid_p0) assert (fv_res_p0 == fv_res_expect_p0);
+      if (fv_valid_p0) assert (!fv_res_err_p0);
+    end
   end
 
   // Extreme and negative products at the output, P0 held behind a newer M1,

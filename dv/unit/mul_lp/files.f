@@ -1,9 +1,6 @@
-+incdir+rtl
-rtl/erm_csa_32.v
-rtl/erm_csa_tree.v
-rtl/erm_booth_enc.v
-rtl/erm_booth_pp.v
-rtl/erm_mul_slice.v
-rtl/erm_mul_lp.v
+-f dv/unit/mul_lp/rtl.f
+--vpi
+dv/unit/mul_lp/tb_mul_lp.vlt
 rtl/sva/erm_mul_lp_sva.sv
 dv/unit/mul_lp/tb_mul_lp.sv
+dv/fault/erm_flip.cpp

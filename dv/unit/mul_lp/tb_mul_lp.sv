@@ -5,8 +5,10 @@ module tb_mul_lp;
   localparam integer SLICE_W = 12;
   localparam integer PROD_W = 2 * SLICE_W;
   localparam integer DIGITS = SLICE_W / 2;
-  localparam integer RANDOM_CYCLES = 150000;
-  localparam integer STREAM_CYCLES = 100000;
+  localparam integer RES_W = 2;
+  localparam integer RANDOM_CYCLES = 250000;
+  localparam integer STREAM_CYCLES = 200000;
+  localparam longint RANDOM_PRODUCTS_MIN = 1000000;
   localparam longint WATCHDOG_CYCLES = 64'd6000000;
   localparam longint MAX_REPORTS = 20;
 
@@ -19,16 +21,20 @@ module tb_mul_lp;
   logic [SLICES*SLICE_W-1:0] mul_y_m0;
   wire [SLICES*PROD_W-1:0] mul_s_p0;
   wire [SLICES*PROD_W-1:0] mul_c_p0;
+  wire [RES_W*SLICES-1:0] mul_res_p0;
+  wire [SLICES-1:0] mul_res_err_p0;
 
   erm_mul_lp dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .mul_en_m0(mul_en_m0),
-      .mul_en_m1(mul_en_m1),
-      .mul_x_m0 (mul_x_m0),
-      .mul_y_m0 (mul_y_m0),
-      .mul_s_p0 (mul_s_p0),
-      .mul_c_p0 (mul_c_p0)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mul_en_m0     (mul_en_m0),
+      .mul_en_m1     (mul_en_m1),
+      .mul_x_m0      (mul_x_m0),
+      .mul_y_m0      (mul_y_m0),
+      .mul_s_p0      (mul_s_p0),
+      .mul_c_p0      (mul_c_p0),
+      .mul_res_p0    (mul_res_p0),
+      .mul_res_err_p0(mul_res_err_p0)
   );
 
   always #1 clk = ~clk;
@@ -63,7 +69,9 @@ module tb_mul_lp;
   longint checks;
   longint holds;
   longint errors;
+  longint residue_checks;
   bit [SLICES-1:0] track_held;
+  bit fault_phase;
 
   // Booth digit patterns seen, per slice and digit position
   bit [7:0] booth_seen[SLICES][DIGITS];
@@ -95,15 +103,25 @@ module tb_mul_lp;
     end
   end
 
+  // Residue of a signed integer, 0 to 2
+  function automatic logic [RES_W-1:0] residue_of(input longint value);
+    longint remainder;
+    remainder = value % 3;
+    if (remainder < 0) remainder = remainder + 3;
+    return RES_W'(remainder);
+  endfunction
+
   // Checks half a cycle after the edge
   task automatic check_outputs();
     for (int k = 0; k < SLICES; k++) begin
       logic [PROD_W-1:0] s;
       logic [PROD_W-1:0] c;
       logic [PROD_W-1:0] total;
+      logic [ RES_W-1:0] residue;
       s = mul_s_p0[k*PROD_W+:PROD_W];
       c = mul_c_p0[k*PROD_W+:PROD_W];
       total = s + c;
+      residue = mul_res_p0[k*RES_W+:RES_W];
       if (model_valid_p0[k]) begin
         if (track_held[k] && model_held[k]) begin
           holds++;
@@ -127,6 +145,19 @@ module tb_mul_lp;
                 model_p0[k]
             );
         end
+        residue_checks++;
+        if (residue !== residue_of(longint'(model_p0[k])) || mul_res_err_p0[k] !== 1'b0) begin
+          errors++;
+          if (errors <= MAX_REPORTS)
+            $display(
+                "ERROR cycle %0d slice %0d: residue %0d error %b, product %0d",
+                cycles,
+                k,
+                residue,
+                mul_res_err_p0[k],
+                model_p0[k]
+            );
+        end
       end
       last_s[k] = s;
       last_c[k] = c;
@@ -142,7 +173,7 @@ module tb_mul_lp;
   initial begin
     forever begin
       @(negedge clk);
-      check_outputs();
+      if (!fault_phase) check_outputs();
     end
   end
 
@@ -204,6 +235,183 @@ module tb_mul_lp;
     return word;
   endfunction
 
+  // Fault injection
+
+  import "DPI-C" function int erm_flip(
+    input string path,
+    input int bit_index
+  );
+
+  localparam int FAULT_OPERANDS = 4;
+  localparam int FAULT_TIMINGS = 2;
+  localparam int MAX_FLOPS = 4096;
+
+  string flop_name[MAX_FLOPS];
+  int flop_bit[MAX_FLOPS];
+  int flop_count;
+  longint injections;
+  longint detections;
+  longint detected_unchanged;
+  longint escapes;
+  longint undetected_flops;
+
+  // Flop bits come from a Yosys netlist of the RTL, so a new register is
+  // picked up without touching this list
+  task automatic read_flop_list();
+    string root;
+    string build;
+    string path;
+    string name;
+    string kind;
+    int width;
+    int file;
+    int status;
+    if (!$value$plusargs("root=%s", root) || !$value$plusargs("build=%s", build)) begin
+      errors++;
+      $display("ERROR +root and +build are needed for the flop list");
+      return;
+    end
+    path = {build, "/flops.txt"};
+    status = $system({"cd ", root, " && \"$PY\" dv/fault/erm_flops.py --files dv/unit/mul_lp/rtl.f",
+                      " --top erm_mul_lp --out ", path});
+    if (status != 0) begin
+      errors++;
+      $display("ERROR flop list generation returned %0d", status);
+      return;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      errors++;
+      $display("ERROR cannot open %s", path);
+      return;
+    end
+    flop_count = 0;
+    while (!$feof(
+        file
+    )) begin
+      string line;
+      if ($fgets(line, file) == 0) break;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %s", name, width, kind) != 3 || kind != "flop") begin
+        errors++;
+        $display("ERROR unparsed line in %s: %s", path, line);
+        break;
+      end
+      for (int bit_index = 0; bit_index < width; bit_index++) begin
+        if (flop_count == MAX_FLOPS) begin
+          errors++;
+          $display("ERROR more than %0d flop bits", MAX_FLOPS);
+          break;
+        end
+        flop_name[flop_count] = {"tb_mul_lp.dut.", name};
+        flop_bit[flop_count]  = bit_index;
+        flop_count++;
+      end
+    end
+    $fclose(file);
+    if (flop_count == 0) begin
+      errors++;
+      $display("ERROR empty flop list");
+    end
+  endtask
+
+  function automatic logic [SLICES*SLICE_W-1:0] fault_word(input int kind);
+    case (kind)
+      0: return pick_word();
+      1: return {SLICES{12'h800}};
+      2: return {12'h7FF, 12'h800, 12'hFFF, 12'h7FF};
+      default: return '0;
+    endcase
+  endfunction
+
+  // One live operation on all slices with one bit flipped, in M1 (early) or
+  // in P0 (late). Returns whether any slice raised its error.
+  task automatic inject(input int flop, input bit late, input logic [SLICES*SLICE_W-1:0] x,
+                        input logic [SLICES*SLICE_W-1:0] y, output bit detected);
+    int status;
+    bit changed;
+    detected = 1'b0;
+
+    drive('1, '0, x, y);
+    mul_en_m0 <= '0;
+    mul_en_m1 <= '1;
+    if (!late) begin
+      @(negedge clk);
+      status = erm_flip(flop_name[flop], flop_bit[flop]);
+    end
+    @(posedge clk);
+    mul_en_m1 <= '0;
+    if (late) begin
+      @(negedge clk);
+      status = erm_flip(flop_name[flop], flop_bit[flop]);
+    end
+    if (status != 0) begin
+      errors++;
+      $display("ERROR flip of %s[%0d] returned %0d", flop_name[flop], flop_bit[flop], status);
+    end
+
+    // Held P0 registers, combinational check settled
+    @(posedge clk);
+    @(negedge clk);
+    injections++;
+    changed = 1'b0;
+    for (int k = 0; k < SLICES; k++) begin
+      logic [PROD_W-1:0] total;
+      logic [PROD_W-1:0] expected;
+      total = mul_s_p0[k*PROD_W+:PROD_W] + mul_c_p0[k*PROD_W+:PROD_W];
+      expected = PROD_W'($signed(x[k*SLICE_W+:SLICE_W]) * $signed(y[k*SLICE_W+:SLICE_W]));
+      if (mul_res_err_p0[k]) detected = 1'b1;
+      if (total !== expected) begin
+        changed = 1'b1;
+        if (!mul_res_err_p0[k]) begin
+          escapes++;
+          $display("ESCAPE %s[%0d] flipped in %s: slice %0d product %06h, expected %06h",
+                   flop_name[flop], flop_bit[flop], late ? "P0" : "M1", k, total, expected);
+        end
+      end
+    end
+    if (detected) detections++;
+    if (detected && !changed) detected_unchanged++;
+  endtask
+
+  // Every flop bit must be caught with every operand set in the step where
+  // it holds a live value, and no flip may change a product unseen
+  task automatic run_faults();
+    fault_phase = 1'b1;
+    $assertoff;
+    read_flop_list();
+    injections = 0;
+    detections = 0;
+    detected_unchanged = 0;
+    escapes = 0;
+    undetected_flops = 0;
+    for (int flop = 0; flop < flop_count; flop++) begin
+      int best;
+      best = 0;
+      for (int timing = 0; timing < FAULT_TIMINGS; timing++) begin
+        int caught;
+        caught = 0;
+        for (int kind = 0; kind < FAULT_OPERANDS; kind++) begin
+          bit detected;
+          inject(flop, timing == 1, fault_word(kind), fault_word((kind + 1) % FAULT_OPERANDS),
+                 detected);
+          if (detected) caught++;
+        end
+        if (caught > best) best = caught;
+      end
+      if (best != FAULT_OPERANDS) begin
+        undetected_flops++;
+        $display("UNDETECTED %s[%0d]: caught by %0d of %0d operand sets", flop_name[flop],
+                 flop_bit[flop], best, FAULT_OPERANDS);
+      end
+    end
+    idle(2);
+    if (escapes != 0 || undetected_flops != 0) errors++;
+    $display(
+        "fault injection: %0d flop bits, %0d flips, %0d detected (%0d with the product unchanged), %0d escapes, %0d flop bits undetected",
+        flop_count, injections, detections, detected_unchanged, escapes, undetected_flops);
+  endtask
+
   localparam int EDGE_COUNT = 16;
   localparam logic [SLICE_W-1:0] EDGE_VALUES[EDGE_COUNT] = '{
       12'h800,
@@ -250,6 +458,8 @@ module tb_mul_lp;
     products = 0;
     checks = 0;
     holds = 0;
+    residue_checks = 0;
+    fault_phase = 1'b0;
     errors = 0;
 
     rst_n = 1'b0;
@@ -331,6 +541,8 @@ module tb_mul_lp;
     idle(4);
     $display("row streams done, %0d products, %0d holds", products, holds);
 
+    run_faults();
+
     booth_missing = 0;
     for (int k = 0; k < SLICES; k++) begin
       for (int d = 0; d < DIGITS; d++) begin
@@ -343,14 +555,15 @@ module tb_mul_lp;
       errors++;
       $display("ERROR %0d Booth digit cases never loaded", booth_missing);
     end
-    if (products - random_first < 200000 || holds < 1000) begin
+    if (products - random_first < RANDOM_PRODUCTS_MIN || holds < 1000) begin
       errors++;
       $display("ERROR too few checks, %0d random products, %0d holds", products - random_first,
                holds);
     end
 
-    $display("cycles %0d, products %0d (random %0d), checks %0d, holds %0d, errors %0d", cycles,
-             products, products - random_first, checks, holds, errors);
+    $display(
+        "cycles %0d, products %0d (random %0d), checks %0d, holds %0d, residue checks %0d, errors %0d",
+        cycles, products, products - random_first, checks, holds, residue_checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
