@@ -296,19 +296,26 @@ of P3.
      - A parity, B parity, bank tag, sideband parity
    * - M1
      - Remaining compressor levels, carry-save product registered
-     - Multiplier residue
+     - Parity of the product exponent, sign and special-value registers (7)
    * - P0
      - Unpack of the partial, product resolve, exponents, largest exponent
-     - Partial parity, flags parity, residue
+     - Partial parity, flags parity, multiplier residue (6), parity of the
+       product side registers (7)
    * - P1
      - Alignment with sticky
-     - Alignment residue
+     - Residue of the resolved products, parity of the exponent, shift and
+       sign registers (7)
    * - P2
      - Carry-save adder tree, carry-propagate add, leading-zero count
-     - Adder residue
+     - Residue of every aligned term, parity of the carries, sticky bit, top
+       and special values (7)
    * - P3
      - Normalize, round, flush, flags, pack, parity
-     - Rounding residue, control parity
+     - Residue of the magnitude and parity of the adder registers (8),
+       rounding residue (9), control parity
+
+The numbers are the check types of the error log. The LP checks are described
+under "LP residue checks" below.
 
 The stage keeps one pipeline of the sideband's control fields for steps M0 to
 P3 with parity, and drives each step's control (valid, format, modes) to all
@@ -514,6 +521,187 @@ in parallel. The check has not been through synthesis or timing yet.
    * - ``make formal-mul-mul_slice``
      - The exact pair sum at widths 6 and 8, and the residue registers and a
        silent error bit at width 6, proved by k-induction
+
+LP residue checks
+~~~~~~~~~~~~~~~~~
+
+A mod-3 residue travels with every product and sum of the LP cell, and every
+other register of the cell carries a parity bit. We check a register in the
+step after it is written. The check reads the register and a small predicted
+residue or parity register, and its result goes combinationally into
+``cell_chk_<step>``, so no step is added and the wide residue trees stay beside
+the datapath rather than in series with it. Every residue below is the
+mathematical residue 0, 1 or 2 of the value the bits stand for, and 2^k is 1
+modulo 3 for even k and 2 for odd k.
+
+Products. The multiplier returns ``mul_res_p0``, the residue of the exact signed
+product of each slice, and its own comparison with the carry-save pair
+(``mul_res_err_p0``). The cell reports that comparison as type 6 for the slices
+in use. ``mul_res_p0`` is registered into P1 beside the resolved 24-bit
+product P, and P1 checks r(P) = r(product) + P[23], because the sign bit of the
+pattern weighs 2^24 more than it should and 2^24 is 1 modulo 3.
+
+Alignment. A significand is placed in the 48-bit window by an even shift, so
+the window w has the residue of its product or of the partial. The shifter
+splits w into the kept part and the dropped part, w = kept * 2^s + dropped. A
+mask made from the shift distance s selects the dropped bits beside the
+shifter, and the prediction is::
+
+    r(kept) = (r(w) - r(dropped)) * 2^s
+
+since 2^s is its own inverse modulo 3. The sticky OR adds 1 when a bit was lost
+and bit 0 of the kept part is clear, and the bit at position s is again found
+with a mask. A negative term is the one's complement over 52 bits, which
+negates the residue because 2^52 - 1 is a multiple of 3. INT8 terms take the
+product residue plus its sign bit (the 52-bit sign extension adds a multiple of
+3), and the INT32 partial takes the residue computed in P0. For example, a
+window 1011_0110 (182, residue 2) shifted right by 3 keeps 1_0110 (22) and
+drops 110 (6, residue 0). The prediction is (2 - 0) * 2 = 4, that is 1, which
+is the residue of 22. The lost bits set bit 0, so the term is 23 and its
+predicted residue is 1 + 1 = 2.
+
+Adder. Read as a signed 52-bit value, a term loses 2^52 (1 modulo 3) for its
+sign bit, and its +1 carry adds one. P2 sums r(term) - term[51] + carry over
+the five terms into the 2-bit ``add_sum_res_p3``. P3 compares it with the
+residue of the registered magnitude, negated for a negative float sum. The
+INT8 magnitude register holds the 51-bit pattern, which adds 2^51 (2 modulo
+3) when the sum is negative.
+
+Rounding. The bits of the magnitude that reach the 23-bit fraction field are
+selected by a mask from the left or right shift distance (bits 31 to 0 for
+INT8), and the residue of the others is taken from the predicted residue of the
+magnitude. The field residue is then that difference times 2^k, where k is the
+distance the field moved, and the packed result adds two times the residue of
+the exponent (exponent base minus leading zeros, 0 on the denormal grid) and the
+rounding increment. A NaN result has residue 1 below the sign bit, and an
+infinity, overflow, zero or flushed result has residue 0. P3 compares this with
+the residue of the 31 bits below the sign of the result before the result
+register and its parity (type 9). The INT8 check adds bit 31 as 2.
+
+Parity. Exponents, field tops, shift amounts, signs, sticky and special-value
+bits are held under one parity bit per register group, made from the value
+written, and checked in the next step with the type of the unit that owns the
+register. The sign, zero flag, leading-zero count, normal flag and left shift
+that P2 writes arrive last in that step, so they are kept twice and compared
+instead, to avoid an XOR tree behind the leading-zero count. The product side
+registers of M1 and P0 carry their parity along rather than make it again, so a
+flip in M1 is also seen in P0. Note that this parity covers the register and
+not the logic that computed its value.
+
+Output registers. The result register is covered by its byte parity, which the
+next stage or the drain checks. No cell step follows the flags register, so a
+flip in it spoils byte parity 0 of the result instead, and the row is reported
+as a partial parity error there.
+
+A flip in a residue or parity register gives a detection without an effect on
+the result, and the row is replayed like any other.
+
+.. list-table:: LP cell register coverage
+   :header-rows: 1
+
+   * - Registers
+     - Covered by
+     - Type
+     - Step
+   * - Multiplier rows and carry-save pair (``slice_cut_m1``, ``slice_s_q``,
+       ``slice_c_q``) and their residues
+     - Pair residue against the product of the operand residues
+     - 6
+     - P0
+   * - Product exponents and signs (``cell_prod_exp_m1``, ``cell_prod_sign_m1``,
+       same in P0)
+     - Parity per slice, carried from M0
+     - 7
+     - M1, P0
+   * - Special-value summary (``cell_nan_m1`` to ``cell_zero_neg_m1``, same in
+       P0)
+     - Parity, carried from M0
+     - 7
+     - M1, P0
+   * - Resolved products and their residues (``aln_prod_p1``,
+       ``aln_mul_res_p1``)
+     - Product residue
+     - 7
+     - P1
+   * - Field tops, largest top, term signs, special values of P1
+     - Parity made in P0
+     - 7
+     - P1
+   * - Partial and its residue (``aln_part_p1``, ``aln_part_res_p1``)
+     - Term residue
+     - 7
+     - P2
+   * - Aligned terms and their residues (``aln_term_p2``, ``aln_term_res_p2``)
+     - Term residue
+     - 7
+     - P2
+   * - Carries, sticky bit, top, special values of P2
+     - Parity made in P1
+     - 7
+     - P2
+   * - Magnitude and sum residue (``add_mag_p3``, ``add_sum_res_p3``)
+     - Magnitude residue
+     - 8
+     - P3
+   * - Sign, zero, leading zeros, normal flag and left shift of P3
+     - Second copy, compared
+     - 8
+     - P3
+   * - Right shift, exponent base, sticky bit, special values of P3
+     - Parity made in P2
+     - 8
+     - P3
+   * - Result and its byte parity (``rnd_r_out``, ``rnd_rpar_out``)
+     - Byte parity in the next stage or the drain
+     - 4
+     - Next P0
+   * - Flags and their parity (``rnd_flags_out``)
+     - Spoiled byte parity 0 of the result
+     - 4
+     - Next P0
+
+The cell unit test (``make unit-cell_lp``) first runs rows with expected
+results from the reference model (the random model vectors, the corners of
+``dv/unit/cell_lp/cell_corners.py`` and the hand-worked directed cases) and
+then a million random rows of every format and mode, for which only silence of
+the checks and the result parity are asserted. Every cell check must stay
+silent except the injected operand and partial parity faults.
+
+.. list-table:: LP cell silence (``make unit-cell_lp``)
+   :header-rows: 1
+
+   * - Rows with model results
+     - Random rows
+     - Result mismatches
+     - Check mismatches
+   * - 102,937
+     - 1,000,000
+     - 0
+     - 0
+
+The same test lists the registers from the RTL with ``dv/fault/erm_flops.py``
+and flips every bit of every register in each of the seven cycles of an
+isolated row, for 18 rows taken from the model vectors (three per format and
+one each with a special, a denormal and a zero result). A flip is
+result-altering when the result or the flags differ from the fault-free run,
+and detected when any cell check fires for the row or the result parity is
+wrong.
+
+.. list-table:: LP cell flip campaign (``make unit-cell_lp``)
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Flips
+     - Result-altering
+     - Detected
+     - Detected without effect
+   * - 88
+     - 1,376
+     - 173,376
+     - 10,331
+     - 10,331
+     - 10,645
 
 DP stage
 ~~~~~~~~

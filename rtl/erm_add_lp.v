@@ -6,12 +6,14 @@
 module erm_add_lp (
     input wire clk,
 
-    // Step control
+    // Step controls
     input wire [8:0] add_ctl_p2,
+    input wire [8:0] add_ctl_p3,
 
     // Terms and row summary, P2
     input wire [259:0] add_term_p2,
     input wire [  4:0] add_inc_p2,
+    input wire [  9:0] add_term_res_p2,
     input wire         add_sticky_p2,
     input wire [  9:0] add_top_p2,
     input wire         add_nan_p2,
@@ -39,10 +41,15 @@ module erm_add_lp (
     output reg add_inf_p3,
     output reg add_inf_neg_p3,
     output reg add_nv_p3,
-    output reg add_zero_neg_p3
+    output reg add_zero_neg_p3,
+
+    // Residue of the magnitude as predicted from the terms, and the P3 check
+    output wire [1:0] add_mag_res_p3,
+    output wire       add_chk_p3
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer SUM_W = ERM_LP_SUM_W;
   localparam integer MAG_W = SUM_W - 1;
@@ -144,25 +151,116 @@ module erm_add_lp (
   wire add_normal_p2 = |(add_mag_p2 & add_norm_mask_p2);
   wire [LZ_W-1:0] add_lshift_p2 = add_normal_p2 ? add_lz_p2 : add_lim_p2[LZ_W-1:0];
 
-  // P2 to P3 registers
+  // Residue of the signed sum. Read as a signed 52-bit value, a term loses
+  // 2^52 for its sign bit, which is 1 modulo 3, and its +1 carry adds one.
+  wire [9:0] add_term_sres_p2;
+
+  genvar term;
+  generate
+    for (term = 0; term < 5; term = term + 1) begin : g_sum_res
+      assign add_term_sres_p2[2*term+:2] = erm_mod3_add(
+          erm_mod3_sub(
+              add_term_res_p2[2*term+:2], {1'b0, add_term_p2[SUM_W*term+SUM_W-1]}
+          ),
+          {
+            1'b0, add_inc_p2[term]
+          }
+      );
+    end
+  endgenerate
+
+  wire [1:0] add_sum_res_p2 = erm_mod3_add(
+      erm_mod3_add(
+          erm_mod3_add(
+              add_term_sres_p2[1:0], add_term_sres_p2[3:2]
+          ),
+          erm_mod3_add(
+              add_term_sres_p2[5:4], add_term_sres_p2[7:6])
+      ),
+      add_term_sres_p2[9:8]
+  );
+
+  // P2 to P3 registers. The normalization results come last in P2, so they
+  // are kept twice rather than under a parity bit, which would put an XOR
+  // tree behind the leading-zero count.
+  localparam integer NORM_CTL_W = 3 + 2 * LZ_W;
+
+  reg [1:0] add_sum_res_p3;
+  reg add_side_par_p3;
+  reg [NORM_CTL_W-1:0] add_norm_copy_p3;
+
+  wire [LZ_W-1:0] add_rshift_p2 = add_rshift_sat_p2;
+  wire [EXP_W-1:0] add_exp_base_p2 = add_lim_p2 + 11'd1;
+
   always @(posedge clk) begin
     if (add_valid_p2) begin
       add_mag_p3 <= add_mag_p2;
+      add_sum_res_p3 <= add_sum_res_p2;
       add_sign_p3 <= add_neg_p2;
       add_zero_p3 <= add_zero_p2;
       add_lz_p3 <= add_lz_p2;
       add_normal_p3 <= add_normal_p2;
       add_below_p3 <= add_lim_neg_p2;
       add_lshift_p3 <= add_lshift_p2;
-      add_rshift_p3 <= add_rshift_sat_p2;
-      add_exp_base_p3 <= add_lim_p2 + 11'd1;
+      add_rshift_p3 <= add_rshift_p2;
+      add_exp_base_p3 <= add_exp_base_p2;
       add_sticky_p3 <= add_sticky_p2;
       add_nan_p3 <= add_nan_p2;
       add_inf_p3 <= add_inf_p2;
       add_inf_neg_p3 <= add_inf_neg_p2;
       add_nv_p3 <= add_nv_p2;
       add_zero_neg_p3 <= add_zero_neg_p2;
+      add_norm_copy_p3 <= {add_neg_p2, add_zero_p2, add_lz_p2, add_normal_p2, add_lshift_p2};
+      add_side_par_p3 <= ^{
+        add_lim_neg_p2,
+        add_rshift_p2,
+        add_exp_base_p2,
+        add_sticky_p2,
+        add_nan_p2,
+        add_inf_p2,
+        add_inf_neg_p2,
+        add_nv_p2,
+        add_zero_neg_p2
+      };
     end
   end
+
+  // P3 check of the registered magnitude. A negative float sum is kept as
+  // its magnitude, and the INT8 sum as its 51-bit pattern, which adds 2^51
+  // (2 modulo 3) when negative.
+  wire add_valid_p3 = add_ctl_p3[ERM_CTL_VALID];
+  wire add_int8_p3 = (add_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8);
+  wire [1:0] add_mag_res_chk_p3;
+
+  erm_mod3 #(
+      .WIDTH(MAG_W)
+  ) u_mag_res (
+      .mod3_in (add_mag_p3),
+      .mod3_out(add_mag_res_chk_p3)
+  );
+
+  assign add_mag_res_p3 = add_int8_p3 ? erm_mod3_add(
+      add_sum_res_p3, {add_sign_p3, 1'b0}
+  ) : add_sign_p3 ? erm_mod3_sub(
+      2'd0, add_sum_res_p3
+  ) : add_sum_res_p3;
+
+  wire add_side_err_p3 = ^{
+    add_side_par_p3,
+    add_below_p3,
+    add_rshift_p3,
+    add_exp_base_p3,
+    add_sticky_p3,
+    add_nan_p3,
+    add_inf_p3,
+    add_inf_neg_p3,
+    add_nv_p3,
+    add_zero_neg_p3
+  };
+  wire add_norm_err_p3 = add_norm_copy_p3
+      != {add_sign_p3, add_zero_p3, add_lz_p3, add_normal_p3, add_lshift_p3};
+
+  assign add_chk_p3 = add_valid_p3
+      & ((add_mag_res_chk_p3 != add_mag_res_p3) | add_side_err_p3 | add_norm_err_p3);
 
 endmodule

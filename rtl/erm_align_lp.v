@@ -9,10 +9,12 @@ module erm_align_lp (
     // Step controls
     input wire [8:0] aln_ctl_p0,
     input wire [8:0] aln_ctl_p1,
+    input wire [8:0] aln_ctl_p2,
 
     // Carry-save products, P0
     input wire [95:0] aln_mul_s_p0,
     input wire [95:0] aln_mul_c_p0,
+    input wire [ 7:0] aln_mul_res_p0,
 
     // Product side data, P0
     input wire [39:0] aln_prod_exp_p0,
@@ -36,10 +38,16 @@ module erm_align_lp (
     output reg         aln_inf_p2,
     output reg         aln_inf_neg_p2,
     output reg         aln_nv_p2,
-    output reg         aln_zero_neg_p2
+    output reg         aln_zero_neg_p2,
+
+    // Residues of the terms as registered, and the checks of steps P1 and P2
+    output reg  [9:0] aln_term_res_p2,
+    output wire       aln_chk_p1,
+    output wire       aln_chk_p2
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer PRODS = 4;
   localparam integer TERMS = PRODS + 1;
@@ -134,11 +142,24 @@ module erm_align_lp (
       & (aln_any_snan_p0 | aln_inv_p0 | (~aln_any_nan_p0 & aln_any_inf_both_p0));
   wire aln_res_zero_neg_p0 = aln_zero_neg_p0 & aln_part_zero_p0 & aln_part_sign_p0;
 
+  // Partial as it is registered, with its residue
+  wire [31:0] aln_part_load_p0 = aln_int8_p0 ? aln_part_p0 : {8'd0, aln_part_sig_p0};
+  wire [1:0] aln_part_res_p0;
+
+  erm_mod3 #(
+      .WIDTH(32)
+  ) u_part_res (
+      .mod3_in (aln_part_load_p0),
+      .mod3_out(aln_part_res_p0)
+  );
+
   // P0 to P1 registers
   reg [PRODS*PROD_W-1:0] aln_prod_p1;
+  reg [PRODS*2-1:0] aln_mul_res_p1;
   reg [PRODS-1:0] aln_prod_neg_p1;
   reg [PRODS*TOP_W-1:0] aln_prod_top_p1;
   reg [31:0] aln_part_p1;
+  reg [1:0] aln_part_res_p1;
   reg aln_part_sign_p1;
   reg [TOP_W-1:0] aln_part_top_p1;
   reg [TOP_W-1:0] aln_top_p1;
@@ -147,21 +168,39 @@ module erm_align_lp (
   reg aln_inf_neg_p1;
   reg aln_nv_p1;
   reg aln_zero_neg_p1;
+  reg aln_side_par_p1;
+
+  wire [PRODS-1:0] aln_prod_neg_p0 = aln_used_p0 & aln_prod_sign_p0;
+  wire [TOP_W-1:0] aln_top_p0 = aln_top_pick_p0[TERMS];
 
   always @(posedge clk) begin
     if (aln_valid_p0) begin
       aln_prod_p1 <= aln_prod_p0;
-      aln_prod_neg_p1 <= aln_used_p0 & aln_prod_sign_p0;
+      aln_mul_res_p1 <= aln_mul_res_p0;
+      aln_prod_neg_p1 <= aln_prod_neg_p0;
       aln_prod_top_p1 <= aln_tops_p0[PRODS*TOP_W-1:0];
-      aln_part_p1 <= aln_int8_p0 ? aln_part_p0 : {8'd0, aln_part_sig_p0};
+      aln_part_p1 <= aln_part_load_p0;
+      aln_part_res_p1 <= aln_part_res_p0;
       aln_part_sign_p1 <= aln_part_sign_p0;
       aln_part_top_p1 <= aln_part_top_p0;
-      aln_top_p1 <= aln_top_pick_p0[TERMS];
+      aln_top_p1 <= aln_top_p0;
       aln_nan_p1 <= aln_res_nan_p0;
       aln_inf_p1 <= aln_res_inf_p0;
       aln_inf_neg_p1 <= aln_any_inf_neg_p0;
       aln_nv_p1 <= aln_res_nv_p0;
       aln_zero_neg_p1 <= aln_res_zero_neg_p0;
+      aln_side_par_p1 <= ^{
+        aln_prod_neg_p0,
+        aln_tops_p0[PRODS*TOP_W-1:0],
+        aln_part_sign_p0,
+        aln_part_top_p0,
+        aln_top_p0,
+        aln_res_nan_p0,
+        aln_res_inf_p0,
+        aln_any_inf_neg_p0,
+        aln_res_nv_p0,
+        aln_res_zero_neg_p0
+      };
     end
   end
 
@@ -174,6 +213,46 @@ module erm_align_lp (
   wire aln_fp16_p1 = (aln_fmt_p1 == ERM_FMT_FP16);
   wire aln_e4m3_p1 = (aln_fmt_p1 == ERM_FMT_E4M3);
   wire aln_e5m2_p1 = (aln_fmt_p1 == ERM_FMT_E5M2);
+  wire aln_quad_p1 = aln_e4m3_p1 | aln_e5m2_p1 | aln_int8_p1;
+  wire [PRODS-1:0] aln_used_p1 = {{2{aln_quad_p1}}, {2{aln_quad_p1 | aln_bf16_p1 | aln_fp16_p1}}};
+
+  // Resolved products against the multiplier residues
+  wire [PRODS-1:0] aln_prod_err_p1;
+
+  generate
+    for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_prod_chk
+      wire [PROD_W-1:0] aln_raw_p1 = aln_prod_p1[PROD_W*prod+:PROD_W];
+      wire [1:0] aln_raw_res_p1;
+
+      erm_mod3 #(
+          .WIDTH(PROD_W)
+      ) u_prod_res (
+          .mod3_in (aln_raw_p1),
+          .mod3_out(aln_raw_res_p1)
+      );
+
+      // 2^24 is 1 modulo 3, so the sign bit of the 24-bit pattern adds one
+      assign aln_prod_err_p1[prod] = aln_used_p1[prod] & (aln_raw_res_p1 != erm_mod3_add(
+          aln_mul_res_p1[2*prod+:2], {1'b0, aln_raw_p1[PROD_W-1]}
+      ));
+    end
+  endgenerate
+
+  wire aln_side_err_p1 = ^{
+    aln_side_par_p1,
+    aln_prod_neg_p1,
+    aln_prod_top_p1,
+    aln_part_sign_p1,
+    aln_part_top_p1,
+    aln_top_p1,
+    aln_nan_p1,
+    aln_inf_p1,
+    aln_inf_neg_p1,
+    aln_nv_p1,
+    aln_zero_neg_p1
+  };
+
+  assign aln_chk_p1 = aln_valid_p1 & (|aln_prod_err_p1 | aln_side_err_p1);
 
   // Significands placed with their field top at the window top
   wire [TERMS*WIN-1:0] aln_sig_top_p1;
@@ -195,10 +274,23 @@ module erm_align_lp (
   endgenerate
   assign aln_sig_top_p1[WIN*PRODS+:WIN] = {aln_part_p1[23:0], 24'd0};
 
+  // Every placement moves a significand up by an even distance, so the window
+  // keeps the residue of the product or partial
+  wire [TERMS*2-1:0] aln_win_res_p1;
+
+  generate
+    for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_win_res
+      assign aln_win_res_p1[2*prod+:2] = (aln_used_p1[prod] & ~aln_int8_p1)
+          ? aln_mul_res_p1[2*prod+:2] : 2'd0;
+    end
+  endgenerate
+  assign aln_win_res_p1[2*PRODS+:2] = aln_part_res_p1;
+
   // Alignment with per-term sticky
   wire [TERMS-1:0] aln_sticky_p1;
   wire [TERMS*SUM_W-1:0] aln_term_p1;
   wire [TERMS-1:0] aln_inc_p1;
+  wire [TERMS*2-1:0] aln_term_res_p1;
 
   generate
     for (term = 0; term < TERMS; term = term + 1) begin : g_align
@@ -214,33 +306,115 @@ module erm_align_lp (
       };
       wire [SUM_W-1:0] aln_fterm_p1 = aln_term_neg_p1[term] ? ~aln_mag_p1 : aln_mag_p1;
       wire [SUM_W-1:0] aln_iterm_p1;
+      wire [1:0] aln_ires_p1;
 
+      // Residue of the aligned term, predicted beside the shifter. The window
+      // is kept * 2^shift + dropped, and 2^shift is its own inverse modulo 3.
+      wire [WIN-1:0] aln_drop_mask_p1 = aln_far_p1 ? {WIN{1'b1}} : aln_lost_mask_p1;
+      wire [WIN-1:0] aln_first_mask_p1 = aln_far_p1 ? {WIN{1'b0}}
+          : ({aln_lost_mask_p1[WIN-2:0], 1'b1} & ~aln_lost_mask_p1);
+      wire aln_kept_lsb_p1 = |(aln_win_p1 & aln_first_mask_p1);
+      wire [1:0] aln_drop_res_p1;
+
+      erm_mod3 #(
+          .WIDTH(WIN)
+      ) u_drop_res (
+          .mod3_in (aln_win_p1 & aln_drop_mask_p1),
+          .mod3_out(aln_drop_res_p1)
+      );
+
+      wire [1:0] aln_kept_res_p1 = erm_mod3_mul(
+          erm_mod3_sub(aln_win_res_p1[2*term+:2], aln_drop_res_p1), erm_mod3_pow2(aln_shift_p1[0])
+      );
+      wire [1:0] aln_mag_res_p1 = erm_mod3_add(
+          aln_kept_res_p1, {1'b0, aln_lost_p1 & ~aln_kept_lsb_p1}
+      );
+
+      // The one's complement over 52 bits negates the residue, as 2^52 - 1 is
+      // a multiple of 3
+      wire [1:0] aln_fres_p1 = aln_term_neg_p1[term] ? erm_mod3_sub(
+          2'd0, aln_mag_res_p1
+      ) : aln_mag_res_p1;
+
+      // Sign extension of the 24-bit product adds 2^52 - 2^24 and that of the
+      // 32-bit partial 2^52 - 2^32, both multiples of 3
       if (term < PRODS) begin : g_int_prod
         wire [PROD_W-1:0] aln_raw_p1 = aln_prod_p1[PROD_W*term+:PROD_W];
         assign aln_iterm_p1 = {{(SUM_W - PROD_W) {aln_raw_p1[PROD_W-1]}}, aln_raw_p1};
+        assign aln_ires_p1  = erm_mod3_add(aln_mul_res_p1[2*term+:2], {1'b0, aln_raw_p1[PROD_W-1]});
       end else begin : g_int_part
         assign aln_iterm_p1 = {{(SUM_W - 32) {aln_part_p1[31]}}, aln_part_p1};
+        assign aln_ires_p1  = aln_part_res_p1;
       end
 
       assign aln_sticky_p1[term] = aln_lost_p1;
       assign aln_term_p1[SUM_W*term+:SUM_W] = aln_int8_p1 ? aln_iterm_p1 : aln_fterm_p1;
       assign aln_inc_p1[term] = ~aln_int8_p1 & aln_term_neg_p1[term];
+      assign aln_term_res_p1[2*term+:2] = aln_int8_p1 ? aln_ires_p1 : aln_fres_p1;
     end
   endgenerate
 
   // P1 to P2 registers
+  reg  aln_side_par_p2;
+
+  wire aln_sticky_any_p1 = ~aln_int8_p1 & |aln_sticky_p1;
+
   always @(posedge clk) begin
     if (aln_valid_p1) begin
       aln_term_p2 <= aln_term_p1;
+      aln_term_res_p2 <= aln_term_res_p1;
       aln_inc_p2 <= aln_inc_p1;
-      aln_sticky_p2 <= ~aln_int8_p1 & |aln_sticky_p1;
+      aln_sticky_p2 <= aln_sticky_any_p1;
       aln_top_p2 <= aln_top_p1;
       aln_nan_p2 <= aln_nan_p1;
       aln_inf_p2 <= aln_inf_p1;
       aln_inf_neg_p2 <= aln_inf_neg_p1;
       aln_nv_p2 <= aln_nv_p1;
       aln_zero_neg_p2 <= aln_zero_neg_p1;
+      aln_side_par_p2 <= ^{
+        aln_inc_p1,
+        aln_sticky_any_p1,
+        aln_top_p1,
+        aln_nan_p1,
+        aln_inf_p1,
+        aln_inf_neg_p1,
+        aln_nv_p1,
+        aln_zero_neg_p1
+      };
     end
   end
+
+  // P2 checks of the registered terms and row summary
+  wire aln_valid_p2 = aln_ctl_p2[ERM_CTL_VALID];
+  wire [TERMS-1:0] aln_term_err_p2;
+
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_term_chk
+      wire [1:0] aln_term_res_chk_p2;
+
+      erm_mod3 #(
+          .WIDTH(SUM_W)
+      ) u_term_res (
+          .mod3_in (aln_term_p2[SUM_W*term+:SUM_W]),
+          .mod3_out(aln_term_res_chk_p2)
+      );
+
+      assign aln_term_err_p2[term] = aln_term_res_chk_p2 != aln_term_res_p2[2*term+:2];
+    end
+  endgenerate
+
+  wire aln_side_err_p2 = ^{
+    aln_side_par_p2,
+    aln_inc_p2,
+    aln_sticky_p2,
+    aln_top_p2,
+    aln_nan_p2,
+    aln_inf_p2,
+    aln_inf_neg_p2,
+    aln_nv_p2,
+    aln_zero_neg_p2
+  };
+
+  assign aln_chk_p2 = aln_valid_p2 & (|aln_term_err_p2 | aln_side_err_p2);
 
 endmodule

@@ -2,7 +2,9 @@
 // the incoming FP32 partial (or the INT32 sum for INT8), rounded once. M0
 // unpacks the elements into the multiplier, M1 finishes the products, P0 and
 // P1 align every addend into the window, P2 adds, and P3 rounds and packs.
-// Operand parity is checked in M0 and partial parity in P0.
+// Operand parity is checked in M0 and partial parity in P0, and every later
+// register is checked in the step after it is written, against a mod-3
+// residue or a parity bit.
 module erm_cell_lp (
     input wire clk,
     input wire rst_n,
@@ -65,13 +67,25 @@ module erm_cell_lp (
   wire cell_bpar_err_m0 = cell_valid_m0 & |(cell_bpar_calc_m0 ^ cell_bpar_m0);
   wire cell_ppar_err_p0 = cell_valid_p0 & |(cell_cpar_calc_p0 ^ cell_cpar_p0);
 
+  // Check vectors
+  wire cell_mulres_err_p0;
+  wire cell_side_err_m1;
+  wire cell_side_err_p0;
+  wire cell_aln_chk_p1;
+  wire cell_aln_chk_p2;
+  wire cell_add_chk_p3;
+  wire cell_rnd_chk_p3;
+
   assign cell_chk_m0 = ({{(ERM_CHK_W - 1) {1'b0}}, cell_apar_err_m0} << ERM_CHK_APAR)
       | ({{(ERM_CHK_W - 1) {1'b0}}, cell_bpar_err_m0} << ERM_CHK_BPAR);
-  assign cell_chk_m1 = {ERM_CHK_W{1'b0}};
-  assign cell_chk_p0 = {{(ERM_CHK_W - 1) {1'b0}}, cell_ppar_err_p0} << ERM_CHK_PPAR;
-  assign cell_chk_p1 = {ERM_CHK_W{1'b0}};
-  assign cell_chk_p2 = {ERM_CHK_W{1'b0}};
-  assign cell_chk_p3 = {ERM_CHK_W{1'b0}};
+  assign cell_chk_m1 = {{(ERM_CHK_W - 1) {1'b0}}, cell_side_err_m1} << ERM_CHK_ALNRES;
+  assign cell_chk_p0 = ({{(ERM_CHK_W - 1) {1'b0}}, cell_ppar_err_p0} << ERM_CHK_PPAR)
+      | ({{(ERM_CHK_W - 1) {1'b0}}, cell_mulres_err_p0} << ERM_CHK_MULRES)
+      | ({{(ERM_CHK_W - 1) {1'b0}}, cell_side_err_p0} << ERM_CHK_ALNRES);
+  assign cell_chk_p1 = {{(ERM_CHK_W - 1) {1'b0}}, cell_aln_chk_p1} << ERM_CHK_ALNRES;
+  assign cell_chk_p2 = {{(ERM_CHK_W - 1) {1'b0}}, cell_aln_chk_p2} << ERM_CHK_ALNRES;
+  assign cell_chk_p3 = ({{(ERM_CHK_W - 1) {1'b0}}, cell_add_chk_p3} << ERM_CHK_ADDRES)
+      | ({{(ERM_CHK_W - 1) {1'b0}}, cell_rnd_chk_p3} << ERM_CHK_RNDRES);
 
   // M0 unpack
   wire [SLICES*12-1:0] cell_mul_x_m0;
@@ -113,41 +127,63 @@ module erm_cell_lp (
       | (cell_fmt_m1 == ERM_FMT_INT8);
   wire [SLICES-1:0] cell_slice_en_m1 = {{2{cell_quad_m1}}, {2{cell_half_m1 | cell_quad_m1}}};
 
+  wire [3:0] cell_fmt_p0 = cell_ctl_p0[ERM_CTL_FMT_LSB+:4];
+  wire cell_half_p0 = (cell_fmt_p0 == ERM_FMT_BF16) | (cell_fmt_p0 == ERM_FMT_FP16);
+  wire cell_quad_p0 = (cell_fmt_p0 == ERM_FMT_E4M3) | (cell_fmt_p0 == ERM_FMT_E5M2)
+      | (cell_fmt_p0 == ERM_FMT_INT8);
+  wire [SLICES-1:0] cell_slice_en_p0 = {{2{cell_quad_p0}}, {2{cell_half_p0 | cell_quad_p0}}};
+
   wire [SLICES-1:0] cell_mul_en_m0 = {SLICES{cell_valid_m0}} & cell_slice_en_m0;
   wire [SLICES-1:0] cell_mul_en_m1 = {SLICES{cell_valid_m1}} & cell_slice_en_m1;
+  wire [SLICES-1:0] cell_mul_en_p0 = {SLICES{cell_valid_p0}} & cell_slice_en_p0;
 
   // Multiplier
   wire [SLICES*24-1:0] cell_mul_s_p0;
   wire [SLICES*24-1:0] cell_mul_c_p0;
+  wire [SLICES*2-1:0] cell_mul_res_p0;
+  wire [SLICES-1:0] cell_mul_res_err_p0;
 
   erm_mul_lp u_mul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .mul_en_m0(cell_mul_en_m0),
-      .mul_en_m1(cell_mul_en_m1),
-      .mul_x_m0 (cell_mul_x_m0),
-      .mul_y_m0 (cell_mul_y_m0),
-      .mul_s_p0 (cell_mul_s_p0),
-      .mul_c_p0 (cell_mul_c_p0)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mul_en_m0     (cell_mul_en_m0),
+      .mul_en_m1     (cell_mul_en_m1),
+      .mul_x_m0      (cell_mul_x_m0),
+      .mul_y_m0      (cell_mul_y_m0),
+      .mul_s_p0      (cell_mul_s_p0),
+      .mul_c_p0      (cell_mul_c_p0),
+      .mul_res_p0    (cell_mul_res_p0),
+      .mul_res_err_p0(cell_mul_res_err_p0)
   );
 
-  // Product side data beside the multiplier, M0 to M1 to P0
+  assign cell_mulres_err_p0 = |(cell_mul_res_err_p0 & cell_mul_en_p0);
+
+  // Product side data beside the multiplier, M0 to M1 to P0, with one parity
+  // bit per slice and one over the special values. The parity is carried, not
+  // regenerated, so a flip in M1 is still seen in P0.
   reg [SLICES*TOP_W-1:0] cell_prod_exp_m1;
   reg [SLICES-1:0] cell_prod_sign_m1;
+  reg [SLICES-1:0] cell_prod_par_m1;
   reg cell_nan_m1;
   reg cell_snan_m1;
   reg cell_inv_m1;
   reg cell_inf_pos_m1;
   reg cell_inf_neg_m1;
   reg cell_zero_neg_m1;
+  reg cell_spec_par_m1;
   reg [SLICES*TOP_W-1:0] cell_prod_exp_p0;
   reg [SLICES-1:0] cell_prod_sign_p0;
+  reg [SLICES-1:0] cell_prod_par_p0;
   reg cell_nan_p0;
   reg cell_snan_p0;
   reg cell_inv_p0;
   reg cell_inf_pos_p0;
   reg cell_inf_neg_p0;
   reg cell_zero_neg_p0;
+  reg cell_spec_par_p0;
+
+  wire [SLICES-1:0] cell_prod_err_m1;
+  wire [SLICES-1:0] cell_prod_err_p0;
 
   genvar slice;
   generate
@@ -156,12 +192,23 @@ module erm_cell_lp (
         if (cell_mul_en_m0[slice]) begin
           cell_prod_exp_m1[TOP_W*slice+:TOP_W] <= cell_prod_exp_m0[TOP_W*slice+:TOP_W];
           cell_prod_sign_m1[slice] <= cell_prod_sign_m0[slice];
+          cell_prod_par_m1[slice] <= ^{
+            cell_prod_exp_m0[TOP_W*slice+:TOP_W], cell_prod_sign_m0[slice]
+          };
         end
         if (cell_mul_en_m1[slice]) begin
           cell_prod_exp_p0[TOP_W*slice+:TOP_W] <= cell_prod_exp_m1[TOP_W*slice+:TOP_W];
           cell_prod_sign_p0[slice] <= cell_prod_sign_m1[slice];
+          cell_prod_par_p0[slice] <= cell_prod_par_m1[slice];
         end
       end
+
+      assign cell_prod_err_m1[slice] = cell_mul_en_m1[slice] & ^{
+        cell_prod_exp_m1[TOP_W*slice+:TOP_W], cell_prod_sign_m1[slice], cell_prod_par_m1[slice]
+      };
+      assign cell_prod_err_p0[slice] = cell_mul_en_p0[slice] & ^{
+        cell_prod_exp_p0[TOP_W*slice+:TOP_W], cell_prod_sign_p0[slice], cell_prod_par_p0[slice]
+      };
     end
   endgenerate
 
@@ -173,6 +220,9 @@ module erm_cell_lp (
       cell_inf_pos_m1 <= cell_inf_pos_m0;
       cell_inf_neg_m1 <= cell_inf_neg_m0;
       cell_zero_neg_m1 <= cell_zero_neg_m0;
+      cell_spec_par_m1 <= ^{
+        cell_nan_m0, cell_snan_m0, cell_inv_m0, cell_inf_pos_m0, cell_inf_neg_m0, cell_zero_neg_m0
+      };
     end
     if (cell_valid_m1) begin
       cell_nan_p0 <= cell_nan_m1;
@@ -181,8 +231,31 @@ module erm_cell_lp (
       cell_inf_pos_p0 <= cell_inf_pos_m1;
       cell_inf_neg_p0 <= cell_inf_neg_m1;
       cell_zero_neg_p0 <= cell_zero_neg_m1;
+      cell_spec_par_p0 <= cell_spec_par_m1;
     end
   end
+
+  wire cell_spec_err_m1 = cell_valid_m1 & ^{
+    cell_nan_m1,
+    cell_snan_m1,
+    cell_inv_m1,
+    cell_inf_pos_m1,
+    cell_inf_neg_m1,
+    cell_zero_neg_m1,
+    cell_spec_par_m1
+  };
+  wire cell_spec_err_p0 = cell_valid_p0 & ^{
+    cell_nan_p0,
+    cell_snan_p0,
+    cell_inv_p0,
+    cell_inf_pos_p0,
+    cell_inf_neg_p0,
+    cell_zero_neg_p0,
+    cell_spec_par_p0
+  };
+
+  assign cell_side_err_m1 = |cell_prod_err_m1 | cell_spec_err_m1;
+  assign cell_side_err_p0 = |cell_prod_err_p0 | cell_spec_err_p0;
 
   // P0 and P1 alignment
   wire [5*TERM_W-1:0] cell_term_p2;
@@ -194,13 +267,16 @@ module erm_cell_lp (
   wire cell_inf_neg_p2;
   wire cell_nv_p2;
   wire cell_zero_neg_p2;
+  wire [9:0] cell_term_res_p2;
 
   erm_align_lp u_align (
       .clk             (clk),
       .aln_ctl_p0      (cell_ctl_p0),
       .aln_ctl_p1      (cell_ctl_p1),
+      .aln_ctl_p2      (cell_ctl_p2),
       .aln_mul_s_p0    (cell_mul_s_p0),
       .aln_mul_c_p0    (cell_mul_c_p0),
+      .aln_mul_res_p0  (cell_mul_res_p0),
       .aln_prod_exp_p0 (cell_prod_exp_p0),
       .aln_prod_sign_p0(cell_prod_sign_p0),
       .aln_nan_p0      (cell_nan_p0),
@@ -218,7 +294,10 @@ module erm_cell_lp (
       .aln_inf_p2      (cell_inf_p2),
       .aln_inf_neg_p2  (cell_inf_neg_p2),
       .aln_nv_p2       (cell_nv_p2),
-      .aln_zero_neg_p2 (cell_zero_neg_p2)
+      .aln_zero_neg_p2 (cell_zero_neg_p2),
+      .aln_term_res_p2 (cell_term_res_p2),
+      .aln_chk_p1      (cell_aln_chk_p1),
+      .aln_chk_p2      (cell_aln_chk_p2)
   );
 
   // P2 add
@@ -237,12 +316,15 @@ module erm_cell_lp (
   wire cell_inf_neg_p3;
   wire cell_nv_p3;
   wire cell_zero_neg_p3;
+  wire [1:0] cell_mag_res_p3;
 
   erm_add_lp u_add (
       .clk            (clk),
       .add_ctl_p2     (cell_ctl_p2),
+      .add_ctl_p3     (cell_ctl_p3),
       .add_term_p2    (cell_term_p2),
       .add_inc_p2     (cell_inc_p2),
+      .add_term_res_p2(cell_term_res_p2),
       .add_sticky_p2  (cell_sticky_p2),
       .add_top_p2     (cell_top_p2),
       .add_nan_p2     (cell_nan_p2),
@@ -264,7 +346,9 @@ module erm_cell_lp (
       .add_inf_p3     (cell_inf_p3),
       .add_inf_neg_p3 (cell_inf_neg_p3),
       .add_nv_p3      (cell_nv_p3),
-      .add_zero_neg_p3(cell_zero_neg_p3)
+      .add_zero_neg_p3(cell_zero_neg_p3),
+      .add_mag_res_p3 (cell_mag_res_p3),
+      .add_chk_p3     (cell_add_chk_p3)
   );
 
   // P3 round
@@ -272,6 +356,7 @@ module erm_cell_lp (
       .clk            (clk),
       .rnd_ctl_p3     (cell_ctl_p3),
       .rnd_mag_p3     (cell_mag_p3),
+      .rnd_mag_res_p3 (cell_mag_res_p3),
       .rnd_sign_p3    (cell_sign_p3),
       .rnd_zero_p3    (cell_zero_p3),
       .rnd_lz_p3      (cell_lz_p3),
@@ -288,7 +373,8 @@ module erm_cell_lp (
       .rnd_zero_neg_p3(cell_zero_neg_p3),
       .rnd_r_out      (cell_r_out),
       .rnd_rpar_out   (cell_rpar_out),
-      .rnd_flags_out  (cell_flags_out)
+      .rnd_flags_out  (cell_flags_out),
+      .rnd_chk_p3     (cell_rnd_chk_p3)
   );
 
 endmodule

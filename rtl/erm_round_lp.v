@@ -11,6 +11,7 @@ module erm_round_lp (
 
     // Sum and limits, P3
     input wire [50:0] rnd_mag_p3,
+    input wire [ 1:0] rnd_mag_res_p3,
     input wire        rnd_sign_p3,
     input wire        rnd_zero_p3,
     input wire [ 5:0] rnd_lz_p3,
@@ -29,12 +30,16 @@ module erm_round_lp (
     input wire rnd_zero_neg_p3,
 
     // Result, registered at the end of P3
-    output reg [31:0] rnd_r_out,
-    output reg [ 3:0] rnd_rpar_out,
-    output reg [ 3:0] rnd_flags_out
+    output reg  [31:0] rnd_r_out,
+    output wire [ 3:0] rnd_rpar_out,
+    output reg  [ 3:0] rnd_flags_out,
+
+    // Rounding residue check, P3
+    output wire rnd_chk_p3
 );
 
   `include "erm_dpas_defs.vh"
+  `include "erm_mod3.vh"
 
   localparam integer MAG_W = 51;
   localparam integer FRAC_W = 23;
@@ -115,6 +120,83 @@ module erm_round_lp (
     end
   end
 
+  // Residue of the result below the sign bit, predicted from the magnitude
+  // residue. The bits of the magnitude that do not reach the fraction field
+  // are masked beside the shifters, the field then sits 2^k above or below
+  // its place in the magnitude, and the packed exponent and the increment are
+  // added on top.
+  localparam integer MID_SHIFT_W = 7;
+  localparam [MAG_W-1:0] LEFT_KEEP = {1'b0, {(MAG_W - 1) {1'b1}}};
+  localparam [MAG_W-1:0] LEFT_LOW = {{(MAG_W - GUARD - 1) {1'b0}}, {(GUARD + 1) {1'b1}}};
+  localparam [MAG_W-1:0] INT_KEEP = {{(MAG_W - 32) {1'b0}}, {32{1'b1}}};
+  localparam [MID_SHIFT_W-1:0] RIGHT_BASE = 7'd28;
+  localparam [1:0] NAN_RES = 2'd1;
+
+  wire [MAG_W-1:0] rnd_mid_left_p3 = (LEFT_KEEP >> rnd_lshift_p3) & ~(LEFT_LOW >> rnd_lshift_p3);
+  wire [MAG_W-1:0] rnd_mid_right_p3 = {MAG_W{1'b1}}
+      << (RIGHT_BASE + {{(MID_SHIFT_W - 6) {1'b0}}, rnd_rshift_p3});
+  wire [MAG_W-1:0] rnd_mid_p3 = rnd_int8_p3 ? INT_KEEP
+      : rnd_below_p3 ? rnd_mid_right_p3 : rnd_mid_left_p3;
+  wire rnd_mid_odd_p3 = ~rnd_int8_p3 & (rnd_below_p3 ? rnd_rshift_p3[0] : ~rnd_lshift_p3[0]);
+  wire [1:0] rnd_out_res_p3;
+
+  erm_mod3 #(
+      .WIDTH(MAG_W)
+  ) u_out_res (
+      .mod3_in (rnd_mag_p3 & ~rnd_mid_p3),
+      .mod3_out(rnd_out_res_p3)
+  );
+
+  wire [1:0] rnd_field_res_p3 = erm_mod3_mul(
+      erm_mod3_sub(rnd_mag_res_p3, rnd_out_res_p3), erm_mod3_pow2(rnd_mid_odd_p3)
+  );
+
+  wire [1:0] rnd_base_res_p3;
+  wire [1:0] rnd_lz_res_p3;
+
+  erm_mod3 #(
+      .WIDTH(EXP_W)
+  ) u_base_res (
+      .mod3_in (rnd_exp_base_p3),
+      .mod3_out(rnd_base_res_p3)
+  );
+
+  erm_mod3 #(
+      .WIDTH(6)
+  ) u_lz_res (
+      .mod3_in (rnd_lz_p3),
+      .mod3_out(rnd_lz_res_p3)
+  );
+
+  // The exponent field weighs 2^23, which is 2 modulo 3
+  wire [1:0] rnd_exp_res_p3 = rnd_normal_p3 ? erm_mod3_sub(rnd_base_res_p3, rnd_lz_res_p3) : 2'd0;
+  wire [1:0] rnd_packed_res_p3 = erm_mod3_add(
+      erm_mod3_add(rnd_field_res_p3, erm_mod3_mul(rnd_exp_res_p3, 2'd2)), {1'b0, rnd_up_p3}
+  );
+
+  reg [1:0] rnd_pred_res_p3;
+
+  always @(*) begin
+    if (rnd_int8_p3) rnd_pred_res_p3 = rnd_field_res_p3;
+    else if (rnd_nan_p3) rnd_pred_res_p3 = NAN_RES;
+    else if (rnd_inf_p3 | rnd_zero_p3 | rnd_ovf_p3 | rnd_flush_p3) rnd_pred_res_p3 = 2'd0;
+    else rnd_pred_res_p3 = rnd_packed_res_p3;
+  end
+
+  // The INT8 result uses bit 31 as well, which weighs 2 modulo 3
+  wire [1:0] rnd_r_low_res_p3;
+
+  erm_mod3 #(
+      .WIDTH(31)
+  ) u_r_res (
+      .mod3_in (rnd_r_p3[30:0]),
+      .mod3_out(rnd_r_low_res_p3)
+  );
+
+  wire [1:0] rnd_r_res_p3 = erm_mod3_add(rnd_r_low_res_p3, {rnd_int8_p3 & rnd_r_p3[31], 1'b0});
+
+  assign rnd_chk_p3 = rnd_valid_p3 & (rnd_r_res_p3 != rnd_pred_res_p3);
+
   // Result byte parity
   wire [3:0] rnd_rpar_p3;
 
@@ -125,12 +207,24 @@ module erm_round_lp (
     end
   endgenerate
 
+  // Result registers
+  reg [3:0] rnd_rpar_q;
+  reg rnd_fpar_q;
+
   always @(posedge clk) begin
     if (rnd_valid_p3) begin
       rnd_r_out <= rnd_r_p3;
-      rnd_rpar_out <= rnd_rpar_p3;
+      rnd_rpar_q <= rnd_rpar_p3;
       rnd_flags_out <= rnd_flags_p3;
+      rnd_fpar_q <= ^rnd_flags_p3;
     end
   end
+
+  // No step of the cell follows the flags register, so a flip in it spoils
+  // byte parity 0 of the result instead. The next stage or the drain then
+  // reports a partial parity error for the row.
+  wire rnd_flags_err = ^{rnd_flags_out, rnd_fpar_q};
+
+  assign rnd_rpar_out = rnd_rpar_q ^ {3'd0, rnd_flags_err};
 
 endmodule

@@ -1,15 +1,6 @@
-+incdir+rtl
-rtl/erm_csa_32.v
-rtl/erm_csa_tree.v
-rtl/erm_booth_enc.v
-rtl/erm_booth_pp.v
-rtl/erm_mul_slice.v
-rtl/erm_mul_lp.v
-rtl/erm_lzc.v
-rtl/erm_unpack_lp.v
-rtl/erm_align_lp.v
-rtl/erm_add_lp.v
-rtl/erm_round_lp.v
-rtl/erm_cell_lp.v
+-f dv/unit/cell_lp/cell.f
 rtl/sva/erm_cell_lp_sva.sv
 dv/unit/cell_lp/tb_cell_lp.sv
+--vpi
+--public-flat-rw
+dv/fault/erm_flip.cpp

@@ -7,7 +7,10 @@ module tb_cell_lp;
   localparam integer MAX_VECS = 200000;
   localparam integer FMTS = 6;
   localparam integer SEED_DEFAULT = 1;
-  localparam integer GEN_COUNT = 20000;
+  localparam integer GEN_COUNT = 100000;
+  localparam integer CORNER_REPEAT = 100;
+  localparam integer RAND_OPS = 1000000;
+  localparam integer RAND_IDX = -2;
 
   // Clock and reset
   logic clk;
@@ -142,12 +145,117 @@ module tb_cell_lp;
     for (int k = 0; k < 4; k++) byte_par[k] = ^word[8*k+:8];
   endfunction
 
+  // Random operands for the silence check, weighted towards the corners
+  function automatic logic [15:0] random_elem(input logic [3:0] fmt);
+    int exp_w, frac_w, width, bias, exp_top, pick;
+    logic sign;
+    logic [15:0] exp, frac;
+    case (fmt)
+      ERM_FMT_BF16: begin
+        exp_w  = 8;
+        frac_w = 7;
+      end
+      ERM_FMT_FP16: begin
+        exp_w  = 5;
+        frac_w = 10;
+      end
+      ERM_FMT_E4M3: begin
+        exp_w  = 4;
+        frac_w = 3;
+      end
+      default: begin
+        exp_w  = 5;
+        frac_w = 2;
+      end
+    endcase
+    width = 1 + exp_w + frac_w;
+    bias = (1 << (exp_w - 1)) - 1;
+    exp_top = (1 << exp_w) - 1;
+    sign = 1'($urandom);
+    frac = 16'($urandom) & 16'((1 << frac_w) - 1);
+    pick = $urandom_range(0, 99);
+    if (pick < 5) exp = 16'(exp_top);
+    else if (pick < 12) begin
+      exp = 16'd0;
+      if (pick < 8) frac = 16'd0;
+    end else if (pick < 16) begin
+      exp  = 16'($urandom_range(0, exp_top));
+      frac = 16'd0;
+    end else if (pick < 20) exp = 16'($urandom_range(1, 3));
+    else if (pick < 24) exp = 16'(exp_top - $urandom_range(0, 1));
+    else if (pick < 70) exp = 16'(bias + $urandom_range(0, 6) - 3);
+    else exp = 16'($urandom_range(0, exp_top));
+    return 16'((32'(sign) << (width - 1)) | (32'(exp) << frac_w) | 32'(frac));
+  endfunction
+
+  function automatic logic [31:0] random_fp32();
+    int pick;
+    logic [7:0] exp;
+    pick = $urandom_range(0, 99);
+    if (pick < 10) exp = 8'd0;
+    else if (pick < 14) exp = 8'hFF;
+    else if (pick < 20) exp = 8'($urandom_range(1, 3));
+    else if (pick < 26) exp = 8'($urandom_range(250, 254));
+    else if (pick < 70) exp = 8'($urandom_range(110, 145));
+    else exp = 8'($urandom);
+    return {1'($urandom), exp, (pick < 5) ? 23'd0 : 23'($urandom)};
+  endfunction
+
+  task automatic random_operands(output logic [3:0] fmt, output logic [3:0] modes,
+                                 output logic [31:0] a, output logic [31:0] b,
+                                 output logic [31:0] c);
+    logic [15:0] elem_a[4];
+    logic [15:0] elem_b[4];
+    int count;
+    fmt = 4'($urandom_range(0, 4));
+    modes = 4'($urandom);
+    c = random_fp32();
+    if (fmt == ERM_FMT_INT8) begin
+      a = $urandom;
+      b = $urandom;
+      if ($urandom_range(0, 3) == 0)
+        c = {($urandom_range(0, 1) != 0) ? 2'b01 : 2'b10, 30'($urandom)};
+      return;
+    end
+    count = (fmt <= ERM_FMT_FP16) ? 2 : 4;
+    for (int k = 0; k < count; k++) begin
+      elem_a[k] = random_elem(fmt);
+      elem_b[k] = random_elem(fmt);
+    end
+
+    // Pairwise cancellation of the products
+    if ($urandom_range(0, 6) == 0) begin
+      for (int k = 0; k < count; k += 2) begin
+        elem_a[k+1] = elem_a[k] ^ ((count == 2) ? 16'h8000 : 16'h0080);
+        elem_b[k+1] = elem_b[k];
+      end
+      if ($urandom_range(0, 1) == 0) c = {1'($urandom), 31'd0};
+    end
+    a = '0;
+    b = '0;
+    for (int k = 0; k < count; k++) begin
+      if (count == 2) begin
+        a[16*k+:16] = elem_a[k];
+        b[16*k+:16] = elem_b[k];
+      end else begin
+        a[8*k+:8] = elem_a[k][7:0];
+        b[8*k+:8] = elem_b[k][7:0];
+      end
+    end
+  endtask
+
   // Row pipeline, one register per step as the stage wrapper keeps it
   integer idx_m0, idx_m1, idx_p0, idx_p1, idx_p2, idx_p3, idx_out;
   logic valid_out;
   logic fault_a_m0, fault_b_m0, fault_c_p0;
 
   integer next_vec;
+  integer total_ops;
+  integer ops_out;
+  integer rand_ops;
+  integer rand_checked;
+  integer rand_failed;
+  logic [31:0] rand_c_m0, rand_c_m1;
   integer checked[FMTS];
   integer failed[FMTS];
   integer chk_failed;
@@ -174,11 +282,28 @@ module tb_cell_lp;
     idx_m0 <= idx;
   endtask
 
+  task automatic drive_random();
+    logic [3:0] fmt, modes;
+    logic [31:0] a, b, c;
+    random_operands(fmt, modes, a, b, c);
+    ctl_m0 <= {modes, fmt, 1'b1};
+    a_m0 <= a;
+    b_m0 <= b;
+    apar_m0 <= byte_par(a);
+    bpar_m0 <= byte_par(b);
+    fault_a_m0 <= 1'b0;
+    fault_b_m0 <= 1'b0;
+    rand_c_m0 <= c;
+    idx_m0 <= RAND_IDX;
+  endtask
+
   task automatic drive_partial(input integer idx);
-    logic [3:0] par_flip;
+    logic [ 3:0] par_flip;
+    logic [31:0] c;
+    c = (idx == RAND_IDX) ? rand_c_m1 : vec_c[idx];
     par_flip = ($urandom_range(0, 19) == 0) ? 4'(1 << $urandom_range(0, 3)) : 4'd0;
-    c_p0 <= vec_c[idx];
-    cpar_p0 <= byte_par(vec_c[idx]) ^ par_flip;
+    c_p0 <= c;
+    cpar_p0 <= byte_par(c) ^ par_flip;
     fault_c_p0 <= |par_flip;
   endtask
 
@@ -262,7 +387,16 @@ module tb_cell_lp;
             vec_flags[idx]
         );
     end
-    if (idx == vec_count - 1) done = 1'b1;
+  endtask
+
+  // Random rows have no expected value, only the result parity is checked
+  task automatic check_random();
+    rand_checked++;
+    if (rpar_out !== byte_par(r_out)) begin
+      rand_failed++;
+      if (rand_failed <= 10)
+        $display("RPAR MISMATCH cycle %0d: r %h par %h", cycle, r_out, rpar_out);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -270,8 +404,9 @@ module tb_cell_lp;
       cycle <= cycle + 1;
 
       // Input side, M0
-      if (next_vec < vec_count && $urandom_range(0, 3) != 0) begin
-        drive_row(next_vec);
+      if (next_vec < total_ops && $urandom_range(0, 3) != 0) begin
+        if (next_vec < vec_count) drive_row(next_vec);
+        else drive_random();
         next_vec <= next_vec + 1;
       end else begin
         drive_bubble();
@@ -281,6 +416,7 @@ module tb_cell_lp;
       // Step pipeline
       ctl_m1 <= ctl_m0;
       idx_m1 <= idx_m0;
+      rand_c_m1 <= rand_c_m0;
       ctl_p0 <= ctl_m1;
       idx_p0 <= idx_m1;
       if (ctl_m1[ERM_CTL_VALID]) begin
@@ -300,7 +436,12 @@ module tb_cell_lp;
       idx_out <= idx_p3;
 
       check_steps();
-      if (valid_out) check_result(idx_out);
+      if (valid_out) begin
+        if (idx_out == RAND_IDX) check_random();
+        else check_result(idx_out);
+        ops_out <= ops_out + 1;
+        if (ops_out + 1 == total_ops) done <= 1'b1;
+      end
 
       if (cycle > watchdog_limit) begin
         $display("ERROR: watchdog after %0d cycles", cycle);
@@ -310,9 +451,237 @@ module tb_cell_lp;
     end
   end
 
+  // Fault campaign. Every bit of every cell register listed from the RTL is
+  // flipped once in each cycle of an isolated live row, and the row is
+  // compared with its fault-free run.
+  import "DPI-C" function int erm_flip(
+    input string path,
+    input int bit_index
+  );
+  import "DPI-C" function int erm_flip_width(input string path);
+
+  localparam string DUT_SCOPE = "tb_cell_lp.dut.";
+  localparam integer FLIP_CYCLES = 7;
+  localparam integer MAX_REGS = 256;
+  localparam integer MAX_OPS = 24;
+  localparam integer MISS_PRINT = 300;
+
+  string flop_path[MAX_REGS];
+  integer flop_width[MAX_REGS];
+  integer flop_count;
+  integer flop_bits;
+  integer camp_errors;
+
+  function automatic string cycle_name(input integer flip_cycle);
+    case (flip_cycle)
+      0: return "M0";
+      1: return "M1";
+      2: return "P0";
+      3: return "P1";
+      4: return "P2";
+      5: return "P3";
+      default: return "OUT";
+    endcase
+  endfunction
+
+  task automatic load_flops(input string path);
+    integer fd;
+    integer width;
+    string line, name, kind;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open flop list %s", path);
+      camp_errors++;
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() == 0 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%s %d %s", name, width, kind) != 3 || kind != "flop") begin
+        $display("ERROR: unparsed flop list line: %s", line);
+        camp_errors++;
+        continue;
+      end
+      if (flop_count >= MAX_REGS) begin
+        $display("ERROR: more than %0d registers", MAX_REGS);
+        camp_errors++;
+        break;
+      end
+      if (erm_flip_width({DUT_SCOPE, name}) != width) begin
+        $display("ERROR: %s is %0d bits in the model, %0d in the list", name, erm_flip_width(
+                 {DUT_SCOPE, name}), width);
+        camp_errors++;
+      end
+      flop_path[flop_count]  = name;
+      flop_width[flop_count] = width;
+      flop_count++;
+      flop_bits += width;
+    end
+    $fclose(fd);
+    $display("flop list %s: %0d registers, %0d bits", path, flop_count, flop_bits);
+  endtask
+
+  // One row alone in the cell, with an optional flip in one cycle of its life.
+  // Checks are sampled at each rising edge, before the registers move on.
+  task automatic run_row(input integer idx, input string path, input integer bit_index,
+                         input integer flip_cycle, output logic [15:0] chk_seen,
+                         output logic [31:0] result, output logic [3:0] flags,
+                         output logic par_bad);
+    @(posedge clk);
+    ctl_m0 <= {
+      vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+    };
+    a_m0 <= vec_a[idx];
+    b_m0 <= vec_b[idx];
+    apar_m0 <= byte_par(vec_a[idx]);
+    bpar_m0 <= byte_par(vec_b[idx]);
+    chk_seen = '0;
+    result = '0;
+    flags = '0;
+    par_bad = 1'b0;
+    for (int flip_at = 0; flip_at < FLIP_CYCLES; flip_at++) begin
+      @(negedge clk);
+      if (flip_at == flip_cycle && erm_flip({DUT_SCOPE, path}, bit_index) != 0) begin
+        $display("ERROR: flip of %s bit %0d failed", path, bit_index);
+        camp_errors++;
+      end
+      @(posedge clk);
+      chk_seen |= chk_m0 | chk_m1 | chk_p0 | chk_p1 | chk_p2 | chk_p3;
+      if (flip_at == FLIP_CYCLES - 1) begin
+        result  = r_out;
+        flags   = flags_out;
+        par_bad = rpar_out !== byte_par(r_out);
+      end
+      ctl_m0 <= '0;
+      ctl_m1 <= ctl_m0;
+      ctl_p0 <= ctl_m1;
+      ctl_p1 <= ctl_p0;
+      ctl_p2 <= ctl_p1;
+      ctl_p3 <= ctl_p2;
+      c_p0 <= (flip_at == 1) ? vec_c[idx] : 32'd0;
+      cpar_p0 <= (flip_at == 1) ? byte_par(vec_c[idx]) : 4'd0;
+    end
+  endtask
+
+  // Rows for the campaign: per format the first model rows with a finite
+  // non-zero result, and one row each with a special, a denormal and a zero
+  // float result
+  localparam integer ROWS_PER_FMT = 3;
+
+  task automatic pick_rows(input integer first, output integer rows[MAX_OPS],
+                           output integer row_count);
+    integer per_fmt[FMTS];
+    bit have_special, have_denorm, have_zero;
+    logic [31:0] r;
+    integer fi;
+    row_count = 0;
+    have_special = 1'b0;
+    have_denorm = 1'b0;
+    have_zero = 1'b0;
+    for (int k = 0; k < FMTS; k++) per_fmt[k] = 0;
+    for (int idx = first; idx < vec_count && row_count < MAX_OPS; idx++) begin
+      r  = vec_r[idx];
+      fi = fmt_index(vec_fmt[idx]);
+      if (vec_fmt[idx] == ERM_FMT_INT8 || (r[30:23] != 8'hFF && r[30:23] != 8'd0)) begin
+        if (per_fmt[fi] < ROWS_PER_FMT) begin
+          per_fmt[fi]++;
+          rows[row_count++] = idx;
+        end
+      end else if (r[30:23] == 8'hFF) begin
+        if (!have_special) rows[row_count++] = idx;
+        have_special = 1'b1;
+      end else if (r[30:0] != 31'd0) begin
+        if (!have_denorm) rows[row_count++] = idx;
+        have_denorm = 1'b1;
+      end else begin
+        if (!have_zero) rows[row_count++] = idx;
+        have_zero = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic fault_campaign(input integer first, output bit camp_pass);
+    integer rows[MAX_OPS];
+    integer row_count;
+    integer flips, altered, detected, missed, benign_detected;
+    integer reg_missed[MAX_REGS];
+    logic [15:0] chk_seen;
+    logic [31:0] gold_r, result;
+    logic [3:0] gold_flags, flags;
+    logic par_bad;
+    bit alters, caught;
+
+    pick_rows(first, rows, row_count);
+    flips = 0;
+    altered = 0;
+    detected = 0;
+    missed = 0;
+    benign_detected = 0;
+    for (int k = 0; k < flop_count; k++) reg_missed[k] = 0;
+
+    for (int row = 0; row < row_count; row++) begin
+      run_row(rows[row], "", 0, -1, chk_seen, gold_r, gold_flags, par_bad);
+      if (chk_seen != 0 || par_bad || gold_r !== vec_r[rows[row]]
+          || gold_flags !== vec_flags[rows[row]]) begin
+        $display("ERROR: fault-free campaign row %0d: chk %h par_bad %0d r %h/%h exp %h/%h",
+                 rows[row], chk_seen, par_bad, gold_r, gold_flags, vec_r[rows[row]],
+                 vec_flags[rows[row]]);
+        camp_errors++;
+      end
+      for (int reg_idx = 0; reg_idx < flop_count; reg_idx++) begin
+        for (int bit_index = 0; bit_index < flop_width[reg_idx]; bit_index++) begin
+          for (int flip_cycle = 0; flip_cycle < FLIP_CYCLES; flip_cycle++) begin
+            run_row(rows[row], flop_path[reg_idx], bit_index, flip_cycle, chk_seen, result, flags,
+                    par_bad);
+            flips++;
+            alters = (result !== gold_r) || (flags !== gold_flags);
+            caught = (chk_seen != 0) || par_bad;
+            if (alters) altered++;
+            if (alters && caught) detected++;
+            if (!alters && caught) benign_detected++;
+            if (alters && !caught) begin
+              missed++;
+              reg_missed[reg_idx]++;
+              if (missed <= MISS_PRINT)
+                $display(
+                    "MISS %s bit %0d step %s row %0d %s: r %h/%h, fault-free %h/%h",
+                    flop_path[reg_idx],
+                    bit_index,
+                    cycle_name(
+                        flip_cycle
+                    ),
+                    rows[row],
+                    fmt_name(
+                        vec_fmt[rows[row]]
+                    ),
+                    result,
+                    flags,
+                    gold_r,
+                    gold_flags
+                );
+            end
+          end
+        end
+      end
+    end
+
+    $display("fault campaign: %0d rows, %0d registers, %0d bits, %0d flips", row_count, flop_count,
+             flop_bits, flips);
+    $display("  result-altering %0d, detected %0d, missed %0d, detected without effect %0d",
+             altered, detected, missed, benign_detected);
+    for (int k = 0; k < flop_count; k++)
+      if (reg_missed[k] != 0) $display("  missed in %s: %0d", flop_path[k], reg_missed[k]);
+    if (altered > 0)
+      $display("  detected %0.3f%% of result-altering flips", 100.0 * detected / altered);
+    camp_pass = (camp_errors == 0) && (row_count > 0) && (flop_count > 0) && (missed == 0);
+  endtask
+
   // Main sequence
   initial begin
-    string root, build, vec_path, directed_path, cmd;
+    string root, build, vec_path, directed_path, corner_path, flop_list, cmd;
+    integer model_first;
+    bit camp_pass;
     integer total_checked, total_failed;
     integer gen_count;
     bit pass;
@@ -334,6 +703,7 @@ module tb_cell_lp;
     if (!$value$plusargs("count=%d", gen_count)) gen_count = GEN_COUNT;
     if (!$value$plusargs("vec=%s", vec_path)) begin
       vec_path = {build, "/cell_vectors.txt"};
+
       cmd = $sformatf(
           {
             "rm -f \"%s\" && \"${PY:-python3}\" \"%s/dv/model/erm_gen.py\" cell",
@@ -351,13 +721,41 @@ module tb_cell_lp;
         load_errors++;
       end
     end
+    model_first = vec_count;
     load_vectors(vec_path, 1'b1);
+
+    // Directed corners, with results from the reference model
+    corner_path = {build, "/cell_corners.txt"};
+    cmd = $sformatf(
+        {
+          "rm -f \"%s\" && \"${PY:-python3}\" \"%s/dv/unit/cell_lp/cell_corners.py\"",
+          " --seed %0d --repeat %0d --out \"%s\""
+        },
+        corner_path,
+        root,
+        seed,
+        CORNER_REPEAT,
+        corner_path
+    );
+    $display("generating: %s", cmd);
+    if ($system(cmd) != 0) begin
+      $display("ERROR: corner generation failed");
+      load_errors++;
+    end
+    load_vectors(corner_path, 1'b1);
+
+    if (!$value$plusargs("rand_ops=%d", rand_ops)) rand_ops = RAND_OPS;
+    total_ops = vec_count + rand_ops;
+    ops_out = 0;
+    rand_checked = 0;
+    rand_failed = 0;
+    rand_c_m0 = '0;
 
     for (int k = 0; k < FMTS; k++) begin
       checked[k] = 0;
       failed[k]  = 0;
     end
-    watchdog_limit = 4 * vec_count + 1000;
+    watchdog_limit = 4 * total_ops + 1000;
 
     ctl_m0 = '0;
     ctl_m1 = '0;
@@ -381,7 +779,7 @@ module tb_cell_lp;
     chk_faults = 0;
     bubbles = 0;
     cycle = 0;
-    done = (vec_count == 0);
+    done = (total_ops == 0);
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -400,8 +798,39 @@ module tb_cell_lp;
              total_checked, vec_count, bubbles, chk_faults, chk_failed);
     pass = (load_errors == 0) && (total_failed == 0) && (chk_failed == 0)
         && (total_checked == vec_count) && (vec_count > 0);
-    $display("%0d passed, %0d failed", total_checked - total_failed,
-             total_failed + (vec_count - total_checked));
+    $display("  random rows %0d of %0d, result parity mismatches %0d", rand_checked, rand_ops,
+             rand_failed);
+    pass = pass && (rand_checked == rand_ops) && (rand_failed == 0) && (rand_ops >= RAND_OPS);
+    $display("%0d passed, %0d failed", total_checked - total_failed + rand_checked - rand_failed,
+             total_failed + (vec_count - total_checked) + rand_failed + (rand_ops - rand_checked));
+
+    // Register list from the RTL, then the campaign
+    flop_count = 0;
+    flop_bits = 0;
+    camp_errors = 0;
+    flop_list = {build, "/cell_flops.list"};
+    cmd = $sformatf(
+        {
+          "rm -f \"%s\" && cd \"%s\" && \"${PY:-python3}\" dv/fault/erm_flops.py",
+          " --files dv/unit/cell_lp/cell.f --top erm_cell_lp --out \"%s\""
+        },
+        flop_list,
+        root,
+        flop_list
+    );
+    $display("listing: %s", cmd);
+    if ($system(cmd) != 0) begin
+      $display("ERROR: flop listing failed");
+      camp_errors++;
+    end
+    load_flops(flop_list);
+
+    // The bound checker would stop on the first flip it sees
+    $assertoff;
+    fault_campaign(model_first, camp_pass);
+    $asserton;
+    pass = pass && camp_pass;
+
     if (pass) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

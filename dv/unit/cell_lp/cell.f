@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/erm_csa_32.v
+rtl/erm_csa_tree.v
+rtl/erm_booth_enc.v
+rtl/erm_booth_pp.v
+rtl/erm_mod3.v
+rtl/erm_mul_slice.v
+rtl/erm_mul_lp.v
+rtl/erm_lzc.v
+rtl/erm_unpack_lp.v
+rtl/erm_align_lp.v
+rtl/erm_add_lp.v
+rtl/erm_round_lp.v
+rtl/erm_cell_lp.v
