@@ -48,6 +48,7 @@ UNIT_OF = {
     "rtl/erm_fma_dp_norm.v": ("datapath", "cell_dp"),
     "rtl/erm_fma_dp_round.v": ("datapath", "cell_dp"),
     "rtl/erm_cell_dp.v": ("datapath", "cell_dp"),
+    "rtl/erm_mod3_prefix_dp.v": ("datapath", "cell_dp"),
 }
 
 MAX_WAIVERS = 2
