@@ -542,6 +542,164 @@ Not yet tested
 * Flips in the DP lane cell's result registers at the top level.
 * Reset with an APB transfer in progress, and reset while ``irq`` is high.
 
+Review tests
+------------
+
+These tests aim at the design review cases that were covered only at unit
+level, and at the register outcomes of the interface document that ordinary
+traffic reaches only by chance. They run in mode ``review`` with
+``+review=<name>`` and live in ``dv/tb/erm_tb_review.svh``, which
+``erm_tb_top`` includes. Widths are taken from the top's ports, so the same
+tasks can serve the DP build, where the tests will be named ``dp_review_*``
+once the DP testbench lists them. The expected beats are the model's, edited
+only where a row must be poisoned, exactly as in the fault tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``review_stage7``
+     - ``bf16_random`` twice, result port always ready. Every 100 to 300
+       cycles one flip in the step control of the last stage at P3, in turn
+       its parity bit, a format or mode bit, and its valid bit.
+     - The first record after the flip is the last stage's P3 record, the
+       restart names the hit row, and the replayed beat is exact with poison
+       clear within 48 cycles of the record. ``CNT_CORR`` counts every fault.
+   * - ``review_preload``
+     - ``bf16_random`` three times. Flips of a sideband's preload fields in
+       the skew registers (``pre_slot`` or ``pre_bank`` of a real mark, a mark
+       lost, a mark added) and of the slot tag or tag parity of the bank a
+       live row uses.
+     - Every beat exact and none poisoned. The row of every restart leaves
+       within 48 cycles, ``CNT_CORR`` equals the number of restarts, and at
+       least one tag flip and one preload flip lead to a replay. A flip that no
+       row reads is counted as masked.
+   * - ``review_slot_poison``
+     - ``bf16_random`` with a short A packet (long when M = 1) in every fourth
+       instruction from the second and reserved bit 7 set in every fourth from
+       the third. An ISN bit of a clean row's sideband in the second half of
+       the array is flipped while a poisoned row issued after it is in flight.
+     - The misframed and illegal rows stay poisoned after the replay, the hit
+       row is replayed exactly within 48 cycles, and ``PROTO_STATUS`` is the
+       worked-out value. At least one replay must reissue an illegal and one a
+       misframed instruction.
+   * - ``review_enable``
+     - ``bf16_random`` with 10% stalls on every port. ``CTRL.enable`` is
+       cleared at random points and set again once the accepted instructions
+       have left.
+     - No command is taken after the cycle of the write, one taken in that
+       cycle must occur at least once, every accepted instruction completes,
+       no operand beat of an unaccepted command is taken, and ``STATUS`` and
+       ``CNT_RETIRED`` agree with the accepted count.
+   * - ``review_regs``
+     - Reset in the access phase of a write and in the setup phase of a read.
+       Writes aimed at a hardware update of ``CNT_RETIRED``, ``ERRLOG0`` and
+       ``CNT_UNCORR``. Counters set to 0xFFFFFFFE by a hierarchical write.
+     - See the table below.
+   * - ``review_fifo``
+     - ``review_fifo`` vectors. With the result port held, a data bit of the
+       FIFO entry of a row with flags is flipped, and rows without flags follow
+       it in the same instruction.
+     - The row leaves poisoned with zero data, the rows after it leave with no
+       flags, and ``ERRLOG0`` (type 13, row, tag), ``ERRLOG1`` (stage 8),
+       ``CNT_UNCORR`` and ``INT_STATUS.uncorr`` report each flip.
+   * - ``review_ctl_state``
+     - ``bf16_random`` 14 times with 10% stalls. Every bit of the voted
+       control registers of the sequencer and the drain is flipped in one copy,
+       one at a time, the copy chosen in turn.
+     - Every beat exact and no hang. Each flip gives ``ERRLOG0`` type 15 with
+       slot, row and tag zero and no overflow, ``ERRLOG1`` stage 9, one count
+       in ``CNT_UNCORR`` and ``INT_STATUS.uncorr``.
+
+The register steps of ``review_regs`` expect the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Expected
+   * - A write of ``INT_ENABLE`` cut by reset in its access phase
+     - ``INT_ENABLE`` reads 0 in the first cycle out of reset
+   * - A write in the first cycle out of reset
+     - Completes with no wait state and takes effect
+   * - ``CNT_RETIRED`` written one edge before, on, and one edge after its
+       increment
+     - Reads 1, 1 and 0
+   * - ``ERRLOG0`` bit 0 written one edge before and on the edge of a new
+       event, with the log already valid
+     - The new event with ``valid`` set and ``overflow`` clear
+   * - The same one edge after the event
+     - ``valid`` and ``overflow`` clear, the old fields kept
+   * - ``CNT_UNCORR`` written on the edge of its increment
+     - Reads 1
+   * - Every counter from 0xFFFFFFFE after two or more counts
+     - 0xFFFFFFFF
+
+We aim a write at an update by holding the result port and letting beats go
+one at a time, so the cycle of every handshake is known. A first beat shows
+how many edges after the handshake the register changes, and the APB access
+is then placed so that it ends on that edge or one edge either side. The
+test checks afterwards that the write landed where it was aimed, because a
+miss would turn the check into a different case. The error log event comes
+from a result FIFO flip of a row whose removal leaves the vector flags known.
+
+The ``review_fifo`` vectors are written by ``dv/tb/review_vectors.py`` with
+the reference model. Each of eight 4-row instructions follows a clean BF16
+instruction of 2 to 4 rows, so that its rows wait in the FIFO behind the
+output register. Row 0 is random and raises a flag, and rows 1 to 3 have a
+zero A row, so their C passes through unrounded. The script asks the model for
+each row's own flags and keeps only instructions where row 0 has some and
+rows 1 to 3 have none.
+
+The voted registers are named ``ctl_a_q`` to ``ctl_c_q`` in the sequencer and
+``drn_ctl_a_q`` to ``drn_ctl_c_q`` in the drain. Their flips are compiled only
+with ``+define+ERM_TB_VOTED_CTL`` in ``dv/tb/files.f``, and without it
+``review_ctl_state`` fails at once. We sweep every bit because the field
+positions inside the copies are not part of the specification, so every class
+of control register (issue pointer, ISN counter, slot head and tail, fill
+pointers, spacing counter, bank bit, expected row, flag accumulator and
+arrival bits) is reached without naming it.
+
+Results of the LP build, each from ``make top-run-<test>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Seen
+   * - ``review_stage7``
+     - Pass
+     - 11 flips, every one first seen at the P3 record of stage 7, replayed
+       and exact 42 cycles after the record
+   * - ``review_preload``
+     - Pass
+     - 16 flips (3 of each preload kind, 2 of each tag kind), every one led to
+       a replay, replay latency 40 or 42 cycles
+   * - ``review_slot_poison``
+     - Pass
+     - 7 flips, every replay reissued an illegal and a misframed instruction,
+       which stayed poisoned, and the hit row came back exact in 42 cycles
+   * - ``review_enable``
+     - Fail
+     - 14 clears, 2 with a command taken in the same cycle, none after. Each
+       operand port took one beat of the first unaccepted instruction every
+       time (for example A 59 beats against 58 needed).
+   * - ``review_regs``
+     - Pass
+     - ``CNT_RETIRED`` counts on the edge of the TLAST handshake, the result
+       FIFO event lands 2 edges after the fourth beat, every outcome as in the
+       register table
+   * - ``review_fifo``
+     - Fail
+     - 8 flips, every poisoned beat kept its own inexact flag and passed it to
+       the three beats after it (32 TUSER mismatches)
+   * - ``review_ctl_state``
+     - Fail
+     - Not run, the voted control registers are not in this build
+
 Mutation campaign
 -----------------
 

@@ -863,6 +863,8 @@ module erm_tb_top
     end
   endtask
 
+  `include "erm_tb_review.svh"
+
   initial begin
     int status;
 
@@ -945,6 +947,7 @@ module erm_tb_top
         "reset": run_reset();
         "apb": run_apb();
         "fault": run_fault();
+        "review": run_review();
         default: fail({"unknown mode ", mode});
       endcase
     end

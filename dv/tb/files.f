@@ -1,4 +1,6 @@
 +incdir+rtl
++incdir+dv/tb
++define+ERM_TB_VOTED_CTL
 dv/tb/erm_tb_pkg.sv
 dv/tb/erm_tb_feeder.sv
 dv/tb/erm_tb_sink.sv

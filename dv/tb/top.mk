@@ -2,7 +2,8 @@
 # Needs BUILD, VERILATOR, VFLAGS and RUN_FLAGS from the including Makefile.
 
 TOP_TESTS_LP := bf16_directed bf16_random fmt_random bf16_stall proto_errors reset_mid apb rate \
-	fault_transient fault_double fault_hold
+	fault_transient fault_double fault_hold review_stage7 review_preload review_slot_poison \
+	review_enable review_regs review_fifo review_ctl_state
 TOP_TESTS_DP := dp_directed dp_random dp_stall dp_proto_errors dp_reset_mid dp_apb dp_rate \
 	dp_fault_transient dp_fault_double dp_fault_hold
 TOP_TESTS := $(TOP_TESTS_LP) $(TOP_TESTS_DP)
@@ -13,7 +14,7 @@ TOP_BIN := $(TOP_DIR)/obj/erm_tb_top
 TOP_BIN_DP := $(TOP_DIR_DP)/obj/erm_tb_top
 TOP_FILE_LISTS := rtl/erm_dpas_lp.f rtl/sva/erm_dpas_lp_sva.f dv/tb/files.f
 TOP_FILE_LISTS_DP := rtl/erm_dpas_dp.f rtl/sva/erm_dpas_dp_sva.f dv/tb/files.f
-TOP_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/tb/*.sv) $(TOP_FILE_LISTS) \
+TOP_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/tb/*.sv dv/tb/*.svh) $(TOP_FILE_LISTS) \
 	$(TOP_FILE_LISTS_DP)
 
 # Vector file and plusargs of each test
@@ -28,6 +29,14 @@ TOP_VEC_rate := rate
 TOP_VEC_fault_transient := bf16_random
 TOP_VEC_fault_double := bf16_random
 TOP_VEC_fault_hold := bf16_random
+
+TOP_VEC_review_stage7 := bf16_random
+TOP_VEC_review_preload := bf16_random
+TOP_VEC_review_slot_poison := bf16_random
+TOP_VEC_review_enable := bf16_random
+TOP_VEC_review_regs := bf16_random
+TOP_VEC_review_fifo := review_fifo
+TOP_VEC_review_ctl_state := bf16_random
 
 TOP_VEC_dp_directed := dp_directed
 TOP_VEC_dp_random := dp_random
@@ -51,6 +60,19 @@ TOP_ARGS_rate := +mode=rate +seed=8
 TOP_ARGS_fault_transient := +mode=fault +fault=transient +seed=9 +stall=10 +rstall=0 +passes=4
 TOP_ARGS_fault_double := +mode=fault +fault=double +seed=10 +stall=10 +rstall=0 +passes=4
 TOP_ARGS_fault_hold := +mode=fault +fault=hold +seed=11 +stall=10 +rstall=0 +passes=4
+
+TOP_ARGS_review_stage7 := +mode=review +review=stage7 +seed=12 +stall=10 +rstall=0 +passes=2
+TOP_ARGS_review_preload := +mode=review +review=preload +seed=13 +stall=10 +rstall=0 +passes=3
+TOP_ARGS_review_slot_poison := +mode=review +review=slot_poison +seed=14 +stall=10 +rstall=0 \
+	+gapmin=60 +gapmax=120
+TOP_ARGS_review_enable := +mode=review +review=enable +seed=15 +stall=10 +rstall=10
+TOP_ARGS_review_regs := +mode=review +review=regs +seed=16 +stall=10 +rstall=0
+TOP_ARGS_review_fifo := +mode=review +review=fifo +seed=17 +stall=10 +rstall=0
+TOP_ARGS_review_ctl_state := +mode=review +review=ctl_state +seed=18 +stall=10 +rstall=10 +passes=14
+
+# The review_fifo vectors come from the model through a small script of the testbench
+$(BUILD)/vectors/review_fifo.vec: dv/tb/review_vectors.py $(MODEL_SRC) | $(BUILD)/vectors venv
+	$(PY) dv/tb/review_vectors.py --out $@
 
 TOP_ARGS_dp_directed := +mode=stream +seed=21 +stall=10 +rstall=10
 TOP_ARGS_dp_random := +mode=stream +seed=22 +stall=10 +rstall=10

@@ -1,0 +1,1221 @@
+// Review tests of the top level, included into erm_tb_top and chosen by +review
+
+// Build geometry, read from the port widths so that either build can use it
+localparam bit REVIEW_DP = $bits(s_a_tdata) == ERM_A_W_DP;
+localparam int REVIEW_M_LAT = REVIEW_DP ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+localparam int REVIEW_STEPS = REVIEW_M_LAT + ERM_L;
+localparam int REVIEW_STEP_P3 = REVIEW_STEPS - 1;
+localparam int REVIEW_REPLAY_LIMIT = 48;
+localparam int REVIEW_LOG_DEPTH = 64;
+localparam int REVIEW_TOGGLES = 60;
+localparam int REVIEW_DRAIN_LIMIT = 3000;
+localparam int REVIEW_FIFO_DEPTH = 4;
+
+typedef enum int {
+  RV_CTLPAR,
+  RV_CTLMODE,
+  RV_CTLVALID,
+  RV_PRE_SLOT,
+  RV_PRE_BANK,
+  RV_PRE_LOST,
+  RV_PRE_SPURIOUS,
+  RV_TAG,
+  RV_TAGPAR,
+  RV_SIDEBAND
+} review_target_t;
+
+// Flip requests served by the per-stage blocks below
+event                            review_ev;
+review_target_t                  review_target;
+int                              review_stage;
+int                              review_pos;
+int                              review_bit;
+int                              review_bank;
+int                              review_served;
+
+// Edges of interest, as cycle numbers sampled at the rising edge
+longint                          review_handshake_edge;
+longint                          review_cmd_edges      [               $];
+int                              review_restarts;
+logic           [ERM_SLOT_W-1:0] review_restart_slot;
+logic           [ ERM_ROW_W-1:0] review_restart_row;
+longint                          review_last_record;
+logic                            review_poison_log     [REVIEW_LOG_DEPTH];
+
+initial begin
+  review_handshake_edge = -1;
+  review_restarts = 0;
+  review_served = 0;
+  foreach (review_poison_log[i]) review_poison_log[i] = 1'b0;
+end
+
+always @(posedge clk) begin
+  if (rst_n && m_r_tvalid && m_r_tready) review_handshake_edge = cycle;
+  if (rst_n && s_cmd_valid && s_cmd_ready) review_cmd_edges.push_back(cycle);
+  if (rst_n && u_dpas.chk_restart_valid) begin
+    review_restarts++;
+    review_restart_slot = u_dpas.chk_restart_slot;
+    review_restart_row  = u_dpas.chk_restart_row;
+  end
+end
+
+// Poison of each issued copy, indexed like the injector's issue log
+always @(negedge clk) begin
+  int index;
+  index = int'(u_fault.tick % longint'(REVIEW_LOG_DEPTH));
+  review_poison_log[index] = rst_n && u_dpas.seq_iss_valid && u_dpas.seq_iss_poison;
+  if (u_dpas.stg_rec_det != '0 || u_dpas.drn_rec_det) review_last_record = u_fault.tick - 1;
+end
+
+for (genvar stage_g = 0; stage_g < STAGES; stage_g++) begin : g_review_stage
+  always @(review_ev) begin
+    if (review_stage == stage_g) begin
+      case (review_target)
+        RV_CTLPAR:
+        u_dpas.g_stage[stage_g].u_stage.stg_ctlpar_q[review_pos] =
+              ~u_dpas.g_stage[stage_g].u_stage.stg_ctlpar_q[review_pos];
+        RV_CTLMODE, RV_CTLVALID:
+        u_dpas.g_stage[stage_g].u_stage.stg_ctl_q[review_pos][review_bit] =
+              ~u_dpas.g_stage[stage_g].u_stage.stg_ctl_q[review_pos][review_bit];
+        RV_PRE_SLOT, RV_PRE_BANK, RV_PRE_LOST, RV_PRE_SPURIOUS, RV_SIDEBAND:
+        u_dpas.g_stage[stage_g].u_stage.stg_sb_skew_q[review_pos][review_bit] =
+              ~u_dpas.g_stage[stage_g].u_stage.stg_sb_skew_q[review_pos][review_bit];
+        RV_TAG: begin
+          if (review_bank == 0)
+            u_dpas.g_stage[stage_g].u_bhold.bh_bank0_tag_q[review_bit] =
+                  ~u_dpas.g_stage[stage_g].u_bhold.bh_bank0_tag_q[review_bit];
+          else
+            u_dpas.g_stage[stage_g].u_bhold.bh_bank1_tag_q[review_bit] =
+                  ~u_dpas.g_stage[stage_g].u_bhold.bh_bank1_tag_q[review_bit];
+        end
+        RV_TAGPAR: begin
+          if (review_bank == 0)
+            u_dpas.g_stage[stage_g].u_bhold.bh_bank0_tagpar_q =
+                  ~u_dpas.g_stage[stage_g].u_bhold.bh_bank0_tagpar_q;
+          else
+            u_dpas.g_stage[stage_g].u_bhold.bh_bank1_tagpar_q =
+                  ~u_dpas.g_stage[stage_g].u_bhold.bh_bank1_tagpar_q;
+        end
+      endcase
+      review_served++;
+    end
+  end
+end
+
+// Bound checkers assert the fault-free transfer of every register, so they
+// stay off from a flip until u_fault.checkers_on
+task automatic review_flip(review_target_t target, int stage, int pos, int bit_index, int bank);
+  $assertoff;
+  review_target = target;
+  review_stage = stage;
+  review_pos = pos;
+  review_bit = bit_index;
+  review_bank = bank;
+  review_served = 0;
+  ->review_ev;
+  #1;
+  if (review_served != 1)
+    fail($sformatf("flip of target %0d at stage %0d not served", target, stage));
+endtask
+
+function automatic string review_target_name(review_target_t target);
+  case (target)
+    RV_CTLPAR: return "step control parity";
+    RV_CTLMODE: return "step control mode";
+    RV_CTLVALID: return "step control valid";
+    RV_PRE_SLOT: return "preload slot";
+    RV_PRE_BANK: return "preload bank";
+    RV_PRE_LOST: return "preload mark lost";
+    RV_PRE_SPURIOUS: return "preload mark added";
+    RV_TAG: return "bank slot tag";
+    RV_TAGPAR: return "bank tag parity";
+    default: return "sideband";
+  endcase
+endfunction
+
+function automatic logic [ERM_TAG_W-1:0] review_slot_tag(int slot);
+  return u_dpas.seq_slot_tags[ERM_TAG_W*slot+:ERM_TAG_W];
+endfunction
+
+// Expected beat of a row still to leave, -1 when none
+function automatic int review_beat(logic [7:0] tag, int row);
+  for (int index = u_scoreboard.next; index < u_scoreboard.expected.size(); index++) begin
+    if (u_scoreboard.expected[index].user[ERM_RU_TAG_LSB+:ERM_TAG_W] == tag &&
+          int'(u_scoreboard.expected[index].user[ERM_RU_ROW_LSB+:ERM_ROW_W]) == row)
+      return index;
+  end
+  return -1;
+endfunction
+
+function automatic logic [ERM_FLAG_W-1:0] review_flags(tb_result_t beat);
+  return beat.user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+endfunction
+
+// One result beat goes, its handshake two rising edges after the call
+task automatic review_step_beat();
+  @(negedge clk);
+  u_sink.hold = 1'b0;
+  @(posedge clk);
+  @(negedge clk);
+  u_sink.hold = 1'b1;
+  @(posedge clk);
+  #1;
+endtask
+
+task automatic review_clear_log();
+  u_apb.write(ERM_REG_ERRLOG0, 32'h1);
+  u_apb.write(ERM_REG_INT_STATUS, 32'h7);
+endtask
+
+// Fault-free registers once the traffic has left
+task automatic review_end_registers(int retired, int corrected, int uncorrected,
+                                    logic [ERM_PE_W-1:0] proto);
+  logic [ERM_FLAG_W-1:0] flags;
+  logic [          31:0] value;
+  flags = '0;
+  foreach (u_scoreboard.expected[i])
+    if (u_scoreboard.expected[i].last) flags |= review_flags(u_scoreboard.expected[i]);
+  expect_reg(ERM_REG_STATUS, 32'h1, "idle after traffic");
+  expect_reg(ERM_REG_CNT_RETIRED, unsigned'(retired), "retired count");
+  expect_reg(ERM_REG_FLAGS, {28'd0, flags}, "sticky flags");
+  expect_reg(ERM_REG_PROTO_STATUS, {22'd0, proto}, "protocol errors");
+  expect_reg(ERM_REG_CNT_CORR, unsigned'(corrected), "corrected count");
+  expect_reg(ERM_REG_CNT_UNCORR, unsigned'(uncorrected), "uncorrected count");
+  u_apb.read(ERM_REG_ERRLOG0, value);
+  if (uncorrected == 0 && value[0] !== 1'b0) fail($sformatf("error log valid: %h", value));
+endtask
+
+// CTRL.enable cleared and set again in traffic
+task automatic review_enable();
+  int            count;
+  int            toggles;
+  int            same_cycle;
+  int            accepted;
+  int            last_beat;
+  int            operand_limit[3];
+  longint        commit;
+  logic   [31:0] value;
+
+  count = vectors.instr.size();
+  queue_instrs(0, count);
+  expect_instrs(0, count);
+  hold_all(1'b0);
+
+  toggles = 0;
+  same_cycle = 0;
+  while (!u_feed_cmd.done() && toggles < REVIEW_TOGGLES) begin
+    repeat (5 + u_fault.pick(0, 60)) @(posedge clk);
+    if (u_feed_cmd.done()) break;
+
+    u_apb.write(ERM_REG_CTRL, 32'h0);
+    commit = cycle;
+    #1;
+    toggles++;
+    if (review_cmd_edges.size() != 0 && review_cmd_edges[$] == commit) same_cycle++;
+    accepted = 0;
+    foreach (review_cmd_edges[i]) if (review_cmd_edges[i] <= commit) accepted++;
+
+    // Every accepted instruction completes, nothing else enters
+    last_beat = (accepted == 0) ? 0 :
+          vectors.instr[accepted-1].r_first + vectors.instr[accepted-1].r_count;
+    for (int waited = 0; u_scoreboard.next < last_beat; waited++) begin
+      if (waited > REVIEW_DRAIN_LIMIT) begin
+        fail($sformatf(
+             "accepted instructions not complete %0d cycles after CTRL.enable cleared",
+             REVIEW_DRAIN_LIMIT
+             ));
+        break;
+      end
+      @(posedge clk);
+    end
+    repeat (32) @(posedge clk);
+    if (review_cmd_edges.size() != accepted)
+      fail($sformatf(
+           "%0d commands accepted after CTRL.enable was cleared in cycle %0d",
+           review_cmd_edges.size() - accepted,
+           commit
+           ));
+    operand_limit = '{0, 0, 0};
+    for (int i = 0; i < accepted; i++) begin
+      operand_limit[0] += vectors.instr[i].a_count;
+      operand_limit[1] += vectors.instr[i].b_count;
+      operand_limit[2] += vectors.instr[i].c_count;
+    end
+    if (u_feed_a.sent > operand_limit[0] || u_feed_b.sent > operand_limit[1] ||
+          u_feed_c.sent > operand_limit[2])
+      fail($sformatf(
+           "operand beats taken for commands never accepted: A %0d/%0d B %0d/%0d C %0d/%0d",
+           u_feed_a.sent,
+           operand_limit[0],
+           u_feed_b.sent,
+           operand_limit[1],
+           u_feed_c.sent,
+           operand_limit[2]
+           ));
+    if (u_scoreboard.next != last_beat)
+      fail($sformatf(
+           "%0d result beats beyond the accepted instructions", u_scoreboard.next - last_beat));
+    expect_reg(ERM_REG_STATUS, 32'h1, "idle with CTRL.enable clear");
+    expect_reg(ERM_REG_CNT_RETIRED, unsigned'(accepted), "retired with CTRL.enable clear");
+    expect_reg(ERM_REG_CTRL, 32'h0, "CTRL.enable clear");
+    u_apb.write(ERM_REG_CTRL, 32'h1);
+    if (same_cycle >= 3 && toggles >= 20) break;
+  end
+
+  wait_traffic();
+  $display("cover: enable cleared %0d times, %0d with a command taken in the same cycle", toggles,
+           same_cycle);
+  if (toggles == 0) fail("CTRL.enable never cleared in traffic");
+  if (same_cycle == 0) fail("no command taken in the cycle CTRL.enable was cleared");
+  u_apb.read(ERM_REG_CTRL, value);
+  if (value !== 32'h1) fail($sformatf("CTRL %h at the end", value));
+  check_end_registers(count, flags_of(0, count), '0);
+endtask
+
+// Edge at which a register changes after a single result beat
+task automatic review_update_delay(input string what, input bit retire, output int delay);
+  logic [31:0] previous;
+  longint handshake;
+  delay = -1;
+  previous = retire ? u_dpas.u_apb_regs.reg_cnt_retired_q : u_dpas.u_apb_regs.reg_cnt_uncorr_q;
+  review_step_beat();
+  handshake = review_handshake_edge;
+  for (int waited = 0; waited < 16; waited++) begin
+    if ((retire ? u_dpas.u_apb_regs.reg_cnt_retired_q : u_dpas.u_apb_regs.reg_cnt_uncorr_q) !==
+          previous) begin
+      delay = int'(cycle - handshake);
+      $display("%s updates %0d edges after the handshake", what, delay);
+      return;
+    end
+    @(posedge clk);
+    #1;
+  end
+  fail($sformatf("%s did not change after the handshake", what));
+endtask
+
+// Stops the sink with a TLAST beat presented
+task automatic review_park_tlast();
+  u_sink.hold = 1'b1;
+  repeat (2) @(posedge clk);
+  for (int beats = 0; beats < 200; beats++) begin
+    @(negedge clk);
+    if (m_r_tvalid && m_r_tlast) return;
+    if (m_r_tvalid) review_step_beat();
+  end
+  fail("no TLAST beat reached the result port");
+endtask
+
+// A register write that ends `offset` edges after the counter update
+task automatic review_aligned_write(logic [11:0] addr, logic [31:0] data, int delay, int offset,
+                                    output longint commit, output longint handshake);
+  int lead;
+  lead = delay + offset - 1;
+  @(posedge clk);
+  fork
+    begin
+      repeat ((lead > 0) ? lead : 0) @(posedge clk);
+      u_apb.write(addr, data);
+      commit = cycle;
+    end
+    begin
+      repeat ((lead < 0) ? -lead : 0) @(posedge clk);
+      review_step_beat();
+      handshake = review_handshake_edge;
+    end
+  join
+endtask
+
+// Result FIFO entry holding the expected beat, -1 when it is not there
+function automatic int review_fifo_entry(int beat_index);
+  for (int address = 0; address < ERM_FIFO_ROWS; address++)
+  if (u_dpas.u_drain.u_fifo_ram.ram_mem[address][ERM_R_W-1:0] ===
+          u_scoreboard.expected[beat_index].data)
+    return address;
+  return -1;
+endfunction
+
+// Beat waiting in the FIFO whose poisoning leaves the vector flags known
+function automatic int review_fifo_target(int depth);
+  int index;
+  int row;
+  index = u_scoreboard.next + depth;
+  if (index >= u_scoreboard.expected.size()) return -1;
+  row = int'(u_scoreboard.expected[index].user[ERM_RU_ROW_LSB+:ERM_ROW_W]);
+  if (u_scoreboard.expected[index].user[ERM_RU_POISON_BIT]) return -1;
+  if (row == 0) return (review_flags(u_scoreboard.expected[index]) == 0) ? index : -1;
+  if (review_flags(u_scoreboard.expected[index]) != review_flags(u_scoreboard.expected[index-1]))
+    return -1;
+  return index;
+endfunction
+
+task automatic review_poison_beat(int index);
+  logic [ERM_FLAG_W-1:0] flags;
+  flags = review_flags(u_scoreboard.expected[index]);
+  u_scoreboard.expected[index].data = '0;
+  u_scoreboard.expected[index].user[ERM_RU_POISON_BIT] = 1'b1;
+  u_scoreboard.expected[index].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = flags;
+endtask
+
+// Waits, a beat at a time, for a FIFO entry at the depth that can be
+// poisoned, and flips one of its data bits
+task automatic review_fifo_flip(int depth, output int index);
+  int address;
+  int bit_index;
+  index   = -1;
+  address = -1;
+  for (int tries = 0; tries < 64 && index < 0; tries++) begin
+    index = review_fifo_target(depth);
+    if (index >= 0) address = review_fifo_entry(index);
+    if (address < 0) index = -1;
+    if (index < 0) review_step_beat();
+  end
+  if (index < 0) begin
+    fail($sformatf("no result FIFO entry to flip %0d beats behind the port", depth));
+    return;
+  end
+  bit_index = u_fault.pick(0, ERM_R_W - 1);
+  $assertoff;
+  u_dpas.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
+  review_poison_beat(index);
+endtask
+
+// One beat, then the edges at which the error log and CNT_UNCORR change
+task automatic review_step_watch(output longint handshake, output longint log_edge,
+                                 output longint count_edge);
+  logic [ 1:0] log_before;
+  logic [31:0] count_before;
+  log_before = {u_dpas.u_apb_regs.reg_log_overflow_q, u_dpas.u_apb_regs.reg_log_valid_q};
+  count_before = u_dpas.u_apb_regs.reg_cnt_uncorr_q;
+  log_edge = -1;
+  count_edge = -1;
+  review_step_beat();
+  handshake = review_handshake_edge;
+  for (int waited = 0; waited < 8; waited++) begin
+    if (log_edge < 0 && {u_dpas.u_apb_regs.reg_log_overflow_q,
+                           u_dpas.u_apb_regs.reg_log_valid_q} !== log_before)
+      log_edge = cycle;
+    if (count_edge < 0 && u_dpas.u_apb_regs.reg_cnt_uncorr_q !== count_before) count_edge = cycle;
+    @(posedge clk);
+    #1;
+  end
+endtask
+
+// Register corner cases: reset in an APB transfer, saturation, same-cycle
+// outcomes of a hardware update and a write
+task automatic review_regs();
+  int            count;
+  int            delay;
+  int            target;
+  int            corrected;
+  longint        commit;
+  longint        handshake;
+  logic   [31:0] value;
+  logic   [31:0] log_before;
+  logic   [31:0] expected_log;
+  int            offsets      [3];
+  int            steps;
+  int            log_delay;
+  int            count_delay;
+  longint        log_edge;
+  longint        count_edge;
+
+  // A write cut by reset in its access phase has no effect
+  u_apb.write(ERM_REG_INT_ENABLE, 32'h2);
+  @(negedge clk);
+  u_apb.psel = 1'b1;
+  u_apb.penable = 1'b0;
+  u_apb.pwrite = 1'b1;
+  u_apb.paddr = ERM_REG_INT_ENABLE;
+  u_apb.pwdata = 32'h5;
+  u_apb.pstrb = 4'hF;
+  @(negedge clk);
+  u_apb.penable = 1'b1;
+  #2 rst_n = 1'b0;
+  #1 check_quiet("rst_n fell in an APB access phase");
+  u_apb.psel = 1'b0;
+  u_apb.penable = 1'b0;
+  u_apb.pwrite = 1'b0;
+  repeat (RESET_CYCLES) begin
+    @(negedge clk);
+    check_quiet("rst_n low after an APB transfer");
+  end
+  release_reset();
+  u_apb.read(ERM_REG_INT_ENABLE, value);
+  if (value !== 32'h0)
+    fail($sformatf("INT_ENABLE %h after a write cut by reset, read in the first cycle", value));
+
+  // A read cut in its setup phase, then a write in the first cycle out of reset
+  @(negedge clk);
+  u_apb.psel = 1'b1;
+  u_apb.penable = 1'b0;
+  u_apb.pwrite = 1'b0;
+  u_apb.paddr = ERM_REG_ID;
+  #2 rst_n = 1'b0;
+  #1 check_quiet("rst_n fell in an APB setup phase");
+  u_apb.psel = 1'b0;
+  repeat (RESET_CYCLES) begin
+    @(negedge clk);
+    check_quiet("rst_n low after an APB transfer");
+  end
+  release_reset();
+  u_apb.write(ERM_REG_INT_ENABLE, 32'h6);
+  expect_reg(ERM_REG_INT_ENABLE, 32'h6, "write in the first cycle out of reset");
+  expect_reg(ERM_REG_CNT_RETIRED, 32'h0, "counter after reset");
+  u_apb.write(ERM_REG_INT_ENABLE, 32'h0);
+
+  // Traffic with the result port held, beats let go one at a time
+  count = vectors.instr.size();
+  queue_instrs(0, count);
+  expect_instrs(0, count);
+  hold_all(1'b0);
+  u_sink.hold = 1'b1;
+
+  // Counter increment and clear in one cycle, with one edge either side
+  review_park_tlast();
+  review_update_delay("CNT_RETIRED", 1'b1, delay);
+  offsets = '{-1, 0, 1};
+  foreach (offsets[i]) begin
+    if (delay < 0) break;
+    review_park_tlast();
+    review_aligned_write(ERM_REG_CNT_RETIRED, 32'h0, delay, offsets[i], commit, handshake);
+    if (commit - (handshake + longint'(delay)) != longint'(offsets[i]))
+      fail($sformatf(
+           "counter clear landed %0d edges from the update, wanted %0d",
+           commit - (handshake + longint'(delay)),
+           offsets[i]
+           ));
+    u_apb.read(ERM_REG_CNT_RETIRED, value);
+    $display("CNT_RETIRED cleared %0d edges from an increment: reads %0d", offsets[i], value);
+    if (value !== ((offsets[i] <= 0) ? 32'h1 : 32'h0))
+      fail($sformatf(
+           "CNT_RETIRED reads %0d after a clear %0d edges from an increment", value, offsets[i]));
+  end
+
+  // Error log capture and clear in one cycle. A first FIFO flip finds how
+  // many beats and edges after the flip the event lands, and leaves the
+  // log valid, so that a clear that misses the event shows.
+  review_clear_log();
+  review_fifo_flip(REVIEW_FIFO_DEPTH, target);
+  steps = 0;
+  log_delay = -1;
+  count_delay = -1;
+  while (target >= 0 && log_delay < 0 && steps < 2 * REVIEW_FIFO_DEPTH) begin
+    review_step_watch(handshake, log_edge, count_edge);
+    steps++;
+    if (log_edge >= 0) log_delay = int'(log_edge - handshake);
+    if (count_edge >= 0) count_delay = int'(count_edge - handshake);
+  end
+  $display("result FIFO event: error log %0d and CNT_UNCORR %0d edges after beat %0d", log_delay,
+           count_delay, steps);
+  if (target >= 0 && log_delay < 0) fail("no error log event for a result FIFO flip");
+  if (target >= 0) begin
+    expected_log = {
+      u_scoreboard.expected[target].user[ERM_RU_TAG_LSB+:ERM_TAG_W],
+      1'b0,
+      u_scoreboard.expected[target].user[ERM_RU_ROW_LSB+:ERM_ROW_W],
+      4'd0,
+      4'd0,
+      4'(ERM_CHK_FIFOPAR),
+      8'h01
+    };
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    if ((value & 32'hFF70_FF03) !== expected_log)
+      fail($sformatf(
+           "ERRLOG0 %h after a result FIFO flip, expected %h with any slot", value, expected_log));
+    expect_reg(ERM_REG_ERRLOG1, {28'd0, ERM_LOG_STAGE_DRAIN}, "result FIFO event stage");
+  end
+  u_fault.checkers_on();
+
+  foreach (offsets[i]) begin
+    if (log_delay < 0) break;
+    u_apb.read(ERM_REG_ERRLOG0, log_before);
+    review_fifo_flip(REVIEW_FIFO_DEPTH, target);
+    if (target < 0) break;
+    for (int step = 1; step < steps; step++) review_step_beat();
+    review_aligned_write(ERM_REG_ERRLOG0, 32'h1, log_delay, offsets[i], commit, handshake);
+    if (commit - (handshake + longint'(log_delay)) != longint'(offsets[i]))
+      fail($sformatf(
+           "log clear landed %0d edges from the event, wanted %0d",
+           commit - (handshake + longint'(log_delay)),
+           offsets[i]
+           ));
+    repeat (2) @(posedge clk);
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    $display("ERRLOG0 cleared %0d edges from a new event: %h (before %h)", offsets[i], value,
+             log_before);
+    expected_log = log_before & 32'hFFFF_FF00;
+    if (offsets[i] <= 0) begin
+      expected_log = {
+        u_scoreboard.expected[target].user[ERM_RU_TAG_LSB+:ERM_TAG_W],
+        1'b0,
+        u_scoreboard.expected[target].user[ERM_RU_ROW_LSB+:ERM_ROW_W],
+        value[19:16],
+        4'd0,
+        4'(ERM_CHK_FIFOPAR),
+        8'h01
+      };
+    end
+    if (value !== expected_log)
+      fail($sformatf(
+           "ERRLOG0 %h after a clear %0d edges from a new event, expected %h",
+           value,
+           offsets[i],
+           expected_log
+           ));
+    u_fault.checkers_on();
+  end
+
+  // Counter increment and clear in one cycle on CNT_UNCORR
+  if (count_delay >= 0) begin
+    review_fifo_flip(REVIEW_FIFO_DEPTH, target);
+    for (int step = 1; step < steps && target >= 0; step++) review_step_beat();
+    if (target >= 0) begin
+      review_aligned_write(ERM_REG_CNT_UNCORR, 32'h0, count_delay, 0, commit, handshake);
+      expect_reg(ERM_REG_CNT_UNCORR, 32'h1, "CNT_UNCORR cleared in the cycle it counts");
+    end
+    u_fault.checkers_on();
+  end else begin
+    fail("CNT_UNCORR did not count a result FIFO event");
+  end
+
+  // Saturation: two more uncorrected events, two corrected ones, and the
+  // rest of the instructions retired
+  @(negedge clk);
+  $assertoff;
+  u_dpas.u_apb_regs.reg_cnt_retired_q = 32'hFFFF_FFFE;
+  u_dpas.u_apb_regs.reg_cnt_corr_q = 32'hFFFF_FFFE;
+  u_dpas.u_apb_regs.reg_cnt_uncorr_q = 32'hFFFF_FFFE;
+  repeat (4) @(posedge clk);
+  $asserton;
+  for (int event_index = 0; event_index < 2; event_index++) begin
+    review_fifo_flip(REVIEW_FIFO_DEPTH, target);
+    for (int step = 0; step < 2 * REVIEW_FIFO_DEPTH; step++) review_step_beat();
+    u_fault.checkers_on();
+  end
+  expect_reg(ERM_REG_CNT_UNCORR, 32'hFFFF_FFFF, "CNT_UNCORR saturated");
+  u_sink.hold = 1'b0;
+  corrected   = 0;
+  for (int fault = 0; fault < 2; fault++) begin
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 128) break;
+    repeat (100) @(posedge clk);
+    u_fault.transient(u_fault.K_SBDATA);
+    u_fault.checkers_on();
+    corrected++;
+  end
+  wait_traffic();
+  expect_reg(ERM_REG_CNT_RETIRED, 32'hFFFF_FFFF, "CNT_RETIRED saturated");
+  if (corrected < 2) fail("fewer than two corrected faults for the CNT_CORR saturation");
+  expect_reg(ERM_REG_CNT_CORR, 32'hFFFF_FFFF, "CNT_CORR saturated");
+  expect_reg(ERM_REG_CNT_UNCORR, 32'hFFFF_FFFF, "CNT_UNCORR saturated");
+  expect_reg(ERM_REG_STATUS, 32'h1, "idle at the end");
+endtask
+
+// First record after a flip, with its position in the stage records
+task automatic review_first_record(output longint fired, output int position, output bit drain);
+  fired = -1;
+  position = -1;
+  drain = 1'b0;
+  for (int wait_period = 0; wait_period < 100; wait_period++) begin
+    @(negedge clk);
+    #1;
+    if (u_dpas.stg_rec_det != '0 || u_dpas.drn_rec_det) begin
+      fired = u_fault.tick - 1;
+      drain = u_dpas.drn_rec_det;
+      for (int index = 0; index < $bits(u_dpas.stg_rec_det); index++)
+      if (u_dpas.stg_rec_det[index] && position < 0) position = index;
+      return;
+    end
+  end
+endtask
+
+// Replayed beat of a restart row: not poisoned, within the replay budget
+task automatic review_replayed(logic [ERM_TAG_W-1:0] tag, int row, longint fired,
+                               output int latency);
+  longint                   taken;
+  logic   [ERM_RUSER_W-1:0] user;
+  latency = -1;
+  u_fault.wait_beat(tag, row, taken, user);
+  if (taken < 0) return;
+  latency = int'(taken - fired);
+  if (latency > REVIEW_REPLAY_LIMIT)
+    fail($sformatf("replay latency %0d above %0d", latency, REVIEW_REPLAY_LIMIT));
+  if (user[ERM_RU_POISON_BIT]) fail("replayed row left poisoned");
+endtask
+
+// Registered restart after a detection, which must name the hit row
+task automatic review_restart(int slot, int row, output bit seen);
+  seen = 1'b0;
+  for (int wait_period = 0; wait_period < 8; wait_period++) begin
+    if (u_dpas.chk_restart_valid) begin
+      seen = 1'b1;
+      if (slot >= 0 && (int'(u_dpas.chk_restart_slot) != slot ||
+                          int'(u_dpas.chk_restart_row) != row))
+        fail($sformatf(
+             "restart at slot %0d row %0d, hit row slot %0d row %0d",
+             u_dpas.chk_restart_slot,
+             u_dpas.chk_restart_row,
+             slot,
+             row
+             ));
+      return;
+    end
+    @(negedge clk);
+    #1;
+  end
+  fail($sformatf("no restart after the detection of slot %0d row %0d", slot, row));
+endtask
+
+// Flips seen by the last check point of the last stage, so the row
+// reaches the drain with its failed bit just set
+task automatic review_stage7();
+  int                             count;
+  int                             faults;
+  int                             corrected;
+  int                             latency_worst;
+  int                             age;
+  int                             position;
+  int                             want;
+  int                             latency;
+  int                             low;
+  bit                             drain;
+  longint                         fired;
+  longint                         restart_at;
+  bit                             restarted;
+  int                             hit_slot;
+  int                             hit_row;
+  logic           [ERM_TAG_W-1:0] hit_tag;
+  review_target_t                 target;
+
+  count = vectors.instr.size();
+  for (int pass = 0; pass < fault_passes; pass++) begin
+    queue_instrs(0, count);
+    expect_instrs(0, count);
+  end
+  hold_all(1'b0);
+
+  faults = 0;
+  corrected = 0;
+  latency_worst = 0;
+  age = ERM_RD_LAT + ERM_L * (STAGES - 1) + REVIEW_STEP_P3;
+  want = (STAGES - 1) * REVIEW_STEPS + REVIEW_STEP_P3;
+  low = $low(u_dpas.g_stage[STAGES-1].u_stage.stg_ctlpar_q);
+  forever begin
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+    target   = review_target_t'(faults % 3);
+
+    // Live row at step P3 of the last stage
+    hit_slot = -1;
+    for (int wait_period = 0; wait_period < 400 && hit_slot < 0; wait_period++) begin
+      int           slot;
+      int           row;
+      logic   [7:0] tag;
+      longint       issued;
+      @(negedge clk);
+      #1;
+      if (u_fault.tick - u_fault.last_restart < 64) continue;
+      if (!u_fault.issued_row(age, slot, row, tag, issued)) continue;
+      if (u_dpas.g_stage[STAGES-1].u_stage.stg_ctl_q[REVIEW_STEP_P3][ERM_CTL_VALID] !== 1'b1)
+        continue;
+      hit_slot = slot;
+      hit_row  = row;
+      hit_tag  = tag;
+    end
+    if (hit_slot < 0) begin
+      fail("no live row at the last check point of the last stage");
+      break;
+    end
+    case (target)
+      RV_CTLPAR: review_flip(target, STAGES - 1, REVIEW_STEP_P3 - 1 + low, 0, 0);
+      RV_CTLMODE:
+      review_flip(target, STAGES - 1, REVIEW_STEP_P3, ERM_CTL_FMT_LSB + u_fault.pick(
+                  0, ERM_CTL_BSIGNED - ERM_CTL_FMT_LSB), 0);
+      default: review_flip(target, STAGES - 1, REVIEW_STEP_P3, ERM_CTL_VALID, 0);
+    endcase
+    faults++;
+
+    review_first_record(fired, position, drain);
+    if (fired < 0) begin
+      fail($sformatf(
+           "%s flip never detected: slot %0d row %0d", review_target_name(target), hit_slot, hit_row
+           ));
+      u_fault.checkers_on();
+      continue;
+    end
+    if (position != want)
+      fail($sformatf(
+           "%s flip first seen at record %0d%s, not at the last check point %0d",
+           review_target_name(
+               target
+           ),
+           position,
+           drain ? " and the drain" : "",
+           want
+           ));
+    review_restart(hit_slot, hit_row, restarted);
+    review_replayed(hit_tag, hit_row, fired, latency);
+    $display("stage %0d %s flip: slot %0d row %0d tag %02h, record %0d, replay latency %0d",
+             STAGES - 1, review_target_name(target), hit_slot, hit_row, hit_tag, position, latency);
+    if (latency >= 0) begin
+      corrected++;
+      if (latency > latency_worst) latency_worst = latency;
+    end
+    u_fault.checkers_on();
+  end
+  wait_traffic();
+  $display("last check point flips: %0d, corrected %0d, worst replay latency %0d", faults,
+           corrected, latency_worst);
+  if (faults == 0) fail("no flip done");
+  review_end_registers(count * fault_passes, corrected, 0, '0);
+  expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_CORR, "interrupt status");
+endtask
+
+// Preload marks and bank slot tags: detected and corrected, or harmless,
+// and never a wrong beat
+task automatic review_preload();
+  int                            count;
+  int                            faults;
+  int                            detected;
+  int                            masked;
+  int                            latency;
+  int                            latency_worst;
+  int                            position;
+  int                            restarts_before;
+  bit                            drain;
+  bit                            found;
+  longint                        fired;
+  review_target_t                target;
+  int                            hit_slot;
+  int                            hit_row;
+  logic           [ERM_SB_W-1:0] sideband;
+  int                            per_target_detected[RV_SIDEBAND+1];
+
+  count = vectors.instr.size();
+  for (int pass = 0; pass < fault_passes; pass++) begin
+    queue_instrs(0, count);
+    expect_instrs(0, count);
+  end
+  hold_all(1'b0);
+  foreach (per_target_detected[i]) per_target_detected[i] = 0;
+
+  faults = 0;
+  detected = 0;
+  masked = 0;
+  latency_worst = 0;
+  forever begin
+    int stage;
+    int pos;
+    int bit_index;
+    int bank;
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+    target = review_target_t'(int'(RV_PRE_SLOT) + faults % 6);
+
+    // A sideband carrying a preload mark (or none, for an added one), or
+    // a stage with a live row on its bank
+    found  = 1'b0;
+    for (int wait_period = 0; wait_period < 400 && !found; wait_period++) begin
+      @(negedge clk);
+      #1;
+      if (u_fault.tick - u_fault.last_restart < 64) continue;
+      stage = u_fault.pick(0, STAGES - 2);
+      pos = u_fault.pick(0, ERM_L - 1);
+      sideband = u_fault.sb_skew[stage][pos];
+      case (target)
+        RV_PRE_SLOT: begin
+          found = sideband[ERM_SB_PRE_VALID];
+          bit_index = ERM_SB_PRE_SLOT_LSB + u_fault.pick(0, ERM_SLOT_W - 1);
+        end
+        RV_PRE_BANK: begin
+          found = sideband[ERM_SB_PRE_VALID];
+          bit_index = ERM_SB_PRE_BANK;
+        end
+        RV_PRE_LOST: begin
+          found = sideband[ERM_SB_PRE_VALID];
+          bit_index = ERM_SB_PRE_VALID;
+        end
+        RV_PRE_SPURIOUS: begin
+          found = !sideband[ERM_SB_PRE_VALID] && sideband[ERM_SB_VALID];
+          bit_index = ERM_SB_PRE_VALID;
+        end
+        default: begin
+          stage = u_fault.pick(0, STAGES - 1);
+          sideband = u_fault.sb_in[stage];
+          found = sideband[ERM_SB_VALID] && !sideband[ERM_SB_LAST];
+          bank = int'(sideband[ERM_SB_BSEL]);
+          bit_index = u_fault.pick(0, ERM_SLOT_W - 1);
+        end
+      endcase
+    end
+    if (!found) begin
+      fail($sformatf("no target found for a %s flip", review_target_name(target)));
+      continue;
+    end
+    restarts_before = review_restarts;
+    review_flip(target, stage, pos, bit_index, bank);
+    faults++;
+
+    review_first_record(fired, position, drain);
+    if (fired < 0) begin
+      masked++;
+      $display("%s flip at stage %0d: no detection", review_target_name(target), stage);
+      u_fault.checkers_on();
+      continue;
+    end
+    // A damaged mark or tag is found only by the first row that uses it
+    for (int waited = 0; waited < 48 && review_restarts == restarts_before; waited++)
+    @(posedge clk);
+    if (review_restarts == restarts_before) begin
+      masked++;
+      $display("%s flip at stage %0d: record %0d, no restart", review_target_name(target), stage,
+               position);
+      u_fault.checkers_on();
+      continue;
+    end
+    #1;
+    fired = review_last_record;
+    hit_slot = int'(review_restart_slot);
+    hit_row = int'(review_restart_row);
+    review_replayed(review_slot_tag(hit_slot), hit_row, fired, latency);
+    $display("%s flip at stage %0d: record %0d%s, restart slot %0d row %0d, latency %0d",
+             review_target_name(target), stage, position, drain ? " (drain)" : "", hit_slot,
+             hit_row, latency);
+    detected++;
+    per_target_detected[target]++;
+    if (latency > latency_worst) latency_worst = latency;
+    u_fault.checkers_on();
+  end
+  wait_traffic();
+  $display("preload and tag flips: %0d, corrected by replay %0d, no row affected %0d, restarts %0d",
+           faults, detected, masked, review_restarts);
+  $display(
+      "cover: corrected per target: slot %0d, bank %0d, lost %0d, added %0d, tag %0d, tag parity %0d",
+      per_target_detected[RV_PRE_SLOT], per_target_detected[RV_PRE_BANK],
+      per_target_detected[RV_PRE_LOST], per_target_detected[RV_PRE_SPURIOUS],
+      per_target_detected[RV_TAG], per_target_detected[RV_TAGPAR]);
+  if (per_target_detected[RV_TAG] == 0 || per_target_detected[RV_PRE_SLOT] +
+        per_target_detected[RV_PRE_LOST] == 0)
+    fail("no bank tag or preload flip led to a replay");
+  review_end_registers(count * fault_passes, review_restarts, 0, '0);
+endtask
+
+// Every fourth instruction from the second on gets a misframed A packet
+// (short, or long when M is 1), and from the third on a reserved bit set.
+// Their rows leave poisoned with zero data and no flags.
+task automatic review_misframe();
+  tb_beat_t a_beats[$];
+  int       first;
+  tb_beat_t beat;
+  for (int i = 0; i < vectors.instr.size(); i++) begin
+    first = a_beats.size();
+    for (int k = 0; k < vectors.instr[i].a_count; k++)
+    a_beats.push_back(vectors.a_beats[vectors.instr[i].a_first+k]);
+    if (i % 4 == 1) begin
+      if (vectors.instr[i].a_count >= 2) begin
+        void'(a_beats.pop_back());
+        a_beats[$].last = 1'b1;
+      end else begin
+        beat = a_beats[$];
+        a_beats[$].last = 1'b0;
+        a_beats.push_back(beat);
+      end
+    end
+    if (i % 4 == 2) vectors.instr[i].cmd[7] = 1'b1;
+    vectors.instr[i].a_first = first;
+    vectors.instr[i].a_count = a_beats.size() - first;
+    if (i % 4 == 1 || i % 4 == 2) begin
+      for (int k = 0; k < vectors.instr[i].r_count; k++) begin
+        int index;
+        index = vectors.instr[i].r_first + k;
+        vectors.r_beats[index].data = '0;
+        vectors.r_beats[index].user[ERM_RU_POISON_BIT] = 1'b1;
+        vectors.r_beats[index].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = '0;
+      end
+    end
+  end
+  vectors.a_beats = a_beats;
+endtask
+
+// Instruction of an expected beat still to leave, from its tag
+function automatic int review_instr_of(logic [ERM_TAG_W-1:0] tag);
+  for (int index = u_scoreboard.next; index < u_scoreboard.expected.size(); index++)
+  if (u_scoreboard.expected[index].user[ERM_RU_TAG_LSB+:ERM_TAG_W] == tag)
+    return u_scoreboard.expected_instr[index];
+  return -1;
+endfunction
+
+// Transient flips in clean rows while poisoned rows issued after them are
+// still in flight, so the replay reissues misframed and illegal rows
+task automatic review_slot_poison();
+  int                     count;
+  int                     faults;
+  int                     corrected;
+  int                     reissued_illegal;
+  int                     reissued_misframed;
+  int                     latency;
+  int                     position;
+  int                     stage;
+  int                     age;
+  int                     hit_slot;
+  int                     hit_row;
+  int                     index;
+  bit                     drain;
+  bit                     restarted;
+  bit                     illegal_seen;
+  bit                     misframed_seen;
+  longint                 fired;
+  logic   [ERM_TAG_W-1:0] hit_tag;
+  logic   [ ERM_PE_W-1:0] proto;
+
+  review_misframe();
+  proto = vectors.proto_expect();
+  if (!proto[ERM_PE_ILLEGAL] || !(proto[ERM_PE_A_SHORT] || proto[ERM_PE_A_LONG]))
+    fail($sformatf("misframed stimulus has PROTO_STATUS %03h", proto));
+  count = vectors.instr.size();
+  queue_instrs(0, count);
+  expect_instrs(0, count);
+  hold_all(1'b0);
+
+  faults = 0;
+  corrected = 0;
+  reissued_illegal = 0;
+  reissued_misframed = 0;
+  forever begin
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+
+    // A live clean row in the sideband skew of a late stage, with a
+    // poisoned row issued after it
+    hit_slot = -1;
+    for (int wait_period = 0; wait_period < 400 && hit_slot < 0; wait_period++) begin
+      int           slot;
+      int           row;
+      logic   [7:0] tag;
+      longint       issued;
+      bit           younger_poisoned;
+      @(negedge clk);
+      #1;
+      if (u_fault.tick - u_fault.last_restart < 64) continue;
+      stage = u_fault.pick(STAGES / 2, STAGES - 1);
+      age   = ERM_RD_LAT + ERM_L * stage + 1;
+      if (!u_fault.issued_row(age, slot, row, tag, issued)) continue;
+      if (u_fault.sb_skew[stage][0][ERM_SB_VALID] !== 1'b1) continue;
+      index = review_beat(tag, row);
+      if (index < 0 || u_scoreboard.expected[index].user[ERM_RU_POISON_BIT]) continue;
+      younger_poisoned = 1'b0;
+      for (int younger = 0; younger < age; younger++)
+      if (review_poison_log[int'((u_fault.tick-longint'(younger))%longint'(REVIEW_LOG_DEPTH))])
+        younger_poisoned = 1'b1;
+      if (!younger_poisoned) continue;
+      hit_slot = slot;
+      hit_row  = row;
+      hit_tag  = tag;
+    end
+    if (hit_slot < 0) continue;
+
+    // A data bit of the row's sideband, which sideband parity catches at
+    // the next stage or the drain
+    review_flip(RV_SIDEBAND, stage, 0, ERM_SB_ISN_LSB + u_fault.pick(0, ERM_ISN_W - 1), 0);
+    faults++;
+    review_first_record(fired, position, drain);
+    if (fired < 0) begin
+      fail($sformatf("sideband flip of slot %0d row %0d never detected", hit_slot, hit_row));
+      u_fault.checkers_on();
+      continue;
+    end
+    review_restart(hit_slot, hit_row, restarted);
+
+    // Poisoned rows reissued by the replay, while the hit row comes back
+    illegal_seen   = 1'b0;
+    misframed_seen = 1'b0;
+    fork
+      review_replayed(hit_tag, hit_row, fired, latency);
+      for (int waited = 0; waited < 2 * ERM_HIST_DEPTH; waited++) begin
+        @(negedge clk);
+        if (u_dpas.seq_iss_valid && u_dpas.seq_iss_poison) begin
+          index = review_instr_of(review_slot_tag(int'(u_dpas.seq_iss_slot)));
+          if (index >= 0 && vectors.instr[index].cmd[7]) illegal_seen = 1'b1;
+          else if (index >= 0) misframed_seen = 1'b1;
+        end
+      end
+    join
+    if (illegal_seen) reissued_illegal++;
+    if (misframed_seen) reissued_misframed++;
+    $display(
+        "sideband flip at stage %0d: slot %0d row %0d, latency %0d, reissued illegal %0b misframed %0b",
+        stage, hit_slot, hit_row, latency, illegal_seen, misframed_seen);
+    if (latency >= 0) corrected++;
+    u_fault.checkers_on();
+  end
+  wait_traffic();
+  $display("cover: %0d flips, %0d corrected, replays reissuing illegal %0d, misframed %0d", faults,
+           corrected, reissued_illegal, reissued_misframed);
+  if (reissued_illegal == 0 || reissued_misframed == 0)
+    fail("no replay reissued both an illegal and a misframed instruction");
+  review_end_registers(count, corrected, 0, proto);
+endtask
+
+// Result FIFO flip of a row with flags, followed by rows without. In the
+// review_fifo vectors every second instruction has flags on row 0 only.
+task automatic review_fifo();
+  int          count;
+  int          events;
+  int          target;
+  int          address;
+  int          first;
+  int          bit_index;
+  logic [31:0] value;
+  logic [31:0] expected_log;
+
+  count = vectors.instr.size();
+  queue_instrs(0, count);
+  expect_instrs(0, count);
+  hold_all(1'b0);
+  u_sink.hold = 1'b1;
+
+  events = 0;
+  for (int i = 1; i < count; i += 2) begin
+    first = u_scoreboard.expected.size();
+    for (int index = u_scoreboard.next; index < u_scoreboard.expected.size(); index++)
+    if (u_scoreboard.expected_instr[index] == i && first == u_scoreboard.expected.size())
+      first = index;
+    if (first < u_scoreboard.next + 2 || review_flags(
+            u_scoreboard.expected[first]
+        ) == 0 || review_flags(
+            u_scoreboard.expected[first+3]
+        ) != review_flags(
+            u_scoreboard.expected[first]
+        ))
+      continue;
+
+    // Row 0 waits in the FIFO behind at least two beats
+    address = -1;
+    for (int waited = 0; waited < 2000 && address < 0; waited++) begin
+      @(posedge clk);
+      address = review_fifo_entry(first);
+    end
+    if (address < 0) begin
+      fail($sformatf("row 0 of instruction %0d never reached the result FIFO", i));
+      continue;
+    end
+    bit_index = u_fault.pick(0, ERM_R_W - 1);
+    $assertoff;
+    u_dpas.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
+
+    // Its beat leaves poisoned, and rows 1 to 3 raised no flag themselves
+    u_scoreboard.expected[first].data = '0;
+    u_scoreboard.expected[first].user[ERM_RU_POISON_BIT] = 1'b1;
+    for (int row = 0; row < 4; row++)
+    u_scoreboard.expected[first+row].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = '0;
+    events++;
+
+    u_sink.hold = 1'b0;
+    while (u_scoreboard.next <= first + 3) @(posedge clk);
+    u_sink.hold = 1'b1;
+    repeat (4) @(posedge clk);
+    expected_log = {
+      u_scoreboard.expected[first].user[ERM_RU_TAG_LSB+:ERM_TAG_W],
+      1'b0,
+      3'd0,
+      4'd0,
+      4'd0,
+      4'(ERM_CHK_FIFOPAR),
+      8'h01
+    };
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    if ((value & 32'hFF70_FF03) !== expected_log)
+      fail($sformatf(
+           "ERRLOG0 %h after a result FIFO flip, expected %h with any slot", value, expected_log));
+    expect_reg(ERM_REG_ERRLOG1, {28'd0, ERM_LOG_STAGE_DRAIN}, "result FIFO event stage");
+    expect_reg(ERM_REG_CNT_UNCORR, unsigned'(events), "uncorrected count");
+    expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_UNCORR, "uncorrected interrupt");
+    review_clear_log();
+    u_fault.checkers_on();
+  end
+  u_sink.hold = 1'b0;
+  wait_traffic();
+  $display("result FIFO flips of flagged rows: %0d", events);
+  if (events == 0) fail("no result FIFO flip done");
+  review_end_registers(count, 0, events, '0);
+endtask
+
+// Voted control registers of the sequencer and the drain: every bit of
+// one copy is flipped in turn, and each flip must be outvoted, change no
+// beat and be logged as a control state event
+`ifdef ERM_TB_VOTED_CTL
+task automatic review_ctl_flip(int unit, int copy, int bit_index);
+  $assertoff;
+  case ({
+    unit[0], copy[1:0]
+  })
+    3'b000:  u_dpas.u_seq.ctl_a_q[bit_index] ^= 1'b1;
+    3'b001:  u_dpas.u_seq.ctl_b_q[bit_index] ^= 1'b1;
+    3'b010:  u_dpas.u_seq.ctl_c_q[bit_index] ^= 1'b1;
+    3'b100:  u_dpas.u_drain.drn_ctl_a_q[bit_index] ^= 1'b1;
+    3'b101:  u_dpas.u_drain.drn_ctl_b_q[bit_index] ^= 1'b1;
+    default: u_dpas.u_drain.drn_ctl_c_q[bit_index] ^= 1'b1;
+  endcase
+endtask
+
+task automatic review_ctl_state();
+  int          count;
+  int          flips;
+  int          width [2];
+  logic [31:0] value;
+
+  count = vectors.instr.size();
+  for (int pass = 0; pass < fault_passes; pass++) begin
+    queue_instrs(0, count);
+    expect_instrs(0, count);
+  end
+  hold_all(1'b0);
+  width = '{$bits(u_dpas.u_seq.ctl_a_q), $bits(u_dpas.u_drain.drn_ctl_a_q)};
+  $display("voted control state: sequencer %0d bits, drain %0d bits", width[0], width[1]);
+
+  flips = 0;
+  for (int unit = 0; unit < 2; unit++) begin
+    for (int bit_index = 0; bit_index < width[unit]; bit_index++) begin
+      repeat (10 + u_fault.pick(0, 30)) @(posedge clk);
+      if (u_scoreboard.done()) begin
+        fail($sformatf("traffic ended before bit %0d of unit %0d was flipped", bit_index, unit));
+        break;
+      end
+      @(negedge clk);
+      review_ctl_flip(unit, (bit_index + unit) % 3, bit_index);
+      flips++;
+      repeat (6) @(posedge clk);
+      // A repair is counted as corrected and never logged
+      expect_reg(ERM_REG_ERRLOG0, 32'd0, $sformatf(
+                 "no log after control state flip of unit %0d bit %0d", unit, bit_index));
+      expect_reg(ERM_REG_CNT_CORR, unsigned'(flips), "repairs counted");
+      expect_reg(ERM_REG_CNT_UNCORR, 32'd0, "no uncorrected event");
+      expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_CORR, "corrected interrupt");
+      review_clear_log();
+      u_fault.checkers_on();
+    end
+  end
+  wait_traffic();
+  $display("voted control state flips: %0d", flips);
+  review_end_registers(count * fault_passes, flips, 0, '0);
+endtask
+`else
+task automatic review_ctl_state();
+  fail("the voted control registers (ctl_a_q, drn_ctl_a_q) are not in this build");
+endtask
+`endif
+
+task automatic run_review();
+  string test;
+  test = "";
+  void'($value$plusargs("review=%s", test));
+  case (test)
+    "enable": review_enable();
+    "regs": review_regs();
+    "stage7": review_stage7();
+    "preload": review_preload();
+    "slot_poison": review_slot_poison();
+    "fifo": review_fifo();
+    "ctl_state": review_ctl_state();
+    default: fail({"unknown review test ", test});
+  endcase
+endtask
