@@ -29,9 +29,9 @@ module erm_fma_dp_round (
     input wire rnd_zero_neg_p3,
 
     // Result, registered at the end of P3
-    output reg [63:0] rnd_r_out,
-    output reg [ 7:0] rnd_rpar_out,
-    output reg [ 3:0] rnd_flags_out,
+    output reg  [63:0] rnd_r_out,
+    output wire [ 7:0] rnd_rpar_out,
+    output reg  [ 3:0] rnd_flags_out,
 
     // Residue or side parity wrong, P3, not masked
     output wire rnd_err_p3
@@ -223,12 +223,24 @@ module erm_fma_dp_round (
     end
   endgenerate
 
+  // Result registers
+  reg [7:0] rnd_rpar_q;
+  reg rnd_fpar_q;
+
   always @(posedge clk) begin
     if (rnd_valid_p3) begin
       rnd_r_out <= rnd_r_p3;
-      rnd_rpar_out <= rnd_rpar_p3;
+      rnd_rpar_q <= rnd_rpar_p3;
       rnd_flags_out <= rnd_flags_p3;
+      rnd_fpar_q <= ^rnd_flags_p3;
     end
   end
+
+  // No step of the cell follows the flags register, so a flip in it spoils
+  // byte parity 0 of the result instead. The next stage or the drain then
+  // reports a partial parity error for the row.
+  wire rnd_flags_err = ^{rnd_flags_out, rnd_fpar_q};
+
+  assign rnd_rpar_out = rnd_rpar_q ^ {7'd0, rnd_flags_err};
 
 endmodule
