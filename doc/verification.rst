@@ -108,7 +108,8 @@ Plusargs
      - Instructions of traffic in the register test
    * - ``+fault=<name>``
      - ``transient``
-     - ``transient``, ``double`` or ``hold`` in the fault mode
+     - ``transient``, ``double``, ``hold``, ``cell`` or ``cell_double`` in
+       the fault mode
    * - ``+passes=<n>``
      - 1
      - Replays of the vector file in the fault mode
@@ -238,6 +239,10 @@ Tests
      - ``fault``, ``bf16_random``
      - ``+stall=10 +rstall=0 +passes=4``
      - See "Fault injection" below
+   * - ``fault_cell``, ``fault_cell_double``
+     - ``fault``, ``fmt_random``
+     - ``+stall=10 +rstall=0 +passes=8``
+     - See "Cell register flips" below
 
 The DP build has the same tests on binary64 and binary32 vectors.
 
@@ -288,6 +293,10 @@ The DP build has the same tests on binary64 and binary32 vectors.
      - ``fault``, ``dp_random``
      - ``+stall=10 +rstall=0 +passes=6``
      - As the LP fault tests, without the cell result target
+   * - ``dp_fault_cell``, ``dp_fault_cell_double``
+     - ``fault``, ``dp_random``
+     - ``+stall=10 +rstall=0 +passes=12``
+     - As the LP cell fault tests
 
 Random DP operands are drawn per instruction from one of three exponent
 windows, so that a chain of eight FMAs stays interesting. Most instructions
@@ -525,6 +534,82 @@ Bound checkers are switched off from each flip until 64 cycles after its
 instruction has left, because Verilator's ``$assertoff`` acts on the whole
 model. A single-row second failure is aimed only at a row whose removal leaves
 the vector flags known (the last row, or a row that adds no new flag).
+
+Cell register flips
+~~~~~~~~~~~~~~~~~~~
+
+The cell tests flip the registers inside the lane cells, which the residue
+checks (check types 6 to 9) and the parity of the registers beside them must
+catch. We do not name these registers by hand. The build of the testbench runs
+``dv/fault/erm_flops.py`` on the design's own file list and
+``dv/fault/erm_cell_targets.py`` on its output, which picks the registers of
+stage 0 lane 0 by path into four classes and writes two include files into
+``$(BUILD)/top/cell`` (DP: ``$(BUILD)/top_dp/cell``). The generator stops the
+build when a class matches no register, or when a register's step cannot be
+read from its name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Registers (path inside the cell)
+   * - multiplier
+     - ``u_mul.*``, and the cell's own registers read in M1, M2 or P0
+   * - aligner
+     - ``u_align.*``, and the cell's own registers read in P1
+   * - adder
+     - ``u_add.*``, and the cell's own registers read in P2
+   * - rounder
+     - ``u_norm.*`` and ``u_round.*``, and the cell's own registers read in P3
+
+The step suffix of the name gives the step in which the register holds its
+row, so a register ending in ``_p1`` is flipped at X + 4s + P1 for stage s. The
+carry-save product of the LP multiplier (``slice_s_q``, ``slice_c_q``) has no
+suffix and is taken at P0, and the rounder's ``_q`` and ``_out`` registers at
+the stage output step. The stage partial and its parity (``rnd_r_*``,
+``rnd_rpar_*``) stay out of the classes because the stage partial target
+already flips them and their check fires in the next stage.
+
+Each flip goes into a random bit of a random register of the class, in a random
+lane of a random stage, in the cycle a live row holds it. The classes are taken
+in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Flips
+     - Checks
+   * - ``fault_cell``, ``dp_fault_cell``
+     - One cell flip every 100 to 300 cycles
+     - A detected flip is checked as in ``fault_transient``. An undetected flip
+       must leave the row's beat equal to the fault-free one, and is counted as
+       having no effect. A wrong beat fails the test with the register, bit,
+       stage, lane, cycle, and the expected and seen lane value and
+       ``TUSER``.
+   * - ``fault_cell_double``, ``dp_fault_cell_double``
+     - A first flip of the ``fault_double`` rotation, then a cell flip in the
+       replayed copy of the same row
+     - A detected second flip is checked as in ``fault_double``, with the
+       stage and lane of the flip in ``ERRLOG1`` and any of the check types
+       6 to 9 in ``ERRLOG0``. An undetected one must leave the beat exact, and
+       the first fault then counts in ``CNT_CORR`` and ``INT_STATUS.corr``.
+
+The run prints, per class, the flips injected, corrected, poisoned, without
+effect and with a wrong beat. The LP tests replay ``fmt_random`` eight times so
+that every element format passes through the multiplier, and the DP tests
+replay ``dp_random`` twelve times, which gives about a dozen flips per class.
+
+Because the interface document does not tie a register to the check type that
+catches it, the double tests accept any residue type in the log rather than the
+class's own type. A flip that is caught by a check of the next stage (type 4)
+would fail these tests, which is why the stage partial is left out.
+
+Any check record seen after a cell flip is taken as its detection. In the
+double tests this is not exact, because the dead copy of the first fault's row
+can still raise a record in a later stage, and that record is then blamed on
+the second flip. A record should be matched to the flip's stage and step
+instead.
 
 Not yet tested
 --------------

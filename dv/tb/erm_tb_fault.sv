@@ -34,6 +34,30 @@ module erm_tb_fault
   localparam int LIVE_KINDS = DP ? 6 : 7;
   localparam int CHECKER_QUIET = 64;
   localparam int HOLD_LIMIT = 2000;
+  localparam int BEAT_LIMIT = 400;
+
+  // Cell register targets, generated from the build's flop list. Other builds
+  // of this file get one dummy target, and the cell tests fail there.
+`ifdef ERM_TB_CELL_TARGETS
+  `include "erm_tb_cell_targets.svh"
+`else
+  localparam bit CELL_BUILT = 1'b0;
+  localparam int CELL_CLASSES = 1;
+  localparam int CELL_TARGETS = 1;
+  localparam int CELL_UNCLASSED = 0;
+  localparam int CELL_CLASS[CELL_TARGETS] = '{0};
+  localparam int CELL_LOW[CELL_TARGETS] = '{0};
+  localparam int CELL_WIDTH[CELL_TARGETS] = '{1};
+  localparam int CELL_STEP[CELL_TARGETS] = '{1};
+
+  function automatic string cell_class_name(int index);
+    return "none";
+  endfunction
+
+  function automatic string cell_target_name(int index);
+    return "none";
+  endfunction
+`endif
 
   typedef enum int {
     K_ASKEW,
@@ -46,6 +70,7 @@ module erm_tb_fault
     K_HOLD_A,
     K_HOLD_C,
     K_STORE,
+    K_CELL,
     K_COUNT
   } kind_t;
 
@@ -83,27 +108,36 @@ module erm_tb_fault
   longint                 tick;
   longint                 last_restart;
   longint                 sideband_hit;
-  logic                   log_valid       [LOG_DEPTH];
-  logic   [          3:0] log_slot        [LOG_DEPTH];
-  logic   [          2:0] log_row         [LOG_DEPTH];
-  logic   [          7:0] log_tag         [LOG_DEPTH];
+  logic                   log_valid        [   LOG_DEPTH];
+  logic   [          3:0] log_slot         [   LOG_DEPTH];
+  logic   [          2:0] log_row          [   LOG_DEPTH];
+  logic   [          7:0] log_tag          [   LOG_DEPTH];
 
   // Design signals sampled in the middle of each period
-  logic   [ ERM_SB_W-1:0] sb_skew         [   STAGES] [     SKEW];
-  logic   [ ERM_SB_W-1:0] sb_in           [   STAGES];
-  logic   [ERM_CTL_W-1:0] ctl_step        [   STAGES] [1:STEP_P3];
-  logic                   out_valid       [   STAGES];
+  logic   [ ERM_SB_W-1:0] sb_skew          [      STAGES] [     SKEW];
+  logic   [ ERM_SB_W-1:0] sb_in            [      STAGES];
+  logic   [ERM_CTL_W-1:0] ctl_step         [      STAGES] [1:STEP_P3];
+  logic                   out_valid        [      STAGES];
 
   // Results
   int                     errors;
-  int                     injected        [  K_COUNT];
-  int                     corrected       [  K_COUNT];
-  int                     poisoned        [  K_COUNT];
+  int                     injected         [     K_COUNT];
+  int                     corrected        [     K_COUNT];
+  int                     poisoned         [     K_COUNT];
   int                     latency_worst;
   int                     latency_count;
   int                     uncorr_expected;
   int                     poisoned_rows;
   logic   [         31:0] rng_state;
+
+  // Cell flip results by class
+  int                     cell_class_next;
+  int                     cell_injected    [CELL_CLASSES];
+  int                     cell_corrected   [CELL_CLASSES];
+  int                     cell_poisoned    [CELL_CLASSES];
+  int                     cell_no_effect   [CELL_CLASSES];
+  int                     cell_wrong       [CELL_CLASSES];
+  int                     double_corrected;
 
   function automatic void fail(string text);
     $display("ERROR: cycle %0d: fault: %s", cycle, text);
@@ -122,6 +156,7 @@ module erm_tb_fault
       K_HOLD_A:  return "A hold RAM";
       K_HOLD_C:  return "C hold RAM";
       K_STORE:   return "held B store";
+      K_CELL:    return "cell register";
       default:   return "?";
     endcase
   endfunction
@@ -182,6 +217,21 @@ module erm_tb_fault
           flip.parity ? "parity" : "data",
           flip.bit_index
       );
+      K_CELL:
+      where = $sformatf(
+          "%s %s bit %0d, stage %0d lane %0d step %0d, cycle %0d",
+          cell_class_name(
+              CELL_CLASS[flip.field]
+          ),
+          cell_target_name(
+              flip.field
+          ),
+          flip.bit_index + CELL_LOW[flip.field],
+          flip.stage,
+          flip.lane,
+          flip.pos,
+          flip.when
+      );
       default:
       where = $sformatf("stage %0d step %0d field %0d bit %0d", flip.stage, flip.pos, flip.field,
                         flip.bit_index);
@@ -229,6 +279,15 @@ module erm_tb_fault
       poisoned[i]  = 0;
     end
     foreach (log_valid[i]) log_valid[i] = 1'b0;
+    cell_class_next  = 0;
+    double_corrected = 0;
+    foreach (cell_injected[i]) begin
+      cell_injected[i]  = 0;
+      cell_corrected[i] = 0;
+      cell_poisoned[i]  = 0;
+      cell_no_effect[i] = 0;
+      cell_wrong[i]     = 0;
+    end
   end
 
   function automatic void seed(int unsigned value);
@@ -420,6 +479,21 @@ module erm_tb_fault
           end
         end
       end
+
+      // Cell registers of every lane
+`ifdef ERM_TB_CELL_TARGETS
+      for (lane_g = 0; lane_g < LANES; lane_g++) begin : g_cell_lane
+        always @(access_ev) begin
+          if (req.stage == stage_g && req.kind == K_CELL && req.lane == lane_g) begin
+            case (req.field)
+              `include "erm_tb_cell_access.svh"
+              default: ;
+            endcase
+            served++;
+          end
+        end
+      end
+`endif
     end
   endgenerate
 
@@ -479,6 +553,23 @@ module erm_tb_fault
            ));
   endtask
 
+  // Random register of a cell class
+  function automatic int cell_pick(int class_index);
+    int count;
+    int chosen;
+    count = 0;
+    for (int index = 0; index < CELL_TARGETS; index++)
+    if (CELL_CLASS[index] == class_index) count++;
+    chosen = pick(0, count - 1);
+    for (int index = 0; index < CELL_TARGETS; index++) begin
+      if (CELL_CLASS[index] == class_index) begin
+        if (chosen == 0) return index;
+        chosen--;
+      end
+    end
+    return 0;
+  endfunction
+
   // Random target of a kind, the row is filled in when it is found live
   function automatic flip_t choose(kind_t kind);
     flip_t flip;
@@ -512,6 +603,12 @@ module erm_tb_fault
         endcase
       end
       K_SBVALID: flip.bit_index = ERM_SB_VALID;
+      K_CELL: begin
+        flip.field = cell_pick(cell_class_next);
+        flip.pos = CELL_STEP[flip.field];
+        flip.parity = 1'b0;
+        flip.bit_index = pick(0, CELL_WIDTH[flip.field] - 1);
+      end
       K_SBSLOT:  flip.bit_index = pick(ERM_SB_SLOT_LSB, ERM_SB_SLOT_LSB + ERM_SLOT_W - 1);
       K_FLAGS: begin
         flip.pos = pick(FIRST_PFLAGS, OUT_STEP);
@@ -849,6 +946,13 @@ module erm_tb_fault
     last_index = beat_index(flip.tag, rows_of(beat_index(flip.tag, flip.row)) - 1);
     while (erm_tb_top.u_scoreboard.next <= last_index) @(posedge clk);
     repeat (4) @(posedge clk);
+    // A cell flip may be caught by any of the four residue checks
+    if (check < 0) begin
+      erm_tb_top.u_apb.read(ERM_REG_ERRLOG0, log0);
+      if (int'(log0[11:8]) < ERM_CHK_MULRES || int'(log0[11:8]) > ERM_CHK_RNDRES)
+        fail($sformatf("error log type %0d is no residue check: %s", log0[11:8], describe(flip)));
+      check = int'(log0[11:8]);
+    end
     log0 = 32'h1;
     log0[1] = rows > 1;
     log0[11:8] = 4'(check);
@@ -930,6 +1034,165 @@ module erm_tb_fault
     fail($sformatf("no write seen for a %s flip", kind_name(kind)));
   endtask
 
+  // A cell flip either fires a check or reaches the port in the row's beat,
+  // which is then compared with the fault-free beat
+  task automatic cell_outcome(flip_t flip, output bit detected, output longint fired);
+    int         index;
+    int         class_index;
+    tb_result_t expected;
+
+    detected = 1'b0;
+    fired = -1;
+    class_index = CELL_CLASS[flip.field];
+    index = beat_index(flip.tag, flip.row);
+    if (index < 0) begin
+      fail($sformatf("no expected beat left for %s", describe(flip)));
+      return;
+    end
+    expected = erm_tb_top.u_scoreboard.expected[index];
+    for (int wait_period = 0; wait_period < BEAT_LIMIT; wait_period++) begin
+      @(negedge clk);
+      #1;
+      if (erm_tb_top.u_dpas.stg_rec_det != '0 || erm_tb_top.u_dpas.drn_rec_det) begin
+        detected = 1'b1;
+        fired = tick - 1;
+        return;
+      end
+      if (erm_tb_top.m_r_tvalid && erm_tb_top.m_r_tready &&
+          erm_tb_top.m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W] == flip.tag &&
+          int'(erm_tb_top.m_r_tuser[ERM_RU_ROW_LSB+:ERM_ROW_W]) == flip.row) begin
+        if (erm_tb_top.m_r_tdata === expected.data && erm_tb_top.m_r_tuser === expected.user) begin
+          cell_no_effect[class_index]++;
+        end else begin
+          cell_wrong[class_index]++;
+          fail($sformatf(
+               "undetected cell flip left a wrong beat: %s, expected %h user %h, seen %h user %h",
+               describe(
+                   flip
+               ),
+               expected.data[LANE_W*flip.lane+:LANE_W],
+               expected.user,
+               erm_tb_top.m_r_tdata[LANE_W*flip.lane+:LANE_W],
+               erm_tb_top.m_r_tuser
+               ));
+        end
+        return;
+      end
+    end
+    fail($sformatf("cell flip neither detected nor its beat taken: %s", describe(flip)));
+  endtask
+
+  // One cell flip in a live row, corrected by one replay when detected
+  task automatic cell_transient(int class_index);
+    flip_t                    flip;
+    bit                       detected;
+    longint                   fired;
+    longint                   restart_at;
+    longint                   taken;
+    logic   [ERM_RUSER_W-1:0] user;
+    int                       latency;
+
+    if (!CELL_BUILT) begin
+      fail("no cell targets in this build");
+      return;
+    end
+    cell_class_next = class_index;
+    inject(K_CELL, -1, 0, 0, flip);
+    if (flip.slot < 0) return;
+    cell_injected[class_index]++;
+    cell_outcome(flip, detected, fired);
+    if (!detected) return;
+
+    wait_restart(flip, restart_at);
+    wait_beat(flip.tag, flip.row, taken, user);
+    if (taken < 0) return;
+    latency = int'(taken - fired);
+    $display("fault %0d: %s, fired in cycle %0d, replay latency %0d cycles", latency_count + 1,
+             describe(flip), fired, latency);
+    latency_count++;
+    if (latency > latency_worst) latency_worst = latency;
+    if (latency > REPLAY_LIMIT)
+      fail($sformatf("replay latency %0d above %0d: %s", latency, REPLAY_LIMIT, describe(flip)));
+    if (user[ERM_RU_POISON_BIT]) begin
+      fail($sformatf("replayed row left poisoned: %s", describe(flip)));
+    end else begin
+      corrected[K_CELL]++;
+      cell_corrected[class_index]++;
+    end
+  endtask
+
+  // A detected flip, then a cell flip in the replayed copy of the same row
+  task automatic cell_double(int first_index, int class_index);
+    flip_t  first;
+    flip_t  second;
+    bit     detected;
+    longint fired;
+    longint restart_at;
+    int     rows;
+
+    if (!CELL_BUILT) begin
+      fail("no cell targets in this build");
+      return;
+    end
+    inject(kind_t'(first_index), -1, 0, 0, first);
+    if (first.slot < 0) return;
+    wait_detection(first, fired);
+    if (fired < 0) return;
+    wait_restart(first, restart_at);
+    if (restart_at < 0) return;
+
+    cell_class_next = class_index;
+    inject(K_CELL, first.slot, first.row, restart_at, second);
+    if (second.slot < 0) return;
+    cell_injected[class_index]++;
+    $display("double fault: first %s", describe(first));
+    cell_outcome(second, detected, fired);
+
+    // An undetected second flip leaves the first one corrected
+    if (!detected) begin
+      $display("  second %s, no detection", describe(second));
+      double_corrected++;
+      settle_corrected(second);
+      return;
+    end
+
+    rows = expect_poison(second);
+    uncorr_expected += rows;
+    poisoned_rows += rows;
+    poisoned[K_CELL] += rows;
+    cell_poisoned[class_index] += rows;
+    $display("  second %s, fired in cycle %0d, %0d rows poisoned", describe(second), fired, rows);
+    check_uncorr(second, rows, second.stage, second.lane, -1, uncorr_expected);
+  endtask
+
+  // Corrected count and status once the instruction has left, then clear the
+  // status for the next event
+  task automatic settle_corrected(flip_t flip);
+    int last_index;
+    last_index = beat_index(flip.tag, rows_of(beat_index(flip.tag, flip.row)) - 1);
+    while (erm_tb_top.u_scoreboard.next <= last_index) @(posedge clk);
+    repeat (4) @(posedge clk);
+    erm_tb_top.expect_reg(ERM_REG_CNT_CORR, unsigned'(double_corrected), "corrected count");
+    erm_tb_top.expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_CORR, "corrected interrupt");
+    erm_tb_top.u_apb.write(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_CORR);
+  endtask
+
+  task automatic cell_report();
+    $display("cell targets %0d, cell registers in no class %0d", CELL_TARGETS, CELL_UNCLASSED);
+    for (int class_index = 0; class_index < CELL_CLASSES; class_index++)
+      $display(
+          "cell class %-10s injected %0d, corrected %0d, rows poisoned %0d, no effect %0d, wrong beats %0d",
+          cell_class_name(
+              class_index
+          ),
+          cell_injected[class_index],
+          cell_corrected[class_index],
+          cell_poisoned[class_index],
+          cell_no_effect[class_index],
+          cell_wrong[class_index]
+      );
+  endtask
+
   // Target kinds of live rows in rotation order
   function automatic int live_kind(int index);
     if (DP && index >= int'(K_PART)) return index + 1;
@@ -947,7 +1210,7 @@ module erm_tb_fault
   endtask
 
   task automatic report();
-    for (int kind = 0; kind < K_COUNT; kind++)
+    for (int kind = 0; kind < K_CELL; kind++)
       $display(
           "fault target %-15s injected %0d, corrected %0d, rows poisoned %0d",
           kind_name(

@@ -794,10 +794,12 @@ module erm_tb_top
     logic [          31:0] value;
     bit                    double_mode;
     bit                    hold_mode;
+    bit                    cell_mode;
 
-    double_mode = fault_test == "double";
+    cell_mode   = fault_test == "cell" || fault_test == "cell_double";
+    double_mode = fault_test == "double" || fault_test == "cell_double";
     hold_mode   = fault_test == "hold";
-    if (!double_mode && !hold_mode && fault_test != "transient") begin
+    if (!double_mode && !hold_mode && !cell_mode && fault_test != "transient") begin
       fail({"unknown fault test ", fault_test});
       return;
     end
@@ -820,6 +822,9 @@ module erm_tb_top
       repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
       if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
       if (hold_mode) u_fault.hold_fault(u_fault.hold_kind(kind % 3));
+      else if (cell_mode && double_mode)
+        u_fault.cell_double(u_fault.live_kind(kind), faults % u_fault.CELL_CLASSES);
+      else if (cell_mode) u_fault.cell_transient(faults % u_fault.CELL_CLASSES);
       else if (double_mode)
         u_fault.double_fault(u_fault.live_kind(kind), u_fault.live_kind(
                              (kind + faults / u_fault.LIVE_KINDS + 1) % u_fault.LIVE_KINDS));
@@ -831,6 +836,7 @@ module erm_tb_top
     wait_traffic();
 
     u_fault.report();
+    if (cell_mode) u_fault.cell_report();
     if (!double_mode && !hold_mode) begin
       $display("replay latency: worst %0d cycles over %0d faults (limit %0d)",
                u_fault.latency_worst, u_fault.latency_count, u_fault.REPLAY_LIMIT);
@@ -853,7 +859,7 @@ module erm_tb_top
       fail($sformatf("error log valid or overflow set at the end: %h", value));
     if (double_mode || hold_mode) begin
       expect_reg(ERM_REG_INT_STATUS, 32'h0, "interrupt status");
-      expect_reg(ERM_REG_CNT_CORR, 32'h0, "corrected count");
+      expect_reg(ERM_REG_CNT_CORR, unsigned'(u_fault.double_corrected), "corrected count");
       expect_reg(ERM_REG_CNT_UNCORR, unsigned'(u_fault.uncorr_expected), "uncorrected count");
     end else begin
       expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_CORR, "interrupt status");

@@ -85,6 +85,39 @@ TOP_ARGS_dp_fault_transient := +mode=fault +fault=transient +seed=29 +stall=10 +
 TOP_ARGS_dp_fault_double := +mode=fault +fault=double +seed=30 +stall=10 +rstall=0 +passes=6
 TOP_ARGS_dp_fault_hold := +mode=fault +fault=hold +seed=31 +stall=10 +rstall=0 +passes=6
 
+# Cell register flips, targets picked by name from each build's flop list
+TOP_TESTS_LP += fault_cell fault_cell_double
+TOP_TESTS_DP += dp_fault_cell dp_fault_cell_double
+TOP_TESTS += fault_cell fault_cell_double dp_fault_cell dp_fault_cell_double
+TOP_VEC_fault_cell := fmt_random
+TOP_VEC_fault_cell_double := fmt_random
+TOP_VEC_dp_fault_cell := dp_random
+TOP_VEC_dp_fault_cell_double := dp_random
+TOP_ARGS_fault_cell := +mode=fault +fault=cell +seed=12 +stall=10 +rstall=0 +passes=8
+TOP_ARGS_fault_cell_double := +mode=fault +fault=cell_double +seed=13 +stall=10 +rstall=0 \
+	+passes=8
+TOP_ARGS_dp_fault_cell := +mode=fault +fault=cell +seed=32 +stall=10 +rstall=0 +passes=12
+TOP_ARGS_dp_fault_cell_double := +mode=fault +fault=cell_double +seed=33 +stall=10 +rstall=0 \
+	+passes=12
+
+TOP_CELL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/fault/erm_cell_targets.py
+TOP_CELL := $(TOP_DIR)/cell/erm_tb_cell_targets.svh
+TOP_CELL_DP := $(TOP_DIR_DP)/cell/erm_tb_cell_targets.svh
+TOP_CELL_FLAGS := +define+ERM_TB_CELL_TARGETS -I$(TOP_DIR)/cell
+TOP_CELL_FLAGS_DP := +define+ERM_TB_CELL_TARGETS -I$(TOP_DIR_DP)/cell
+
+$(TOP_CELL): $(TOP_CELL_SOURCES) rtl/erm_dpas_lp.f
+	@mkdir -p $(@D)
+	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_lp.f --top erm_dpas --param VARIANT=0 \
+		--param LANES=16 --out $(@D)/cell.flops
+	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --out $(@D)
+
+$(TOP_CELL_DP): $(TOP_CELL_SOURCES) rtl/erm_dpas_dp.f
+	@mkdir -p $(@D)
+	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_dp.f --top erm_dpas --param VARIANT=1 \
+		--param LANES=4 --out $(@D)/cell.flops
+	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --out $(@D)
+
 # Binary and run folder of each test
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_BIN_$(test) := $(TOP_BIN)))
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_RUN_$(test) := $(TOP_DIR)/$(test)))
@@ -97,16 +130,18 @@ top-build: top-build-lp top-build-dp
 top-build-lp: $(TOP_BIN)
 top-build-dp: $(TOP_BIN_DP)
 
-$(TOP_BIN): $(TOP_SOURCES)
+$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL)
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VFLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top \
+	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) \
+		--top-module erm_tb_top \
 		-Mdir $(TOP_DIR)/obj -o erm_tb_top > $(TOP_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
 # The testbench top takes the build parameters and passes them down
-$(TOP_BIN_DP): $(TOP_SOURCES)
+$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP)
 	@mkdir -p $(TOP_DIR_DP)
-	$(VERILATOR) $(VFLAGS) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) --top-module erm_tb_top \
+	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
+		--top-module erm_tb_top \
 		$(DP_PARAMS) -Mdir $(TOP_DIR_DP)/obj -o erm_tb_top > $(TOP_DIR_DP)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
 
