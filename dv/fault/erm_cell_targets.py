@@ -33,7 +33,6 @@ STEP_DEFAULT = [
     (r"^u_round\.\w+_(out|q)$", "OUT_STEP"),
 ]
 
-CELL = re.compile(r"^g_stage\[0\]\.u_stage\.(g_lp|g_dp)\.g_lane\[0\]\.u_cell\.(.+)$")
 SLICE = re.compile(r"^(.*)\[(\d+):(\d+)\]$")
 SUFFIX = re.compile(r"_(m\d|p\d)(\[\d+\])*$")
 
@@ -44,7 +43,6 @@ def fail(text):
 
 
 def read_cell_flops(path):
-    scope = None
     flops = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -54,16 +52,12 @@ def read_cell_flops(path):
             if len(fields) != 3:
                 fail(f"{path}:{number}: line not understood: {line.rstrip()}")
             name, width, kind = fields
-            match = CELL.match(name)
-            if not match or kind != "flop":
-                continue
-            if scope is not None and scope != match.group(1):
-                fail(f"{path}:{number}: lanes under both {scope} and {match.group(1)}")
-            scope = match.group(1)
-            flops.append((match.group(2), int(width)))
-    if scope is None:
-        fail(f"{path}: no register of the cell in stage 0 lane 0")
-    return scope, flops
+            if kind != "flop":
+                fail(f"{path}:{number}: the cell has a memory: {line.rstrip()}")
+            flops.append((name, int(width)))
+    if not flops:
+        fail(f"{path}: no register of the cell")
+    return flops
 
 
 def step_of(name):
@@ -80,11 +74,14 @@ def step_of(name):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--flops", required=True, help="flop list from erm_flops.py")
+    parser.add_argument("--flops", required=True, help="flop list of the cell from erm_flops.py")
+    parser.add_argument("--scope", required=True, choices=("g_lp", "g_dp"),
+                        help="generate scope of the lanes in erm_stage")
     parser.add_argument("--out", required=True, help="folder of the two include files")
     args = parser.parse_args()
 
-    scope, flops = read_cell_flops(args.flops)
+    scope = args.scope
+    flops = read_cell_flops(args.flops)
     targets = []
     for class_index, (class_name, pattern) in enumerate(CLASSES):
         matched = [(name, width) for name, width in flops if re.match(pattern, name)]

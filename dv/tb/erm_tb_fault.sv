@@ -462,10 +462,10 @@ module erm_tb_fault
               if (req.parity) begin
                 if (req_op == OP_FLIP)
                   erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell.u_round
-                      .rnd_rpar_out[req.bit_index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp
-                      .g_lane[lane_g].u_cell.u_round.rnd_rpar_out[req.bit_index];
+                      .rnd_rpar_q[req.bit_index] = ~erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp
+                      .g_lane[lane_g].u_cell.u_round.rnd_rpar_q[req.bit_index];
                 served_value = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell
-                    .u_round.rnd_rpar_out[req.bit_index];
+                    .u_round.rnd_rpar_q[req.bit_index];
               end else begin
                 if (req_op == OP_FLIP)
                   erm_tb_top.u_dpas.g_stage[stage_g].u_stage.g_lp.g_lane[lane_g].u_cell.u_round

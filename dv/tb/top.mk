@@ -108,15 +108,13 @@ TOP_CELL_FLAGS_DP := +define+ERM_TB_CELL_TARGETS -I$(TOP_DIR_DP)/cell
 
 $(TOP_CELL): $(TOP_CELL_SOURCES) rtl/erm_dpas_lp.f
 	@mkdir -p $(@D)
-	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_lp.f --top erm_dpas --param VARIANT=0 \
-		--param LANES=16 --out $(@D)/cell.flops
-	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --out $(@D)
+	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_lp.f --top erm_cell_lp --out $(@D)/cell.flops
+	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --scope g_lp --out $(@D)
 
 $(TOP_CELL_DP): $(TOP_CELL_SOURCES) rtl/erm_dpas_dp.f
 	@mkdir -p $(@D)
-	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_dp.f --top erm_dpas --param VARIANT=1 \
-		--param LANES=4 --out $(@D)/cell.flops
-	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --out $(@D)
+	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_dp.f --top erm_cell_dp --out $(@D)/cell.flops
+	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --scope g_dp --out $(@D)
 
 # Binary and run folder of each test
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_BIN_$(test) := $(TOP_BIN)))
