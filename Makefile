@@ -41,6 +41,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/tb/top.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include dv/fault/faults.mk
 
 # Lint of both shipped builds
 lint: lint-verilator lint-slang

@@ -610,6 +610,135 @@ double tests this is not exact, because the dead copy of the first fault's row
 can still raise a record in a later stage, and that record is then blamed on
 the second flip. A record should be matched to the flip's stage and step
 instead.
+Fault campaign
+--------------
+
+The campaign measures how many single-bit flips in the datapath registers are
+caught before writeback. It runs in a separate build of the top-level
+testbench, compiled with Verilator's ``--vpi --public-flat-rw`` and the flip
+library of ``dv/fault`` (``FAULT_VFLAGS`` in ``dv/fault/faults.mk``). The
+campaign code is ``dv/fault/erm_campaign.svh``, which ``erm_tb_top`` includes
+when ``ERM_FAULT_CAMPAIGN`` is defined, and it is started with
+``+mode=campaign``.
+
+Targets. ``dv/fault/erm_flops.py`` elaborates the build with Yosys
+(``read_slang``, ``proc``, ``flatten``) and lists every flop, one register per
+line, and every memory word, with paths as Verilator's VPI names them (for
+example ``g_stage[3].u_stage.g_lp.g_lane[5].u_cell.u_round.rnd_r_out``).
+``dv/fault/erm_targets.py`` sorts that list with the class file
+``dv/fault/erm_classes.txt`` into the datapath and control populations and
+into register classes. Every register must match exactly one pattern and every
+pattern of the build must match a register, or the tool fails. A class is
+``checked`` when a check of the interface document's tables covers it, and
+``gap`` otherwise, with the reason. Changing that one word moves the class, so
+the cell classes can follow the residue checks as they land. Three registers
+that Yosys keeps as flops are variables local to a clocked block
+(``u_chk.sh_t``, ``u_seq.slot_inc.*``, ``u_stage_buf.p_c_delay.delay_idx``).
+They are listed in the class ``block_local`` and never flipped.
+
+Trials. One simulator process runs every trial. A trial resets the block, plays
+the first six instructions of the build's random vectors (``fmt_random`` for
+LP, ``dp_random`` for DP) with 10% operand stalls and the result port always
+ready, and flips one bit at a cycle drawn uniformly over the workload. The
+control population is drawn in 20% of the trials. Odd trials then draw the bit
+uniformly over the bits of the population, and only these trials count in the
+population figures. Even trials draw a register class of the population first
+and then a bit of that class, so that a class of eight bits is hit as often as
+the hold RAMs. Trial 0 runs without a flip and must be exact. Every beat is
+compared with the model's fault-free beat, and ``CNT_CORR`` and ``CNT_UNCORR``
+are read afterwards. A flip in a counter alone is therefore no effect, not a
+correction.
+
+.. list-table:: Outcome of a trial
+   :header-rows: 1
+
+   * - Outcome
+     - Rule
+   * - No effect
+     - Every beat exact and no restart
+   * - Corrected
+     - Every beat exact after a restart (``chk_restart_valid``), with
+       ``CNT_CORR`` shown in the trial line
+   * - Poisoned
+     - At least one beat has TUSER poison set, and every other beat is exact
+   * - Silent
+     - A beat with wrong data, TUSER or TLAST and poison clear, a missing or
+       extra beat, a port protocol error, or no beat for 1,000 cycles
+
+A flip is result-altering unless it had no effect, and it is detected when it
+was corrected or poisoned. The figure of a population is detected over
+result-altering flips, with its one-sided 95% Clopper-Pearson lower bound. The
+requirement is met when the lower bound of the datapath population is at
+least 99%. The replay latency of a corrected trial is measured as in the fault
+tests, from the cycle the first check record fired to the cycle the restarted
+row's beat is taken. An issue history parity error makes no record, so there
+the cycle before the restart is taken as the detection.
+
+``dv/fault/erm_report.py`` reads the log and prints the counts of each
+population and class, the figures, the miss list (register, bit, cycle after
+the workload start, row, and what went wrong), and the worst replay latency.
+It fails when the log is incomplete, a trial line cannot be parsed, the
+fault-free trial is not exact, or a flip is refused.
+
+.. list-table:: Campaign targets
+   :header-rows: 1
+
+   * - Target
+     - Trials
+     - Fails when
+   * - ``top-run-faults_short_lp``, ``top-run-faults_short_dp`` (in ``make test``)
+     - 300, seed 101
+     - A silent flip lands in a checked class, a corrected trial replays
+       later than 48 cycles or without a measured latency, or no trial was
+       corrected
+   * - ``make faults`` (``fault-full-lp``, ``fault-full-dp``)
+     - 3,000 per build, seed 202
+     - As above, or the datapath lower bound is below 99%
+   * - ``make fault-selftest``
+     - Every bit of a small design of its own
+     - A listed bit does not flip, a flip is not seen by the logic it drives,
+       or a wrong path or bit is accepted
+
+Campaign results
+~~~~~~~~~~~~~~~~
+
+``make fault-full-lp`` (3,000 trials, seed 202) measured the figures below.
+The requirement is not met yet.
+
+.. list-table:: LP, trials drawn uniformly over bits
+   :header-rows: 1
+
+   * - Population
+     - Hits
+     - No effect
+     - Corrected
+     - Poisoned
+     - Silent
+     - Detected
+   * - Datapath
+     - 1,171
+     - 1,091
+     - 17
+     - 30
+     - 33
+     - 58.8% (lower bound 48.9%)
+   * - Control
+     - 329
+     - 273
+     - 9
+     - 23
+     - 24
+     - 57.1% (lower bound 45.3%)
+
+Over all 3,000 trials, most datapath misses are in the cell classes that the
+residue checks (types 6 to 9) will cover: 15 in the multiplier, 19 in the
+alignment, 3 at the adder and 5 in the rounding step. Five are in the product
+exponent and special-value registers of steps M1 and P0, which no check type
+names, and four are in the output register. A flip in the drain slot table (9)
+or the sequencer slot records (13), both under control state parity, ended
+silent or hung instead of poisoning. The worst replay latency over 132
+corrected trials was 52 cycles, after an issue history parity error, so the
+48-cycle limit is not met either. The DP build has not run from this tree.
 
 Not yet tested
 --------------
@@ -617,7 +746,9 @@ Not yet tested
 * Flips in the issue history, the result FIFO, the protected control state and
   the stage control pipeline at the top level (the sequencer and drain unit
   tests cover them), and faults during a result-port stall.
-* The fault campaign over every datapath register with its printed miss list.
+* The fault campaign of the DP build, which needs the testbench parameterized
+  by variant (``top-run-faults_short_dp`` and ``fault-full-dp`` fail to build
+  until then).
 * The same-cycle outcomes of the interface document (an APB write meeting a
   hardware update) are not aimed at the top level. They happen only by chance.
 * ``CTRL.enable`` cleared with instructions in flight, and the saturation of

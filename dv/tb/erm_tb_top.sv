@@ -870,6 +870,9 @@ module erm_tb_top
   endtask
 
   `include "erm_tb_review.svh"
+`ifdef ERM_FAULT_CAMPAIGN
+`include "erm_campaign.svh"
+`endif
 
   initial begin
     int status;
@@ -954,6 +957,9 @@ module erm_tb_top
         "apb": run_apb();
         "fault": run_fault();
         "review": run_review();
+`ifdef ERM_FAULT_CAMPAIGN
+        "campaign": run_campaign();
+`endif
         default: fail({"unknown mode ", mode});
       endcase
     end

@@ -1,0 +1,460 @@
+// Fault campaign, included in the body of erm_tb_top
+
+  import "DPI-C" function int erm_flip(
+    input string path,
+    input int bit_index
+  );
+  import "DPI-C" function int erm_flip_width(input string path);
+
+  localparam string CAMP_SCOPE = "erm_tb_top.u_dpas.";
+  localparam int CAMP_IDLE_LIMIT = 400;
+  localparam int CAMP_TAIL = 48;
+  localparam int CAMP_POISON_BIT = ERM_RU_POISON_BIT;
+
+  typedef struct {
+    string path;
+    int    width;
+    string population;
+    string class_name;
+  } camp_target_t;
+
+  camp_target_t        camp_targets       [$];
+  int                  camp_pool          [2]      [$];
+  longint              camp_pool_end      [2]      [$];
+  longint              camp_pool_bits     [2];
+  logic         [31:0] camp_rng;
+  int                  camp_target_class  [$];
+  int                  camp_class_id      [string];
+  int                  camp_pool_classes  [2]      [$];
+
+  // Expected beats of the workload and what the port delivered
+  tb_result_t          camp_expected      [$];
+  int                  camp_expected_instr[$];
+  bit                  camp_active;
+  int                  camp_next;
+  int                  camp_wrong;
+  int                  camp_poisoned;
+  int                  camp_extra;
+  int                  camp_idle;
+  string               camp_first_wrong;
+  int                  camp_first_row;
+
+  // Detection and replay probe
+  longint              camp_tick;
+  bit                  camp_armed;
+  longint              camp_detect_tick;
+  longint              camp_restart_tick;
+  longint              camp_replay_tick;
+  int                  camp_restart_row;
+  logic         [ 7:0] camp_restart_tag;
+
+  function automatic int unsigned camp_random();
+    camp_rng ^= camp_rng << 13;
+    camp_rng ^= camp_rng >> 17;
+    camp_rng ^= camp_rng << 5;
+    return camp_rng;
+  endfunction
+
+  initial begin
+    camp_tick   = 0;
+    camp_active = 1'b0;
+    camp_armed  = 1'b0;
+  end
+
+  always begin
+    @(posedge clk);
+    camp_tick++;
+  end
+
+  // Result port against the fault-free beats
+  always begin
+    @(posedge clk);
+    if (camp_active && rst_n && m_r_tvalid && m_r_tready) begin
+      camp_idle = 0;
+      if (camp_next >= camp_expected.size()) begin
+        if (camp_extra == 0 && camp_first_wrong == "")
+          camp_first_wrong = $sformatf("extra beat, tuser %h", m_r_tuser);
+        camp_extra++;
+      end else begin
+        tb_result_t beat;
+        beat = camp_expected[camp_next];
+        if (m_r_tdata !== beat.data || m_r_tuser !== beat.user || m_r_tlast !== beat.last) begin
+          if (m_r_tuser[CAMP_POISON_BIT] === 1'b1) begin
+            camp_poisoned++;
+          end else begin
+            if (camp_wrong == 0) begin
+              camp_first_row   = int'(beat.user[ERM_RU_ROW_LSB+:ERM_ROW_W]);
+              camp_first_wrong = camp_describe(beat, camp_expected_instr[camp_next]);
+            end
+            camp_wrong++;
+          end
+        end
+        camp_next++;
+      end
+    end else if (camp_active) begin
+      camp_idle++;
+    end
+  end
+
+  // Same cycle numbering as the fault tests: the check fired one cycle
+  // before its record is seen, the replay ends when the restarted row is taken
+  always begin
+    @(negedge clk);
+    #1;
+    if (camp_armed) begin
+      if (camp_detect_tick < 0 && (u_dpas.stg_rec_det != '0 || u_dpas.drn_rec_det))
+        camp_detect_tick = camp_tick - 1;
+      if (camp_restart_tick < 0 && u_dpas.chk_restart_valid) begin
+        camp_restart_tick = camp_tick;
+        camp_restart_row  = int'(u_dpas.chk_restart_row);
+        camp_restart_tag  = u_dpas.seq_slot_tags[8*u_dpas.chk_restart_slot+:8];
+      end
+      if (camp_restart_tick >= 0 && camp_replay_tick < 0 && m_r_tvalid && m_r_tready &&
+          m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W] == camp_restart_tag &&
+          int'(m_r_tuser[ERM_RU_ROW_LSB+:ERM_ROW_W]) == camp_restart_row)
+        camp_replay_tick = camp_tick;
+    end
+  end
+
+  function automatic string camp_describe(tb_result_t beat, int instr_index);
+    string text;
+    text = $sformatf(
+        "instruction %0d tag %02h row %0d:",
+        instr_index,
+        beat.user[ERM_RU_TAG_LSB+:ERM_TAG_W],
+        beat.user[ERM_RU_ROW_LSB+:ERM_ROW_W]
+    );
+    if (m_r_tuser !== beat.user || m_r_tlast !== beat.last)
+      text = {
+        text,
+        $sformatf(
+            " tuser/tlast expected %h/%0d seen %h/%0d", beat.user, beat.last, m_r_tuser, m_r_tlast
+        )
+      };
+    for (int word = 0; word < 16; word++) begin
+      if (m_r_tdata[32*word+:32] !== beat.data[32*word+:32]) begin
+        text = {
+          text,
+          $sformatf(
+              " dword %0d expected %h seen %h", word, beat.data[32*word+:32], m_r_tdata[32*word+:32]
+          )
+        };
+        break;
+      end
+    end
+    return text;
+  endfunction
+
+  // Target list written by erm_targets.py
+  function automatic int camp_load(string path);
+    int    fd;
+    int    problems;
+    string line;
+    string kind;
+    string state;
+    int    pool;
+    camp_target_t target;
+
+    problems = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open the target list ", path});
+      return 1;
+    end
+    camp_pool_bits = '{0, 0};
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(
+              line,
+              "%s %d %s %s %s %s",
+              target.path,
+              target.width,
+              kind,
+              target.population,
+              target.class_name,
+              state
+          ) != 6) begin
+        fail({"unparsed target line: ", line});
+        problems++;
+        continue;
+      end
+      if (target.population == "none") continue;
+      if (target.population != "datapath" && target.population != "control") begin
+        fail({"unknown population in ", line});
+        problems++;
+        continue;
+      end
+      if (erm_flip_width({CAMP_SCOPE, target.path}) != target.width) begin
+        fail($sformatf(
+             "target %s: simulator width %0d, listed %0d",
+             target.path,
+             erm_flip_width(
+                 {CAMP_SCOPE, target.path}
+             ),
+             target.width
+             ));
+        problems++;
+        continue;
+      end
+      camp_targets.push_back(target);
+      pool = (target.population == "datapath") ? 0 : 1;
+      if (!camp_class_id.exists(target.class_name)) begin
+        camp_class_id[target.class_name] = camp_class_id.num();
+        camp_pool_classes[pool].push_back(camp_class_id[target.class_name]);
+      end
+      camp_target_class.push_back(camp_class_id[target.class_name]);
+      camp_pool_bits[pool] += target.width;
+      camp_pool[pool].push_back(camp_targets.size() - 1);
+      camp_pool_end[pool].push_back(camp_pool_bits[pool]);
+    end
+    $fclose(fd);
+    if (camp_pool_bits[0] == 0 || camp_pool_bits[1] == 0) begin
+      fail("target list lacks the datapath or the control population");
+      problems++;
+    end
+    $display("CAMPAIGN targets %0d, datapath %0d bits, control %0d bits", camp_targets.size(),
+             camp_pool_bits[0], camp_pool_bits[1]);
+    return problems;
+  endfunction
+
+  // Uniform over the bits of one population
+  function automatic void camp_choose(int pool, output int target_index, output int bit_index);
+    longint pick;
+    int     low;
+    int     high;
+    pick = (longint'(camp_random()) * 64'd4294967296 + longint'(camp_random())) %
+        camp_pool_bits[pool];
+    low = 0;
+    high = camp_pool[pool].size() - 1;
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (camp_pool_end[pool][middle] > pick) high = middle;
+      else low = middle + 1;
+    end
+    target_index = camp_pool[pool][low];
+    bit_index = int'(pick - (camp_pool_end[pool][low] - camp_targets[target_index].width));
+  endfunction
+
+  // A class of the population first, then a bit of that class. Drawing over
+  // the population until the class comes up keeps every bit of the class
+  // equally likely.
+  function automatic int camp_choose_class(int pool, output int target_index, output int bit_index);
+    int class_index;
+    class_index = camp_pool_classes[pool][camp_random()%camp_pool_classes[pool].size()];
+    for (int draw = 0; draw < 50_000_000; draw++) begin
+      camp_choose(pool, target_index, bit_index);
+      if (camp_target_class[target_index] == class_index) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic camp_reset();
+    hold_all(1'b1);
+    u_feed_cmd.flush();
+    u_feed_a.flush();
+    u_feed_b.flush();
+    u_feed_c.flush();
+    camp_active = 1'b0;
+    camp_armed  = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // One workload run with at most one flip. The flip lands flip_at cycles
+  // after the stimulus starts, target_index < 0 runs fault-free.
+  task automatic camp_trial(int trial, string sampling, int instrs, int target_index, int bit_index,
+                            int flip_at, output longint span);
+    longint        start;
+    longint        flip_tick;
+    int            status;
+    int            sink_errors;
+    int            apb_errors;
+    int            latency;
+    bit            hang;
+    logic   [31:0] corrected;
+    logic   [31:0] uncorrected;
+    string         outcome;
+    string         detail;
+    string         path;
+
+    camp_reset();
+    camp_expected.delete();
+    camp_expected_instr.delete();
+    for (int i = 0; i < instrs; i++) begin
+      for (int k = 0; k < vectors.instr[i].r_count; k++) begin
+        camp_expected.push_back(vectors.r_beats[vectors.instr[i].r_first+k]);
+        camp_expected_instr.push_back(i);
+      end
+    end
+    camp_next = 0;
+    camp_wrong = 0;
+    camp_poisoned = 0;
+    camp_extra = 0;
+    camp_idle = 0;
+    camp_first_wrong = "";
+    camp_first_row = -1;
+    camp_detect_tick = -1;
+    camp_restart_tick = -1;
+    camp_replay_tick = -1;
+    sink_errors = u_sink.errors;
+    apb_errors = u_apb.errors;
+
+    queue_instrs(0, instrs);
+    hold_all(1'b0);
+    camp_active = 1'b1;
+    start = camp_tick;
+
+    // Flip in the middle of a cycle, so the next edge loads from it
+    status = 0;
+    flip_tick = -1;
+    path = "-";
+    if (target_index >= 0) begin
+      path = camp_targets[target_index].path;
+      repeat (flip_at) @(posedge clk);
+      @(negedge clk);
+      #1;
+      camp_armed = 1'b1;
+      status = erm_flip({CAMP_SCOPE, path}, bit_index);
+      flip_tick = camp_tick;
+    end
+
+    hang = 1'b0;
+    while (!(camp_next >= camp_expected.size() && feeders_done())) begin
+      @(posedge clk);
+      if (camp_idle > CAMP_IDLE_LIMIT) begin
+        hang = 1'b1;
+        break;
+      end
+    end
+    span = camp_tick - start;
+    repeat (CAMP_TAIL) @(posedge clk);
+    camp_active = 1'b0;
+    camp_armed  = 1'b0;
+    u_apb.read(ERM_REG_CNT_CORR, corrected);
+    u_apb.read(ERM_REG_CNT_UNCORR, uncorrected);
+    sink_errors = u_sink.errors - sink_errors;
+    u_apb.errors = apb_errors;
+
+    // Outcome
+    latency = -1;
+    detail = camp_first_wrong;
+    if (status != 0) begin
+      outcome = "error";
+      detail  = $sformatf("flip refused with status %0d", status);
+      fail($sformatf("trial %0d: flip of %s bit %0d refused", trial, path, bit_index));
+    end else if (hang || camp_next < camp_expected.size() || camp_extra != 0 ||
+                 camp_wrong != 0 || sink_errors != 0) begin
+      outcome = "silent";
+      if (hang)
+        detail = $sformatf(
+            "hang, %0d of %0d beats taken. %s", camp_next, camp_expected.size(), detail
+        );
+      else if (camp_next < camp_expected.size())
+        detail = $sformatf("%0d beats missing. %s", camp_expected.size() - camp_next, detail);
+      else if (camp_extra != 0) detail = $sformatf("%0d extra beats. %s", camp_extra, detail);
+      else if (sink_errors != 0) detail = $sformatf("%0d port protocol errors", sink_errors);
+      else detail = $sformatf("%0d wrong beats, first %s", camp_wrong, detail);
+    end else if (camp_poisoned != 0) begin
+      outcome = "poisoned";
+      detail  = $sformatf("%0d beats poisoned, CNT_UNCORR %0d", camp_poisoned, uncorrected);
+    end else if (camp_restart_tick >= 0) begin
+      outcome = "corrected";
+      // An issue history parity error makes no record, the checker itself
+      // detects it in the cycle before its restart is registered
+      if (camp_detect_tick < 0 || camp_detect_tick > camp_restart_tick)
+        camp_detect_tick = camp_restart_tick - 1;
+      if (camp_restart_tick >= 0 && camp_replay_tick >= 0)
+        latency = int'(camp_replay_tick - camp_detect_tick);
+      detail = $sformatf("CNT_CORR %0d, restart at row %0d tag %02h", corrected, camp_restart_row,
+                         camp_restart_tag);
+    end else begin
+      outcome = "none";
+      if (corrected != 0 || uncorrected != 0)
+        detail = $sformatf("no restart, CNT_CORR %0d, CNT_UNCORR %0d", corrected, uncorrected);
+      else if (camp_detect_tick >= 0) detail = "record raised, nothing replayed";
+      else detail = "";
+    end
+
+    if (target_index >= 0)
+      $display(
+          "TRIAL %0d %s %s %0d %0d %s %0d %0d %s",
+          trial,
+          sampling,
+          path,
+          bit_index,
+          int'(flip_tick - start),
+          outcome,
+          latency,
+          (outcome == "corrected") ? camp_restart_row : camp_first_row,
+          detail
+      );
+    else if (outcome != "none" || corrected != 0 || uncorrected != 0)
+      fail($sformatf("fault-free workload: %s %s", outcome, detail));
+  endtask
+
+  task automatic run_campaign();
+    string  target_path;
+    int     trials;
+    int     instrs;
+    int     control_percent;
+    longint span;
+    longint golden_span;
+    int     target_index;
+    int     bit_index;
+    int     pool;
+    string  sampling;
+
+    target_path = "";
+    trials = 100;
+    instrs = 6;
+    control_percent = 20;
+    void'($value$plusargs("targets=%s", target_path));
+    void'($value$plusargs("trials=%d", trials));
+    void'($value$plusargs("workload=%d", instrs));
+    void'($value$plusargs("controlpct=%d", control_percent));
+    camp_rng = seed ^ 32'hC0FF_EE01;
+    if (camp_rng == 0) camp_rng = 32'h1;
+    if (instrs > vectors.instr.size()) instrs = vectors.instr.size();
+    if (vectors.proto_expect() != 0) fail("stimulus of the campaign has protocol errors");
+    if (rstall != 0) fail("the result port must always be ready in the campaign");
+    if (camp_load(target_path) != 0) return;
+
+    // Checkers assert the fault-free behaviour of every register
+    $assertoff;
+    u_scoreboard.extra = 1_000_000;
+
+    camp_trial(0, "-", instrs, -1, 0, 0, golden_span);
+    $display("CAMPAIGN workload %0d instructions, %0d beats, %0d cycles", instrs,
+             camp_expected.size(), golden_span);
+    if (errors != 0) return;
+
+    for (int trial = 1; trial <= trials; trial++) begin
+      // Odd trials draw over the bits of a population, even ones a class first
+      pool = (int'(camp_random() % 100) < control_percent) ? 1 : 0;
+      if (trial % 2 == 1) begin
+        camp_choose(pool, target_index, bit_index);
+        sampling = "bit";
+      end else begin
+        if (camp_choose_class(pool, target_index, bit_index) != 0) begin
+          fail("no bit of the drawn class found");
+          return;
+        end
+        sampling = "class";
+      end
+      camp_trial(trial, sampling, instrs, target_index, bit_index,
+                 1 + int'(camp_random() % unsigned'(golden_span)), span);
+    end
+    $display("CAMPAIGN DONE %0d trials", trials);
+
+    // The campaign classifies beats itself, the shared counters saw the faults
+    camp_reset();
+    u_scoreboard.extra = 0;
+    u_scoreboard.mismatches = 0;
+    u_sink.errors = 0;
+  endtask

@@ -1,0 +1,2 @@
++incdir+rtl
+dv/fault/test/flip_dut.v
