@@ -144,6 +144,12 @@ module erm_tb_fault
     errors++;
   endfunction
 
+  // Kind index for callers outside this module, where Verilator cannot reach
+  // the enum items of a parameterized instance
+  function automatic int sideband_data_kind();
+    return int'(K_SBDATA);
+  endfunction
+
   function automatic string kind_name(kind_t kind);
     case (kind)
       K_ASKEW:   return "A skew";

@@ -598,7 +598,7 @@ task automatic review_regs();
   for (int fault = 0; fault < 2; fault++) begin
     if (u_scoreboard.expected.size() - u_scoreboard.next < 128) break;
     repeat (100) @(posedge clk);
-    u_fault.transient(u_fault.K_SBDATA);
+    u_fault.transient(u_fault.sideband_data_kind());
     u_fault.checkers_on();
     corrected++;
   end
