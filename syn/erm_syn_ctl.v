@@ -124,6 +124,7 @@ module erm_syn_ctl #(
   wire [ 3:0] seq_slots_used;
   wire        seq_illegal_evt;
   wire        seq_state_err;
+  wire        seq_vote_fix;
 
   // Staging outputs
   wire        sbuf_adone;
@@ -176,6 +177,7 @@ module erm_syn_ctl #(
   wire [ 3:0] drn_fifo_err_slot;
   wire [ 2:0] drn_fifo_err_row;
   wire        drn_state_err;
+  wire        drn_vote_fix;
   wire        drn_empty;
 
   wire        reg_enable;
@@ -232,7 +234,8 @@ module erm_syn_ctl #(
       .seq_idle          (seq_idle),
       .seq_slots_used    (seq_slots_used),
       .seq_illegal_evt   (seq_illegal_evt),
-      .seq_state_err     (seq_state_err)
+      .seq_state_err     (seq_state_err),
+      .seq_vote_fix      (seq_vote_fix)
   );
 
   // Operand staging
@@ -399,6 +402,7 @@ module erm_syn_ctl #(
       .drn_fifo_err_slot(drn_fifo_err_slot),
       .drn_fifo_err_row (drn_fifo_err_row),
       .drn_state_err    (drn_state_err),
+      .drn_vote_fix     (drn_vote_fix),
       .drn_empty        (drn_empty)
   );
 
@@ -438,6 +442,7 @@ module erm_syn_ctl #(
       .chk_log_type     (chk_log_type),
       .chk_log_multi    (chk_log_multi),
       .chk_uncorr_evt   (chk_uncorr_evt),
+      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix),
       .irq              (irq)
   );
 
