@@ -508,6 +508,8 @@ module tb_cell_dp;
     if (tail == "_p2") return 5;
     if (tail == "_p3") return 6;
     if (path.len() >= 5 && path.substr(path.len() - 4, path.len() - 1) == "_out") return OUT_STEP;
+    if (path.len() >= 10 && path.substr(0, 7) == "u_round." && tail.substr(1, 2) == "_q")
+      return OUT_STEP;
     return -1;
   endfunction
 
