@@ -5,7 +5,9 @@ TOP_TESTS_LP := bf16_directed bf16_random fmt_random bf16_stall proto_errors res
 	fault_transient fault_double fault_hold review_stage7 review_preload review_slot_poison \
 	review_enable review_regs review_fifo review_ctl_state
 TOP_TESTS_DP := dp_directed dp_random dp_stall dp_proto_errors dp_reset_mid dp_apb dp_rate \
-	dp_fault_transient dp_fault_double dp_fault_hold
+	dp_fault_transient dp_fault_double dp_fault_hold \
+	dp_review_stage7 dp_review_preload dp_review_slot_poison dp_review_enable \
+	dp_review_regs dp_review_ctl_state
 TOP_TESTS := $(TOP_TESTS_LP) $(TOP_TESTS_DP)
 
 TOP_DIR := $(BUILD)/top
@@ -69,6 +71,19 @@ TOP_ARGS_review_enable := +mode=review +review=enable +seed=15 +stall=10 +rstall
 TOP_ARGS_review_regs := +mode=review +review=regs +seed=16 +stall=10 +rstall=0
 TOP_ARGS_review_fifo := +mode=review +review=fifo +seed=17 +stall=10 +rstall=0
 TOP_ARGS_review_ctl_state := +mode=review +review=ctl_state +seed=18 +stall=10 +rstall=10 +passes=14
+
+TOP_VEC_dp_review_stage7 := dp_random
+TOP_VEC_dp_review_preload := dp_random
+TOP_VEC_dp_review_slot_poison := dp_random
+TOP_VEC_dp_review_enable := dp_random
+TOP_VEC_dp_review_regs := dp_random
+TOP_VEC_dp_review_ctl_state := dp_random
+TOP_ARGS_dp_review_stage7 := $(TOP_ARGS_review_stage7)
+TOP_ARGS_dp_review_preload := $(TOP_ARGS_review_preload)
+TOP_ARGS_dp_review_slot_poison := $(TOP_ARGS_review_slot_poison)
+TOP_ARGS_dp_review_enable := $(TOP_ARGS_review_enable)
+TOP_ARGS_dp_review_regs := $(TOP_ARGS_review_regs)
+TOP_ARGS_dp_review_ctl_state := $(TOP_ARGS_review_ctl_state)
 
 # The review_fifo vectors come from the model through a small script of the testbench
 $(BUILD)/vectors/review_fifo.vec: dv/tb/review_vectors.py $(MODEL_SRC) | $(BUILD)/vectors venv
