@@ -33,6 +33,7 @@ module erm_seq_sva (
     input logic [ 2:0] seq_iss_row,
     input logic [ 7:0] seq_iss_isn,
     input logic        seq_iss_poison,
+    input logic        seq_iss_czero,
     input logic [33:0] seq_sb,
 
     input logic       chk_restart_valid,
@@ -184,6 +185,11 @@ module erm_seq_sva (
   a_issue_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid |-> sl_use_q[seq_iss_slot] && 4'(seq_iss_row) < sva_rows[seq_iss_slot]);
+
+  // Issue fields rest at zero between rows, so the read side never acts on them
+  a_issue_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_iss_valid |-> !seq_iss_poison && !seq_iss_czero && seq_iss_row == 3'd0);
 
   // One row per cycle, consecutive within a segment
   a_issue_next_row :
