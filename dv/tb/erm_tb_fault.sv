@@ -952,11 +952,16 @@ module erm_tb_fault
     last_index = beat_index(flip.tag, rows_of(beat_index(flip.tag, flip.row)) - 1);
     while (erm_tb_top.u_scoreboard.next <= last_index) @(posedge clk);
     repeat (4) @(posedge clk);
-    // A cell flip may be caught by any of the four residue checks
+    // A cell flip may be caught by any of the four residue checks. A flip of
+    // the cell's output registers spoils the result parity instead, which the
+    // next stage or the drain reports as a partial parity error.
     if (check < 0) begin
       erm_tb_top.u_apb.read(ERM_REG_ERRLOG0, log0);
-      if (int'(log0[11:8]) < ERM_CHK_MULRES || int'(log0[11:8]) > ERM_CHK_RNDRES)
+      if (flip.kind == K_CELL && flip.pos == OUT_STEP && int'(log0[11:8]) == ERM_CHK_PPAR) begin
+        stage = stage + 1;
+      end else if (int'(log0[11:8]) < ERM_CHK_MULRES || int'(log0[11:8]) > ERM_CHK_RNDRES) begin
         fail($sformatf("error log type %0d is no residue check: %s", log0[11:8], describe(flip)));
+      end
       check = int'(log0[11:8]);
     end
     log0 = 32'h1;
