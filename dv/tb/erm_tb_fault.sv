@@ -959,6 +959,8 @@ module erm_tb_fault
       erm_tb_top.u_apb.read(ERM_REG_ERRLOG0, log0);
       if (flip.kind == K_CELL && flip.pos == OUT_STEP && int'(log0[11:8]) == ERM_CHK_PPAR) begin
         stage = stage + 1;
+        // The drain reports its checks as lane 0
+        if (stage == STAGES) lane = 0;
       end else if (int'(log0[11:8]) < ERM_CHK_MULRES || int'(log0[11:8]) > ERM_CHK_RNDRES) begin
         fail($sformatf("error log type %0d is no residue check: %s", log0[11:8], describe(flip)));
       end
