@@ -1408,48 +1408,51 @@ part meets 2.5 ns.
      - Worst slack (ps)
      - Failing endpoints
    * - ``lp_stage``
-     - 75,858
-     - 7,700
+     - 130,291
+     - 7,925
      - 0
-     - 891
+     - 228
      - 0
    * - ``dp_stage``
-     - 42,484
-     - 5,266
+     - 60,316
+     - 5,296
      - 0
-     - 697
+     - 641
      - 0
    * - ``ctl``
-     - 32,597
-     - 6,594
+     - 35,124
+     - 6,981
      - 24
-     - 1,123
+     - 1,134
      - 0
 
-The worst paths start at ports, because the input delay takes a fifth of the
-cycle:
+The residue checks set the worst paths of both stage parts:
 
-* ``lp_stage``: the row's bank select (``stg_sb_in[24]``) through the bank
-  multiplexer, the B unpack, the Booth partial products and the first
-  compressor levels to the M1 register ``slice_cut_m1``, 1,590 ps with 27
-  levels. All ten worst paths have this shape, in every lane.
-* ``dp_stage``: the incoming partial (``stg_p_in``) through the unpack and the
-  alignment shifter to ``aln_addend_p1`` at P1, 1,794 ps with 26 levels.
+* ``lp_stage``: the adder's P3 registers (``add_below_p3``) through normalize,
+  round, the rounding residue check and the stage's detection logic into the
+  flags parity and the P3 record, 2,234 ps with 51 levels. Before the residue
+  checks the worst path was the bank select into the M1 compressor rows at
+  1,590 ps.
+* ``dp_stage``: the row's bank select (``stg_sb_in[24]``) through the B unpack
+  and the operand residue into ``mul_res_m1``, 1,840 ps with 30 levels. The
+  datapath's own worst path, the incoming partial through the alignment
+  shifter, is 1,791 ps.
 * ``ctl``: ``paddr`` through the APB read multiplexer to ``prdata``, which is a
-  combinational path through the block, 877 ps.
+  combinational path through the block, 866 ps. Between registers the worst is
+  the sequencer's voted control state, 1,112 ps with 24 levels.
 
-Between registers the worst paths are, in ``lp_stage``, the aligned terms at P2
-through the adder to the normalize shift count ``add_lshift_p3`` (1,327 ps, 23
-levels), in ``dp_stage``, the alignment's subtract flag ``aln_sub_p1`` through
-the 106-bit add to ``add_mag_p2`` (1,604 ps, 28 levels), and in ``ctl``, the
-sequencer's C fill pointer (1,085 ps).
+At 16 lanes the LP record tree is two levels deeper than in the 4-lane part, so
+the LP P3 check is the path to watch after placement.
 
 Where an LP lane's cells go
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The architecture plans about 8,000 cells per LP cell. ``lp_stage`` measures
-18,964 cells per lane, of which 15,264 are in the cell's own modules. The
-table divides the 4-lane part by four.
+The architecture plans about 8,000 cells per LP cell. With the residue checks
+``lp_stage`` measures 32,573 cells per lane: alignment 7,040, the four slices
+5,098, adder 3,866, rounding 2,331, unpack 844, the mod-3 trees of every check
+9,488, and the stage's own logic and held B store the rest. The table below is
+the run before the residue checks, at 18,964 cells per lane, of which 15,264
+were in the cell's own modules. It divides the 4-lane part by four.
 
 .. list-table::
    :header-rows: 1

@@ -46,8 +46,9 @@ are also in the known-issues list of the README.
        arrival, when the checker's decision is in the history, and drops a
        failed row unless it is poisoned.
      - Drain unit test (failed rows dropped). ``fault_transient`` flips cell
-       results and the flags path of live rows. A flip aimed at stage 7's last
-       check is not yet covered.
+       results and the flags path of live rows. ``review_stage7`` flips the
+       step controls of stage 7's last step, so each flip is first seen at the
+       last check, and every row comes back exact within 42 cycles.
    * - 4
      - Acting only on the oldest failing row let a younger failing row leave as
        good data.
@@ -64,7 +65,9 @@ are also in the known-issues list of the README.
      - Each bank keeps the slot it was loaded for under parity, and every row
        compares it with its own slot.
      - Staging unit test (preload lands in the right bank with its tag).
-       Preload flips at the top: not yet covered.
+       ``review_preload`` flips the preload slot, bank and valid fields, the
+       bank slot tags and their parity at the top, and every flip ends in a
+       replay with exact beats.
    * - 6
      - A packet whose TLAST disagreed with the command's count shifted every
        later instruction.
@@ -81,13 +84,14 @@ are also in the known-issues list of the README.
      - L = 4 in both cells, the preload is sent with the restart row, and the
        budget counts every step (42 cycles for LP).
      - ``fault_transient`` measures every replay, 42 cycles for each of 24
-       faults in the LP build. DP build: not yet covered.
+       faults in the LP build. ``dp_fault_transient`` measures 43 cycles at
+       worst over 23 faults in the DP build.
    * - 8
      - Eight slots could not hold 97% of peak in the DP build.
      - High
      - Ten slots, hold RAMs of 80 rows.
-     - Top-level test ``rate`` (LP build, 1,000 repeat-8 instructions). DP
-       build at the top level: not yet covered.
+     - Top-level tests ``rate`` (99.35% of peak) and ``dp_rate`` (99.34%),
+       each over 1,000 back-to-back repeat-8 instructions.
    * - 9
      - A flip in a hold RAM cannot be corrected by replay, which rereads it.
      - Medium
@@ -100,7 +104,8 @@ are also in the known-issues list of the README.
      - The LP held B store exceeded the 4,096-bit macro threshold.
      - Low
      - Two half-lane flop arrays of 2,880 bits per stage.
-     - ``make synth``: not yet run.
+     - ``make synth`` maps the LP stage part with no macro, 7,925 flops at
+       4 lanes.
    * - 11
      - A DP stage wrapper at 4 lanes was over the cell limit for one layout.
      - Medium
@@ -111,7 +116,7 @@ are also in the known-issues list of the README.
      - The result port register sits after the last check.
      - Low
      - None. About 530 bits stay a known gap.
-     - Fault campaign miss list: not yet run.
+     - ``make faults`` prints the register's share of the misses.
    * - 13
      - A replay cleared the poison of a misframed or illegal instruction, whose
        reissued rows then left as good data.
@@ -120,8 +125,8 @@ are also in the known-issues list of the README.
        errors and cleared only when the slot is freed. Every issued copy takes
        it.
      - Sequencer unit test, which checks the poison of every issued copy,
-       replays included. Replay behind a misframed instruction at the top: not
-       yet covered.
+       replays included. ``review_slot_poison`` replays across a misframed and
+       an illegal instruction at the top, and their rows stay poisoned.
    * - 14
      - A row lost during a replay hung the result port, because a second
        failure meant no second replay and no copy existed to flow on.
@@ -148,3 +153,29 @@ are also in the known-issues list of the README.
      - Parity over the command from acceptance through the queue and slot
        record, checked at every use. A mismatch poisons the instruction.
      - Sequencer unit test (forced flip of a stored command bit).
+   * - 17
+     - A flip in the sequencer's issue pointer, slot tail or credit count, or
+       in the drain's expected row, hung the result port or reordered rows,
+       and parity alone could only report it, because no other state holds
+       these values.
+     - High
+     - The control state of the sequencer and the drain is kept in three
+       copies, voted every cycle. A repair counts as a corrected error and is
+       not logged.
+     - Sequencer and drain unit tests flip every voted bit. ``review_ctl_state``
+       flips one copy of every bit at the top in mid-traffic, with every beat
+       exact.
+   * - 18
+     - The flags of a beat poisoned at the result FIFO read had already been
+       ORed into the TUSER flags of later beats of its instruction.
+     - Medium
+     - The FIFO keeps each row's own flags, and the instruction's flags are
+       accumulated as a beat loads the output register.
+     - Drain unit test and ``review_fifo``.
+   * - 19
+     - A flip in the DP multiplier's registered multiplicand or a Booth digit
+       changes the product by a multiple of 3 whenever the other operand is one,
+       and the residue check misses it.
+     - High
+     - Parity over the multiplier's M1 and M2 registers beside the residue.
+     - ``unit-mul_dp`` flips every multiplier register bit with no escape.

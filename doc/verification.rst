@@ -743,20 +743,15 @@ corrected trials was 52 cycles, after an issue history parity error, so the
 Not yet tested
 --------------
 
-* Flips in the issue history, the result FIFO, the protected control state and
-  the stage control pipeline at the top level (the sequencer and drain unit
-  tests cover them), and faults during a result-port stall.
-* The fault campaign of the DP build, which needs the testbench parameterized
-  by variant (``top-run-faults_short_dp`` and ``fault-full-dp`` fail to build
-  until then).
-* The same-cycle outcomes of the interface document (an APB write meeting a
-  hardware update) are not aimed at the top level. They happen only by chance.
-* ``CTRL.enable`` cleared with instructions in flight, and the saturation of
-  the counters.
+* Faults during a result-port stall.
+* The review tests' result FIFO case in the DP build (``review_fifo`` has LP
+  vectors only). The drain is the same RTL in both builds.
+* The full fault campaign (``make faults``) after the cell residue checks
+  landed. Its last full run predates them.
 * Formats other than BF16 beyond ``fmt_random``, and the INT8 sign modes
   beyond what that stream draws.
-* Flips in the DP lane cell's result registers at the top level.
-* Reset with an APB transfer in progress, and reset while ``irq`` is high.
+* Reset while ``irq`` is high.
+* Combinational faults, and two flips in one cycle.
 
 Review tests
 ------------
@@ -766,8 +761,7 @@ level, and at the register outcomes of the interface document that ordinary
 traffic reaches only by chance. They run in mode ``review`` with
 ``+review=<name>`` and live in ``dv/tb/erm_tb_review.svh``, which
 ``erm_tb_top`` includes. Widths are taken from the top's ports, so the same
-tasks can serve the DP build, where the tests will be named ``dp_review_*``
-once the DP testbench lists them. The expected beats are the model's, edited
+tasks serve the DP build, where the tests are named ``dp_review_*``. The expected beats are the model's, edited
 only where a row must be poisoned, exactly as in the fault tests.
 
 .. list-table::
