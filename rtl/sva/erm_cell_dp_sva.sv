@@ -23,6 +23,8 @@ module erm_cell_dp_sva (
     input logic [  1:0] cell_aln_res_p1,
     input logic [  1:0] cell_add_res_p2,
     input logic [  1:0] cell_nrm_res_p3,
+    input logic         cell_nan_p2,
+    input logic         cell_nv_p2,
 
     input logic [63:0] cell_r_out,
     input logic [ 7:0] cell_rpar_out,
@@ -51,6 +53,11 @@ module erm_cell_dp_sva (
   wire valid_p1 = cell_ctl_p1[ERM_CTL_VALID];
   wire valid_p2 = cell_ctl_p2[ERM_CTL_VALID];
   wire valid_p3 = cell_ctl_p3[ERM_CTL_VALID];
+
+  // An invalid operation always has a NaN result, so the invalid bit never
+  // travels without the NaN bit
+  a_nv_with_nan :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p2 && cell_nv_p2 |-> cell_nan_p2);
   wire fp32_p3 = (cell_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP32);
   wire fp64_p3 = (cell_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP64);
 
@@ -229,6 +236,8 @@ bind erm_cell_dp erm_cell_dp_sva u_erm_cell_dp_sva (
     .cell_aln_res_p1 (cell_aln_res_p1),
     .cell_add_res_p2 (cell_add_res_p2),
     .cell_nrm_res_p3 (cell_nrm_res_p3),
+    .cell_nan_p2     (cell_nan_p2),
+    .cell_nv_p2      (cell_nv_p2),
     .cell_r_out      (cell_r_out),
     .cell_rpar_out   (cell_rpar_out),
     .cell_flags_out  (cell_flags_out),

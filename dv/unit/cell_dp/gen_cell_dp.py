@@ -321,6 +321,10 @@ def directed(form):
         (max_finite, max_finite, min_denormal), (min_denormal, min_denormal, max_finite),
         (min_denormal, min_denormal, max_finite | neg), (max_finite, one, min_denormal | neg),
         (min_denormal, min_denormal, min_denormal), (min_denormal, one, max_finite),
+        # Products far below the denormal range with a zero addend
+        (min_denormal, min_denormal, zero), (min_denormal | neg, min_denormal, neg_zero),
+        (min_normal, min_normal, zero), (min_normal, min_denormal, neg_zero),
+        (min_denormal, half, neg_zero), (max_denormal, min_normal, zero),
         # Sticky-only addends at and past the frame edge
         (one, one, num(0, bias - 2 * fb - 3)), (one, one, num(1, bias - 2 * fb - 4)),
         (one, one, num(0, max(1, bias - 110), form.frac_mask)),
