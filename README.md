@@ -113,7 +113,7 @@ build unless it says DP.
 | `make test` (`model-check`) | Every pair of E4M3 and of E5M2 values, 200,000 sampled BF16 and FP16 pairs, INT8 chains against NumPy, binary64 and binary32 chains against softfloatpy, and every LP stage within the error bound |
 | `make faults` (`fault-full-lp`) | Run before the cell residue checks landed, 3,000 trials at seed 202: 47 of 80 result-altering flips in datapath registers detected (58.8%, one-sided 95% lower bound 48.9%), worst replay latency 52 cycles after an issue-history parity error. Not yet rerun on this RTL |
 | `make synth` | Before placement at the slow corner against 2.5 ns, no failing endpoint: LP stage part (4 lanes with its held B store) 130,291 cells, 7,925 flops, worst slack 228 ps; DP stage part (1 lane) 60,316 cells, 5,296 flops, 641 ps; control and staging 35,124 cells, 6,981 flops, 24 register-file macros, 1,134 ps |
-| `make mutants` | 40 planted faults (30 drawn first, 9 of them since removed because their lines are gone, then 19 more, 10 of them from the LP residue lines and the DP cell files). m18 survives and is proved equivalent by eqy; every other row is killed by its unit test |
+| `make mutants` | 40 planted faults (30 drawn first, 9 of them since removed because their lines are gone, then 19 more, 10 of them from the LP residue lines and the DP cell files). m18 survives and is proved equivalent by eqy, m47 survives and is waived (its saturating shift was reached by no vector, and it is not proved equivalent), and every other row is killed by its unit test |
 | `make formal` | Booth encoding, partial products, compressor reduction and the carry-save result of the LP multiplier, and the radix-8 encoder (widths up to 53) and rows (widths 5 to 8), proved at reduced widths |
 | `make lint`, `make elab` | Clean on the LP and DP builds |
 
@@ -181,4 +181,7 @@ feature not yet built.
   written, and `make formal` is not part of `make ci`.
 - The fault tests switch every bound checker off around a flip, because
   Verilator's `$assertoff` acts on the whole model.
+- Mutant m47 (the saturating right shift of the DP normalize step) survives
+  and is waived, because no vector reaches that shift. It is not proved
+  equivalent.
 - `make ci` takes far longer than the half hour it aims at.
