@@ -128,9 +128,9 @@ feature not yet built.
   sequencer slot records and drain slot table (a flip hangs or leaves a silent
   beat where the specification says it poisons), B beat routing in staging, the
   drain's pointers and counters, the reset synchronizer, the output register (4
-  of 38 hits silent) and the rounding flags register. The replay after an issue-
-  history parity error took 52 cycles, above the 48-cycle limit. The DP campaign
-  has not been run on this RTL.
+  of 38 hits silent) and the rounding flags register. The replay after an
+  issue-history parity error took 52 cycles, above the 48-cycle limit. The DP
+  campaign has not been run on this RTL.
 - `top-run-faults_short_lp` and `top-run-faults_short_dp` are on the
   known-failures list. On the RTL before the residue checks the LP one failed,
   as it is meant to, on silent flips in classes that the coverage tables call
