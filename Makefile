@@ -28,8 +28,12 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 venv clean
 
+# Lint and elaboration run beside the tests, because each is one long
+# single-threaded tool run; the mutants follow on their own
 all: ci
-ci: lint test elab mutants
+ci:
+	$(MAKE) --no-print-directory -j3 -O lint elab test
+	$(MAKE) --no-print-directory mutants
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
