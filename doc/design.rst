@@ -1168,9 +1168,24 @@ written as a poisoned beat in its own place, and the drain moves on.
 Accepted rows go to the 64-row result FIFO, which holds data, byte parity and
 the TUSER fields, or straight to the output register when the FIFO is empty and
 the register is free. Parity is checked at the FIFO read. The drain keeps the
-per-slot M and tag from ``seq_alloc_*`` under parity, sets TLAST on row M-1,
-and retires the slot when the TLAST beat is taken. Credits (64 at reset) are
-taken by ``seq_cred_take`` and returned one per beat taken on the result port.
+per-slot M and tag from ``seq_alloc_*`` in its slot table, sets TLAST on row
+M-1, and retires the slot when the TLAST beat is taken. Credits (64 at reset)
+are taken by ``seq_cred_take`` and returned one per beat taken on the result
+port.
+
+The slot table holds every entry (last row and tag) twice, and each copy has
+its own parity bit. A parity error in either copy poisons every row of the
+instruction accepted from then on and raises ``drn_state_err`` for each of
+them, which the checker logs as type 15. The last row and the tag are taken
+from a copy with good parity, so the instruction still ends on its own TLAST
+and every poisoned beat carries the right tag. We need the second copy because
+parity alone only tells that the entry is wrong. With one copy a flipped last
+row left the drain waiting for a row that was never issued, or ended the
+instruction early and dropped its remaining rows. For example, if bit 1 of the
+last row of a four-row instruction (3) flips after row 0 is accepted, rows 1
+to 3 leave poisoned, row 3 carries TLAST and the slot retires poisoned, where
+a single copy would have put TLAST on row 1. Two flips in one entry are not
+covered, and two in the same copy pass its parity.
 
 The FIFO holds each row's own flags, which are zero for a row poisoned at
 acceptance. The instruction's flags are accumulated only as beats enter the
@@ -1182,8 +1197,11 @@ data at the read, so the output register keeps its timing and the port still
 takes one beat per cycle.
 
 The drain's control registers are voted in three copies (``drn_ctl_a_q`` to
-``drn_ctl_c_q``) in the same way as the sequencer's. A disagreement raises
-``drn_vote_fix`` for one cycle and is counted as corrected.
+``drn_ctl_c_q``) in the same way as the sequencer's. The word also holds the
+valid and failed bits of A1 and A2, the arrival record, the flags accumulator
+and the FIFO and slot table error reports, so a flip in any of them is
+repaired at the next edge and changes no beat and no report. A disagreement
+raises ``drn_vote_fix`` for one cycle and is counted as corrected.
 ``drn_state_err`` reports only a slot table parity error on an accepted row.
 
 .. list-table:: Drain control state
@@ -1199,16 +1217,62 @@ The drain's control registers are voted in three copies (``drn_ctl_a_q`` to
      - Three copies
    * - Credit count, retire poison accumulator
      - Three copies
+   * - FIFO error report with its slot and row, ``drn_state_err``
+     - Three copies
    * - Slot table
-     - Parity, the beats leave poisoned
+     - Two copies with parity each, the beats leave poisoned
    * - Sideband delay to the partial
      - Sideband parity, a ``LOST`` record
    * - Data, parity and flags of A1 and A2
      - Byte and flags parity, checked at the FIFO write and read
    * - Output register data and TUSER
      - None, as for the result port register
-   * - FIFO error report, ``drn_state_err``, ``drn_vote_fix``
-     - None. A flip loses or adds one report and changes no beat.
+   * - ``drn_vote_fix``
+     - None. A flip adds or loses one corrected count and changes no beat.
+
+The output register drives the result port and is the known gap of the
+interface document (533 bits in LP, 512 of data and 21 of TUSER, TLAST and
+slot). We studied two ways of closing it and kept neither. The port is driven
+straight from flops so that the consumer has the whole cycle, and we do not put
+a 64-byte parity tree between the register and TVALID or TUSER. Any check of
+the register therefore answers one cycle after the flip at the earliest. With
+the port ready every beat stays exactly one cycle in the register, so a flip
+there leaves with its beat before any check can answer. Parity kept beside the
+register would help only a beat that waits on a stalled port. Poisoning that
+beat would change TDATA and TUSER while TVALID is high, which AXI4-Stream
+forbids, and repairing it would need a second 533-bit copy. A second output
+entry with the check between the two entries moves the unchecked bits into the
+second entry without removing them, and it adds a cycle of replay latency. Only
+byte parity carried out to the consumer on the port would close the gap, and
+that changes the interface.
+
+Drain unit test
+~~~~~~~~~~~~~~~
+
+The drain testbench (``make unit-drain``) plays the sequencer and the checker
+around the drain with its own model of the issue history, and compares every
+beat, retire, record and credit count with that model. Besides the arrival
+checks, drops, bypass, full FIFO, stalls and reset, it forces flips by name.
+Every bit of the voted control word is flipped twice in one random copy, and a
+bit of the status, record, flags or report fields waits up to 300 cycles for a
+cycle in which its field is in use. Then every bit of every slot table entry is
+flipped once, each on a different instruction that still has rows to accept,
+in traffic with the port ready 60% of the time and a fault planned in one
+instruction of six.
+
+.. list-table:: Drain flips (``make unit-drain``, default seed)
+   :header-rows: 1
+
+   * - Flips
+     - Outcome
+   * - Voted control word, 58 bits twice
+     - 116 repairs reported, one per flip, every beat exact
+   * - Of these, while the field was in use
+     - Status 8 of 8, records 10 of 10, flags 8 of 8, reports 18 of 18
+   * - Slot table, 10 entries of 24 bits once each
+     - No hang and no missing, extra or reordered beat. 1,069 rows poisoned
+       with the right tag and TLAST, one ``drn_state_err`` each, and every
+       flipped instruction retired poisoned
 
 Budgets
 -------

@@ -90,11 +90,12 @@ module erm_drain #(
   localparam integer DATA_W = LANES * LANE_W;
   localparam integer PAR_W = DATA_W / 8;
 
-  // Slot table entry
+  // Slot table entry, two copies with a parity bit each
   localparam integer ENT_LAST_LSB = 0;
   localparam integer ENT_TAG_LSB = ERM_ROW_W;
   localparam integer ENT_PAR = ENT_TAG_LSB + ERM_TAG_W;
   localparam integer ENT_W = ENT_PAR + 1;
+  localparam integer TAB_W = 2 * ENT_W;
 
   // Stored beat fields, the low bits match the result TUSER
   localparam integer META_LAST = ERM_RUSER_W;
@@ -125,6 +126,10 @@ module erm_drain #(
   integer slot_idx;
 
   // Triplicated control state, voted values under the usual register names
+  wire drn_fifo_err_q;
+  wire [ERM_SLOT_W-1:0] drn_fifo_err_slot_q;
+  wire [ERM_ROW_W-1:0] drn_fifo_err_row_q;
+  wire drn_state_err_q;
   wire [ERM_SLOT_W-1:0] drn_exp_slot_q;
   wire [ERM_ROW_W-1:0] drn_exp_row_q;
   wire [ERM_FLAG_W-1:0] drn_flag_acc;
@@ -142,12 +147,13 @@ module erm_drain #(
   wire drn_ret_poison_acc;
   wire [ERM_CRED_W-1:0] drn_cred;
 
-  localparam integer CTL_W = ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
-      2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
+  localparam integer REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
+  localparam integer CTL_W = REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 +
+      ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
 
   // The failed bits reset to 1 and the credits to a full FIFO
   localparam [CTL_W-1:0] CTL_RESET = {
-    {(ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
+    {(REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
     2'b11,
     {(1 + ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3) {1'b0}},
     CRED_RESET
@@ -162,6 +168,10 @@ module erm_drain #(
   wire drn_ctl_err = |((drn_ctl_a_q ^ drn_ctl_b_q) | (drn_ctl_a_q ^ drn_ctl_c_q));
 
   assign {
+    drn_fifo_err_q,
+    drn_fifo_err_slot_q,
+    drn_fifo_err_row_q,
+    drn_state_err_q,
     drn_exp_slot_q,
     drn_exp_row_q,
     drn_flag_acc,
@@ -280,31 +290,42 @@ module erm_drain #(
   end
 
   // Slot table
-  reg [ENT_W-1:0] drn_slot_tab[0:ERM_SLOTS-1];
+  reg [TAB_W-1:0] drn_slot_tab[0:ERM_SLOTS-1];
 
   wire [ERM_ROW_W-1:0] drn_alloc_last = seq_alloc_rows[ERM_ROW_W-1:0] - 1'b1;
 
-  // A row count outside 1 to 8 is stored with bad parity, so its beats leave
-  // poisoned
+  // A row count outside 1 to 8 is stored with bad parity in both copies, so
+  // its beats leave poisoned
   wire drn_alloc_bad = (seq_alloc_rows == 4'd0) | (seq_alloc_rows > ROWS_MAX);
+  wire [ENT_W-1:0] drn_alloc_ent = {
+    ^{seq_alloc_tag, drn_alloc_last, drn_alloc_bad}, seq_alloc_tag, drn_alloc_last
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (slot_idx = 0; slot_idx < ERM_SLOTS; slot_idx = slot_idx + 1) begin
-        drn_slot_tab[slot_idx] <= {ENT_W{1'b0}};
+        drn_slot_tab[slot_idx] <= {TAB_W{1'b0}};
       end
     end else if (seq_alloc_valid) begin
-      drn_slot_tab[seq_alloc_slot] <= {
-        ^{seq_alloc_tag, drn_alloc_last, drn_alloc_bad}, seq_alloc_tag, drn_alloc_last
-      };
+      drn_slot_tab[seq_alloc_slot] <= {drn_alloc_ent, drn_alloc_ent};
     end
   end
 
   // Expected row
-  wire [ENT_W-1:0] drn_ent_a2 = drn_slot_tab[drn_exp_slot_q];
+  //
+  // We poison the beat on a parity error in either copy but take the row count
+  // and tag from a copy with good parity. With parity alone a flipped row count
+  // hung the drain on a row that never came or cut the instruction short.
+  wire [TAB_W-1:0] drn_tab_a2 = drn_slot_tab[drn_exp_slot_q];
+  wire [ENT_W-1:0] drn_ent_main_a2 = drn_tab_a2[ENT_W-1:0];
+  wire [ENT_W-1:0] drn_ent_spare_a2 = drn_tab_a2[TAB_W-1:ENT_W];
+  wire drn_ent_main_err_a2 = ^drn_ent_main_a2;
+  wire drn_ent_spare_err_a2 = ^drn_ent_spare_a2;
+  wire [ENT_PAR-1:0] drn_ent_a2 = drn_ent_main_err_a2 ? drn_ent_spare_a2[ENT_PAR-1:0] :
+      drn_ent_main_a2[ENT_PAR-1:0];
   wire [ERM_ROW_W-1:0] drn_last_row_a2 = drn_ent_a2[ENT_LAST_LSB+:ERM_ROW_W];
   wire [ERM_TAG_W-1:0] drn_tag_a2 = drn_ent_a2[ENT_TAG_LSB+:ERM_TAG_W];
-  wire drn_ent_err_a2 = ^drn_ent_a2;
+  wire drn_ent_err_a2 = drn_ent_main_err_a2 | drn_ent_spare_err_a2;
 
   // Acceptance
   wire drn_match_a2 = chk_hacc_valid & chk_hacc_live & chk_hacc_ok &
@@ -339,16 +360,17 @@ module erm_drain #(
   // poisoned at the FIFO read adds nothing to the beats after it.
   wire [ERM_FLAG_W-1:0] drn_flags_own_a2 = drn_poison_a2 ? {ERM_FLAG_W{1'b0}} : drn_flags_a2;
 
-  reg drn_state_err_q;
+  wire drn_state_err_d = drn_acc_a2 & drn_ent_err_a2;
+
+  // The repair report stays out of the vote, because a disagreement in its own
+  // copies would report itself again
   reg drn_vote_fix_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drn_state_err_q <= 1'b0;
-      drn_vote_fix_q  <= 1'b0;
+      drn_vote_fix_q <= 1'b0;
     end else begin
-      drn_state_err_q <= drn_acc_a2 & drn_ent_err_a2;
-      drn_vote_fix_q  <= drn_ctl_err;
+      drn_vote_fix_q <= drn_ctl_err;
     end
   end
 
@@ -454,9 +476,6 @@ module erm_drain #(
   // Output register
   reg [DATA_W-1:0] drn_out_data;
   reg [META_W-1:0] drn_out_meta;
-  reg drn_fifo_err_q;
-  reg [ERM_SLOT_W-1:0] drn_fifo_err_slot_q;
-  reg [ERM_ROW_W-1:0] drn_fifo_err_row_q;
 
   wire drn_out_valid_d = drn_out_load ? (drn_rd_valid | drn_byp) : drn_out_valid;
 
@@ -471,19 +490,23 @@ module erm_drain #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drn_fifo_err_q      <= 1'b0;
-      drn_fifo_err_slot_q <= {ERM_SLOT_W{1'b0}};
-      drn_fifo_err_row_q  <= {ERM_ROW_W{1'b0}};
-    end else begin
-      drn_fifo_err_q <= (drn_rd_take & drn_err_rd) | (drn_byp & drn_byp_err_a2);
+  // FIFO error report
+  reg drn_fifo_err_d;
+  reg [ERM_SLOT_W-1:0] drn_fifo_err_slot_d;
+  reg [ERM_ROW_W-1:0] drn_fifo_err_row_d;
+
+  always @* begin
+    drn_fifo_err_d      = 1'b0;
+    drn_fifo_err_slot_d = drn_fifo_err_slot_q;
+    drn_fifo_err_row_d  = drn_fifo_err_row_q;
+    if (drn_load_beat) begin
+      drn_fifo_err_d = drn_err_ld;
       if (drn_rd_take) begin
-        drn_fifo_err_slot_q <= drn_meta_rd[META_SLOT_LSB+:ERM_SLOT_W];
-        drn_fifo_err_row_q  <= drn_meta_rd[ERM_RU_ROW_LSB+:ERM_ROW_W];
+        drn_fifo_err_slot_d = drn_meta_rd[META_SLOT_LSB+:ERM_SLOT_W];
+        drn_fifo_err_row_d  = drn_meta_rd[ERM_RU_ROW_LSB+:ERM_ROW_W];
       end else if (drn_byp) begin
-        drn_fifo_err_slot_q <= chk_hacc_slot;
-        drn_fifo_err_row_q  <= chk_hacc_row;
+        drn_fifo_err_slot_d = chk_hacc_slot;
+        drn_fifo_err_row_d  = chk_hacc_row;
       end
     end
   end
@@ -506,6 +529,10 @@ module erm_drain #(
   // the vote in every cycle, so an upset in one copy is repaired at the next
   // edge and reported once.
   wire [CTL_W-1:0] drn_ctl_d = {
+    drn_fifo_err_d,
+    drn_fifo_err_slot_d,
+    drn_fifo_err_row_d,
+    drn_state_err_d,
     drn_exp_slot_d,
     drn_exp_row_d,
     drn_flag_acc_d,

@@ -197,6 +197,10 @@ module erm_drain_sva #(
   a_fifo_err_beat :
   assert property (drn_fifo_err |-> m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT]);
 
+  // A slot table parity error is reported once for every row it poisoned
+  a_state_err_accept :
+  assert property (drn_state_err |-> $past(drn_acc_a2));
+
   // Covers
   c_bypass :
   cover property (drn_byp);

@@ -26,7 +26,7 @@ module tb_drain #(
   localparam int TAP_LATE = TAP_ACC + 1;
   localparam int HIST = 48;
 
-  localparam int MAX_INS = 2048;
+  localparam int MAX_INS = 4096;
   localparam int MAX_COPY = 4;
   localparam int WATCHDOG = 200000;
 
@@ -36,9 +36,17 @@ module tb_drain #(
   localparam int FIFO_PAR_LSB = DATA_W;
   localparam int FIFO_MPAR = DATA_W + PAR_W + FIFO_META_W;
   localparam int ENT_PAR = 11;
+  localparam int TAB_W = 24;
   localparam int FIFO_AW = 6;
-  localparam int CTL_W = ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
+  localparam int REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
+  localparam int CTL_W = REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
       2 * FIFO_AW + FIFO_AW + 1 + 3 + ERM_CRED_W;
+
+  // Voted fields named by the fault classes, as bit ranges of the control word
+  localparam int CTL_REC_LSB = ERM_CRED_W + 3 + FIFO_AW + 1 + 2 * FIFO_AW;
+  localparam int CTL_STATUS_LSB = CTL_REC_LSB + 1 + ERM_CHK_TYPE_W;
+  localparam int CTL_FLAG_LSB = CTL_STATUS_LSB + 4;
+  localparam int CTL_REPORT_LSB = CTL_FLAG_LSB + ERM_FLAG_W + ERM_ROW_W + ERM_SLOT_W;
 
   // Faults planned on one copy of a row
   localparam int F_NONE = 0;
@@ -241,6 +249,7 @@ module tb_drain #(
   bit ins_cred[MAX_INS];
   bit ins_any_poison[MAX_INS];
   bit ins_ent_bad[MAX_INS];
+  bit ins_tab_flipped[MAX_INS];
   int ins_alloc_cyc[MAX_INS];
   logic [DATA_W-1:0] ins_data[MAX_INS][8];
   logic [3:0] ins_flags[MAX_INS][8];
@@ -290,6 +299,12 @@ module tb_drain #(
   int flip_now;
   int ent_flip_ins;
   int n_ent_flips;
+  bit tab_sweep_on;
+  int tab_next_bit[ERM_SLOTS];
+  int tab_flip_wait;
+  int n_tab_flips;
+  int n_tab_rows;
+  int n_tab_spare;
   bit sustain_on;
   int sustain_first;
   int sustain_last;
@@ -327,6 +342,11 @@ module tb_drain #(
   int n_ctl_flips;
   int n_vote_fix;
   int ctl_flip_cyc;
+  int n_flip_status[2];
+  int n_flip_rec[2];
+  int n_flip_flag[2];
+  int n_flip_report[2];
+  int ctl_flip_hold;
 
   task automatic fail(string msg);
     errors++;
@@ -357,6 +377,7 @@ module tb_drain #(
     ins_cred[idx] = 1'b0;
     ins_any_poison[idx] = 1'b0;
     ins_ent_bad[idx] = 1'b0;
+    ins_tab_flipped[idx] = 1'b0;
     ins_alloc_cyc[idx] = 0;
     for (int r = 0; r < 8; r++) begin
       ins_data[idx][r]   = rnd_data();
@@ -563,6 +584,8 @@ module tb_drain #(
       else begin
         if (drn_retire_slot !== b.slot) fail("retire slot mismatch");
         if (drn_retire_poison !== ins_any_poison[b.ins]) fail("retire poison mismatch");
+        if (ins_tab_flipped[b.ins] && !ins_any_poison[b.ins])
+          fail("instruction with a slot table flip retired with no poisoned beat");
         if (drn_retire_flags !== want_user[ERM_RU_FLAGS_LSB+:4]) fail("retire flags mismatch");
         if (ins_any_poison[b.ins]) n_retire_poison++;
       end
@@ -649,6 +672,7 @@ module tb_drain #(
     poison = e.poison || ins_ent_bad[texp_ins];
     flags  = poison ? 4'd0 : ins_flags[texp_ins][texp_row];
     if (ins_ent_bad[texp_ins]) n_state_exp++;
+    if (ins_tab_flipped[texp_ins]) n_tab_rows++;
     if (poison && arrival_type(e.fault) == 4'(ERM_CHK_LOST) && arrival_fault(e.fault))
       n_lost_poisoned++;
 
@@ -822,6 +846,13 @@ module tb_drain #(
       fail($sformatf(
            "record %0d/%0d, expected %0d/%0d", drn_rec_det, drn_rec_type, pred_det, pred_type));
     if (drn_rec_det) n_rec[drn_rec_type]++;
+    if (u_dut.drn_ctl_q[CTL_STATUS_LSB+:4] !== {u_dut.drn_valid_a1, u_dut.drn_valid_a2,
+                                                u_dut.drn_fail_a1, u_dut.drn_fail_a2} ||
+        u_dut.drn_ctl_q[CTL_REC_LSB+:5] !== {u_dut.drn_rec_det_q, u_dut.drn_rec_type_q} ||
+        u_dut.drn_ctl_q[CTL_FLAG_LSB+:4] !== u_dut.drn_flag_acc ||
+        u_dut.drn_ctl_q[CTL_REPORT_LSB+:REPORT_W] !== {u_dut.drn_fifo_err_q,
+        u_dut.drn_fifo_err_slot_q, u_dut.drn_fifo_err_row_q, u_dut.drn_state_err_q})
+      fail("named fields are not at their places in the control word");
     if (drn_state_err) n_state_err++;
     if (drn_vote_fix) begin
       n_vote_fix++;
@@ -913,15 +944,61 @@ module tb_drain #(
       end else begin
         automatic int pos = ctl_flip_pos % CTL_W;
         automatic int copy = rnd_below(3);
-        case (copy)
-          0: u_dut.drn_ctl_a_q[pos] = ~u_dut.drn_ctl_a_q[pos];
-          1: u_dut.drn_ctl_b_q[pos] = ~u_dut.drn_ctl_b_q[pos];
-          default: u_dut.drn_ctl_c_q[pos] = ~u_dut.drn_ctl_c_q[pos];
-        endcase
-        ctl_flip_pos++;
-        n_ctl_flips++;
-        ctl_flip_cyc  = cyc;
-        ctl_flip_wait = 2 + rnd_below(5);
+        automatic bit is_status = pos >= CTL_STATUS_LSB && pos < CTL_STATUS_LSB + 4;
+        automatic bit is_rec = pos >= CTL_REC_LSB && pos < CTL_STATUS_LSB;
+        automatic bit is_flag = pos >= CTL_FLAG_LSB && pos < CTL_FLAG_LSB + ERM_FLAG_W;
+        automatic bit is_report = pos >= CTL_REPORT_LSB;
+        automatic bit status_busy = u_dut.drn_valid_a1 || u_dut.drn_valid_a2;
+        automatic bit flag_busy = u_dut.drn_flag_acc != 4'd0;
+        automatic bit rec_busy = u_dut.drn_rec_det_q;
+        automatic bit report_busy = u_dut.drn_out_valid;
+        automatic bit in_use;
+        in_use = (is_status && status_busy) || (is_rec && rec_busy) || (is_flag && flag_busy) ||
+            (is_report && report_busy);
+        // The named fields wait a while for a cycle in which they are in use
+        if ((is_status || is_rec || is_flag || is_report) && !in_use && ctl_flip_hold < 300) begin
+          ctl_flip_hold++;
+        end else begin
+          case (copy)
+            0: u_dut.drn_ctl_a_q[pos] = ~u_dut.drn_ctl_a_q[pos];
+            1: u_dut.drn_ctl_b_q[pos] = ~u_dut.drn_ctl_b_q[pos];
+            default: u_dut.drn_ctl_c_q[pos] = ~u_dut.drn_ctl_c_q[pos];
+          endcase
+          if (is_status) n_flip_status[in_use]++;
+          if (is_rec) n_flip_rec[in_use]++;
+          if (is_flag) n_flip_flag[in_use]++;
+          if (is_report) n_flip_report[in_use]++;
+          ctl_flip_hold = 0;
+          ctl_flip_pos++;
+          n_ctl_flips++;
+          ctl_flip_cyc  = cyc;
+          ctl_flip_wait = 2 + rnd_below(5);
+        end
+      end
+    end
+
+    // Every bit of every slot table entry in turn, each flip on an instruction
+    // that still has rows to accept and has not been flipped before
+    if (rst_n && tab_sweep_on) begin
+      if (tab_flip_wait > 0) begin
+        tab_flip_wait--;
+      end else begin
+        automatic int first = rnd_below(ERM_SLOTS);
+        for (int k = 0; k < ERM_SLOTS; k++) begin
+          automatic int slot = (first + k) % ERM_SLOTS;
+          automatic int owner = tab_owner(slot);
+          automatic int bit_idx = tab_next_bit[slot];
+          if (bit_idx < TAB_W && owner >= texp_ins && owner >= 0 && !ins_tab_flipped[owner]) begin
+            u_dut.drn_slot_tab[slot][bit_idx] = ~u_dut.drn_slot_tab[slot][bit_idx];
+            ins_ent_bad[owner] = 1'b1;
+            ins_tab_flipped[owner] = 1'b1;
+            tab_next_bit[slot]++;
+            n_tab_flips++;
+            if (bit_idx >= TAB_W / 2) n_tab_spare++;
+            tab_flip_wait = 1 + rnd_below(4);
+            break;
+          end
+        end
       end
     end
 
@@ -1006,6 +1083,21 @@ module tb_drain #(
     $display("%s: done at cycle %0d, %0d beats, %0d errors", name, cyc, n_beats, errors);
   endtask
 
+  // Instruction whose entry the slot table holds, -1 when none is written yet
+  function automatic int tab_owner(int slot);
+    for (int i = n_alloc - 1; i >= 0 && i >= n_alloc - 2 * ERM_SLOTS; i--) begin
+      if (ins_slot[i] == slot && ins_alloc_cyc[i] < cyc) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit tab_sweep_done();
+    for (int slot = 0; slot < ERM_SLOTS; slot++) begin
+      if (tab_next_bit[slot] < TAB_W) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Random faults leave out the missing stage record, which recovers only in a
   // slot that has not been replayed
   function automatic int random_fault();
@@ -1053,6 +1145,13 @@ module tb_drain #(
     ctl_flip_pos = 0;
     ctl_flip_wait = 0;
     n_ctl_flips = 0;
+    ctl_flip_hold = 0;
+    for (int k = 0; k < 2; k++) begin
+      n_flip_status[k] = 0;
+      n_flip_rec[k] = 0;
+      n_flip_flag[k] = 0;
+      n_flip_report[k] = 0;
+    end
     n_vote_fix = 0;
     ctl_flip_cyc = -10;
     cyc = 0;
@@ -1062,6 +1161,12 @@ module tb_drain #(
     flip_req = FLIP_NONE;
     ent_flip_ins = -1;
     n_ent_flips = 0;
+    tab_sweep_on = 1'b0;
+    for (int slot = 0; slot < ERM_SLOTS; slot++) tab_next_bit[slot] = 0;
+    tab_flip_wait = 0;
+    n_tab_flips = 0;
+    n_tab_rows = 0;
+    n_tab_spare = 0;
     sustain_on = 1'b0;
     sustain_first = -1;
     sustain_last = -1;
@@ -1208,14 +1313,45 @@ module tb_drain #(
     issue_pct   = 80;
     ready_pct   = 60;
     ctl_flip_on = 1'b1;
-    for (int k = 0; k < 90; k++) begin
-      idx = new_ins(1 + rnd_below(8), rnd_below(40) == 0);
-      if (rnd_below(4) == 0) plan(idx, rnd_below(ins_m[idx]), 0, random_fault());
+    start_cyc   = cyc;
+    while (ctl_flip_pos < 2 * CTL_W && cyc - start_cyc < WATCHDOG / 4) begin
+      if (n_created - n_retired < 2 * ERM_SLOTS) begin
+        idx = new_ins(1 + rnd_below(8), rnd_below(40) == 0);
+        if (rnd_below(2) == 0) plan(idx, rnd_below(ins_m[idx]), 0, random_fault());
+      end
+      @(posedge clk);
     end
     wait_drained("control flips");
     ctl_flip_on = 1'b0;
     if (n_ctl_flips != 2 * CTL_W)
       fail($sformatf("control flips: %0d placed, expected %0d", n_ctl_flips, 2 * CTL_W));
+    if (n_flip_status[0] + n_flip_status[1] != 8 || n_flip_rec[0] + n_flip_rec[1] != 10 ||
+        n_flip_flag[0] + n_flip_flag[1] != 2 * ERM_FLAG_W ||
+        n_flip_report[0] + n_flip_report[1] != 2 * REPORT_W)
+      fail("a named control field was not flipped twice per bit");
+    if (n_flip_status[1] * n_flip_rec[1] * n_flip_flag[1] * n_flip_report[1] == 0)
+      fail("a named control field was never flipped while in use");
+    $display(
+        "control flips in use: status %0d of 8, records %0d of 10, flags %0d of %0d, reports %0d of %0d",
+        n_flip_status[1], n_flip_rec[1], n_flip_flag[1], 2 * ERM_FLAG_W, n_flip_report[1],
+        2 * REPORT_W);
+
+    // Slot table sweep in random traffic with stalls and a few faults
+    issue_pct = 80;
+    ready_pct = 60;
+    tab_sweep_on = 1'b1;
+    start_cyc = cyc;
+    while (!tab_sweep_done() && cyc - start_cyc < WATCHDOG / 4) begin
+      if (n_created - n_retired < 2 * ERM_SLOTS) begin
+        idx = new_ins(1 + rnd_below(8), 1'b0);
+        if (rnd_below(6) == 0) plan(idx, rnd_below(ins_m[idx]), 0, random_fault());
+      end
+      @(posedge clk);
+    end
+    tab_sweep_on = 1'b0;
+    wait_drained("slot table flips");
+    if (n_tab_flips != ERM_SLOTS * TAB_W)
+      fail($sformatf("slot table flips: %0d placed, expected %0d", n_tab_flips, ERM_SLOTS * TAB_W));
 
     // Random traffic, stalls and faults
     for (int round = 0; round < 8; round++) begin
@@ -1270,6 +1406,8 @@ module tb_drain #(
 
     $display("control flips %0d, vote fixes %0d, state error pulses %0d", n_ctl_flips, n_vote_fix,
              n_state_err);
+    $display("slot table flips %0d (%0d in the spare copy), %0d rows accepted after them",
+             n_tab_flips, n_tab_spare, n_tab_rows);
     $display("beats %0d, retired %0d, poisoned %0d, bypass %0d, stall cycles %0d", n_beats,
              n_retire, n_poison_beats, n_bypass, n_stall);
     $display("records LOST %0d PPAR %0d FLGPAR %0d, drops dead %0d unexpected %0d failed %0d",
