@@ -1273,6 +1273,8 @@ instruction of six.
      - No hang and no missing, extra or reordered beat. 1,069 rows poisoned
        with the right tag and TLAST, one ``drn_state_err`` each, and every
        flipped instruction retired poisoned
+   * - ``drn_vote_fix``, 2 flips from 0 to 1
+     - One extra repair reported for each, every beat exact
 
 Budgets
 -------

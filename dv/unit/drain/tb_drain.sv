@@ -347,6 +347,9 @@ module tb_drain #(
   int n_flip_flag[2];
   int n_flip_report[2];
   int ctl_flip_hold;
+  bit fix_flip_req;
+  int fix_flip_cyc;
+  int n_fix_flips;
 
   task automatic fail(string msg);
     errors++;
@@ -856,7 +859,7 @@ module tb_drain #(
     if (drn_state_err) n_state_err++;
     if (drn_vote_fix) begin
       n_vote_fix++;
-      if (cyc != ctl_flip_cyc + 1)
+      if (cyc != ctl_flip_cyc + 1 && cyc != fix_flip_cyc)
         fail($sformatf("vote fix in cycle %0d, the last flip was in cycle %0d", cyc, ctl_flip_cyc));
     end
     if (texp_ins < n_created &&
@@ -935,6 +938,19 @@ module tb_drain #(
         flip_now = FLIP_A2_FLAGS;
         flip_req = FLIP_NONE;
       end
+    end
+
+    // The repair report itself, which is not voted, flipped from 0 to 1. Every
+    // assertion is off for two cycles, because the exact-report check fires on
+    // it and Verilator's $assertoff acts on the whole model.
+    if (fix_flip_cyc == cyc - 2) $asserton;
+    if (rst_n && fix_flip_req && !ctl_flip_on && !u_dut.drn_vote_fix_q && !u_dut.drn_ctl_err &&
+        u_dut.drn_out_valid) begin
+      $assertoff;
+      u_dut.drn_vote_fix_q = 1'b1;
+      fix_flip_cyc = cyc;
+      fix_flip_req = 1'b0;
+      n_fix_flips++;
     end
 
     // One copy of the triplicated control state, one bit at a time
@@ -1146,6 +1162,9 @@ module tb_drain #(
     ctl_flip_wait = 0;
     n_ctl_flips = 0;
     ctl_flip_hold = 0;
+    fix_flip_req = 1'b0;
+    fix_flip_cyc = -10;
+    n_fix_flips = 0;
     for (int k = 0; k < 2; k++) begin
       n_flip_status[k] = 0;
       n_flip_rec[k] = 0;
@@ -1355,6 +1374,7 @@ module tb_drain #(
 
     // Random traffic, stalls and faults
     for (int round = 0; round < 8; round++) begin
+      fix_flip_req = round < 2;
       issue_pct = 60 + 5 * round;
       ready_pct = 30 + 10 * round;
       for (int k = 0; k < 150; k++) begin
@@ -1398,14 +1418,21 @@ module tb_drain #(
     if (n_state_err != n_state_exp)
       fail($sformatf(
            "%0d state error pulses, expected %0d from the slot table", n_state_err, n_state_exp));
-    if (n_vote_fix != n_ctl_flips)
-      fail($sformatf("%0d vote fixes for %0d control flips", n_vote_fix, n_ctl_flips));
+    if (n_fix_flips != 2)
+      fail($sformatf("%0d repair report flips placed, expected 2", n_fix_flips));
+    if (n_vote_fix != n_ctl_flips + n_fix_flips)
+      fail($sformatf(
+           "%0d vote fixes for %0d control flips and %0d report flips",
+           n_vote_fix,
+           n_ctl_flips,
+           n_fix_flips
+           ));
     if (n_retire_poison == 0) fail("no poisoned retire");
     if (n_ent_flips != 1) fail("slot table flip not placed");
     if (n_stall == 0) fail("no stall");
 
-    $display("control flips %0d, vote fixes %0d, state error pulses %0d", n_ctl_flips, n_vote_fix,
-             n_state_err);
+    $display("control flips %0d, repair report flips %0d, vote fixes %0d, state error pulses %0d",
+             n_ctl_flips, n_fix_flips, n_vote_fix, n_state_err);
     $display("slot table flips %0d (%0d in the spare copy), %0d rows accepted after them",
              n_tab_flips, n_tab_spare, n_tab_rows);
     $display("beats %0d, retired %0d, poisoned %0d, bypass %0d, stall cycles %0d", n_beats,
