@@ -24,8 +24,10 @@ Units
    * - ``erm_dpas``
      - Top level, reset synchronizer, wiring of the stage chain
    * - ``erm_seq``
-     - Command queue, decode, slots, operand fill pointers, credits, issue,
-       segments and preload marks, restart, retire
+     - Command queue, decode, slot queue, credits, issue, segments and preload
+       marks, restart, retire
+   * - ``erm_seq_slots``
+     - Slot records and operand fill pointers
    * - ``erm_stage_buf``
      - Operand register slices, byte parity, TID and TLAST framing, A and C
        hold RAMs, routing of B beats
@@ -137,10 +139,10 @@ Commands enter a 4-entry queue. The head is decoded and allocated the next
 slot when one is free. Slots are allocated and retired in order, so they form a
 circular queue of ten and the age order of two slots follows from the head
 pointer. At allocation the slot records the modes, M, tag, C = 0, and a slot
-poison bit that is set for an illegal command, all under parity
-(``seq_state_err`` reports a parity error and the sequencer treats the slot as
-poisoned). The allocation is announced on ``seq_alloc_*`` to the drain and the
-checker.
+poison bit that is set for an illegal command or a command queue parity error.
+The records live in ``erm_seq_slots`` together with the operand done bits and
+the credit bit of each slot. The allocation is announced on ``seq_alloc_*`` to
+the drain and the checker.
 
 For each operand port the sequencer points at the oldest allocated slot that
 lacks the operand (``seq_Xfill_*``, with the beat count and tag). The staging
@@ -182,21 +184,35 @@ instructions already issued simply issue again after it.
 ``drn_retire_*`` frees the oldest slot. ``seq_idle`` is high with an empty queue
 and no slot in use.
 
+``seq_next_slot`` and ``seq_next_row`` give the issue pointer to the checker.
+``seq_next_valid`` is high when that row has not been issued yet, which is the
+case unless a segment is open, a row is presented on ``seq_iss_*`` in this
+cycle, or all ten slots are issued and the pointer has wrapped onto the oldest
+one. The checker uses it after a history parity error (see the checker
+section).
+
 The sequencer's control registers are kept in three copies (``ctl_a_q``,
-``ctl_b_q``, ``ctl_c_q``). In every cycle the copies are voted bit by bit, the
-next state is computed from the vote and all three copies load it, so a flip in
-one copy is outvoted at once and overwritten at the next edge. A cycle in
-which the copies disagree raises ``seq_vote_fix`` for one cycle in the next
-cycle, however many bits differ. The pulse goes to the register block, which
-counts it as a corrected error (see the checker section). ``seq_state_err``
-stays reserved for the parity errors of the queue and the slot records.
+``ctl_b_q``, ``ctl_c_q``), and so are the slot records (``rec_a_q``,
+``rec_b_q``, ``rec_c_q`` in ``erm_seq_slots``). In every cycle the copies are
+voted bit by bit, the next state is computed from the vote and all three
+copies load it, so a flip in one copy is outvoted at once and overwritten at
+the next edge. A cycle in which the copies of either group disagree raises
+``seq_vote_fix`` for one cycle in the next cycle, however many bits differ. The
+pulse goes to the register block, which counts it as a corrected error (see the
+checker section). ``seq_state_err`` reports only a command queue parity error.
 
 We vote rather than check parity because none of these registers can be
 rebuilt after a flip. A wrong issue pointer or slot tail would skip, repeat or
 reorder rows, and a wrong credit request would hang the block or overflow the
-result FIFO. Voting adds two gate levels in front of the next-state logic and
-needs no parity prediction for the counters. The ``keep`` attribute on the
-register block stops synthesis from merging the copies.
+result FIFO. Parity with a poisoned slot is not enough for the slot records,
+because a record is used in the same cycle as it is checked. A flipped M would
+make the sequencer issue a different number of rows than the drain waits for,
+which hangs the block, and a flipped credit bit would take credits twice or
+never. Voting adds two gate levels in front of the next-state logic, in
+parallel with the vote of the issue pointer that selects the record, and needs
+no parity prediction for the counters. The ``keep`` attribute on the register
+blocks stops synthesis from merging the copies. The records take 750 flops for
+ten slots of 25 bits, against 290 with parity.
 
 .. list-table:: Sequencer control state
    :header-rows: 1
@@ -216,7 +232,10 @@ register block stops synthesis from merging the copies.
      - Three copies
    * - Issue outputs (``seq_iss_*``), credit request (``seq_cred_*``)
      - Three copies
-   * - Command queue entries, slot records
+   * - Slot records (modes, M, tag, C = 0, poison, operand done and credit
+       bits)
+     - Three copies
+   * - Command queue entries
      - Parity, the slot is poisoned
    * - Modes of the issued row, sideband registers
      - Sideband parity at stage 0
@@ -224,7 +243,7 @@ register block stops synthesis from merging the copies.
      - None. It is set in every cycle, so a flip lowers ``s_cmd_ready`` for
        one cycle.
    * - Event registers (``seq_illegal_evt``, ``seq_state_err``,
-       ``seq_vote_fix``, reported bits of the slot records)
+       ``seq_vote_fix``)
      - None. A flip loses or adds one report and changes no row.
 
 Operand staging
@@ -1122,25 +1141,69 @@ and produces an error log event with the row, stage, lane, type and the slot's
 tag. The replayed bits clear when the slot is allocated again.
 
 A parity error in a history entry at any tap means the row cannot be named. The
-checker then restarts at the drain's expected row (``drn_exp_*``) and kills
-the whole history. If that slot was already replayed the restart carries
-``chk_restart_poison``, so the remaining rows of the instruction leave
-poisoned rather than restart forever.
+checker then kills the whole history and restarts at the drain's expected row
+(``drn_exp_*``). The restart is registered one cycle later than a record
+restart, because the drain may accept its expected row in the cycle of the
+error, and a restart at that row would reissue a row already written (for the
+last row of an instruction, of a slot that is being retired). In the cycle
+after the error, ``drn_exp_*`` has moved past any such row and nothing more can
+be accepted, since the history is empty. The row presented in that cycle enters
+dead, like the row presented with a registered restart. If the restart slot was
+already replayed the restart carries ``chk_restart_poison``, so the remaining
+rows of the instruction leave poisoned rather than restart forever.
+
+When the drain waits for the very row the sequencer will issue next
+(``seq_next_valid`` with ``seq_next_slot`` and ``seq_next_row`` equal to
+``drn_exp_*``, and no restart registered), no live row copy is in flight.
+Every older row is written and no younger row has been issued. The checker
+then only clears the history. No row is restarted and the slot keeps its
+replay, so an error in an idle gap neither waits for operands that have not
+arrived nor costs the instruction its one replay. The cycle counts as a repair
+on ``chk_state_fix``.
+
+For example, with eight-row instructions streaming, a flip at any tap while
+row 5 of slot 2 is the drain's expected row gives the restart at slot 2 row 5
+two cycles later. The row is presented in the third cycle and its beat leaves
+42 cycles after the cycle of the flip, against the limit of 48. ``make
+unit-seq`` (phase ``histsweep``) measures this over random taps and bits in
+traffic with gaps.
 
 A result FIFO parity failure is reported by the drain with the row it belonged
 to. The drain poisons that beat itself, and the checker only logs it and
 raises ``chk_uncorr_evt``. A parity failure in the protected control state of
-the sequencer (queue, slot records) or of the drain (slot table) poisons the
+the sequencer (command queue) or of the drain (slot table) poisons the
 instruction where it is found and reaches the checker on ``ctl_state_err``,
 which logs it as check type 15 at stage 9 with slot, row and tag zero.
 
+The checker's own registers outside the history are voted in three copies
+(``ctl_a_q``, ``ctl_b_q``, ``ctl_c_q`` of ``erm_chk``) in the same way as the
+sequencer's. A lost or invented restart would hang the drain on a killed row
+or rewind the sequencer to a wrong row, so the restart register needs the
+vote. The replayed bits and the log registers are cheap to add to it, and a
+flip there can then not turn into a false uncorrected error or a false
+replayed count. A disagreement raises ``chk_state_fix`` for one cycle.
+
+.. list-table:: Checker state
+   :header-rows: 1
+
+   * - Registers
+     - Protection
+   * - Issue history
+     - Parity, type 14
+   * - Restart outputs, pending history restart, replayed bits
+     - Three copies
+   * - Error log fields, ``chk_uncorr_evt``, ``chk_log_multi``
+     - Three copies
+   * - ``chk_state_fix``
+     - None. A flip loses or adds one repair count and changes no row.
+
 An upset in a voted control register of the sequencer or the drain does not
-reach the checker. The vote has already repaired the register and no row was
-harmed, so software must not see an uncorrected error for it. We OR
-``seq_vote_fix`` and ``drn_vote_fix`` into ``ctl_vote_fix`` of
-``erm_apb_regs``, where it counts in ``CNT_CORR`` and sets
+reach the checker's decisions. The vote has already repaired the register and
+no row was harmed, so software must not see an uncorrected error for it. We OR
+``seq_vote_fix``, ``drn_vote_fix`` and ``chk_state_fix`` into
+``ctl_vote_fix`` of ``erm_apb_regs``, where it counts in ``CNT_CORR`` and sets
 ``INT_STATUS.corr`` like an instruction corrected by replay. The error log
-and ``CNT_UNCORR`` are not touched. Repairs in both units in the same cycle
+and ``CNT_UNCORR`` are not touched. Repairs in several units in the same cycle
 count once. A repair and a replay-corrected retire in the same cycle count
 twice.
 

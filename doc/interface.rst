@@ -312,7 +312,8 @@ does a cycle in which a voted control register was repaired.
      - Corrected by one replay
    * - Issue history
      - Parity
-     - Corrected by one replay of the oldest row not yet written
+     - Corrected by one replay of the oldest row not yet written, or with no
+       row in flight cleared and counted in ``CNT_CORR`` without a replay
    * - A and C hold RAMs, held B store
      - Byte parity
      - Poisoned, because the replay rereads the same data
@@ -320,9 +321,13 @@ does a cycle in which a voted control register was repaired.
      - Byte parity
      - Poisoned, the beat leaves with poison set
    * - Control registers of the sequencer and the drain (pointers, counters,
-       credits, issue outputs)
+       credits, issue outputs), slot records of the sequencer, restart,
+       replayed and error log registers of the checker
      - Three copies, voted
      - Corrected in place, counted in ``CNT_CORR``, not logged
+   * - Command queue entries of the sequencer
+     - Parity
+     - Poisoned, logged as type 15
    * - Result port register
      - None
      - Not detected (about 530 bits)
@@ -333,7 +338,7 @@ provided the result port is ready.
 A type 15 event is logged at stage 9 with slot, row and tag zero. A
 disagreement between the voted copies is not a type 15 event. It adds one to
 ``CNT_CORR`` and sets ``INT_STATUS.corr``, once per cycle however many bits of
-the sequencer and the drain were repaired in it. The error log and
+the sequencer, the checker and the drain were repaired in it. The error log and
 ``CNT_UNCORR`` do not change. Note that an upset of the same bit in two copies
 in one cycle outvotes the good copy. It is counted as a repair and is not
 detected.
@@ -479,8 +484,7 @@ event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
    * - 14
      - Issue history parity
    * - 15
-     - Control state parity: a command queue entry, a slot record or the
-       drain's slot table
+     - Control state parity: a command queue entry or the drain's slot table
 
 Same-cycle outcomes
 -------------------

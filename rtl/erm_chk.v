@@ -41,6 +41,11 @@ module erm_chk #(
     // Parity error in protected control state of the sequencer or drain
     input wire ctl_state_err,
 
+    // Next row the sequencer will issue
+    input wire       seq_next_valid,
+    input wire [3:0] seq_next_slot,
+    input wire [2:0] seq_next_row,
+
     // Restart to the sequencer, registered
     output wire       chk_restart_valid,
     output wire [3:0] chk_restart_slot,
@@ -72,7 +77,8 @@ module erm_chk #(
     output wire [3:0] chk_log_lane,
     output wire [3:0] chk_log_type,
     output wire       chk_log_multi,
-    output wire       chk_uncorr_evt
+    output wire       chk_uncorr_evt,
+    output wire       chk_state_fix
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -102,13 +108,55 @@ module erm_chk #(
 
   localparam integer SLOT_SPACE = 1 << SW;
 
-  // Out of range slot numbers read as replayed, so they can only poison
-  reg  [     NSLOT-1:0] rp_q;
-  reg  [     NSLOT-1:0] rp_par_q;
-  wire [     NSLOT-1:0] rp_eff = rp_q | rp_par_q;
-  wire [SLOT_SPACE-1:0] rp_lookup = {{(SLOT_SPACE - NSLOT) {1'b1}}, rp_eff};
+  // Triplicated control state, voted values under the usual register names
+  wire hist_pend_q;
+  wire rs_valid_q;
+  wire [SW-1:0] rs_slot_q;
+  wire [ERM_ROW_W-1:0] rs_row_q;
+  wire rs_poison_q;
+  wire [NSLOT-1:0] rp_q;
+  wire log_valid_q;
+  wire [ERM_TAG_W-1:0] log_tag_q;
+  wire [SW-1:0] log_slot_q;
+  wire [ERM_ROW_W-1:0] log_row_q;
+  wire [ERM_STAGE_IDX_W-1:0] log_stage_q;
+  wire [ERM_LANE_IDX_W-1:0] log_lane_q;
+  wire [ERM_CHK_TYPE_W-1:0] log_type_q;
+  wire log_multi_q;
+  wire uncorr_q;
 
-  wire [ ERM_TAG_W-1:0] slot_tag                                            [0:SLOT_SPACE-1];
+  localparam integer CTL_W = 3 + SW + ERM_ROW_W + NSLOT + 1 + ERM_TAG_W + SW + ERM_ROW_W +
+      ERM_STAGE_IDX_W + ERM_LANE_IDX_W + ERM_CHK_TYPE_W + 2;
+
+  reg [CTL_W-1:0] ctl_a_q;
+  reg [CTL_W-1:0] ctl_b_q;
+  reg [CTL_W-1:0] ctl_c_q;
+
+  wire [CTL_W-1:0] ctl_q = (ctl_a_q & ctl_b_q) | (ctl_a_q & ctl_c_q) | (ctl_b_q & ctl_c_q);
+  wire ctl_err = |((ctl_a_q ^ ctl_b_q) | (ctl_a_q ^ ctl_c_q));
+
+  assign {
+    hist_pend_q,
+    rs_valid_q,
+    rs_slot_q,
+    rs_row_q,
+    rs_poison_q,
+    rp_q,
+    log_valid_q,
+    log_tag_q,
+    log_slot_q,
+    log_row_q,
+    log_stage_q,
+    log_lane_q,
+    log_type_q,
+    log_multi_q,
+    uncorr_q
+  } = ctl_q;
+
+  // Out of range slot numbers read as replayed, so they can only poison
+  wire [SLOT_SPACE-1:0] rp_lookup = {{(SLOT_SPACE - NSLOT) {1'b1}}, rp_q};
+
+  wire [ ERM_TAG_W-1:0] slot_tag                                          [0:SLOT_SPACE-1];
 
   genvar gt;
   generate
@@ -121,24 +169,9 @@ module erm_chk #(
     end
   endgenerate
 
-  // Registered outputs
-  reg rs_valid_q;
-  reg [SW-1:0] rs_slot_q;
-  reg [ERM_ROW_W-1:0] rs_row_q;
-  reg rs_poison_q;
-  reg log_multi_q;
-  reg log_valid_q;
-  reg [ERM_TAG_W-1:0] log_tag_q;
-  reg [SW-1:0] log_slot_q;
-  reg [ERM_ROW_W-1:0] log_row_q;
-  reg [ERM_STAGE_IDX_W-1:0] log_stage_q;
-  reg [ERM_LANE_IDX_W-1:0] log_lane_q;
-  reg [ERM_CHK_TYPE_W-1:0] log_type_q;
-  reg uncorr_q;
-
   // Issue history, tap 0 is the row at the sequencer's issue outputs. The row
-  // presented in the cycle of a registered restart was already on its way,
-  // so it enters dead.
+  // presented in the cycle of a registered restart, or in the cycle after a
+  // history error, was already on its way, so it enters dead.
   reg [HE_W-1:0] hist_q[1:TAP_ACC];
   wire [HE_W-1:0] hist[0:TAP_ACC];
   wire [HE_W-1:0] h0_raw;
@@ -147,7 +180,7 @@ module erm_chk #(
   assign h0_raw[HE_SLOT_LSB+:SW] = seq_iss_valid ? seq_iss_slot : {SW{1'b0}};
   assign h0_raw[HE_ROW_LSB+:ERM_ROW_W] = seq_iss_valid ? seq_iss_row : {ERM_ROW_W{1'b0}};
   assign h0_raw[HE_ISN_LSB+:ERM_ISN_W] = seq_iss_valid ? seq_iss_isn : {ERM_ISN_W{1'b0}};
-  assign h0_raw[HE_LIVE] = seq_iss_valid && !rs_valid_q;
+  assign h0_raw[HE_LIVE] = seq_iss_valid && !rs_valid_q && !hist_pend_q;
   assign h0_raw[HE_POISON] = seq_iss_valid && seq_iss_poison;
   assign h0_raw[HE_PAR] = 1'b0;
   assign hist[0] = {^h0_raw, h0_raw[HE_PAR-1:0]};
@@ -268,13 +301,21 @@ module erm_chk #(
     end
   end
 
-  // A history parity error overrides the record decisions
-  wire rec_restart = rs_any && !hist_err;
+  // A history parity error overrides the record decisions. When the drain
+  // waits for the very row the sequencer will issue next, no live row copy is
+  // in flight, so we only clear the history and keep the slot's replay.
+  // Otherwise the restart is registered one cycle later, because the drain
+  // may accept its expected row in the cycle of the error, and the restart
+  // must name the row after it.
+  wire hist_idle = seq_next_valid && !rs_valid_q && !hist_pend_q &&
+      seq_next_slot == drn_exp_slot && seq_next_row == drn_exp_row;
+  wire hist_pend_d = hist_err && !hist_idle && !hist_pend_q;
+  wire rec_restart = rs_any && !hist_err && !hist_pend_q;
   wire rec_poison = pois_any && !hist_err;
   wire hist_restart_poison = rp_lookup[drn_exp_slot];
-  wire restart_go = rec_restart || hist_err;
-  wire [SW-1:0] restart_slot = hist_err ? drn_exp_slot : cand_slot;
-  wire [ERM_ROW_W-1:0] restart_row = hist_err ? drn_exp_row : cand_row;
+  wire restart_go = rec_restart || hist_pend_q;
+  wire [SW-1:0] restart_slot = hist_pend_q ? drn_exp_slot : cand_slot;
+  wire [ERM_ROW_W-1:0] restart_row = hist_pend_q ? drn_exp_row : cand_row;
 
   // History shift with kill and poison, parity bits are toggled
   integer sh_t;
@@ -302,91 +343,113 @@ module erm_chk #(
     end
   end
 
-  // Replayed bits, held twice so that a flip reads as replayed
+  // Replayed bits, cleared when the slot is allocated again
+  wire [NSLOT-1:0] rp_d;
+
   genvar gr;
   generate
     for (gr = 0; gr < NSLOT; gr = gr + 1) begin : g_rp
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rp_q[gr] <= 1'b0;
-          rp_par_q[gr] <= 1'b0;
-        end else if (seq_alloc_valid && seq_alloc_slot == gr) begin
-          rp_q[gr] <= 1'b0;
-          rp_par_q[gr] <= 1'b0;
-        end else if (restart_go && restart_slot == gr) begin
-          rp_q[gr] <= 1'b1;
-          rp_par_q[gr] <= 1'b1;
-        end
-      end
+      wire alloc_here = seq_alloc_valid && seq_alloc_slot == gr;
+      wire restart_here = restart_go && restart_slot == gr;
+      assign rp_d[gr] = !alloc_here && (restart_here || rp_q[gr]);
     end
   endgenerate
 
-  assign chk_replayed = rp_eff;
+  assign chk_replayed = rp_q;
 
   // Uncorrected events of this cycle, and whether more than one met
-  wire hist_poison_evt = hist_err && hist_restart_poison;
+  wire hist_poison_evt = hist_pend_q && hist_restart_poison;
   wire [NTAP-1:0] pois_taps = pois_mask & ~tap_restartable;
   wire pois_multi = |(pois_taps & (pois_taps - 1'b1));
   wire log_any = drn_fifo_err || ctl_state_err || hist_poison_evt || rec_poison;
   wire log_multi = pois_multi || (drn_fifo_err && (ctl_state_err || hist_poison_evt || rec_poison))
       || (ctl_state_err && (hist_poison_evt || rec_poison));
 
-  // Restart and log registers, a FIFO error is older than any row in flight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_valid_q  <= 1'b0;
-      rs_slot_q   <= {SW{1'b0}};
-      rs_row_q    <= {ERM_ROW_W{1'b0}};
-      rs_poison_q <= 1'b0;
-      log_valid_q <= 1'b0;
-      log_tag_q   <= {ERM_TAG_W{1'b0}};
-      log_slot_q  <= {SW{1'b0}};
-      log_row_q   <= {ERM_ROW_W{1'b0}};
-      log_stage_q <= {ERM_STAGE_IDX_W{1'b0}};
-      log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
-      log_type_q  <= {ERM_CHK_TYPE_W{1'b0}};
-      uncorr_q    <= 1'b0;
-      log_multi_q <= 1'b0;
-    end else begin
-      rs_valid_q  <= restart_go;
-      rs_slot_q   <= restart_go ? restart_slot : {SW{1'b0}};
-      rs_row_q    <= restart_go ? restart_row : {ERM_ROW_W{1'b0}};
-      rs_poison_q <= hist_err && hist_restart_poison;
+  // Restart and log, a FIFO error is older than any row in flight
+  reg [ERM_TAG_W-1:0] log_tag_d;
+  reg [SW-1:0] log_slot_d;
+  reg [ERM_ROW_W-1:0] log_row_d;
+  reg [ERM_STAGE_IDX_W-1:0] log_stage_d;
+  reg [ERM_LANE_IDX_W-1:0] log_lane_d;
+  reg [ERM_CHK_TYPE_W-1:0] log_type_d;
 
-      log_valid_q <= log_any;
-      uncorr_q    <= log_any;
-      log_multi_q <= log_multi;
-      if (drn_fifo_err) begin
-        log_tag_q   <= slot_tag[drn_fifo_err_slot];
-        log_slot_q  <= drn_fifo_err_slot;
-        log_row_q   <= drn_fifo_err_row;
-        log_stage_q <= ERM_LOG_STAGE_DRAIN;
-        log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
-        log_type_q  <= ERM_CHK_FIFOPAR[ERM_CHK_TYPE_W-1:0];
-      end else if (ctl_state_err) begin
-        log_tag_q   <= {ERM_TAG_W{1'b0}};
-        log_slot_q  <= {SW{1'b0}};
-        log_row_q   <= {ERM_ROW_W{1'b0}};
-        log_stage_q <= ERM_LOG_STAGE_CTRL;
-        log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
-        log_type_q  <= ERM_CHK_STATEPAR[ERM_CHK_TYPE_W-1:0];
-      end else if (hist_err) begin
-        log_tag_q   <= slot_tag[drn_exp_slot];
-        log_slot_q  <= drn_exp_slot;
-        log_row_q   <= drn_exp_row;
-        log_stage_q <= ERM_LOG_STAGE_CTRL;
-        log_lane_q  <= {ERM_LANE_IDX_W{1'b0}};
-        log_type_q  <= ERM_CHK_HISTPAR[ERM_CHK_TYPE_W-1:0];
-      end else begin
-        log_tag_q   <= slot_tag[pois_slot];
-        log_slot_q  <= pois_slot;
-        log_row_q   <= pois_row;
-        log_stage_q <= pois_stage;
-        log_lane_q  <= pois_lane;
-        log_type_q  <= pois_type;
-      end
+  always @* begin
+    if (drn_fifo_err) begin
+      log_tag_d   = slot_tag[drn_fifo_err_slot];
+      log_slot_d  = drn_fifo_err_slot;
+      log_row_d   = drn_fifo_err_row;
+      log_stage_d = ERM_LOG_STAGE_DRAIN;
+      log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
+      log_type_d  = ERM_CHK_FIFOPAR[ERM_CHK_TYPE_W-1:0];
+    end else if (ctl_state_err) begin
+      log_tag_d   = {ERM_TAG_W{1'b0}};
+      log_slot_d  = {SW{1'b0}};
+      log_row_d   = {ERM_ROW_W{1'b0}};
+      log_stage_d = ERM_LOG_STAGE_CTRL;
+      log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
+      log_type_d  = ERM_CHK_STATEPAR[ERM_CHK_TYPE_W-1:0];
+    end else if (hist_pend_q) begin
+      log_tag_d   = slot_tag[drn_exp_slot];
+      log_slot_d  = drn_exp_slot;
+      log_row_d   = drn_exp_row;
+      log_stage_d = ERM_LOG_STAGE_CTRL;
+      log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
+      log_type_d  = ERM_CHK_HISTPAR[ERM_CHK_TYPE_W-1:0];
+    end else begin
+      log_tag_d   = slot_tag[pois_slot];
+      log_slot_d  = pois_slot;
+      log_row_d   = pois_row;
+      log_stage_d = pois_stage;
+      log_lane_d  = pois_lane;
+      log_type_d  = pois_type;
     end
   end
+
+  wire [CTL_W-1:0] ctl_d = {
+    hist_pend_d,
+    restart_go,
+    restart_go ? restart_slot : {SW{1'b0}},
+    restart_go ? restart_row : {ERM_ROW_W{1'b0}},
+    hist_poison_evt,
+    rp_d,
+    log_any,
+    log_tag_d,
+    log_slot_d,
+    log_row_d,
+    log_stage_d,
+    log_lane_d,
+    log_type_d,
+    log_multi,
+    log_any
+  };
+
+  // All three copies load the value computed from the vote, as in the
+  // sequencer. The keep attribute stops synthesis from merging them.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_a_q <= {CTL_W{1'b0}};
+      ctl_b_q <= {CTL_W{1'b0}};
+      ctl_c_q <= {CTL_W{1'b0}};
+    end else begin
+      ctl_a_q <= ctl_d;
+      ctl_b_q <= ctl_d;
+      ctl_c_q <= ctl_d;
+    end
+  end
+
+  // Repairs: a vote, or a history error with nothing in flight
+  reg state_fix_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_fix_q <= 1'b0;
+    end else begin
+      state_fix_q <= ctl_err || (hist_err && hist_idle);
+    end
+  end
+
+  assign chk_state_fix = state_fix_q;
 
   assign chk_restart_valid = rs_valid_q;
   assign chk_restart_slot = rs_slot_q;

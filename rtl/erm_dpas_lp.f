@@ -2,6 +2,7 @@
 rtl/erm_ram_1r1w.v
 rtl/erm_rst_sync.v
 rtl/erm_skid.v
+rtl/erm_seq_slots.v
 rtl/erm_seq.v
 rtl/erm_stage_buf_frame.v
 rtl/erm_stage_buf_port.v

@@ -1,9 +1,9 @@
-// Sequencer: command queue, slot records, operand fill pointers, credits and
-// row issue. Commands are decoded at the queue head into a circular queue of
-// ten slots, and each operand port is pointed at the oldest slot that still
-// lacks its operand. Rows issue one per cycle in command order, in segments
-// that alternate B banks, and a restart from the checker rewinds the issue
-// pointer so that the failing row and everything after it issue again.
+// Sequencer: command queue, credits and row issue. Commands are decoded at the
+// queue head into a circular queue of ten slots whose records and fill
+// pointers live in erm_seq_slots. Rows issue one per cycle in command order,
+// in segments that alternate B banks, and a restart from the checker rewinds
+// the issue pointer so that the failing row and everything after it issue
+// again.
 module erm_seq #(
     parameter integer VARIANT = 0
 ) (
@@ -65,6 +65,11 @@ module erm_seq #(
     input wire [2:0] chk_restart_row,
     input wire       chk_restart_poison,
 
+    // Next row to issue, for the checker
+    output wire       seq_next_valid,
+    output wire [3:0] seq_next_slot,
+    output wire [2:0] seq_next_row,
+
     // Retire
     input wire       drn_retire_valid,
     input wire [3:0] drn_retire_slot,
@@ -89,25 +94,13 @@ module erm_seq #(
   localparam integer CQ_AW = 2;
   localparam integer CQ_CNT_W = 3;
 
-  // Static slot record, modes in the low byte in sideband order
-  localparam integer REC_FMT_LSB = 0;
-  localparam integer REC_INFLUSH = 4;
-  localparam integer REC_OUTFLUSH = 5;
-  localparam integer REC_ASIGNED = 6;
-  localparam integer REC_BSIGNED = 7;
-  localparam integer REC_MODE_W = 8;
-  localparam integer REC_REP_LSB = 8;
-  localparam integer REC_CZERO = 11;
-  localparam integer REC_TAG_LSB = 12;
-  localparam integer REC_W = 20;
-
-  // Dynamic slot record
-  localparam integer DYN_POISON = 0;
-  localparam integer DYN_ADONE = 1;
-  localparam integer DYN_BDONE = 2;
-  localparam integer DYN_CDONE = 3;
-  localparam integer DYN_CRED = 4;
-  localparam integer DYN_W = 5;
+  // Modes of a slot in sideband order
+  localparam integer MODE_FMT_LSB = 0;
+  localparam integer MODE_INFLUSH = 4;
+  localparam integer MODE_OUTFLUSH = 5;
+  localparam integer MODE_ASIGNED = 6;
+  localparam integer MODE_BSIGNED = 7;
+  localparam integer MODE_W = 8;
 
   // Row fields of the sideband, bits 26:0
   localparam integer SB_ROWF_W = ERM_SB_PRE_VALID;
@@ -118,34 +111,6 @@ module erm_seq #(
     input [SW-1:0] slot;
     begin
       slot_inc = (slot == LAST_SLOT) ? {SW{1'b0}} : slot + 1'b1;
-    end
-  endfunction
-
-  // Oldest set bit in age order from head, {found, slot}
-  function [SW:0] pick_oldest;
-    input [NSLOT-1:0] need;
-    input [SW-1:0] head;
-    integer k;
-    reg found_hi;
-    reg found_any;
-    reg [SW-1:0] slot_hi;
-    reg [SW-1:0] slot_any;
-    begin
-      found_hi  = 1'b0;
-      found_any = 1'b0;
-      slot_hi   = {SW{1'b0}};
-      slot_any  = {SW{1'b0}};
-      for (k = NSLOT - 1; k >= 0; k = k - 1) begin
-        if (need[k]) begin
-          found_any = 1'b1;
-          slot_any  = k[SW-1:0];
-          if (k[SW-1:0] >= head) begin
-            found_hi = 1'b1;
-            slot_hi  = k[SW-1:0];
-          end
-        end
-      end
-      pick_oldest = found_hi ? {1'b1, slot_hi} : {found_any, slot_any};
     end
   endfunction
 
@@ -313,15 +278,14 @@ module erm_seq #(
   wire dec_illegal = |(dec_cmd & ERM_CMD_RSVD_MASK) || !dec_fmt_ok;
   wire dec_czero = dec_cmd[ERM_CMD_CZERO_BIT];
 
-  wire [REC_W-1:0] dec_rec;
-  assign dec_rec[REC_FMT_LSB+:ERM_CMD_FMT_W] = dec_fmt;
-  assign dec_rec[REC_INFLUSH] = dec_cmd[ERM_CMD_INFLUSH_BIT];
-  assign dec_rec[REC_OUTFLUSH] = dec_cmd[ERM_CMD_OUTFLUSH_BIT];
-  assign dec_rec[REC_ASIGNED] = dec_cmd[ERM_CMD_ASIGNED_BIT];
-  assign dec_rec[REC_BSIGNED] = dec_cmd[ERM_CMD_BSIGNED_BIT];
-  assign dec_rec[REC_REP_LSB+:ERM_ROW_W] = dec_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
-  assign dec_rec[REC_CZERO] = dec_czero;
-  assign dec_rec[REC_TAG_LSB+:ERM_TAG_W] = dec_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+  wire [MODE_W-1:0] dec_mode;
+  assign dec_mode[MODE_FMT_LSB+:ERM_CMD_FMT_W] = dec_fmt;
+  assign dec_mode[MODE_INFLUSH] = dec_cmd[ERM_CMD_INFLUSH_BIT];
+  assign dec_mode[MODE_OUTFLUSH] = dec_cmd[ERM_CMD_OUTFLUSH_BIT];
+  assign dec_mode[MODE_ASIGNED] = dec_cmd[ERM_CMD_ASIGNED_BIT];
+  assign dec_mode[MODE_BSIGNED] = dec_cmd[ERM_CMD_BSIGNED_BIT];
+  wire [ERM_ROW_W-1:0] dec_rep = dec_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
+  wire [ERM_TAG_W-1:0] dec_tag = dec_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
 
   // Slot queue
   wire alloc_fire = !cq_empty && !sl_use_q[sl_tail_q];
@@ -343,129 +307,85 @@ module erm_seq #(
     end
   end
 
-  // Slot records
-  reg [NSLOT*REC_W-1:0] rec_stat_q;
-  reg [NSLOT-1:0] rec_mpar_q;
-  reg [NSLOT-1:0] rec_spar_q;
-  reg [NSLOT*DYN_W-1:0] rec_dyn_q;
-  reg [NSLOT-1:0] rec_dpar_q;
-  reg [NSLOT-1:0] rec_seen_q;
-
-  wire [ERM_TAG_W-1:0] rec_tag[0:NSLOT-1];
-  wire [ERM_ROW_W-1:0] rec_rep[0:NSLOT-1];
-  wire [REC_MODE_W-1:0] rec_mode[0:NSLOT-1];
-  wire [NSLOT-1:0] rec_err;
+  // Slot records and fill pointers
+  wire [NSLOT*ERM_TAG_W-1:0] rec_tags;
+  wire [NSLOT*MODE_W-1:0] rec_modes;
+  wire [NSLOT*ERM_ROW_W-1:0] rec_reps;
+  wire [NSLOT-1:0] rec_czero;
   wire [NSLOT-1:0] rec_poison;
   wire [NSLOT-1:0] rec_ready;
   wire [NSLOT-1:0] rec_cred;
-  wire [NSLOT-1:0] rec_czero;
-  wire [NSLOT-1:0] need_a;
-  wire [NSLOT-1:0] need_b;
-  wire [NSLOT-1:0] need_c;
+  wire [SW:0] a_pick;
+  wire [ERM_TAG_W-1:0] a_tag;
+  wire [3:0] a_beats;
+  wire [SW:0] b_pick;
+  wire [ERM_TAG_W-1:0] b_tag;
+  wire [SW:0] c_pick;
+  wire [ERM_TAG_W-1:0] c_tag;
+  wire [3:0] c_beats;
+  wire rec_vote_err;
 
-  wire a_done = sbuf_adone && afill_valid_q;
-  wire b_done = sbuf_bdone && bfill_valid_q;
-  wire c_done = sbuf_cdone && cfill_valid_q;
-  wire a_bad = sbuf_abad && afill_valid_q;
-  wire b_bad = sbuf_bbad && bfill_valid_q;
-  wire c_bad = sbuf_cbad && cfill_valid_q;
-
-  // Issue decision signals used by the slot records
   wire iss_take;
   wire [SW-1:0] iss_cur_slot;
+
+  wire [MODE_W-1:0] rec_mode[0:NSLOT-1];
+  wire [ERM_ROW_W-1:0] rec_rep[0:NSLOT-1];
 
   genvar gs;
   generate
     for (gs = 0; gs < NSLOT; gs = gs + 1) begin : g_slot
-      wire [REC_W-1:0] stat = rec_stat_q[gs*REC_W+:REC_W];
-      wire [DYN_W-1:0] dyn = rec_dyn_q[gs*DYN_W+:DYN_W];
-      wire [DYN_W-1:0] dyn_set;
-      wire [DYN_W-1:0] dyn_new;
-      wire [DYN_W-1:0] dyn_init;
       wire alloc_here = alloc_fire && (sl_tail_q == gs);
       wire retire_here = retire_fire && (drn_retire_slot == gs);
-
       assign sl_use_d[gs] = alloc_here || (sl_use_q[gs] && !retire_here);
-
-      assign rec_tag[gs] = stat[REC_TAG_LSB+:ERM_TAG_W];
-      assign rec_rep[gs] = stat[REC_REP_LSB+:ERM_ROW_W];
-      assign rec_mode[gs] = stat[REC_MODE_W-1:0];
-      assign rec_err[gs] = sl_use_q[gs] && (^{stat[REC_MODE_W-1:0], rec_mpar_q[gs]} ||
-          ^{stat[REC_W-1:REC_MODE_W], rec_spar_q[gs]} || ^{dyn, rec_dpar_q[gs]});
-      assign rec_poison[gs] = dyn[DYN_POISON] || rec_err[gs];
-      assign rec_cred[gs] = dyn[DYN_CRED];
-      assign rec_czero[gs] = stat[REC_CZERO];
-
-      // A record that fails its parity stops waiting for operands, because a
-      // corrupted tag would otherwise hold its ports forever. The slot then
-      // issues poisoned and its packets are dropped as strays.
-      assign rec_ready[gs] = sl_use_q[gs] &&
-          ((dyn[DYN_ADONE] && dyn[DYN_BDONE] && dyn[DYN_CDONE]) || rec_err[gs]);
-      assign need_a[gs] = sl_use_q[gs] && !dyn[DYN_ADONE] && !rec_err[gs] &&
-          !(a_done && afill_slot_q == gs);
-      assign need_b[gs] = sl_use_q[gs] && !dyn[DYN_BDONE] && !rec_err[gs] &&
-          !(b_done && bfill_slot_q == gs);
-      assign need_c[gs] = sl_use_q[gs] && !dyn[DYN_CDONE] && !rec_err[gs] &&
-          !(c_done && cfill_slot_q == gs);
-
-      assign dyn_set[DYN_POISON] = rec_err[gs] ||
-          (a_bad && afill_slot_q == gs) ||
-          (b_bad && bfill_slot_q == gs) ||
-          (c_bad && cfill_slot_q == gs) ||
-          (chk_restart_valid && chk_restart_poison && chk_restart_slot == gs);
-      assign dyn_set[DYN_ADONE] = a_done && afill_slot_q == gs;
-      assign dyn_set[DYN_BDONE] = b_done && bfill_slot_q == gs;
-      assign dyn_set[DYN_CDONE] = c_done && cfill_slot_q == gs;
-      assign dyn_set[DYN_CRED] = iss_take && iss_cur_slot == gs;
-      assign dyn_new = dyn | dyn_set;
-
-      assign dyn_init[DYN_POISON] = dec_illegal || dec_par_err;
-      assign dyn_init[DYN_ADONE] = 1'b0;
-      assign dyn_init[DYN_BDONE] = 1'b0;
-      assign dyn_init[DYN_CDONE] = dec_czero;
-      assign dyn_init[DYN_CRED] = 1'b0;
-
-      // Parity of the dynamic bits is toggled, never regenerated, so an
-      // earlier flip stays visible
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rec_stat_q[gs*REC_W+:REC_W] <= {REC_W{1'b0}};
-          rec_mpar_q[gs] <= 1'b0;
-          rec_spar_q[gs] <= 1'b0;
-          rec_dyn_q[gs*DYN_W+:DYN_W] <= {DYN_W{1'b0}};
-          rec_dpar_q[gs] <= 1'b0;
-          rec_seen_q[gs] <= 1'b0;
-        end else if (alloc_here) begin
-          rec_stat_q[gs*REC_W+:REC_W] <= dec_rec;
-          rec_mpar_q[gs] <= ^dec_rec[REC_MODE_W-1:0];
-          rec_spar_q[gs] <= ^dec_rec[REC_W-1:REC_MODE_W];
-          rec_dyn_q[gs*DYN_W+:DYN_W] <= dyn_init;
-          rec_dpar_q[gs] <= ^dyn_init;
-          rec_seen_q[gs] <= 1'b0;
-        end else begin
-          rec_dyn_q[gs*DYN_W+:DYN_W] <= dyn_new;
-          rec_dpar_q[gs] <= rec_dpar_q[gs] ^ (^(dyn_new ^ dyn));
-          if (rec_err[gs]) begin
-            rec_seen_q[gs] <= 1'b1;
-          end
-        end
-      end
-
-      assign seq_slot_tags[gs*ERM_TAG_W+:ERM_TAG_W] = stat[REC_TAG_LSB+:ERM_TAG_W];
+      assign rec_mode[gs] = rec_modes[gs*MODE_W+:MODE_W];
+      assign rec_rep[gs]  = rec_reps[gs*ERM_ROW_W+:ERM_ROW_W];
     end
   endgenerate
 
-  // Fill pointers, the next slot is ready at the edge of the done
-  wire [SW:0] a_pick = pick_oldest(need_a, sl_head_q);
-  wire [SW:0] b_pick = pick_oldest(need_b, sl_head_q);
-  wire [SW:0] c_pick = pick_oldest(need_c, sl_head_q);
-  wire [ERM_TAG_W-1:0] a_tag = rec_tag[a_pick[SW-1:0]];
-  wire [ERM_TAG_W-1:0] b_tag = rec_tag[b_pick[SW-1:0]];
-  wire [ERM_TAG_W-1:0] c_tag = rec_tag[c_pick[SW-1:0]];
-  wire [ERM_ROW_W-1:0] a_rep = rec_rep[a_pick[SW-1:0]];
-  wire [ERM_ROW_W-1:0] c_rep = rec_rep[c_pick[SW-1:0]];
-  wire [3:0] a_beats = {1'b0, a_rep} + 4'd1;
-  wire [3:0] c_beats = {1'b0, c_rep} + 4'd1;
+  erm_seq_slots u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slt_alloc      (alloc_fire),
+      .slt_tail       (sl_tail_q),
+      .slt_head       (sl_head_q),
+      .slt_use        (sl_use_q),
+      .slt_new_mode   (dec_mode),
+      .slt_new_rep    (dec_rep),
+      .slt_new_czero  (dec_czero),
+      .slt_new_tag    (dec_tag),
+      .slt_new_poison (dec_illegal || dec_par_err),
+      .slt_a_done     (sbuf_adone && afill_valid_q),
+      .slt_a_bad      (sbuf_abad && afill_valid_q),
+      .slt_a_slot     (afill_slot_q),
+      .slt_b_done     (sbuf_bdone && bfill_valid_q),
+      .slt_b_bad      (sbuf_bbad && bfill_valid_q),
+      .slt_b_slot     (bfill_slot_q),
+      .slt_c_done     (sbuf_cdone && cfill_valid_q),
+      .slt_c_bad      (sbuf_cbad && cfill_valid_q),
+      .slt_c_slot     (cfill_slot_q),
+      .slt_poison_set (chk_restart_valid && chk_restart_poison),
+      .slt_poison_slot(chk_restart_slot),
+      .slt_cred_set   (iss_take),
+      .slt_cred_slot  (iss_cur_slot),
+      .slt_tags       (rec_tags),
+      .slt_modes      (rec_modes),
+      .slt_reps       (rec_reps),
+      .slt_czero      (rec_czero),
+      .slt_poison     (rec_poison),
+      .slt_ready      (rec_ready),
+      .slt_cred       (rec_cred),
+      .slt_a_pick     (a_pick),
+      .slt_a_tag      (a_tag),
+      .slt_a_beats    (a_beats),
+      .slt_b_pick     (b_pick),
+      .slt_b_tag      (b_tag),
+      .slt_c_pick     (c_pick),
+      .slt_c_tag      (c_tag),
+      .slt_c_beats    (c_beats),
+      .slt_vote_err   (rec_vote_err)
+  );
+
+  assign seq_slot_tags   = rec_tags;
 
   assign seq_afill_valid = afill_valid_q;
   assign seq_afill_slot  = afill_slot_q;
@@ -482,9 +402,8 @@ module erm_seq #(
 
   // Allocation notice and events
   wire [SW-1:0] alloc_slot_d = alloc_fire ? sl_tail_q : alloc_slot_q;
-  wire [3:0] alloc_rows_d = alloc_fire ? {1'b0, dec_rec[REC_REP_LSB+:ERM_ROW_W]} + 4'd1 :
-      alloc_rows_q;
-  wire [ERM_TAG_W-1:0] alloc_tag_d = alloc_fire ? dec_rec[REC_TAG_LSB+:ERM_TAG_W] : alloc_tag_q;
+  wire [3:0] alloc_rows_d = alloc_fire ? {1'b0, dec_rep} + 4'd1 : alloc_rows_q;
+  wire [ERM_TAG_W-1:0] alloc_tag_d = alloc_fire ? dec_tag : alloc_tag_q;
 
   reg illegal_evt_q;
   reg state_err_q;
@@ -497,8 +416,8 @@ module erm_seq #(
       vote_fix_q    <= 1'b0;
     end else begin
       illegal_evt_q <= alloc_fire && dec_illegal;
-      state_err_q   <= (alloc_fire && dec_par_err) || |(rec_err & ~rec_seen_q);
-      vote_fix_q    <= ctl_err;
+      state_err_q   <= alloc_fire && dec_par_err;
+      vote_fix_q    <= ctl_err || rec_vote_err;
     end
   end
 
@@ -517,7 +436,7 @@ module erm_seq #(
   assign iss_cur_slot = rs_valid ? chk_restart_slot : is_slot_q;
   wire [ERM_ROW_W-1:0] cur_row = rs_valid ? chk_restart_row : is_row_q;
   wire cur_open = is_open_q && !rs_valid;
-  wire [REC_MODE_W-1:0] cur_mode = rec_mode[iss_cur_slot];
+  wire [MODE_W-1:0] cur_mode = rec_mode[iss_cur_slot];
   wire [ERM_ROW_W-1:0] cur_rep = rec_rep[iss_cur_slot];
   wire [3:0] cur_rows = {1'b0, cur_rep} + 4'd1;
   wire cur_last = (cur_row == cur_rep);
@@ -545,10 +464,6 @@ module erm_seq #(
   localparam [ERM_ROW_W-1:0] LOAD_WAIT = ERM_B_LOAD[ERM_ROW_W-1:0] - 1'b1;
   wire [ERM_ROW_W-1:0] seg_left = cur_rep - cur_row;
   wire [ERM_ROW_W-1:0] seg_wait = (seg_left > LOAD_WAIT) ? seg_left : LOAD_WAIT;
-
-  // The stored mode parity goes into the sideband parity, so a flipped mode
-  // bit reaches stage 0 as a sideband parity error
-  wire cur_mpar = rec_mpar_q[iss_cur_slot];
 
   // Next issue state
   reg [SW-1:0] is_slot_d;
@@ -616,18 +531,18 @@ module erm_seq #(
   end
 
   // Modes of the issued row, covered by the sideband parity
-  reg [REC_MODE_W-1:0] iss_mode_q;
+  reg [MODE_W-1:0] iss_mode_q;
   reg iss_mpar_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_mode_q <= {REC_MODE_W{1'b0}};
+      iss_mode_q <= {MODE_W{1'b0}};
       iss_mpar_q <= 1'b0;
     end else if (present) begin
       iss_mode_q <= cur_mode;
-      iss_mpar_q <= cur_mpar;
+      iss_mpar_q <= ^cur_mode;
     end else begin
-      iss_mode_q <= {REC_MODE_W{1'b0}};
+      iss_mode_q <= {MODE_W{1'b0}};
       iss_mpar_q <= 1'b0;
     end
   end
@@ -640,6 +555,12 @@ module erm_seq #(
   assign seq_iss_czero  = iss_czero_q;
   assign seq_cred_take  = cred_take_q;
   assign seq_cred_num   = cred_num_q;
+
+  // The pointer names a row not yet issued unless a segment is open, a row is
+  // presented, or all ten slots are issued and the pointer has wrapped
+  assign seq_next_valid = !is_open_q && !iss_valid_q && (is_age_q != SLOT_COUNT);
+  assign seq_next_slot  = is_slot_q;
+  assign seq_next_row   = is_row_q;
 
   // Control state registers. All three copies load the value computed from
   // the vote in every cycle, so an upset in one copy is repaired at the next
@@ -709,7 +630,7 @@ module erm_seq #(
   assign iss_rowf[ERM_SB_SLOT_LSB+:SW] = iss_slot_q;
   assign iss_rowf[ERM_SB_ROW_LSB+:ERM_ROW_W] = iss_row_q;
   assign iss_rowf[ERM_SB_ISN_LSB+:ERM_ISN_W] = iss_isn_q;
-  assign iss_rowf[ERM_SB_FMT_LSB+:REC_MODE_W] = iss_mode_q;
+  assign iss_rowf[ERM_SB_FMT_LSB+:MODE_W] = iss_mode_q;
   assign iss_rowf[ERM_SB_BSEL] = iss_bsel_q;
   assign iss_rowf[ERM_SB_FIRST] = iss_first_q;
   assign iss_rowf[ERM_SB_LAST] = iss_last_q;

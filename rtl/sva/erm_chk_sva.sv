@@ -23,6 +23,8 @@ module erm_chk_sva #(
     input logic chk_hacc_poison,
     input logic chk_harr_valid,
     input logic chk_harr_live,
+    input logic chk_hacc_ok,
+    input logic chk_harr_ok,
 
     input logic [9:0] chk_replayed,
     input logic       chk_log_valid,
@@ -41,7 +43,11 @@ module erm_chk_sva #(
     input logic [NTAP-1:0] tap_restartable,
     input logic [NTAP-1:0] rs_above,
     input logic            pois_any,
-    input logic            hist1_live
+    input logic            hist1_live,
+    input logic            hist_idle,
+    input logic            hist_pend_q,
+    input logic            ctl_err,
+    input logic            chk_state_fix
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -76,6 +82,14 @@ module erm_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (pois_mask & rs_above) == '0);
   a_poison_pick :
   assert property (@(posedge clk) disable iff (!rst_n) pois_any == |pois_mask);
+  a_hist_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_err && !hist_idle && !hist_pend_q |-> ##2 chk_restart_valid);
+  a_hist_idle_no_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_err && hist_idle |-> ##1 !chk_restart_valid ##1 !chk_restart_valid);
+  a_hist_pend_kills_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_pend_q && seq_iss_valid |=> !hist1_live);
   a_history_error_wins :
   assert property (@(posedge clk) disable iff (!rst_n) hist_err |-> !rec_restart && !rec_poison);
 
@@ -89,7 +103,7 @@ module erm_chk_sva #(
   // entry has one of its own sources behind it
   a_log_has_source :
   assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid |-> $past(
-      drn_fifo_err || ctl_state_err || hist_err || rec_poison
+      drn_fifo_err || ctl_state_err || hist_pend_q || rec_poison
   ));
 
   a_ctl_state_logged :
@@ -97,11 +111,22 @@ module erm_chk_sva #(
       ctl_state_err && !drn_fifo_err |=> chk_log_valid &&
           chk_log_type == 4'(ERM_CHK_STATEPAR) && chk_log_stage == ERM_LOG_STAGE_CTRL);
 
+  // One repair pulse for each cycle with disagreeing copies or an idle
+  // history error, and nothing else
+  a_state_fix_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_state_fix == $past(
+      ctl_err || (hist_err && hist_idle)
+  ));
+
   // Drain taps
+  // An entry with a parity error may show any combination, the drain
+  // ignores it through the ok bit
   a_hacc_live_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_hacc_live |-> chk_hacc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_hacc_ok && chk_hacc_live |-> chk_hacc_valid);
   a_harr_live_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_harr_live |-> chk_harr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_harr_ok && chk_harr_live |-> chk_harr_valid);
 
   // Covers
   c_restart :
@@ -114,6 +139,10 @@ module erm_chk_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) $countones(pois_mask) > 1);
   c_hist_err :
   cover property (@(posedge clk) disable iff (!rst_n) hist_err);
+  c_hist_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) hist_err && hist_idle);
+  c_ctl_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_err);
   c_hist_poison :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
   c_fifo_err :

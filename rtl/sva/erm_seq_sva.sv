@@ -56,7 +56,6 @@ module erm_seq_sva (
     input logic [3:0] sl_head_q,
     input logic [3:0] sl_tail_q,
     input logic [9:0] sl_use_q,
-    input logic [9:0] rec_err,
     input logic [3:0] sl_used_q,
     input logic [3:0] is_age_q,
     input logic       alloc_fire,
@@ -66,7 +65,11 @@ module erm_seq_sva (
     input logic       iss_first_q,
     input logic       iss_last_q,
     input logic       cur_ready,
-    input logic       ctl_err
+    input logic       ctl_err,
+    input logic       rec_vote_err,
+    input logic       seq_next_valid,
+    input logic [3:0] seq_next_slot,
+    input logic [2:0] seq_next_row
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -138,8 +141,7 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       drn_retire_valid |-> drn_retire_slot == sl_head_q && sl_use_q[sl_head_q]);
 
-  // Fill pointers hold their slot until the operand is done, or until a
-  // record parity error releases the slot
+  // Fill pointers hold their slot until the operand is done
   logic [3:0] afill_last;
   logic [3:0] bfill_last;
   logic [3:0] cfill_last;
@@ -150,9 +152,9 @@ module erm_seq_sva (
     cfill_last <= seq_cfill_slot;
   end
 
-  wire afill_kept = (seq_afill_valid && seq_afill_slot == afill_last) || rec_err[afill_last];
-  wire bfill_kept = (seq_bfill_valid && seq_bfill_slot == bfill_last) || rec_err[bfill_last];
-  wire cfill_kept = (seq_cfill_valid && seq_cfill_slot == cfill_last) || rec_err[cfill_last];
+  wire afill_kept = seq_afill_valid && seq_afill_slot == afill_last;
+  wire bfill_kept = seq_bfill_valid && seq_bfill_slot == bfill_last;
+  wire cfill_kept = seq_cfill_valid && seq_cfill_slot == cfill_last;
 
   a_afill_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -270,11 +272,26 @@ module erm_seq_sva (
 
   // One vote-fix pulse for each cycle with disagreeing copies, and nothing else
   a_vote_fix_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_vote_fix == $past(ctl_err));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_vote_fix == $past(
+      ctl_err || rec_vote_err
+  ));
+
+  // A valid next row is the first row of its segment, issued next unless a
+  // restart comes first
+  a_next_row_issues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_next_valid && !chk_restart_valid ##1 seq_iss_valid |->
+          seq_iss_slot == $past(
+      seq_next_slot
+  ) && seq_iss_row == $past(
+      seq_next_row
+  ));
 
   // Covers
   c_ctl_err :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_err);
+  c_rec_vote_err :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_vote_err);
   c_restart :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid);
   c_restart_b2b :

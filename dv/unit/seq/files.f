@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/erm_seq_slots.v
 rtl/erm_seq.v
 rtl/erm_chk.v
 rtl/sva/erm_seq_sva.sv

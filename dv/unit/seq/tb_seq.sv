@@ -15,7 +15,8 @@ module tb_seq;
   localparam int TAP_DRN = TAP_ARR + 1;
   localparam int TAP_ACC = TAP_ARR + 2;
 
-  localparam int MAXCMD = 256;
+  localparam int MAXCMD = 512;
+  localparam int REPLAY_LIMIT = 48;
   localparam int RING = 256;
   localparam int RECQ = 4;
   localparam int MAXTRIG = 8;
@@ -88,6 +89,11 @@ module tb_seq;
   logic [3:0] rs_slot;
   logic [2:0] rs_row;
   logic rs_poison;
+
+  logic next_valid;
+  logic [3:0] next_slot;
+  logic [2:0] next_row;
+  logic state_fix;
 
   logic retire_valid;
   logic [3:0] retire_slot;
@@ -172,6 +178,9 @@ module tb_seq;
       .chk_restart_slot  (rs_slot),
       .chk_restart_row   (rs_row),
       .chk_restart_poison(rs_poison),
+      .seq_next_valid    (next_valid),
+      .seq_next_slot     (next_slot),
+      .seq_next_row      (next_row),
       .drn_retire_valid  (retire_valid),
       .drn_retire_slot   (retire_slot),
       .seq_idle          (seq_idle),
@@ -207,6 +216,9 @@ module tb_seq;
       .drn_fifo_err_slot (fifo_err_slot),
       .drn_fifo_err_row  (fifo_err_row),
       .ctl_state_err     (state_err),
+      .seq_next_valid    (next_valid),
+      .seq_next_slot     (next_slot),
+      .seq_next_row      (next_row),
       .chk_restart_valid (rs_valid),
       .chk_restart_slot  (rs_slot),
       .chk_restart_row   (rs_row),
@@ -232,7 +244,8 @@ module tb_seq;
       .chk_log_lane      (log_lane),
       .chk_log_multi     (),
       .chk_log_type      (log_type),
-      .chk_uncorr_evt    (uncorr_evt)
+      .chk_uncorr_evt    (uncorr_evt),
+      .chk_state_fix     (state_fix)
   );
 
   // ---------------------------------------------------------------------
@@ -283,6 +296,16 @@ module tb_seq;
   int n_state_err;
   int n_vote_fix;
   int flip_cyc;
+  int n_state_fix;
+  int fix_due;
+  int n_hist_idle;
+  bit hist_pend;
+  int hist_from;
+  int lat_from;
+  int lat_cmd;
+  int lat_row;
+  int lat_worst;
+  int n_lat;
   int n_restart;
   int n_fifo;
   int n_rs_unissued;
@@ -659,6 +682,12 @@ module tb_seq;
         if (cyc != flip_cyc + 1)
           fail($sformatf("vote fix in cycle %0d, the last flip was in cycle %0d", cyc, flip_cyc));
       end
+      if (state_fix) begin
+        n_state_fix++;
+        if (cyc != fix_due && cyc != flip_cyc + 1)
+          fail($sformatf(
+               "checker repair in cycle %0d, expected in %0d or %0d", cyc, fix_due, flip_cyc + 1));
+      end
 
       // Row presented in this cycle
       iss_valid_at[r] = iss_valid;
@@ -809,7 +838,12 @@ module tb_seq;
       begin
         automatic int ra = ri(c - TAP_ARR);
         automatic int rc = ri(c - TAP_ACC);
-        if (c >= TAP_ARR) begin
+        // A history flip in this cycle at a drain tap shows there as a bad entry
+        automatic bit arr_flip = (hflip_at == c) && (hflip_tap == TAP_ARR);
+        automatic bit acc_flip = (hflip_at == c) && (hflip_tap == TAP_ACC);
+        if (arr_flip) begin
+          if (harr_ok) fail("arrival tap flip not seen");
+        end else if (c >= TAP_ARR) begin
           if (harr_valid != cp[ra].valid || !harr_ok) fail("arrival tap");
           else if (cp[ra].valid && (harr_slot != 4'(cmd_slot(
                   cp[ra].cmd
@@ -817,7 +851,9 @@ module tb_seq;
                   harr_live != cp[ra].live))
             fail("arrival tap entry");
         end
-        if (c >= TAP_ACC) begin
+        if (acc_flip) begin
+          if (hacc_ok) fail("acceptance tap flip not seen");
+        end else if (c >= TAP_ACC) begin
           if (hacc_valid != cp[rc].valid || !hacc_ok) fail("acceptance tap");
           else if (cp[rc].valid) begin
             if (hacc_slot != 4'(cmd_slot(cp[rc].cmd)) || hacc_row != 3'(cp[rc].row))
@@ -833,13 +869,23 @@ module tb_seq;
         end
 
         // Acceptance in command order
-        if (c >= TAP_ACC && cp[rc].valid && cp[rc].live && cp[rc].cmd == exp_cmd &&
+        if (c >= TAP_ACC && !acc_flip && cp[rc].valid && cp[rc].live && cp[rc].cmd == exp_cmd &&
             cp[rc].row == exp_r && (!cp[rc].failed || cp[rc].poison)) begin
           n_beats++;
           if (cp[rc].poison != exp_poison[exp_cmd][exp_r])
             fail($sformatf("cmd %0d row %0d leaves with poison %0b", exp_cmd, exp_r, cp[rc].poison
                  ));
           cred_ret[(c+cred_delay)%RING]++;
+
+          // The beat leaves from the output register one cycle after acceptance
+          if (lat_from >= 0 && exp_cmd == lat_cmd && exp_r == lat_row) begin
+            automatic int lat = c + 1 - lat_from;
+            n_lat++;
+            if (lat > lat_worst) lat_worst = lat;
+            if (lat > REPLAY_LIMIT)
+              fail($sformatf("cmd %0d row %0d replayed in %0d cycles", lat_cmd, lat_row, lat));
+            lat_from = -1;
+          end
           if (exp_r == cmd_m[exp_cmd] - 1) begin
             retire_q.push_back(exp_cmd);
             exp_cmd++;
@@ -853,10 +899,19 @@ module tb_seq;
       // Reference decision over the records seen in this cycle
       exp_rs  = 1'b0;
       exp_log = 1'b0;
-      if (hflip_at == c) begin
-        // A history bit was flipped in this cycle: restart at the drain's
-        // expected row and clear everything in flight
-        hflip_at = -1;
+      if (hist_pend) begin
+        // Restart one cycle after a history error at the row the drain
+        // expects now, after any acceptance in the cycle of the error
+        hist_pend = 1'b0;
+        if (hflip_at == c) begin
+          hflip_at = -1;
+          for (int d = 0; d < TAP_ACC; d++) cp[ri(c-d)].valid = 1'b0;
+        end
+        if (!rp_ref[seen_exp_cmd]) begin
+          lat_from = hist_from;
+          lat_cmd  = seen_exp_cmd;
+          lat_row  = seen_exp_r;
+        end
         exp_rs = 1'b1;
         exp_rs_cmd = seen_exp_cmd;
         exp_rs_row = seen_exp_r;
@@ -868,11 +923,26 @@ module tb_seq;
           exp_log_stage = int'(ERM_LOG_STAGE_CTRL);
           exp_log_type = ERM_CHK_HISTPAR;
           exp_log_lane = 0;
-          if (exp_cmd == seen_exp_cmd) begin
-            for (int rr = exp_r; rr < cmd_m[exp_cmd]; rr++) exp_poison[exp_cmd][rr] = 1'b1;
-          end
+          for (int rr = seen_exp_r; rr < cmd_m[seen_exp_cmd]; rr++)
+          exp_poison[seen_exp_cmd][rr] = 1'b1;
         end
         rp_ref[seen_exp_cmd] = 1'b1;
+        kill_next = 1'b1;
+      end else if (hflip_at == c && !iss_valid && !rs_prev && ptr_cmd == seen_exp_cmd &&
+                   ptr_row == seen_exp_r) begin
+        // A history bit was flipped while the drain waits for the row the
+        // sequencer issues next: nothing live is in flight, the history is
+        // cleared and no row is replayed
+        hflip_at = -1;
+        n_hist_idle++;
+        fix_due = c + 1;
+        for (int d = 0; d < TAP_ACC; d++) cp[ri(c-d)].valid = 1'b0;
+      end else if (hflip_at == c) begin
+        // A history bit was flipped in this cycle: everything in flight is
+        // cleared, and the row presented in the next cycle enters dead
+        hflip_at  = -1;
+        hist_pend = 1'b1;
+        hist_from = c;
         for (int d = 0; d < TAP_ACC; d++) cp[ri(c-d)].valid = 1'b0;
         kill_next = 1'b1;
       end else begin
@@ -989,7 +1059,7 @@ module tb_seq;
   // before the next edge
   always @(negedge clk) begin
     if (rst_n && hflip_at == cyc) begin
-      u_chk.hist_q[20] = u_chk.hist_q[20] ^ 19'h4;
+      u_chk.hist_q[hflip_tap] = u_chk.hist_q[hflip_tap] ^ hflip_mask;
     end
   end
 
@@ -1003,9 +1073,152 @@ module tb_seq;
   // ---------------------------------------------------------------------
   // Phases
 
+  // ---------------------------------------------------------------------
+  // Register flips by name, on registers listed from the RTL. Flips through
+  // VPI are not seen by the combinational logic until the next edge in this
+  // build, so every listed register is mapped to a hierarchical name here and
+  // a listed register without one fails the test.
+
+  localparam int MAX_REGS = 64;
+
+  string root_dir;
+  string build_dir;
+  string flip_scope;
+  string flip_path[MAX_REGS];
+  int flip_width[MAX_REGS];
+  int n_flip_regs;
+  int n_flip_bits;
+  int n_reg_flips;
+  bit flips_on;
+
+  // Registers that are not flipped, with the reason
+  function automatic string flip_skip(input string name);
+    if (name.len() > 7 && name.substr(0, 6) == "hist_q[")
+      return "issue history, flipped by the history phases";
+    if (name == "sh_t") return "loop variable, no flop";
+    if (name == "state_fix_q") return "event register, a flip adds or loses one repair count";
+    return "";
+  endfunction
+
+  task automatic list_flops(input string file_list, input string top, input string scope);
+    string list_path = {build_dir, "/", top, ".flops"};
+    string cmd;
+    string line;
+    string name;
+    string kind;
+    string reason;
+    int width;
+    int fd;
+    n_flip_regs = 0;
+    n_flip_bits = 0;
+    flip_scope = scope;
+    cmd = $sformatf(
+        "rm -f \"%s\" && cd \"%s\" && \"${PY:-python3}\" dv/fault/erm_flops.py --files %s --top %s --out \"%s\"",
+        list_path,
+        root_dir,
+        file_list,
+        top,
+        list_path
+    );
+    if ($system(cmd) != 0) begin
+      fail($sformatf("flop listing of %s failed", top));
+      return;
+    end
+    fd = $fopen(list_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", list_path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() == 0 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%s %d %s", name, width, kind) != 3 || kind != "flop") begin
+        fail($sformatf("unparsed flop list line: %s", line));
+        continue;
+      end
+      reason = flip_skip(name);
+      if (reason != "") begin
+        $display("  not flipped: %s (%s)", name, reason);
+        continue;
+      end
+      if (n_flip_regs >= MAX_REGS) begin
+        fail("too many registers in the flop list");
+        break;
+      end
+      if (flip_reg_width(name) != width)
+        fail($sformatf(
+             "%s is %0d bits in the model, %0d in the list", name, flip_reg_width(name), width));
+      flip_path[n_flip_regs]  = name;
+      flip_width[n_flip_regs] = width;
+      n_flip_regs++;
+      n_flip_bits += width;
+    end
+    $fclose(fd);
+    $display("  %s: %0d registers, %0d bits to flip", top, n_flip_regs, n_flip_bits);
+    if (n_flip_regs == 0) fail($sformatf("no register of %s to flip", top));
+  endtask
+
+  // Width of a listed register in the model, or -1 when it has no name here
+  function automatic int flip_reg_width(input string name);
+    if (flip_scope == "slots") begin
+      case (name)
+        "rec_a_q": return $bits(u_seq.u_slots.rec_a_q);
+        "rec_b_q": return $bits(u_seq.u_slots.rec_b_q);
+        "rec_c_q": return $bits(u_seq.u_slots.rec_c_q);
+        default:   return -1;
+      endcase
+    end
+    case (name)
+      "ctl_a_q": return $bits(u_chk.ctl_a_q);
+      "ctl_b_q": return $bits(u_chk.ctl_b_q);
+      "ctl_c_q": return $bits(u_chk.ctl_c_q);
+      default:   return -1;
+    endcase
+  endfunction
+
+  task automatic flip_reg(input string name, input int b);
+    if (flip_scope == "slots") begin
+      case (name)
+        "rec_a_q": u_seq.u_slots.rec_a_q[b] = !u_seq.u_slots.rec_a_q[b];
+        "rec_b_q": u_seq.u_slots.rec_b_q[b] = !u_seq.u_slots.rec_b_q[b];
+        "rec_c_q": u_seq.u_slots.rec_c_q[b] = !u_seq.u_slots.rec_c_q[b];
+        default:   fail($sformatf("no flip for %s", name));
+      endcase
+    end else begin
+      case (name)
+        "ctl_a_q": u_chk.ctl_a_q[b] = !u_chk.ctl_a_q[b];
+        "ctl_b_q": u_chk.ctl_b_q[b] = !u_chk.ctl_b_q[b];
+        "ctl_c_q": u_chk.ctl_c_q[b] = !u_chk.ctl_c_q[b];
+        default:   fail($sformatf("no flip for %s", name));
+      endcase
+    end
+  endtask
+
+  // Every listed bit once, two to four cycles apart, in the middle of a cycle
+  task automatic flip_all();
+    n_reg_flips = 0;
+    wait (rst_n);
+    repeat (20) @(posedge clk);
+    for (int r = 0; r < n_flip_regs && flips_on; r++) begin
+      for (int b = 0; b < flip_width[r] && flips_on; b++) begin
+        repeat ($urandom_range(2, 4)) @(posedge clk);
+        @(negedge clk);
+        if (!flips_on) break;
+        flip_reg(flip_path[r], b);
+        n_reg_flips++;
+        flip_cyc = cyc;
+      end
+    end
+  endtask
+
   int seed;
   int want_state;
   int want_vote;
+  int want_fix;
+  int hflip_tap;
+  int n_sweep_flips;
+  logic [18:0] hflip_mask;
   int ctl_w;
   int n_ctl_flips = 0;
   int flip_bit;
@@ -1041,6 +1254,16 @@ module tb_seq;
     want_state = 0;
     n_vote_fix = 0;
     want_vote = 0;
+    n_state_fix = 0;
+    want_fix = 0;
+    fix_due = -10;
+    n_hist_idle = 0;
+    hist_pend = 1'b0;
+    lat_from = -1;
+    lat_worst = 0;
+    n_lat = 0;
+    hflip_tap = 20;
+    hflip_mask = 19'h4;
     flip_cyc = -10;
     n_restart = 0;
     n_log = 0;
@@ -1125,20 +1348,32 @@ module tb_seq;
     end
     if (n_state_err != want_state)
       fail($sformatf("%s: %0d state errors, expected %0d", name, n_state_err, want_state));
-    if (n_vote_fix != want_vote)
+    if (want_vote >= 0 && n_vote_fix != want_vote)
       fail($sformatf("%s: %0d vote fixes, expected %0d", name, n_vote_fix, want_vote));
+    if (want_fix >= 0 && n_state_fix != want_fix)
+      fail($sformatf("%s: %0d checker repairs, expected %0d", name, n_state_fix, want_fix));
+    if (lat_from >= 0) fail($sformatf("%s: replayed row never accepted", name));
     if (exp_restarts >= 0 && n_restart != exp_restarts)
       fail($sformatf("%s: %0d restarts, expected %0d", name, n_restart, exp_restarts));
     if (exp_logs >= 0 && n_log != exp_logs)
       fail($sformatf("%s: %0d log events, expected %0d", name, n_log, exp_logs));
     $display(
-        "phase %-12s cycles %6d beats %4d restarts %0d logs %0d illegal %0d state %0d vote %0d %s",
+        "phase %-12s cycles %6d beats %4d restarts %0d logs %0d illegal %0d state %0d vote %0d fix %0d %s",
         name, cyc - start, n_beats, n_restart, n_log, n_illegal_evt, n_state_err, n_vote_fix,
-        (errors == fails_before) ? "ok" : "FAILED");
+        n_state_fix, (errors == fails_before) ? "ok" : "FAILED");
+    if (n_lat > 0)
+      $display(
+          "  replay after a history error: worst %0d cycles over %0d, limit %0d",
+          lat_worst,
+          n_lat,
+          REPLAY_LIMIT
+      );
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 12345;
+    if (!$value$plusargs("root=%s", root_dir)) root_dir = ".";
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
     void'($urandom(seed));
     reg_enable = 1'b1;
     clear_phase();
@@ -1209,38 +1444,29 @@ module tb_seq;
     run_phase("cmdparity", 0, 1);
     if (n_state_err != 1) fail($sformatf("%0d state errors, expected 1", n_state_err));
 
-    // Slot record flips: a tag bit and an operand done bit
+    // Every bit of every slot record copy flipped once in random traffic with
+    // restarts. Each flip is voted out with one vote-fix pulse in the next
+    // cycle, and no row changes.
     clear_phase();
-    add_random(16);
-    a_hold = 1'b1;
+    list_flops("dv/unit/seq/slots.f", "erm_seq_slots", "slots");
+    add_random(330);
+    port_stall_pct = 20;
+    cmd_gap_pct = 10;
+    cred_delay = 3;
+    for (int t = 0; t < 6; t++) begin
+      add_trig(10 + t * 50, $urandom_range(0, 7), 1'b0, $urandom_range(0, 7), $urandom_range(0, 5));
+      if (trig[t].row >= cmd_m[trig[t].cmd]) trig[t].row = 0;
+    end
+    want_vote = n_flip_bits;
+    flips_on  = 1'b1;
     fork
-      begin
-        wait (rst_n && u_seq.cq_cnt_q == 3'd4);
-        @(posedge clk);
-        #1;
-        u_seq.rec_stat_q[5*20+12] = !u_seq.rec_stat_q[5*20+12];
-        skip_a[5] = 1'b1;
-        got_a[5] = 1'b1;
-        got_b[5] = 1'b1;
-        got_c[5] = 1'b1;
-        for (int rr = 0; rr < 8; rr++) exp_poison[5][rr] = 1'b1;
-        slot_poison_ref[5] = 1'b1;
-        repeat (2) @(posedge clk);
-        #1;
-        u_seq.rec_dyn_q[7*5+1] = 1'b1;
-        skip_a[7] = 1'b1;
-        got_a[7] = 1'b1;
-        got_b[7] = 1'b1;
-        got_c[7] = 1'b1;
-        for (int rr = 0; rr < 8; rr++) exp_poison[7][rr] = 1'b1;
-        slot_poison_ref[7] = 1'b1;
-        repeat (5) @(posedge clk);
-        a_hold = 1'b0;
-      end
+      flip_all();
     join_none
-    want_state = 2;
-    run_phase("recparity", 0, 2);
-    if (n_state_err != 2) fail($sformatf("%0d state errors, expected 2", n_state_err));
+    run_phase("recflip", -1, 0);
+    flips_on = 1'b0;
+    if (n_reg_flips != n_flip_bits)
+      fail($sformatf("recflip: %0d of %0d record bits flipped", n_reg_flips, n_flip_bits));
+    $display("  %0d slot record bits, %0d flips", n_flip_bits, n_reg_flips);
 
     // Enable low: no command is taken
     clear_phase();
@@ -1283,8 +1509,9 @@ module tb_seq;
         a_hold_until = cyc + 400;
       end
     join_none
-    run_phase("histidle", 1, 0);
-    if (n_rs_unissued != 1) fail("restart did not name a row not yet issued");
+    want_fix = 1;
+    run_phase("histidle", 0, 0);
+    if (n_hist_idle != 1) fail("history error not taken as one with nothing in flight");
 
     // Single restart, younger instructions issue again
     clear_phase();
@@ -1440,6 +1667,77 @@ module tb_seq;
     run_phase("ctlflip", -1, 0);
     if (n_ctl_flips != 2 * ctl_w) fail($sformatf("%0d control flips placed", n_ctl_flips));
     $display("  %0d control state bits, %0d flips", ctl_w, n_ctl_flips);
+
+    // Every bit of the checker's voted state flipped once in random traffic
+    // with restarts and poisoned rows. Each flip gives one repair pulse in the
+    // next cycle, and no restart, log or row changes.
+    clear_phase();
+    list_flops("dv/unit/seq/chk.f", "erm_chk", "chk");
+    add_random(120);
+    port_stall_pct = 20;
+    cmd_gap_pct = 10;
+    cred_delay = 3;
+    for (int t = 0; t < 5; t++) begin
+      add_trig(6 + t * 22, $urandom_range(0, 7), 1'b0, $urandom_range(0, 7), $urandom_range(0, 5));
+      if (trig[t].row >= cmd_m[trig[t].cmd]) trig[t].row = 0;
+    end
+    add_trig(trig[1].cmd, trig[1].row, 1'b1, 5, 1);
+    exp_poison[trig[1].cmd][trig[1].row] = 1'b1;
+    want_fix = n_flip_bits;
+    flips_on = 1'b1;
+    fork
+      flip_all();
+    join_none
+    run_phase("chkflip", -1, -1);
+    flips_on = 1'b0;
+    if (n_reg_flips != n_flip_bits)
+      fail($sformatf("chkflip: %0d of %0d checker bits flipped", n_reg_flips, n_flip_bits));
+    $display("  %0d checker state bits, %0d flips", n_flip_bits, n_reg_flips);
+
+    // History flips at random taps and bits in traffic with gaps. A flip with
+    // a row in flight restarts at the drain's expected row, whose beat must
+    // leave within the replay limit of the flip. A flip while the drain waits
+    // for the next row to issue only clears the history.
+    clear_phase();
+    add_random(150);
+    port_stall_pct = 30;
+    cmd_gap_pct = 97;
+    cred_delay = 2;
+    flips_on = 1'b1;
+    n_sweep_flips = 0;
+    fork
+      begin
+        wait (rst_n);
+        while (flips_on) begin
+          repeat ($urandom_range(45, 110)) @(posedge clk);
+          #1;
+
+          // Every second flip waits for a gap in which the drain expects the
+          // row the sequencer issues next
+          if (n_sweep_flips % 2 == 1) begin
+            for (int w = 0; w < 100 && !(ptr_cmd == exp_cmd && ptr_row == exp_r && !iss_valid); w++)
+            @(posedge clk);
+            #1;
+          end
+          if (!flips_on) break;
+          n_sweep_flips++;
+          hflip_tap  = $urandom_range(1, TAP_ACC);
+          hflip_mask = 19'(1) << $urandom_range(18);
+          hflip_at   = cyc;
+        end
+      end
+    join_none
+    want_fix = -1;
+    run_phase("histsweep", -1, -1);
+    flips_on = 1'b0;
+    $display("  %0d history flips with nothing in flight, %0d replays measured", n_hist_idle,
+             n_lat);
+    if (n_hist_idle < 5)
+      fail($sformatf("histsweep: only %0d history flips with nothing in flight", n_hist_idle));
+    if (n_state_fix != n_hist_idle)
+      fail($sformatf("histsweep: %0d repairs for %0d idle history flips", n_state_fix, n_hist_idle
+           ));
+    if (n_lat < 10) fail($sformatf("histsweep: only %0d replays measured", n_lat));
 
     // Random traffic with random single faults
     clear_phase();

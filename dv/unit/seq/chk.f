@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/erm_chk.v

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/erm_seq_slots.v

@@ -1,0 +1,204 @@
+// Slot records of the sequencer and the operand fill pointers built on them.
+// Each slot keeps its modes, M, tag, C = 0 and its poison, operand and credit
+// bits in three copies that are voted bit by bit in every cycle, and all three
+// copies load the next value computed from the vote, as the control registers
+// of the sequencer do. The fill pointer of each port is the oldest slot in use
+// that still lacks the operand.
+module erm_seq_slots (
+    input wire clk,
+    input wire rst_n,
+
+    // Slot queue
+    input wire       slt_alloc,
+    input wire [3:0] slt_tail,
+    input wire [3:0] slt_head,
+    input wire [9:0] slt_use,
+
+    // Decoded command at the queue head
+    input wire [7:0] slt_new_mode,
+    input wire [2:0] slt_new_rep,
+    input wire       slt_new_czero,
+    input wire [7:0] slt_new_tag,
+    input wire       slt_new_poison,
+
+    // Operand packets taken or bad
+    input wire       slt_a_done,
+    input wire       slt_a_bad,
+    input wire [3:0] slt_a_slot,
+    input wire       slt_b_done,
+    input wire       slt_b_bad,
+    input wire [3:0] slt_b_slot,
+    input wire       slt_c_done,
+    input wire       slt_c_bad,
+    input wire [3:0] slt_c_slot,
+
+    // Restart with poison, credits taken at issue
+    input wire       slt_poison_set,
+    input wire [3:0] slt_poison_slot,
+    input wire       slt_cred_set,
+    input wire [3:0] slt_cred_slot,
+
+    // Record fields of every slot
+    output wire [79:0] slt_tags,
+    output wire [79:0] slt_modes,
+    output wire [29:0] slt_reps,
+    output wire [ 9:0] slt_czero,
+    output wire [ 9:0] slt_poison,
+    output wire [ 9:0] slt_ready,
+    output wire [ 9:0] slt_cred,
+
+    // Next fill pointers, {found, slot}
+    output wire [4:0] slt_a_pick,
+    output wire [7:0] slt_a_tag,
+    output wire [3:0] slt_a_beats,
+    output wire [4:0] slt_b_pick,
+    output wire [7:0] slt_b_tag,
+    output wire [4:0] slt_c_pick,
+    output wire [7:0] slt_c_tag,
+    output wire [3:0] slt_c_beats,
+
+    // Copies disagree in this cycle
+    output wire slt_vote_err
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer NSLOT = ERM_SLOTS;
+  localparam integer SW = ERM_SLOT_W;
+
+  // Record fields, modes in the low byte in sideband order
+  localparam integer REC_MODE_LSB = 0;
+  localparam integer REC_MODE_W = 8;
+  localparam integer REC_REP_LSB = 8;
+  localparam integer REC_CZERO = 11;
+  localparam integer REC_TAG_LSB = 12;
+  localparam integer REC_POISON = 20;
+  localparam integer REC_ADONE = 21;
+  localparam integer REC_BDONE = 22;
+  localparam integer REC_CDONE = 23;
+  localparam integer REC_CRED = 24;
+  localparam integer REC_W = 25;
+
+  // Oldest set bit in age order from head, {found, slot}
+  function [SW:0] pick_oldest;
+    input [NSLOT-1:0] need;
+    input [SW-1:0] head;
+    integer k;
+    reg found_hi;
+    reg found_any;
+    reg [SW-1:0] slot_hi;
+    reg [SW-1:0] slot_any;
+    begin
+      found_hi  = 1'b0;
+      found_any = 1'b0;
+      slot_hi   = {SW{1'b0}};
+      slot_any  = {SW{1'b0}};
+      for (k = NSLOT - 1; k >= 0; k = k - 1) begin
+        if (need[k]) begin
+          found_any = 1'b1;
+          slot_any  = k[SW-1:0];
+          if (k[SW-1:0] >= head) begin
+            found_hi = 1'b1;
+            slot_hi  = k[SW-1:0];
+          end
+        end
+      end
+      pick_oldest = found_hi ? {1'b1, slot_hi} : {found_any, slot_any};
+    end
+  endfunction
+
+  // Three copies and their vote
+  reg  [NSLOT*REC_W-1:0] rec_a_q;
+  reg  [NSLOT*REC_W-1:0] rec_b_q;
+  reg  [NSLOT*REC_W-1:0] rec_c_q;
+
+  wire [NSLOT*REC_W-1:0] rec_q = (rec_a_q & rec_b_q) | (rec_a_q & rec_c_q) | (rec_b_q & rec_c_q);
+  wire [NSLOT*REC_W-1:0] rec_d;
+
+  assign slt_vote_err = |((rec_a_q ^ rec_b_q) | (rec_a_q ^ rec_c_q));
+
+  // New record
+  wire [REC_W-1:0] rec_new;
+  assign rec_new[REC_MODE_LSB+:REC_MODE_W] = slt_new_mode;
+  assign rec_new[REC_REP_LSB+:ERM_ROW_W] = slt_new_rep;
+  assign rec_new[REC_CZERO] = slt_new_czero;
+  assign rec_new[REC_TAG_LSB+:ERM_TAG_W] = slt_new_tag;
+  assign rec_new[REC_POISON] = slt_new_poison;
+  assign rec_new[REC_ADONE] = 1'b0;
+  assign rec_new[REC_BDONE] = 1'b0;
+  assign rec_new[REC_CDONE] = slt_new_czero;
+  assign rec_new[REC_CRED] = 1'b0;
+
+  wire [ERM_TAG_W-1:0] rec_tag[0:NSLOT-1];
+  wire [ERM_ROW_W-1:0] rec_rep[0:NSLOT-1];
+  wire [NSLOT-1:0] need_a;
+  wire [NSLOT-1:0] need_b;
+  wire [NSLOT-1:0] need_c;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NSLOT; gs = gs + 1) begin : g_slot
+      wire [REC_W-1:0] rec = rec_q[gs*REC_W+:REC_W];
+      wire [REC_W-1:0] rec_set;
+      wire alloc_here = slt_alloc && (slt_tail == gs);
+      wire a_here = slt_a_slot == gs;
+      wire b_here = slt_b_slot == gs;
+      wire c_here = slt_c_slot == gs;
+
+      assign rec_set[REC_CZERO:0] = {(REC_CZERO + 1) {1'b0}};
+      assign rec_set[REC_TAG_LSB+:ERM_TAG_W] = {ERM_TAG_W{1'b0}};
+      assign rec_set[REC_POISON] = (slt_a_bad && a_here) || (slt_b_bad && b_here) ||
+          (slt_c_bad && c_here) || (slt_poison_set && slt_poison_slot == gs);
+      assign rec_set[REC_ADONE] = slt_a_done && a_here;
+      assign rec_set[REC_BDONE] = slt_b_done && b_here;
+      assign rec_set[REC_CDONE] = slt_c_done && c_here;
+      assign rec_set[REC_CRED] = slt_cred_set && slt_cred_slot == gs;
+
+      assign rec_d[gs*REC_W+:REC_W] = alloc_here ? rec_new : (rec | rec_set);
+
+      assign rec_tag[gs] = rec[REC_TAG_LSB+:ERM_TAG_W];
+      assign rec_rep[gs] = rec[REC_REP_LSB+:ERM_ROW_W];
+
+      assign slt_tags[gs*ERM_TAG_W+:ERM_TAG_W] = rec[REC_TAG_LSB+:ERM_TAG_W];
+      assign slt_modes[gs*REC_MODE_W+:REC_MODE_W] = rec[REC_MODE_LSB+:REC_MODE_W];
+      assign slt_reps[gs*ERM_ROW_W+:ERM_ROW_W] = rec[REC_REP_LSB+:ERM_ROW_W];
+      assign slt_czero[gs] = rec[REC_CZERO];
+      assign slt_poison[gs] = rec[REC_POISON];
+      assign slt_cred[gs] = rec[REC_CRED];
+      assign slt_ready[gs] = slt_use[gs] && rec[REC_ADONE] && rec[REC_BDONE] && rec[REC_CDONE];
+
+      // A slot whose packet ends in this cycle is no longer a candidate, so
+      // the pointer moves on at the same edge as the done bit is set
+      assign need_a[gs] = slt_use[gs] && !rec[REC_ADONE] && !(slt_a_done && a_here);
+      assign need_b[gs] = slt_use[gs] && !rec[REC_BDONE] && !(slt_b_done && b_here);
+      assign need_c[gs] = slt_use[gs] && !rec[REC_CDONE] && !(slt_c_done && c_here);
+    end
+  endgenerate
+
+  // Record copies
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_a_q <= {(NSLOT * REC_W) {1'b0}};
+      rec_b_q <= {(NSLOT * REC_W) {1'b0}};
+      rec_c_q <= {(NSLOT * REC_W) {1'b0}};
+    end else begin
+      rec_a_q <= rec_d;
+      rec_b_q <= rec_d;
+      rec_c_q <= rec_d;
+    end
+  end
+
+  // Fill pointers
+  assign slt_a_pick  = pick_oldest(need_a, slt_head);
+  assign slt_b_pick  = pick_oldest(need_b, slt_head);
+  assign slt_c_pick  = pick_oldest(need_c, slt_head);
+  assign slt_a_tag   = rec_tag[slt_a_pick[SW-1:0]];
+  assign slt_b_tag   = rec_tag[slt_b_pick[SW-1:0]];
+  assign slt_c_tag   = rec_tag[slt_c_pick[SW-1:0]];
+  assign slt_a_beats = {1'b0, rec_rep[slt_a_pick[SW-1:0]]} + 4'd1;
+  assign slt_c_beats = {1'b0, rec_rep[slt_c_pick[SW-1:0]]} + 4'd1;
+
+endmodule
