@@ -125,6 +125,9 @@ module erm_syn_ctl #(
   wire        seq_illegal_evt;
   wire        seq_state_err;
   wire        seq_vote_fix;
+  wire        seq_next_valid;
+  wire [ 3:0] seq_next_slot;
+  wire [ 2:0] seq_next_row;
 
   // Staging outputs
   wire        sbuf_adone;
@@ -162,6 +165,7 @@ module erm_syn_ctl #(
   wire [ 3:0] chk_log_type;
   wire        chk_log_multi;
   wire        chk_uncorr_evt;
+  wire        chk_state_fix;
 
   // Drain outputs
   wire [ 6:0] drn_cred_avail;
@@ -229,6 +233,9 @@ module erm_syn_ctl #(
       .chk_restart_slot  (chk_restart_slot),
       .chk_restart_row   (chk_restart_row),
       .chk_restart_poison(chk_restart_poison),
+      .seq_next_valid    (seq_next_valid),
+      .seq_next_slot     (seq_next_slot),
+      .seq_next_row      (seq_next_row),
       .drn_retire_valid  (drn_retire_valid),
       .drn_retire_slot   (drn_retire_slot),
       .seq_idle          (seq_idle),
@@ -324,6 +331,9 @@ module erm_syn_ctl #(
       .drn_fifo_err_slot (drn_fifo_err_slot),
       .drn_fifo_err_row  (drn_fifo_err_row),
       .ctl_state_err     (seq_state_err | drn_state_err),
+      .seq_next_valid    (seq_next_valid),
+      .seq_next_slot     (seq_next_slot),
+      .seq_next_row      (seq_next_row),
       .chk_restart_valid (chk_restart_valid),
       .chk_restart_slot  (chk_restart_slot),
       .chk_restart_row   (chk_restart_row),
@@ -349,7 +359,8 @@ module erm_syn_ctl #(
       .chk_log_lane      (chk_log_lane),
       .chk_log_type      (chk_log_type),
       .chk_log_multi     (chk_log_multi),
-      .chk_uncorr_evt    (chk_uncorr_evt)
+      .chk_uncorr_evt    (chk_uncorr_evt),
+      .chk_state_fix     (chk_state_fix)
   );
 
   // Drain
@@ -442,7 +453,7 @@ module erm_syn_ctl #(
       .chk_log_type     (chk_log_type),
       .chk_log_multi    (chk_log_multi),
       .chk_uncorr_evt   (chk_uncorr_evt),
-      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix),
+      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix | chk_state_fix),
       .irq              (irq)
   );
 
