@@ -46,6 +46,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
 -include dv/fault/faults.mk
+-include dv/coverage/coverage.mk
 
 # Lint of both shipped builds
 lint: lint-verilator lint-slang

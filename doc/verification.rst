@@ -910,6 +910,207 @@ Results of the LP build, each from ``make top-run-<test>``:
      - Fail
      - Not run, the voted control registers are not in this build
 
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the tests reach. It builds every
+unit testbench and the top-level testbench of both builds again with
+Verilator's ``--coverage-line`` (toggle coverage stays off) into
+``$(BUILD)/coverage``, runs the unit tests and a subset of the top-level tests
+there, merges the results with ``verilator_coverage --write`` and reads them
+with ``dv/coverage/report.py``. The rules live in ``dv/coverage/coverage.mk``.
+The vector files and the cell target headers are shared with the ordinary
+top-level build. An annotated copy of every RTL file is written to
+``$(BUILD)/coverage/annotate`` and the report to
+``$(BUILD)/coverage/report.txt``. For example::
+
+    make coverage JOBS=3
+
+Only the design is instrumented. ``dv/coverage/coverage.vlt`` switches
+coverage off for ``dv/`` and ``rtl/sva/``, and the report counts
+``rtl/*.v`` only. We compile the coverage binaries with ``-O0`` to shorten
+the C++ compile of the large generated models, at the price of slower runs.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator places a counter on every procedural block, on each arm of an
+``if`` or ``case`` and on both arms of every ``?:``, including those in
+continuous assignments. A point carries the source lines it stands for.
+Points of the same source location are added up over all instances and both
+builds, so a line of ``erm_cell_lp.v`` counts as covered when any lane of any
+stage reached it in any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - Lines
+     - Source lines that carry at least one point. A line is covered when
+       any point on it was hit at least once.
+   * - Branches
+     - Arms of every ``if`` (the missing ``else`` of an ``if`` is an arm too),
+       every ``case`` item and ``default``, and both arms of every ``?:``.
+       An arm is covered when it was hit at least once.
+
+Note that a continuous assignment without ``?:`` has no point, so plain
+datapath logic (``erm_csa_32.v``, most of the Booth rows) is not measured
+here. Generate branches that are not elaborated in either build have no
+points either and do not show up as holes. Combinational blocks are also evaluated during reset and on the
+random initial values of ``+verilator+rand+reset+2``, so an arm can be counted
+that only such a cycle reaches.
+
+The report fails when a run did not pass by the rules of ``unit-%`` and
+``top-run-%`` or left no coverage data, when an RTL file was compiled into no
+run, when an exclusion is malformed, names no file or matches no point, when
+a ``cover:`` line cannot be parsed, when a required cover point is zero in a
+build, or when the total line or branch figure after exclusions is below 90%.
+A file under 90% is listed with its uncovered points but does not fail the
+target by itself.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one region per line as
+``file | region | reason``. The region is a line range, a ``/pattern/``
+matched against the source line of each point, or ``function NAME``, which
+takes the function from its header to its ``endfunction``. Appending
+``arm=else`` (or another arm name) limits the region to that arm. We exclude
+only code that cannot run in simulation, such as a constant function that
+only a localparam calls. Code that no test reaches is reported as a hole
+instead. The report prints for every exclusion how many of its points were
+hit, and a hit in a region called unreachable means the exclusion is wrong.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/coverage/cover_points.txt`` gives the shape of every ``cover:`` line the
+top-level testbench prints, with ``N`` for each count, and names the counts.
+The counts of the "Cover points" table above are ``required`` and must be
+non-zero in each build, summed over that build's runs. The review tests' own
+cover lines are ``counted`` and only printed, because those tests check their
+own counts.
+
+Test subset
+~~~~~~~~~~~
+
+All unit tests run. The top-level subset is ``COV_TOP_LP`` and ``COV_TOP_DP``
+in ``dv/coverage/coverage.mk``. We chose it by feature rather than by
+measurement, because the run of every top-level test that ``make
+coverage-all-top`` does for ``verilator_coverage --rank`` has not completed
+yet. The subset takes the directed, random, protocol, reset, register, fault
+and review tests of both builds. It leaves out the known failures of
+``dv/known_failures.txt``, the stall tests (every chosen stream test already
+stalls 10% of the cycles on each port), the rate tests and ``bf16_random``,
+because ``fmt_random`` also draws random BF16 instructions.
+
+Results
+~~~~~~~
+
+No complete ``make coverage`` run exists yet, so there is no total and no
+cover point count. On the shared machine (load average 20 to 30) the
+Verilator step of the LP top-level coverage build was killed with signal 9
+after about 25 minutes, most likely for lack of memory. The DP one finished
+its Verilator step in about 30 minutes, and we stopped its C++ compile
+(three compiler processes of about 2 GB each) when 5 objects were done. The unit tests that finished (every one but
+``cell_lp``) give the figures below. They come from the
+unit runs of ``make coverage JOBS=3``, merged by hand with
+``verilator_coverage`` and read with ``report.py``, after the five
+constant-function exclusions. Files that only the top level or ``cell_lp``
+reach have no figure yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``erm_apb_regs.v``
+     - 91/91
+     - 29/29
+   * - ``erm_bhold.v``
+     - 27/27
+     - 10/10
+   * - ``erm_cell_dp.v``
+     - 53/53
+     - 10/10
+   * - ``erm_chk.v``
+     - 117/117
+     - 32/32
+   * - ``erm_drain.v``
+     - 107/107
+     - 67/67
+   * - ``erm_fma_dp_add.v``
+     - 19/19
+     - 18/18
+   * - ``erm_fma_dp_align.v``
+     - 30/30
+     - 14/14
+   * - ``erm_fma_dp_norm.v``
+     - 12/12
+     - 12/12
+   * - ``erm_fma_dp_round.v``
+     - 51/51
+     - 45/45
+   * - ``erm_fma_dp_unpack.v``
+     - 5/5
+     - 10/10
+   * - ``erm_mul_dp.v``
+     - 30/30
+     - 12/12
+   * - ``erm_mul_slice.v``
+     - 9/9
+     - 4/4
+   * - ``erm_ram_1r1w.v``
+     - 6/6
+     - 4/4
+   * - ``erm_seq.v``
+     - 162/163
+     - 71/72
+   * - ``erm_skid.v``
+     - 8/8
+     - 5/5
+   * - ``erm_stage_buf.v``
+     - 55/55
+     - 22/22
+   * - ``erm_stage_buf_frame.v``
+     - 17/17
+     - 9/9
+   * - ``erm_lzc.v``, ``erm_mod3.v``, ``erm_mod3_prefix_dp.v``
+     - 1/1 each
+     - 2/2 each
+   * - ``erm_booth_pp.v``, ``erm_booth8_pp.v``
+     - 4/4 each
+     - none
+   * - Total of these files
+     - 810/811 (99.9%)
+     - 380/381 (99.7%)
+
+The one arm missed in ``erm_seq.v`` is the DP side of ``dec_fmt_ok``, which
+only the DP build takes, and the seq unit test is LP only. The DP top-level
+runs will cover it once they run. ``erm_csa_32.v``, ``erm_booth_enc.v``,
+``erm_booth8_enc.v``, ``erm_fma_dp_triple.v``, ``erm_mul_lp.v`` and
+``erm_stage_buf_port.v`` have no coverage points at all.
+
+Run time
+~~~~~~~~
+
+The cost is in the builds. With ``JOBS=3`` under that load, the Verilator
+step and C++ compile of each unit testbench took 3.5 to 10 minutes with
+``-O1`` (the ``Walltime`` line of its ``build.log``). The ``stage_buf`` unit
+testbench, the only one built after the switch to ``-O0``, was built and run
+in 46 s, when the load had eased. The unit runs took up to 6 s for
+``apb_regs``, ``drain``, ``seq`` and ``stage_buf``, 108 s for ``mul_dp``, 1,016 s for
+``mul_lp`` and 1,824 s for ``cell_dp``. We could not measure ``make
+coverage`` with ``JOBS=2`` as a whole for the reasons above, so
+it cannot join ``make ci`` yet, and its cost there is unknown. To bring it
+towards 20 minutes we would first drop the longest top-level runs by their
+plusargs (``fault_cell`` and ``dp_fault_cell`` with 8 and 12 passes,
+``review_ctl_state`` and ``dp_review_ctl_state`` with 14 and 24), and run the
+cell and multiplier unit tests with fewer vectors, which needs a plusarg of
+those testbenches.
+
 Mutation campaign
 -----------------
 
