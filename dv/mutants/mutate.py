@@ -18,6 +18,7 @@ TABLE = os.environ.get("MUT_TABLE", os.path.join(ROOT, "dv", "mutants", "mutants
 UNIT_OF = {
     "rtl/erm_seq.v": ("control", "seq"),
     "rtl/erm_chk.v": ("control", "seq"),
+    "rtl/erm_seq_slots.v": ("control", "seq"),
     "rtl/erm_drain.v": ("control", "drain"),
     "rtl/erm_stage_buf.v": ("control", "stage_buf"),
     "rtl/erm_stage_buf_frame.v": ("control", "stage_buf"),
