@@ -352,6 +352,55 @@ The partial between stages is the lanes' packed values with byte parity, the
 row's flags (OR over the lanes and over earlier stages) and ``failed``, with
 one parity bit over flags and ``failed``.
 
+Failed bits and records under a flip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record is what acts on a failing row. The checker kills or poisons the
+live row at the record's tap whatever the row's failed bit says, and the drain
+accepts a failed row only when its history entry is poisoned. The stage and
+step of a record are given by its position in ``stg_rec_det``, and the checker
+names the row from the issue history, so no stage register can move a record
+to another row or stage.
+
+Without a fault every check is quiet, so one flip can only set a failed bit or
+a record bit. A record bit that is set restarts the live row at its tap, or
+poisons it when its slot has already been replayed, and is ignored when the tap
+holds no live row. The lane and type fields are read only beside a detected
+bit, so a flip there has no effect.
+
+A failed bit that is set without a record is the case to avoid. The drain would
+refuse the row, nothing would restart it, and the drain would wait for that row
+for ever. The failed bits of P0 to P3 already travel under the flags parity. The
+failed bit of the multiplier steps is kept twice in ``stg_fail_m_q``, as failed
+(bit 0) and as its complement (bit 1). At P0 the row's failed bit is taken from
+the first and the flags parity from the second, so a flip in either copy is seen
+by the flags parity check of the next stage (or of the drain after stage 7) and
+the row is replayed.
+
+.. list-table:: Stage registers under a flip
+   :header-rows: 1
+
+   * - Registers
+     - Single flip
+     - Flip beside an earlier fault
+   * - ``stg_fail_m_q``
+     - Flags parity (11) in the next stage or the drain, replay
+     - The earlier fault's record still restarts or poisons the row
+   * - ``stg_pfailed_q``, ``stg_pflags_q``, ``stg_pfpar_q``
+     - Flags parity (11), replay
+     - Flags parity (11), replay
+   * - ``stg_rec_det_q``
+     - Replay of the live row at the tap, poison when its slot was replayed,
+       nothing without a live row
+     - A lost record leaves the row failed and unpoisoned, and the drain drops
+       it and waits
+   * - ``stg_rec_lane_q``, ``stg_rec_type_q``
+     - No effect
+     - Wrong lane or type in the error log
+
+The lost record is a double fault that stops the block. The drain could close
+it by making its own record for a live, unpoisoned row that arrives failed.
+
 Arithmetic
 ----------
 
@@ -589,13 +638,17 @@ INT8 magnitude register holds the 51-bit pattern, which adds 2^51 (2 modulo
 Rounding. The bits of the magnitude that reach the 23-bit fraction field are
 selected by a mask from the left or right shift distance (bits 31 to 0 for
 INT8), and the residue of the others is taken from the predicted residue of the
-magnitude. The field residue is then that difference times 2^k, where k is the
-distance the field moved, and the packed result adds two times the residue of
-the exponent (exponent base minus leading zeros, 0 on the denormal grid) and the
-rounding increment. A NaN result has residue 1 below the sign bit, and an
-infinity, overflow, zero or flushed result has residue 0. P3 compares this with
-the residue of the 31 bits below the sign of the result before the result
-register and its parity (type 9). The INT8 check adds bit 31 as 2.
+magnitude. We reduce the masked magnitude three times, for the left shift, the
+right shift and INT8, and let ``add_below_p3`` pick one of the three residues.
+With one tree behind the mask select the check waited for ``add_below_p3`` and
+its fanout, which made it the worst path in ``make synth-lp_stage``. The field
+residue is then that difference times 2^k, where k is the distance the field
+moved, and the packed result adds two times the residue of the exponent
+(exponent base minus leading zeros, 0 on the denormal grid) and the rounding
+increment. A NaN result has residue 1 below the sign bit, and an infinity,
+overflow, zero or flushed result has residue 0. P3 compares this with the
+residue of the 31 bits below the sign of the result before the result register
+and its parity (type 9). The INT8 check adds bit 31 as 2.
 
 Parity. Exponents, field tops, shift amounts, signs, sticky and special-value
 bits are held under one parity bit per register group, made from the value

@@ -126,30 +126,52 @@ module erm_round_lp (
   // its place in the magnitude, and the packed exponent and the increment are
   // added on top.
   localparam integer MID_SHIFT_W = 7;
+  localparam integer INT_W = 32;
   localparam [MAG_W-1:0] LEFT_KEEP = {1'b0, {(MAG_W - 1) {1'b1}}};
   localparam [MAG_W-1:0] LEFT_LOW = {{(MAG_W - GUARD - 1) {1'b0}}, {(GUARD + 1) {1'b1}}};
-  localparam [MAG_W-1:0] INT_KEEP = {{(MAG_W - 32) {1'b0}}, {32{1'b1}}};
   localparam [MID_SHIFT_W-1:0] RIGHT_BASE = 7'd28;
   localparam [1:0] NAN_RES = 2'd1;
 
+  // Each shift direction and INT8 gets its own masked residue, and the
+  // late below bit only picks one of the three. A single tree behind the
+  // mask select waited for below and its fanout, which set the worst path.
   wire [MAG_W-1:0] rnd_mid_left_p3 = (LEFT_KEEP >> rnd_lshift_p3) & ~(LEFT_LOW >> rnd_lshift_p3);
   wire [MAG_W-1:0] rnd_mid_right_p3 = {MAG_W{1'b1}}
       << (RIGHT_BASE + {{(MID_SHIFT_W - 6) {1'b0}}, rnd_rshift_p3});
-  wire [MAG_W-1:0] rnd_mid_p3 = rnd_int8_p3 ? INT_KEEP
-      : rnd_below_p3 ? rnd_mid_right_p3 : rnd_mid_left_p3;
-  wire rnd_mid_odd_p3 = ~rnd_int8_p3 & (rnd_below_p3 ? rnd_rshift_p3[0] : ~rnd_lshift_p3[0]);
-  wire [1:0] rnd_out_res_p3;
+  wire [1:0] rnd_out_left_res_p3;
+  wire [1:0] rnd_out_right_res_p3;
+  wire [1:0] rnd_out_int_res_p3;
 
   erm_mod3 #(
       .WIDTH(MAG_W)
-  ) u_out_res (
-      .mod3_in (rnd_mag_p3 & ~rnd_mid_p3),
-      .mod3_out(rnd_out_res_p3)
+  ) u_out_left_res (
+      .mod3_in (rnd_mag_p3 & ~rnd_mid_left_p3),
+      .mod3_out(rnd_out_left_res_p3)
   );
 
-  wire [1:0] rnd_field_res_p3 = erm_mod3_mul(
-      erm_mod3_sub(rnd_mag_res_p3, rnd_out_res_p3), erm_mod3_pow2(rnd_mid_odd_p3)
+  erm_mod3 #(
+      .WIDTH(MAG_W)
+  ) u_out_right_res (
+      .mod3_in (rnd_mag_p3 & ~rnd_mid_right_p3),
+      .mod3_out(rnd_out_right_res_p3)
   );
+
+  erm_mod3 #(
+      .WIDTH(MAG_W - INT_W)
+  ) u_out_int_res (
+      .mod3_in (rnd_mag_p3[MAG_W-1:INT_W]),
+      .mod3_out(rnd_out_int_res_p3)
+  );
+
+  wire [1:0] rnd_field_left_res_p3 = erm_mod3_mul(
+      erm_mod3_sub(rnd_mag_res_p3, rnd_out_left_res_p3), erm_mod3_pow2(~rnd_lshift_p3[0])
+  );
+  wire [1:0] rnd_field_right_res_p3 = erm_mod3_mul(
+      erm_mod3_sub(rnd_mag_res_p3, rnd_out_right_res_p3), erm_mod3_pow2(rnd_rshift_p3[0])
+  );
+  wire [1:0] rnd_field_int_res_p3 = erm_mod3_sub(rnd_mag_res_p3, rnd_out_int_res_p3);
+  wire [1:0] rnd_field_res_p3 = rnd_int8_p3 ? rnd_field_int_res_p3
+      : rnd_below_p3 ? rnd_field_right_res_p3 : rnd_field_left_res_p3;
 
   wire [1:0] rnd_base_res_p3;
   wire [1:0] rnd_lz_res_p3;

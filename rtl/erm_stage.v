@@ -355,14 +355,23 @@ module erm_stage #(
   assign stg_rec_lane = stg_rec_lane_q;
   assign stg_rec_type = stg_rec_type_q;
 
-  // Failed bit of the M steps, joined with the incoming partial at P0
-  reg stg_fail_m_q[1:STEP_P0];
+  // Failed bit of the M steps, joined with the incoming partial at P0. Each
+  // step holds it twice, as failed and as its complement (pass). The row's
+  // failed bit comes from one copy and the flags parity from the other, so a
+  // flip in either reaches the next flags parity check as a record. A failed
+  // bit set without a record would make the drain drop the row with nobody to
+  // restart it, and the block would hang.
+  localparam integer FAIL_M_FAIL = 0;
+  localparam integer FAIL_M_PASS = 1;
+  localparam [1:0] FAIL_M_CLEAR = 2'b10;
+
+  reg [1:0] stg_fail_m_q[1:STEP_P0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stg_fail_m_q[1] <= 1'b0;
+      stg_fail_m_q[1] <= FAIL_M_CLEAR;
     end else begin
-      stg_fail_m_q[1] <= stg_det[ERM_STEP_M0];
+      stg_fail_m_q[1] <= {~stg_det[ERM_STEP_M0], stg_det[ERM_STEP_M0]};
     end
   end
 
@@ -370,9 +379,12 @@ module erm_stage #(
     for (step = 2; step <= STEP_P0; step = step + 1) begin : g_fail_m
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          stg_fail_m_q[step] <= 1'b0;
+          stg_fail_m_q[step] <= FAIL_M_CLEAR;
         end else begin
-          stg_fail_m_q[step] <= stg_fail_m_q[step-1] | stg_det[step-1];
+          stg_fail_m_q[step] <= {
+            stg_fail_m_q[step-1][FAIL_M_PASS] & ~stg_det[step-1],
+            stg_fail_m_q[step-1][FAIL_M_FAIL] | stg_det[step-1]
+          };
         end
       end
     end
@@ -387,7 +399,8 @@ module erm_stage #(
   reg stg_pfailed_q[STEP_P0+1:STEPS];
   reg stg_pfpar_q[STEP_P0+1:STEPS];
 
-  wire stg_failed_p0 = stg_failed_in | stg_fail_m_q[STEP_P0] | stg_det[STEP_P0];
+  wire stg_failed_p0 = stg_failed_in | stg_fail_m_q[STEP_P0][FAIL_M_FAIL] | stg_det[STEP_P0];
+  wire stg_failed_par_p0 = stg_failed_in | ~stg_fail_m_q[STEP_P0][FAIL_M_PASS] | stg_det[STEP_P0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,7 +410,7 @@ module erm_stage #(
     end else begin
       stg_pflags_q[STEP_P0+1]  <= stg_flags_in;
       stg_pfailed_q[STEP_P0+1] <= stg_failed_p0;
-      stg_pfpar_q[STEP_P0+1]   <= ^{stg_flags_in, stg_failed_p0};
+      stg_pfpar_q[STEP_P0+1]   <= ^{stg_flags_in, stg_failed_par_p0};
     end
   end
 

@@ -34,7 +34,8 @@ module erm_stage_sva #(
     input wire [       LANES*4-1:0] stg_cell_flags,
     input wire [               8:0] stg_ctl_m0,
     input wire [               8:0] stg_ctl_p3,
-    input wire                      stg_ctlpar_err_p3
+    input wire                      stg_ctlpar_err_p3,
+    input wire [               1:0] stg_fail_m_p0
 );
 
   `include "erm_dpas_defs.vh"
@@ -180,6 +181,10 @@ module erm_stage_sva #(
     end
   end
 
+  // Failed bit of the M steps beside its complement
+  a_fail_m_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) ^stg_fail_m_p0);
+
   a_failed_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       warm >= DEPTH |-> stg_failed_out == exp_failed);
@@ -253,5 +258,6 @@ bind erm_stage erm_stage_sva #(
     .stg_cell_flags   (stg_cell_flags),
     .stg_ctl_m0       (stg_ctl_m0),
     .stg_ctl_p3       (stg_ctl_step[STEPS-1]),
-    .stg_ctlpar_err_p3(stg_ctlpar_err_p3)
+    .stg_ctlpar_err_p3(stg_ctlpar_err_p3),
+    .stg_fail_m_p0    (stg_fail_m_q[M_LAT])
 );
