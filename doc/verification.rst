@@ -373,26 +373,35 @@ Reset in traffic
 ~~~~~~~~~~~~~~~~
 
 The reset test plays ``reset_traffic`` with 10% stalls. When the given number of
-instructions has completed, the test looks for a point where the A, B and C
-packets are all open (some beats sent, TLAST not yet) and an instruction's
-result beats are cut in two, so that rows already taken must come again. After
-400 cycles it settles for one open operand packet and cut results, and after 800
-for one open operand packet. Every feeder and the sink then stop for four
-cycles, so beats already presented stay valid, and ``rst_n`` is driven low for
-six cycles at a falling clock edge. The test fails unless at least one of its
-resets found all three operand packets open. The test checks that every ready
-output, ``m_r_tvalid`` and ``irq`` are low just after ``rst_n`` falls, at every
-falling edge while it is low, and between the first and second rising edges
-after it rises.
+instructions has completed, the test looks for a point where every port is
+stalled in the middle of an instruction: a command is waiting for
+``s_cmd_ready``, the A, B and C packets are all open (some beats sent, TLAST
+not yet), and an instruction's result beats are cut in two, so that rows
+already taken must come again. After 400 cycles it drops the waiting command,
+after 800 it settles for one open operand packet and cut results, and after
+1,200 for one open operand packet. Every feeder and the sink then stop for
+four cycles, so beats already presented stay valid and a result beat waits at
+the port, and ``rst_n`` is driven low for six cycles at a falling clock edge.
+At every second reset, starting with the first, ``rst_n`` falls in the access
+phase of an APB write of 0x7 to ``INT_ENABLE``. The test fails unless at least
+one of its resets found all three operand packets open, and one found the
+command, the three operand packets and a result beat all stalled. The test
+checks that every ready output, ``m_r_tvalid`` and ``irq`` are low just after
+``rst_n`` falls, at every falling edge while it is low, and between the first
+and second rising edges after it rises.
 
 After the second rising edge with ``rst_n`` high the command feeder presents
-the first command to resend, the A feeder its first beat, and the APB requester
-starts a read of ``ID``. The interface document (section "Clock and reset")
-makes the cycle after the third edge the first cycle out of reset, so the test
-checks that ``s_cmd_ready`` and ``pready`` are still low in the cycle before it
-and that the command is taken in exactly that first cycle. The read must return
-0x44504153 with no wait state, and the A beat must be taken within 16 cycles,
-since it waits for the command's slot.
+the first command to resend and the A, B and C feeders their first beats. The
+APB requester starts a read of ``ID`` after a reset that cut a write, and a
+write of 0x5 to ``INT_ENABLE`` after the others. The interface document
+(section "Clock and reset") makes the cycle after the third edge the first
+cycle out of reset, so the test checks that every ready output is still low in
+the cycle before it and that the command is taken in exactly that first cycle.
+The APB access must complete there with no wait state. The read must return
+0x44504153, ``INT_ENABLE`` must then read 0 (the cut write had no effect), and
+the first-cycle write must read back as 0x5. The A and B beats, and the C beat
+when the command has C, must be taken within 16 cycles, since they wait for
+the command's slot.
 
 Every instruction whose TLAST beat had not been taken is then resent from the
 start of its packets, and the scoreboard rewinds to its first row, so rows that
@@ -474,10 +483,14 @@ cover points and prints them in the summary of every run.
    * - ``resets``, ``open A/B/C packets``, ``open result instructions``
      - Reset test only: resets done, resets with an open packet on each port,
        resets that cut an instruction between its first and last result beat
+   * - ``command waiting``, ``result beat waiting``, ``every port stalled``
+     - Reset test only: resets with a command presented and not taken, with
+       ``m_r_tvalid`` high, and with both of these and all three operand
+       packets open
 
 Only a few of them are required: ``proto`` needs a poisoned beat, the reset
-test needs an open operand packet at each reset and all three open at one of
-them, and ``rate`` needs zero stalls.
+test needs an open operand packet at each reset, all three open at one of them
+and every port stalled at one of them, and ``rate`` needs zero stalls.
 
 Fault injection
 ---------------
@@ -602,14 +615,20 @@ replay ``dp_random`` twelve times, which gives about a dozen flips per class.
 
 Because the interface document does not tie a register to the check type that
 catches it, the double tests accept any residue type in the log rather than the
-class's own type. A flip that is caught by a check of the next stage (type 4)
-would fail these tests, which is why the stage partial is left out.
+class's own type. A flip of a register that the cell holds at the stage output
+spoils the parity of the stage result instead, so the double tests accept type
+4 for it, with the next stage in ``ERRLOG1`` (the drain, stage 8 and lane 0,
+after stage 7).
 
-Any check record seen after a cell flip is taken as its detection. In the
-double tests this is not exact, because the dead copy of the first fault's row
-can still raise a record in a later stage, and that record is then blamed on
-the second flip. A record should be matched to the flip's stage and step
-instead.
+A check record counts as the detection of a cell flip only when it belongs to
+the flipped row copy. Rows move one step per cycle, so a record of stage s at
+step k that fires in cycle t belongs to the copy issued in cycle
+t - (2 + 4s + k), and a drain record to the copy issued 36 cycles earlier (DP:
+37). We accept the flipped copy's issue cycle or the one after it. Other
+records are printed and skipped. In the double tests they come from the dead
+copies of the first fault's rows, which can still fail checks in later stages
+after the restart, and which were once blamed on the second flip.
+
 Fault campaign
 --------------
 
@@ -751,6 +770,11 @@ Not yet tested
 * Formats other than BF16 beyond ``fmt_random``, and the INT8 sign modes
   beyond what that stream draws.
 * Reset while ``irq`` is high.
+* The control register flip tests (``review_slot_records`` to
+  ``review_stage_records`` and their ``dp_review_*`` twins), and the changed
+  ``reset_mid`` and cell double tests, in a full-width build. They have run
+  only in a two-lane LP build, whose beats cannot match the 16-lane vectors,
+  so there only their own checks and outcomes could be read.
 * Combinational faults, and two flips in one cycle.
 
 Review tests
@@ -819,9 +843,17 @@ only where a row must be poisoned, exactly as in the fault tests.
      - ``bf16_random`` 14 times with 10% stalls. Every bit of the voted
        control registers of the sequencer and the drain is flipped in one copy,
        one at a time, the copy chosen in turn.
-     - Every beat exact and no hang. Each flip gives ``ERRLOG0`` type 15 with
-       slot, row and tag zero and no overflow, ``ERRLOG1`` stage 9, one count
-       in ``CNT_UNCORR`` and ``INT_STATUS.uncorr``.
+     - Every beat exact and no hang. Each flip adds one to ``CNT_CORR`` and
+       sets ``INT_STATUS.corr``, and the error log and ``CNT_UNCORR`` stay
+       zero.
+   * - ``review_slot_records``, ``review_drain_table``, ``review_b_route``,
+       ``review_framing``, ``review_rst_sync``, ``review_checker``,
+       ``review_stage_failed``, ``review_stage_records``
+     - ``bf16_random`` 3 times with 10% stalls on every port. One bit of a
+       register of the named class is flipped every 100 to 300 cycles, the
+       registers taken in turn.
+     - No hang, no reorder and no silent wrong beat. See "Control register
+       flips" below.
 
 The register steps of ``review_regs`` expect the following.
 
@@ -871,6 +903,95 @@ positions inside the copies are not part of the specification, so every class
 of control register (issue pointer, ISN counter, slot head and tail, fill
 pointers, spacing counter, bank bit, expected row, flag accumulator and
 arrival bits) is reached without naming it.
+
+Control register flips
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests flip the control state that the interface document protects by
+parity or by voting, and the state that the reviews found unprotected. We do
+not name the registers by hand, because their layout is not part of the
+specification and the designers are changing it. The build of the testbench
+runs ``dv/fault/erm_flops.py`` on a one-lane copy of the whole block and
+``dv/tb/erm_ctl_targets.py`` on its output, which sorts the registers into
+classes by path and writes ``erm_tb_ctl_targets.svh`` into
+``$(BUILD)/top/ctl`` (DP: ``$(BUILD)/top_dp/ctl``). A class that matches no
+register still builds, and its test then fails at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Registers (path below ``erm_dpas``)
+     - Flipped when
+   * - ``slot_records``
+     - Command queue entries and slot records of ``u_seq`` (``cq_*``,
+       ``rec_*``), in any submodule
+     - A row 0 issues. A per-slot vector is taken as packed slot by slot, and
+       the bit goes into the issuing slot or one of the two after it.
+   * - ``drain_table``
+     - ``u_drain.drn_slot_tab[n]``
+     - A row of slot n issues
+   * - ``b_route``
+     - Registers of ``u_stage_buf`` named ``*bwr*`` other than data and
+       parity, or failing those, every control register of the B port
+     - A B beat is taken, and in turn a cycle without one
+   * - ``framing``
+     - Control registers of the three operand ports (framing and register
+       slice), without the beat data
+     - The port's packet is open
+   * - ``rst_sync``
+     - Every register of ``u_rst_sync``
+     - Any cycle
+   * - ``checker``
+     - Every register of ``u_chk``
+     - A row issues
+   * - ``stage_failed``
+     - Failed and passed bits of the multiplier steps of every stage
+       (``g_stage[s].u_stage.stg_fail_m_q[k]``, ``stg_pass_m_q[k]``)
+     - A live row is at step k of stage s
+   * - ``stage_records``
+     - Record bits of every stage (``g_stage[s].u_stage.stg_rec_det_q``)
+     - A live row is at the tap of bit j, 2 + 4s + j + 1 cycles after its
+       issue
+
+The DP twins (``dp_review_<class>``) play ``dp_random`` four times.
+
+After a flip the test waits until every instruction accepted by then has left,
+and 16 cycles more, then reads the registers and sorts the flip into one of the
+outcomes below. The expected beats stay the model's. The scoreboard accepts a
+poisoned beat (zero data, the tag, row and TLAST of the expected beat, no flag
+beyond it) in place of any expected beat, and fewer flags on the later beats of
+the same instruction, because the rows a control flip poisons cannot be
+worked out in advance. Every other difference is a mismatch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Registers
+     - Passes when
+   * - Logged
+     - ``ERRLOG0.valid`` set
+     - ``CNT_UNCORR`` is non-zero. For ``slot_records`` and ``drain_table``
+       the log holds type 15 with slot, row and tag zero and ``ERRLOG1``
+       stage 9. Not allowed for ``rst_sync`` and the two stage classes.
+   * - Repaired
+     - ``CNT_CORR`` non-zero, no log
+     - No beat was poisoned
+   * - No effect
+     - Nothing changed
+     - No beat was poisoned and the class is not a stage class. Every beat was
+       exact, since anything else is a mismatch.
+   * - Protocol error
+     - ``PROTO_STATUS`` non-zero
+     - Never. A flip inside the block must not be blamed on the stream.
+
+A flip after which the accepted instructions do not leave within 3,000 cycles
+fails as a hang. At the end ``STATUS`` must be idle, ``CNT_RETIRED`` must count
+every instruction (a reset of the block clears it), ``PROTO_STATUS`` must be
+zero, and ``FLAGS`` may hold no flag beyond those of the vectors. The run
+prints one line per flip with its register, bit, cycle and outcome, and a
+cover line with the count of each outcome.
 
 Results of the LP build, each from ``make top-run-<test>``:
 

@@ -35,6 +35,10 @@ module erm_tb_fault
   localparam int CHECKER_QUIET = 64;
   localparam int HOLD_LIMIT = 2000;
   localparam int BEAT_LIMIT = 400;
+  // Arrival at the drain in periods after issue, and the lateness allowed
+  // for a record of the flipped copy
+  localparam int ARRIVAL = ERM_RD_LAT + SKEW * STAGES + M_LAT;
+  localparam int RECORD_SLACK = 1;
 
   // Cell register targets, generated from the build's flop list. Other builds
   // of this file get one dummy target, and the cell tests fail there.
@@ -1047,6 +1051,44 @@ module erm_tb_fault
     fail($sformatf("no write seen for a %s flip", kind_name(kind)));
   endtask
 
+  // Issue cycle of the row behind each record of this period, compared with
+  // the flipped copy's. Rows move one step per cycle, so a stage record at
+  // stage s step k fired in period t belongs to the copy issued at
+  // t - (RD_LAT + L s + k), and a drain record to the copy issued ARRIVAL
+  // periods earlier. Records of other copies, such as the dead copies of a
+  // first fault's rows, are skipped.
+  function automatic bit record_of_flip(flip_t flip, longint fired, output string seen);
+    int     steps;
+    longint implied;
+    int     age;
+    bit     match;
+    steps = $bits(erm_tb_top.u_dpas.stg_rec_det) / STAGES;
+    match = 1'b0;
+    seen  = "";
+    for (int index = 0; index < $bits(erm_tb_top.u_dpas.stg_rec_det); index++) begin
+      if (erm_tb_top.u_dpas.stg_rec_det[index]) begin
+        age = ERM_RD_LAT + SKEW * (index / steps) + index % steps;
+        implied = fired - longint'(age);
+        seen = {
+          seen,
+          $sformatf(
+              " stage %0d step %0d (issue offset %0d)",
+              index / steps,
+              index % steps,
+              implied - flip.issued
+          )
+        };
+        if (implied >= flip.issued && implied <= flip.issued + longint'(RECORD_SLACK)) match = 1'b1;
+      end
+    end
+    if (erm_tb_top.u_dpas.drn_rec_det) begin
+      implied = fired - longint'(ARRIVAL);
+      seen = {seen, $sformatf(" drain (issue offset %0d)", implied - flip.issued)};
+      if (implied >= flip.issued && implied <= flip.issued + longint'(RECORD_SLACK)) match = 1'b1;
+    end
+    return match;
+  endfunction
+
   // A cell flip either fires a check or reaches the port in the row's beat,
   // which is then compared with the fault-free beat
   task automatic cell_outcome(flip_t flip, output bit detected, output longint fired);
@@ -1064,12 +1106,16 @@ module erm_tb_fault
     end
     expected = erm_tb_top.u_scoreboard.expected[index];
     for (int wait_period = 0; wait_period < BEAT_LIMIT; wait_period++) begin
+      string seen;
       @(negedge clk);
       #1;
       if (erm_tb_top.u_dpas.stg_rec_det != '0 || erm_tb_top.u_dpas.drn_rec_det) begin
-        detected = 1'b1;
-        fired = tick - 1;
-        return;
+        if (record_of_flip(flip, tick - 1, seen)) begin
+          detected = 1'b1;
+          fired = tick - 1;
+          return;
+        end
+        $display("  record of another copy skipped:%s", seen);
       end
       if (erm_tb_top.m_r_tvalid && erm_tb_top.m_r_tready &&
           erm_tb_top.m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W] == flip.tag &&

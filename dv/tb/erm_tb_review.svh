@@ -10,6 +10,8 @@ localparam int REVIEW_LOG_DEPTH = 64;
 localparam int REVIEW_TOGGLES = 60;
 localparam int REVIEW_DRAIN_LIMIT = 3000;
 localparam int REVIEW_FIFO_DEPTH = 4;
+// A result FIFO word holds only the build's lanes (DP 256 bits), low bits first
+localparam int REVIEW_FIFO_DATA_W = LANES * LANE_W;
 
 typedef enum int {
   RV_CTLPAR,
@@ -328,8 +330,8 @@ endtask
 // Result FIFO entry holding the expected beat, -1 when it is not there
 function automatic int review_fifo_entry(int beat_index);
   for (int address = 0; address < ERM_FIFO_ROWS; address++)
-  if (u_dpas.u_drain.u_fifo_ram.ram_mem[address][ERM_R_W-1:0] ===
-          u_scoreboard.expected[beat_index].data)
+  if (u_dpas.u_drain.u_fifo_ram.ram_mem[address][REVIEW_FIFO_DATA_W-1:0] ===
+          u_scoreboard.expected[beat_index].data[REVIEW_FIFO_DATA_W-1:0])
     return address;
   return -1;
 endfunction
@@ -373,7 +375,7 @@ task automatic review_fifo_flip(int depth, output int index);
     fail($sformatf("no result FIFO entry to flip %0d beats behind the port", depth));
     return;
   end
-  bit_index = u_fault.pick(0, ERM_R_W - 1);
+  bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
   $assertoff;
   u_dpas.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
   review_poison_beat(index);
@@ -1098,7 +1100,7 @@ task automatic review_fifo();
       fail($sformatf("row 0 of instruction %0d never reached the result FIFO", i));
       continue;
     end
-    bit_index = u_fault.pick(0, ERM_R_W - 1);
+    bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
     $assertoff;
     u_dpas.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
 
@@ -1204,6 +1206,269 @@ task automatic review_ctl_state();
 endtask
 `endif
 
+// Protected control registers of one class, named by the flop list of the
+// build. Each flip must be repaired, or poison the rows it harms and log
+// the event, and it must never stop the traffic or change a beat silently.
+`ifdef ERM_TB_CTL_TARGETS
+`include "erm_tb_ctl_targets.svh"
+`else
+localparam int CTL_CLASSES = 0;
+localparam int CTL_TARGETS = 1;
+localparam int CTL_CLASS[CTL_TARGETS] = '{-1};
+localparam int CTL_WIDTH[CTL_TARGETS] = '{1};
+localparam int CTL_SLOT[CTL_TARGETS] = '{-1};
+localparam int CTL_PORT[CTL_TARGETS] = '{-1};
+localparam int CTL_STAGE[CTL_TARGETS] = '{-1};
+localparam int CTL_STEP[CTL_TARGETS] = '{-1};
+
+function automatic string ctl_class_name(int index);
+  return "?";
+endfunction
+
+function automatic string ctl_target_name(int index);
+  return "none";
+endfunction
+
+task automatic ctl_flip_target(int index, int bit_index, output logic old_value,
+                               output logic new_value);
+  old_value = 1'bx;
+  new_value = 1'bx;
+endtask
+`endif
+
+typedef enum int {
+  CTL_MASKED,
+  CTL_REPAIRED,
+  CTL_LOGGED,
+  CTL_PROTO
+} ctl_outcome_t;
+
+// Slot whose record the flip should hit: the one issuing, or one or two
+// after it, which are waiting for operands or issue
+function automatic int review_ctl_slot(int turn);
+  return (int'(u_dpas.seq_iss_slot) + turn % 3) % ERM_SLOTS;
+endfunction
+
+// Waits for a cycle in which the class holds live state, and picks the bit
+task automatic review_ctl_aim(int class_index, int target, int turn, output bit found,
+                              output int bit_index);
+  string class_name;
+  int    slot;
+  int    field;
+  class_name = ctl_class_name(class_index);
+  bit_index = u_fault.pick(0, CTL_WIDTH[target] - 1);
+  found = 1'b0;
+  for (int waited = 0; waited < 400 && !found; waited++) begin
+    @(negedge clk);
+    #1;
+    case (class_name)
+      // Per-slot vectors are assumed packed slot by slot
+      "slot_records": begin
+        if (u_dpas.seq_iss_valid && u_dpas.seq_iss_row == 0) begin
+          found = 1'b1;
+          slot  = review_ctl_slot(turn);
+          if (CTL_WIDTH[target] % ERM_SLOTS == 0) begin
+            field = CTL_WIDTH[target] / ERM_SLOTS;
+            bit_index = slot * field + u_fault.pick(0, field - 1);
+          end
+        end
+      end
+      "drain_table": found = u_dpas.seq_iss_valid && CTL_SLOT[target] == int'(u_dpas.seq_iss_slot);
+      "b_route":     found = (s_b_tvalid && s_b_tready) == turn[0];
+      "framing": begin
+        case (CTL_PORT[target])
+          0: found = u_feed_a.in_packet;
+          1: found = u_feed_b.in_packet;
+          default: found = u_feed_c.in_packet;
+        endcase
+      end
+      "checker":     found = u_dpas.seq_iss_valid;
+      // A live row at the flipped step, or at the record tap of bit j
+      "stage_failed", "stage_records": begin
+        int           live_slot;
+        int           live_row;
+        logic   [7:0] live_tag;
+        longint       live_issued;
+        int           age;
+        age = ERM_RD_LAT + ERM_L * CTL_STAGE[target] +
+            ((class_name == "stage_failed") ? CTL_STEP[target] : bit_index + 1);
+        found = u_fault.tick - u_fault.last_restart >= 64 &&
+            u_fault.issued_row(age, live_slot, live_row, live_tag, live_issued);
+      end
+      default:       found = 1'b1;
+    endcase
+  end
+endtask
+
+task automatic review_ctl_class(string class_name);
+  int                            class_index;
+  int                            count;
+  int                            total;
+  int                            targets       [          $];
+  int                            instr_end     [          $];
+  int                            outcomes      [CTL_PROTO+1];
+  int                            flips;
+  int                            turn;
+  int                            target;
+  int                            bit_index;
+  int                            accepted;
+  int                            last_beat;
+  int                            poison_before;
+  int                            poisoned;
+  bit                            found;
+  bit                            stopped;
+  logic                          old_value;
+  logic                          new_value;
+  logic         [          31:0] log0;
+  logic         [          31:0] log1;
+  logic         [          31:0] corrected;
+  logic         [          31:0] uncorrected;
+  logic         [          31:0] proto;
+  logic         [ERM_FLAG_W-1:0] flags;
+  ctl_outcome_t                  outcome;
+  string                         where;
+  string                         outcome_name;
+
+  class_index = -1;
+  for (int index = 0; index < CTL_CLASSES; index++)
+    if (ctl_class_name(index) == class_name) class_index = index;
+  for (int index = 0; index < CTL_TARGETS; index++)
+    if (class_index >= 0 && CTL_CLASS[index] == class_index) targets.push_back(index);
+  if (targets.size() == 0) begin
+    fail($sformatf("no register of class %s in the flop list of this build", class_name));
+    return;
+  end
+  $display("class %s: %0d registers", class_name, targets.size());
+
+  count = vectors.instr.size();
+  total = 0;
+  for (int pass = 0; pass < fault_passes; pass++) begin
+    queue_instrs(0, count);
+    expect_instrs(0, count);
+    for (int i = 0; i < count; i++) begin
+      total += vectors.instr[i].r_count;
+      instr_end.push_back(total);
+    end
+  end
+  u_scoreboard.allow_poison = 1'b1;
+  hold_all(1'b0);
+
+  flips = 0;
+  turn = 0;
+  stopped = 1'b0;
+  foreach (outcomes[i]) outcomes[i] = 0;
+  forever begin
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+
+    target = targets[turn%targets.size()];
+    review_ctl_aim(class_index, target, turn, found, bit_index);
+    turn++;
+    if (!found) continue;
+
+    // Flip in the middle of the cycle
+    accepted = u_feed_cmd.sent;
+    poison_before = u_scoreboard.poison_tolerated;
+    $assertoff;
+    ctl_flip_target(target, bit_index, old_value, new_value);
+    where = $sformatf("%s bit %0d at cycle %0d", ctl_target_name(target), bit_index, cycle);
+    if (new_value !== ~old_value) begin
+      fail($sformatf("flip of %s not stored (%b then %b)", where, old_value, new_value));
+      continue;
+    end
+    flips++;
+
+    // Every instruction accepted by then must leave
+    last_beat = (accepted == 0) ? 0 : instr_end[accepted-1];
+    for (int waited = 0; u_scoreboard.next < last_beat; waited++) begin
+      if (waited > REVIEW_DRAIN_LIMIT) begin
+        fail($sformatf(
+             "traffic stopped after the flip of %s: %0d of %0d beats",
+             where,
+             u_scoreboard.next,
+             last_beat
+             ));
+        stopped = 1'b1;
+        break;
+      end
+      @(posedge clk);
+    end
+    if (stopped) break;
+    repeat (16) @(posedge clk);
+
+    u_apb.read(ERM_REG_ERRLOG0, log0);
+    u_apb.read(ERM_REG_ERRLOG1, log1);
+    u_apb.read(ERM_REG_CNT_CORR, corrected);
+    u_apb.read(ERM_REG_CNT_UNCORR, uncorrected);
+    u_apb.read(ERM_REG_PROTO_STATUS, proto);
+    poisoned = u_scoreboard.poison_tolerated - poison_before;
+
+    if (log0[0]) outcome = CTL_LOGGED;
+    else if (proto != 0) outcome = CTL_PROTO;
+    else if (corrected != 0) outcome = CTL_REPAIRED;
+    else outcome = CTL_MASKED;
+    outcomes[outcome]++;
+    case (outcome)
+      CTL_LOGGED: outcome_name = "logged";
+      CTL_PROTO: outcome_name = "protocol error";
+      CTL_REPAIRED: outcome_name = "repaired";
+      default: outcome_name = "no effect";
+    endcase
+    $display("%s flip of %s: %s, %0d rows poisoned, ERRLOG0 %h ERRLOG1 %h", class_name, where,
+             outcome_name, poisoned, log0, log1);
+    $display("  CNT_CORR %0d, CNT_UNCORR %0d, PROTO_STATUS %03h", corrected, uncorrected, proto);
+
+    // Poisoned rows need a logged event, and a logged event its count
+    if (poisoned != 0 && outcome != CTL_LOGGED)
+      fail($sformatf("%0d rows poisoned after the flip of %s, with no error logged", poisoned, where
+           ));
+    if (outcome == CTL_LOGGED && uncorrected == 0)
+      fail($sformatf("error logged after the flip of %s, CNT_UNCORR 0", where));
+    if (outcome == CTL_PROTO)
+      fail($sformatf("flip of %s reported as a protocol error %03h", where, proto));
+    if (class_name == "rst_sync" && outcome != CTL_MASKED && outcome != CTL_REPAIRED)
+      fail($sformatf("flip of %s had an effect beyond a repair", where));
+    if ((class_name == "stage_failed" || class_name == "stage_records") && outcome != CTL_REPAIRED)
+      fail($sformatf("flip of %s in a live row not corrected by a replay", where));
+    if (outcome == CTL_LOGGED && (class_name == "slot_records" || class_name == "drain_table")) begin
+      if ((log0 & 32'hFFFF_0F00) !== (32'(ERM_CHK_STATEPAR) << 8))
+        fail($sformatf(
+             "ERRLOG0 %h after the flip of %s, expected type 15 with slot, row and tag zero",
+             log0,
+             where
+             ));
+      if (log1 !== {28'd0, ERM_LOG_STAGE_CTRL})
+        fail($sformatf("ERRLOG1 %h after the flip of %s, expected stage 9", log1, where));
+    end
+
+    u_apb.write(ERM_REG_ERRLOG0, 32'h1);
+    u_apb.write(ERM_REG_INT_STATUS, 32'h7);
+    u_apb.write(ERM_REG_PROTO_STATUS, 32'h3FF);
+    u_apb.write(ERM_REG_CNT_CORR, 32'h0);
+    u_apb.write(ERM_REG_CNT_UNCORR, 32'h0);
+    u_fault.checkers_on();
+  end
+  if (!stopped) wait_traffic();
+
+  $display(
+      "cover: %s flips %0d, no effect %0d, repaired %0d, logged %0d, protocol error %0d, rows poisoned %0d, beats with fewer flags %0d",
+      class_name, flips, outcomes[CTL_MASKED], outcomes[CTL_REPAIRED], outcomes[CTL_LOGGED],
+      outcomes[CTL_PROTO], u_scoreboard.poison_tolerated, u_scoreboard.flags_tolerated);
+  if (flips == 0) fail($sformatf("no %s flip done", class_name));
+  if (stopped) return;
+
+  // Poisoned rows may drop flags, so FLAGS need only lie within the vectors'
+  flags = '0;
+  foreach (u_scoreboard.expected[i])
+    if (u_scoreboard.expected[i].last) flags |= review_flags(u_scoreboard.expected[i]);
+  u_apb.read(ERM_REG_FLAGS, log0);
+  if ((log0[ERM_FLAG_W-1:0] & ~flags) != '0 || log0[31:ERM_FLAG_W] != '0)
+    fail($sformatf("FLAGS %h beyond the vectors' %h", log0, flags));
+  expect_reg(ERM_REG_STATUS, 32'h1, "idle after traffic");
+  expect_reg(ERM_REG_CNT_RETIRED, unsigned'(count * fault_passes), "retired count");
+  expect_reg(ERM_REG_PROTO_STATUS, 32'h0, "protocol errors");
+endtask
+
 task automatic run_review();
   string test;
   test = "";
@@ -1216,6 +1481,9 @@ task automatic run_review();
     "slot_poison": review_slot_poison();
     "fifo": review_fifo();
     "ctl_state": review_ctl_state();
+    "slot_records", "drain_table", "b_route", "framing", "rst_sync", "checker", "stage_failed",
+        "stage_records":
+    review_ctl_class(test);
     default: fail({"unknown review test ", test});
   endcase
 endtask

@@ -17,9 +17,9 @@ module erm_tb_scoreboard
     input logic           last
 );
 
-  tb_result_t expected        [           $];
-  int         expected_instr  [           $];
-  int         expected_row    [           $];
+  tb_result_t expected         [           $];
+  int         expected_instr   [           $];
+  int         expected_row     [           $];
   int         next;
 
   int         checked;
@@ -27,11 +27,19 @@ module erm_tb_scoreboard
   int         extra;
   longint     last_beat_cycle;
 
+  // Control flip tests set allow_poison, because the rows a flip poisons
+  // are not known in advance. A poisoned beat then stands for its expected
+  // beat, and the beats after it in the instruction may lose flags.
+  bit         allow_poison;
+  int         poison_tolerated;
+  int         flags_tolerated;
+  bit         poisoned_from    [int];
+
   // Cover counts
   int         tlast_beats;
   int         poisoned_beats;
-  int         flag_beats      [  ERM_FLAG_W];
-  int         row_beats       [ERM_ROWS_MAX];
+  int         flag_beats       [  ERM_FLAG_W];
+  int         row_beats        [ERM_ROWS_MAX];
 
   function automatic logic [511:0] unused_lanes();
     logic [511:0] mask;
@@ -45,6 +53,9 @@ module erm_tb_scoreboard
     checked = 0;
     mismatches = 0;
     extra = 0;
+    allow_poison = 1'b0;
+    poison_tolerated = 0;
+    flags_tolerated = 0;
     last_beat_cycle = -1;
     tlast_beats = 0;
     poisoned_beats = 0;
@@ -69,6 +80,34 @@ module erm_tb_scoreboard
   // Instruction of the next expected beat, -1 once every beat is in
   function automatic int next_instr();
     return done() ? -1 : expected_instr[next];
+  endfunction
+
+  // Poisoned stand-in or a beat with fewer flags after one, same tag,
+  // row and TLAST
+  function automatic bit tolerated(int index);
+    logic [ERM_FLAG_W-1:0] flags_seen;
+    logic [ERM_FLAG_W-1:0] flags_expected;
+    int                    first;
+    first = index - expected_row[index];
+    flags_seen = user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+    flags_expected = expected[index].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+    if (!allow_poison || last !== expected[index].last ||
+        user[ERM_RU_ROW_LSB+:ERM_ROW_W] !== expected[index].user[ERM_RU_ROW_LSB+:ERM_ROW_W] ||
+        user[ERM_RU_TAG_LSB+:ERM_TAG_W] !== expected[index].user[ERM_RU_TAG_LSB+:ERM_TAG_W] ||
+        (flags_seen & ~flags_expected) != '0)
+      return 1'b0;
+    if (user[ERM_RU_POISON_BIT] === 1'b1 && data === 512'd0) begin
+      poisoned_from[first] = 1'b1;
+      poison_tolerated++;
+      return 1'b1;
+    end
+    if (user[ERM_RU_POISON_BIT] === 1'b0 && data === expected[index].data && poisoned_from.exists(
+            first
+        )) begin
+      flags_tolerated++;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void report(tb_result_t exp_beat, int instr_index, int row);
@@ -104,8 +143,10 @@ module erm_tb_scoreboard
           $display("MISMATCH: cycle %0d, unexpected result beat, tuser %h", cycle, user);
         extra++;
       end else begin
-        if (data !== expected[next].data || user !== expected[next].user ||
-            last !== expected[next].last) begin
+        if ((data !== expected[next].data || user !== expected[next].user ||
+             last !== expected[next].last) && !tolerated(
+                next
+            )) begin
           if (mismatches < REPORT_LIMIT)
             report(expected[next], expected_instr[next], expected_row[next]);
           mismatches++;

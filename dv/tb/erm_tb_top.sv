@@ -263,9 +263,12 @@ module erm_tb_top
 
   // Cover counts of the reset test
   int          resets_done;
-  int          resets_mid_packet [3];
+  int          resets_mid_packet     [3];
   int          resets_mid_result;
   int          resets_all_open;
+  int          resets_cmd_waiting;
+  int          resets_result_waiting;
+  int          resets_every_port;
 
   function automatic void fail(string text);
     $display("ERROR: cycle %0d: %s", cycle, text);
@@ -346,6 +349,28 @@ module erm_tb_top
     @(negedge clk);
     rst_n = 1'b0;
     #1 check_quiet("rst_n just fell");
+    repeat (cycles) begin
+      @(negedge clk);
+      check_quiet("rst_n low");
+    end
+  endtask
+
+  // rst_n falls in the access phase of an APB write, which must not land
+  task automatic assert_reset_in_write(logic [11:0] addr, logic [31:0] data, int cycles);
+    @(negedge clk);
+    u_apb.psel = 1'b1;
+    u_apb.penable = 1'b0;
+    u_apb.pwrite = 1'b1;
+    u_apb.paddr = addr;
+    u_apb.pwdata = data;
+    u_apb.pstrb = 4'hF;
+    @(negedge clk);
+    u_apb.penable = 1'b1;
+    #2 rst_n = 1'b0;
+    #1 check_quiet("rst_n fell in an APB access phase");
+    u_apb.psel = 1'b0;
+    u_apb.penable = 1'b0;
+    u_apb.pwrite = 1'b0;
     repeat (cycles) begin
       @(negedge clk);
       check_quiet("rst_n low");
@@ -508,11 +533,13 @@ module erm_tb_top
     int          restart_at;
     logic [31:0] id;
     bit          cmd_taken;
-    int          a_before;
     int          waited;
     bit          result_open;
     bit          any_open;
     bit          all_open;
+    bit          cmd_waiting;
+    bit          apb_write_first;
+    int          beats_before    [3];
 
     // Prefer a point where every operand packet and an instruction's results
     // are cut in two, then settle for fewer
@@ -524,9 +551,11 @@ module erm_tb_top
       result_open = u_scoreboard.next != vectors.instr[u_scoreboard.next_instr()].r_first;
       any_open = u_feed_a.stays_open() || u_feed_b.stays_open() || u_feed_c.stays_open();
       all_open = u_feed_a.stays_open() && u_feed_b.stays_open() && u_feed_c.stays_open();
-      if (waited > 0 && ((all_open && result_open) ||
-                         (waited > RESET_SEARCH && any_open && result_open) ||
-                         (waited > 2 * RESET_SEARCH && any_open)))
+      cmd_waiting = s_cmd_valid && !s_cmd_ready;
+      if (waited > 0 && ((all_open && result_open && cmd_waiting) ||
+                         (waited > RESET_SEARCH && all_open && result_open) ||
+                         (waited > 2 * RESET_SEARCH && any_open && result_open) ||
+                         (waited > 3 * RESET_SEARCH && any_open)))
         break;
     end
     if (u_scoreboard.done()) begin
@@ -542,8 +571,16 @@ module erm_tb_top
     if (!(u_feed_a.in_packet || u_feed_b.in_packet || u_feed_c.in_packet))
       fail("no operand packet open at the reset");
     if (u_feed_a.in_packet && u_feed_b.in_packet && u_feed_c.in_packet) resets_all_open++;
+    cmd_waiting = s_cmd_valid && !s_cmd_ready;
+    if (cmd_waiting) resets_cmd_waiting++;
+    if (m_r_tvalid) resets_result_waiting++;
+    if (cmd_waiting && m_r_tvalid && u_feed_a.in_packet && u_feed_b.in_packet && u_feed_c.in_packet)
+      resets_every_port++;
 
-    assert_reset(RESET_CYCLES);
+    // Every other reset also cuts an APB write of INT_ENABLE in its access phase
+    apb_write_first = resets_done % 2 == 1;
+    if (apb_write_first) assert_reset(RESET_CYCLES);
+    else assert_reset_in_write(ERM_REG_INT_ENABLE, 32'h7, RESET_CYCLES);
     resets_done++;
 
     // Resend from the start of the oldest instruction without its TLAST beat
@@ -564,30 +601,46 @@ module erm_tb_top
 
     release_reset();
 
-    // First cycle out of reset: command, A beat and an APB read of ID
-    a_before = u_feed_a.sent;
+    // First cycle out of reset: a command, the first beat on every operand
+    // port it needs, and an APB read of ID or a write of INT_ENABLE
+    beats_before = '{u_feed_a.sent, u_feed_b.sent, u_feed_c.sent};
     u_feed_cmd.no_gap_next = 1'b1;
     u_feed_a.no_gap_next = 1'b1;
+    u_feed_b.no_gap_next = 1'b1;
+    u_feed_c.no_gap_next = 1'b1;
     hold_all(1'b0);
     fork
-      u_apb.read(ERM_REG_ID, id);
+      if (apb_write_first) u_apb.write(ERM_REG_INT_ENABLE, 32'h5);
+      else u_apb.read(ERM_REG_ID, id);
       begin
         cmd_taken = 1'b0;
         for (int wait_cycle = 1; wait_cycle <= CMD_AFTER_RESET && !cmd_taken; wait_cycle++) begin
           @(negedge clk);
           cmd_taken = s_cmd_valid && s_cmd_ready;
           if (cmd_taken) $display("command taken in cycle %0d out of reset", wait_cycle);
-          if (wait_cycle < CMD_AFTER_RESET && (s_cmd_ready || pready))
-            fail("s_cmd_ready or pready high before the first cycle out of reset");
+          if (wait_cycle < CMD_AFTER_RESET &&
+              (s_cmd_ready || pready || s_a_tready || s_b_tready || s_c_tready))
+            fail("a ready output high before the first cycle out of reset");
         end
         if (!cmd_taken)
           fail($sformatf("command not taken in the first %0d cycles out of reset", CMD_AFTER_RESET
                ));
       end
     join
-    if (id !== ERM_ID_VALUE) fail($sformatf("ID read %h right after reset", id));
+    if (apb_write_first) begin
+      expect_reg(ERM_REG_INT_ENABLE, 32'h5, "INT_ENABLE written in the first cycle out of reset");
+      u_apb.write(ERM_REG_INT_ENABLE, 32'h0);
+    end else begin
+      if (id !== ERM_ID_VALUE) fail($sformatf("ID read %h right after reset", id));
+      expect_reg(ERM_REG_INT_ENABLE, 32'h0, "INT_ENABLE after a write cut by reset");
+    end
     repeat (16) @(posedge clk);
-    if (u_feed_a.sent == a_before) fail("A beat not accepted within 16 cycles of reset");
+    if (restart_at < vectors.instr.size()) begin
+      if (u_feed_a.sent == beats_before[0]) fail("A beat not accepted within 16 cycles of reset");
+      if (u_feed_b.sent == beats_before[1]) fail("B beat not accepted within 16 cycles of reset");
+      if (vectors.instr[restart_at].c_count != 0 && u_feed_c.sent == beats_before[2])
+        fail("C beat not accepted within 16 cycles of reset");
+    end
   endtask
 
   task automatic run_reset();
@@ -613,7 +666,12 @@ module erm_tb_top
         "cover: resets %0d, open A/B/C packets %0d/%0d/%0d, all three open %0d, open result instructions %0d",
         resets_done, resets_mid_packet[0], resets_mid_packet[1], resets_mid_packet[2],
         resets_all_open, resets_mid_result);
+    $display(
+        "cover: resets with a command waiting %0d, a result beat waiting %0d, every port stalled %0d",
+        resets_cmd_waiting, resets_result_waiting, resets_every_port);
     if (resets_all_open == 0) fail("no reset with the A, B and C packets all open");
+    if (resets_every_port == 0)
+      fail("no reset with a command, the A, B and C packets and a result beat all stalled");
     check_end_registers(count - resend_from, flags_of(resend_from, count - resend_from), '0);
   endtask
 
@@ -871,7 +929,7 @@ module erm_tb_top
 
   `include "erm_tb_review.svh"
 `ifdef ERM_FAULT_CAMPAIGN
-`include "erm_campaign.svh"
+  `include "erm_campaign.svh"
 `endif
 
   initial begin
@@ -897,6 +955,9 @@ module erm_tb_top
     resets_mid_packet = '{0, 0, 0};
     resets_mid_result = 0;
     resets_all_open = 0;
+    resets_cmd_waiting = 0;
+    resets_result_waiting = 0;
+    resets_every_port = 0;
 
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("vec=%s", vec_path));
@@ -958,7 +1019,7 @@ module erm_tb_top
         "fault": run_fault();
         "review": run_review();
 `ifdef ERM_FAULT_CAMPAIGN
-        "campaign": run_campaign();
+"campaign": run_campaign();
 `endif
         default: fail({"unknown mode ", mode});
       endcase

@@ -115,6 +115,19 @@ TOP_ARGS_dp_fault_cell := +mode=fault +fault=cell +seed=32 +stall=10 +rstall=0 +
 TOP_ARGS_dp_fault_cell_double := +mode=fault +fault=cell_double +seed=33 +stall=10 +rstall=0 \
 	+passes=12
 
+# Flips of the protected control registers, one test per class
+TOP_CTL_TESTS := slot_records drain_table b_route framing rst_sync checker stage_failed \
+	stage_records
+TOP_TESTS_LP += $(addprefix review_,$(TOP_CTL_TESTS))
+TOP_TESTS_DP += $(addprefix dp_review_,$(TOP_CTL_TESTS))
+TOP_TESTS += $(addprefix review_,$(TOP_CTL_TESTS)) $(addprefix dp_review_,$(TOP_CTL_TESTS))
+$(foreach class,$(TOP_CTL_TESTS),$(eval TOP_VEC_review_$(class) := bf16_random))
+$(foreach class,$(TOP_CTL_TESTS),$(eval TOP_VEC_dp_review_$(class) := dp_random))
+$(foreach class,$(TOP_CTL_TESTS),$(eval TOP_ARGS_review_$(class) := +mode=review +review=$(class) \
+	+seed=40 +stall=10 +rstall=10 +passes=3))
+$(foreach class,$(TOP_CTL_TESTS),$(eval TOP_ARGS_dp_review_$(class) := +mode=review \
+	+review=$(class) +seed=41 +stall=10 +rstall=10 +passes=4))
+
 TOP_CELL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/fault/erm_cell_targets.py
 TOP_CELL := $(TOP_DIR)/cell/erm_tb_cell_targets.svh
 TOP_CELL_DP := $(TOP_DIR_DP)/cell/erm_tb_cell_targets.svh
@@ -131,6 +144,26 @@ $(TOP_CELL_DP): $(TOP_CELL_SOURCES) rtl/erm_dpas_dp.f
 	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_dp.f --top erm_cell_dp --out $(@D)/cell.flops
 	$(PYTHON) dv/fault/erm_cell_targets.py --flops $(@D)/cell.flops --scope g_dp --out $(@D)
 
+# Control register targets of the review flip tests, from a one-lane flop list
+# of the whole block (no register of these classes depends on the lane count)
+TOP_CTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/tb/erm_ctl_targets.py
+TOP_CTL := $(TOP_DIR)/ctl/erm_tb_ctl_targets.svh
+TOP_CTL_DP := $(TOP_DIR_DP)/ctl/erm_tb_ctl_targets.svh
+TOP_CTL_FLAGS := +define+ERM_TB_CTL_TARGETS -I$(TOP_DIR)/ctl
+TOP_CTL_FLAGS_DP := +define+ERM_TB_CTL_TARGETS -I$(TOP_DIR_DP)/ctl
+
+$(TOP_CTL): $(TOP_CTL_SOURCES) rtl/erm_dpas_lp.f
+	@mkdir -p $(@D)
+	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_lp.f --top erm_dpas --param LANES=1 \
+		--out $(@D)/ctl.flops
+	$(PYTHON) dv/tb/erm_ctl_targets.py --flops $(@D)/ctl.flops --out $@
+
+$(TOP_CTL_DP): $(TOP_CTL_SOURCES) rtl/erm_dpas_dp.f
+	@mkdir -p $(@D)
+	$(PYTHON) dv/fault/erm_flops.py --files rtl/erm_dpas_dp.f --top erm_dpas --param VARIANT=1 \
+		--param LANES=1 --out $(@D)/ctl.flops
+	$(PYTHON) dv/tb/erm_ctl_targets.py --flops $(@D)/ctl.flops --out $@
+
 # Binary and run folder of each test
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_BIN_$(test) := $(TOP_BIN)))
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_RUN_$(test) := $(TOP_DIR)/$(test)))
@@ -143,17 +176,17 @@ top-build: top-build-lp top-build-dp
 top-build-lp: $(TOP_BIN)
 top-build-dp: $(TOP_BIN_DP)
 
-$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL)
+$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL)
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) \
+	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) \
 		--top-module erm_tb_top \
 		-Mdir $(TOP_DIR)/obj -o erm_tb_top > $(TOP_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
 # The testbench top takes the build parameters and passes them down
-$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP)
+$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP)
 	@mkdir -p $(TOP_DIR_DP)
-	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
+	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS_DP) $(TOP_CTL_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
 		--top-module erm_tb_top \
 		$(DP_PARAMS) -Mdir $(TOP_DIR_DP)/obj -o erm_tb_top > $(TOP_DIR_DP)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
