@@ -405,6 +405,8 @@ module erm_seq #(
   wire [3:0] alloc_rows_d = alloc_fire ? {1'b0, dec_rep} + 4'd1 : alloc_rows_q;
   wire [ERM_TAG_W-1:0] alloc_tag_d = alloc_fire ? dec_tag : alloc_tag_q;
 
+  // A command that fails its parity is a control-state error, and its decode
+  // is not trusted, so it never reports an illegal command as well
   reg illegal_evt_q;
   reg state_err_q;
   reg vote_fix_q;
@@ -415,7 +417,7 @@ module erm_seq #(
       state_err_q   <= 1'b0;
       vote_fix_q    <= 1'b0;
     end else begin
-      illegal_evt_q <= alloc_fire && dec_illegal;
+      illegal_evt_q <= alloc_fire && dec_illegal && !dec_par_err;
       state_err_q   <= alloc_fire && dec_par_err;
       vote_fix_q    <= ctl_err || rec_vote_err;
     end
