@@ -1590,10 +1590,10 @@ part meets 2.5 ns.
      - Worst slack (ps)
      - Failing endpoints
    * - ``lp_stage``
-     - 130,291
-     - 7,925
+     - 132,885
+     - 7,927
      - 0
-     - 228
+     - 426
      - 0
    * - ``dp_stage``
      - 60,316
@@ -1610,11 +1610,13 @@ part meets 2.5 ns.
 
 The residue checks set the worst paths of both stage parts:
 
-* ``lp_stage``: the adder's P3 registers (``add_below_p3``) through normalize,
-  round, the rounding residue check and the stage's detection logic into the
-  flags parity and the P3 record, 2,234 ps with 51 levels. Before the residue
-  checks the worst path was the bank select into the M1 compressor rows at
-  1,590 ps.
+* ``lp_stage``: the adder's magnitude register (``add_mag_p3``) through
+  normalize, round, the rounding residue check and the stage's detection logic
+  into the flags parity, 2,036 ps with 44 levels. Until the rounding residue
+  was reduced once per shift direction (``make synth-lp_stage``), the path
+  started at ``add_below_p3`` and took 2,234 ps with 51 levels. Before the
+  residue checks the worst path was the bank select into the M1 compressor rows
+  at 1,590 ps.
 * ``dp_stage``: the row's bank select (``stg_sb_in[24]``) through the B unpack
   and the operand residue into ``mul_res_m1``, 1,840 ps with 30 levels. The
   datapath's own worst path, the incoming partial through the alignment
