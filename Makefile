@@ -26,7 +26,8 @@ SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 venv clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 formal-skid formal-drain \
+	formal-seq venv clean
 
 # Lint and elaboration run beside the tests, because each is one long
 # single-threaded tool run; the mutants follow on their own
@@ -103,7 +104,7 @@ test: venv
 # Multiplier proofs in steps at reduced widths (about ten minutes, not yet in ci)
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
-formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8
+formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-skid formal-drain formal-seq
 
 formal-mul-%:
 	@mkdir -p $(BUILD)/formal
@@ -117,6 +118,39 @@ formal-mul8: $(addprefix formal-mul8-,$(FORMAL_MUL8))
 formal-mul8-%:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/mul8 && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+
+# Register slice, unbounded (PDR)
+formal-skid:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/skid && sby -f --prefix $(abspath $(BUILD))/formal/skid skid.sby
+
+# Drain and sequencer, bounded. The small tasks read a copy of the shared
+# definitions with three slots and a four-row FIFO, built here, so that a full
+# FIFO and a slot wrap fit in the depth.
+FORMAL_SMALL_DEFS := $(abspath $(BUILD))/formal/small_defs.vh
+FORMAL_DRAIN := small_acc small_count small_watch small_retire small_port full_acc full_count \
+	small_cover
+FORMAL_SEQ := small_own small_fill small_order small_progress small_vote full_own full_order \
+	small_cover
+
+formal-drain: $(addprefix formal-drain-,$(FORMAL_DRAIN))
+formal-seq: $(addprefix formal-seq-,$(FORMAL_SEQ))
+
+$(FORMAL_SMALL_DEFS): rtl/erm_dpas_defs.vh
+	@mkdir -p $(dir $@)
+	sed -e 's/^\(localparam integer ERM_SLOTS =\) 10;/\1 3;/' \
+		-e 's/^\(localparam integer ERM_FIFO_ROWS =\) 64;/\1 4;/' $< > $@.tmp
+	grep -q '^localparam integer ERM_SLOTS = 3;' $@.tmp
+	grep -q '^localparam integer ERM_FIFO_ROWS = 4;' $@.tmp
+	mv $@.tmp $@
+
+formal-drain-% formal-seq-%: export FV_SMALL_DEFS := $(FORMAL_SMALL_DEFS)
+
+formal-drain-%: $(FORMAL_SMALL_DEFS)
+	cd dv/formal/drain && sby -f -d $(abspath $(BUILD))/formal/drain_$* drain.sby $*
+
+formal-seq-%: $(FORMAL_SMALL_DEFS)
+	cd dv/formal/seq && sby -f -d $(abspath $(BUILD))/formal/seq_$* seq.sby $*
 
 clean:
 	rm -rf $(BUILD)

@@ -759,6 +759,129 @@ silent or hung instead of poisoning. The worst replay latency over 132
 corrected trials was 52 cycles, after an issue history parity error, so the
 48-cycle limit is not met either. The DP build has not run from this tree.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Besides the
+multiplier proofs (see the design document, section "Radix-8 multiplier
+proofs") it proves the ordering, loss and progress properties of the operand
+register slice, the drain and the sequencer. Each harness instantiates one
+unit by its ports, drives the other side of every interface with free inputs
+under the assumptions below, and checks the unit against a small reference
+model of its own (slot queue, pointers and counters).
+
+Order and content are checked with a watched item. The solver picks one
+accepted beat or command at any point of the run, and the harness records its
+number and contents. When the same number leaves, the harness checks that it
+carries the recorded row, slot, tag and data. Because the choice is free, this
+holds for every beat. Together with the beat counts it shows that nothing is
+lost, duplicated or reordered.
+
+The drain and sequencer proofs are bounded. A depth of N means that every
+property holds in the first N cycles after reset, for every input sequence
+that meets the assumptions. The small tasks read a copy of
+``erm_dpas_defs.vh`` with three slots and a four-row result FIFO, which the
+Makefile writes to ``build/formal/small_defs.vh``. At that size a full FIFO
+and a slot wrap are reached within the depth (the cover tasks show this). The
+full tasks use the shipped ten slots and 64 FIFO rows, but at their depth
+neither the FIFO fills nor the slots wrap. The RTL read is the tree's own
+``rtl/erm_drain.v`` and ``rtl/erm_seq.v``, as on branch main at commit
+``aae1ae5``.
+
+.. list-table:: Formal proofs of ordering, loss and progress
+   :header-rows: 1
+
+   * - Unit, target
+     - Property
+     - Kind
+   * - ``erm_skid``, ``make formal-skid``
+     - Beats in minus beats out equals the output valid, so no beat is lost
+       or duplicated. The watched beat leaves in its own place with its own
+       data. A held beat stays on the output unchanged, and ready is low only
+       while a beat is held and not taken.
+     - Unbounded (PDR), ``WIDTH`` = 8
+   * - ``erm_drain``, ``small_acc``
+     - The expected pointer steps row by row through each allocated
+       instruction and then to the next slot. A row is accepted only from a
+       matching history entry and only for an allocated instruction.
+     - Depth 12
+   * - ``erm_drain``, ``small_count``
+     - The beats held (FIFO count, read register, output register) equal
+       beats accepted minus beats taken, never exceed the FIFO rows, and
+       together with the free and outstanding credits add up to the FIFO rows.
+     - Depth 12
+   * - ``erm_drain``, ``small_watch``
+     - The watched beat leaves in its own place with the slot, row, tag and
+       TLAST it was accepted with, and with its own data, or with zero data and
+       the poison bit. A beat poisoned at acceptance leaves poisoned.
+     - Depth 9
+   * - ``erm_drain``, ``small_retire``
+     - A retire comes exactly with the taken TLAST beat, for an allocated slot
+       whose rows have all been accepted.
+     - Depth 9
+   * - ``erm_drain``, ``small_port``
+     - A beat not taken stays on the result port unchanged. The three
+       copies of the control state agree.
+     - Depth 12
+   * - ``erm_drain``, ``full_acc``, ``full_count``
+     - As ``small_acc`` and ``small_count`` with ten slots and 64 rows.
+     - Depth 10
+   * - ``erm_seq``, ``small_own``
+     - Allocation notices name the next slot in order, never a slot in use,
+       and carry the row count and tag of the command of the same acceptance
+       number. ``seq_slots_used`` counts the owned slots, so a slot is freed
+       once.
+     - Depth 14
+   * - ``erm_seq``, ``small_fill``
+     - The A, B and C fill pointers name only owned slots that still lack the
+       operand, so no packet is delivered twice.
+     - Depth 14
+   * - ``erm_seq``, ``small_order``
+     - Rows issue in slot order, one instruction after the other, from owned
+       slots, and instructions start in acceptance order. Credits are taken
+       once per instruction, with its first row, for its row count.
+     - Depth 14
+   * - ``erm_seq``, ``small_progress``
+     - When the next row to issue has its slot's three operands and its
+       credits (paid, or available in ``drn_cred_avail``), it issues within 8
+       cycles.
+     - Depth 24
+   * - ``erm_seq``, ``small_vote``
+     - The three copies of the control state agree.
+     - Depth 14
+   * - ``erm_seq``, ``full_own``, ``full_order``
+     - As ``small_own`` and ``small_order`` with ten slots.
+     - Depth 10
+
+All eighteen tasks pass, and ``make -j3 formal-skid formal-drain formal-seq``
+took 70 seconds. The multiplier proofs that ``make formal`` also runs were not
+timed with them.
+
+The assumptions are the other units' side of each interface:
+
+* Drain: allocations come in slot order into a free slot with 1 to 8 rows.
+  Credits are taken only when ``drn_cred_avail`` covers them. The checker
+  presents the expected row only for an instruction that has been allocated
+  and whose credits are outstanding. Arrival inputs carry correct parity
+  flipped by single free error bits, and the ISN is held at zero.
+* Sequencer: commands have their reserved bits clear (format, repeat count,
+  modes and tag are free). ``reg_enable`` is high and no restart arrives.
+  Credits come back one per cycle at most, up to 64. The oldest slot retires
+  at a free time after its last row has issued.
+
+Each property is also meant to run as a concurrent assertion in the unit's
+bound checker in simulation. The checkers that hold them are listed under
+"Not yet tested" until they are added.
+
+The cover tasks (``small_cover`` of the drain and the sequencer) must reach
+every cover point, so a vacuous assumption set fails them. They reach a full
+FIFO, the bypass after a taken beat, a retire of the last slot, a watched
+beat leaving from the FIFO after a stall and a poisoned watched beat, and for
+the sequencer a slot wrap, all slots owned, a reallocation, a third command's
+first row and a one-cycle stall. A cover run for longer stalls (depth 22) was
+stopped after 400 seconds without reaching one, so the bound of 8 comes from
+the segment spacing rule and is not shown to be tight.
+
 Not yet tested
 --------------
 
@@ -776,6 +899,10 @@ Not yet tested
   only in a two-lane LP build, whose beats cannot match the 16-lane vectors,
   so there only their own checks and outcomes could be read.
 * Combinational faults, and two flips in one cycle.
+* Formal proofs with restarts (``chk_restart_*``) in the sequencer, and the
+  drain and sequencer proofs beyond their bounded depths. The proven
+  ordering and progress properties are not yet concurrent assertions in
+  ``erm_drain_sva`` and ``erm_seq_sva``.
 
 Review tests
 ------------
