@@ -249,27 +249,77 @@ ten slots of 25 bits, against 290 with parity.
 Operand staging
 ---------------
 
-Each port has a one-entry register slice, and byte parity is generated as a
-beat enters it. A byte parity bit is the XOR of its byte's eight bits, and
-parity bit k covers data bits 8k+7:8k of its word. The same rule holds for every
-byte parity in the block. ``TREADY`` is high when the fill pointer is valid and
-the block is out of reset. The first beat of a packet is compared with the
-slot's tag. A stray packet is dropped to its TLAST and reported in
-``sbuf_pe_evt``. Beats of a matching packet are written to the hold RAM at
-address slot * 8 + row (A and C), or passed to the held B stores with the beat
-number (B). An early TLAST ends the operand with ``sbuf_Xbad``. Beats past the
-count are dropped up to TLAST, and then the operand ends with ``sbuf_Xbad``.
+Each port frames a beat in the cycle it takes it and then holds it for one
+cycle in a one-entry register slice, from which the beat is written. Byte
+parity is generated at the port input. A byte parity bit is the XOR of its
+byte's eight bits, and parity bit k covers data bits 8k+7:8k of its word. The
+same rule holds for every byte parity in the block. ``TREADY`` is high when the
+fill pointer is valid and the block is out of reset. The first beat of a packet
+is compared with the slot's tag. A stray packet is dropped to its TLAST and
+reported in ``sbuf_pe_evt``. Beats of a matching packet are written to the hold
+RAM at address slot * 8 + row (A and C), or passed to the held B stores with
+the slot and beat number (B). An early TLAST ends the operand with
+``sbuf_Xbad``. Beats past the count are dropped up to TLAST, and then the
+operand ends with ``sbuf_Xbad``.
 
-One entry is enough for a beat per cycle. The framing logic takes the head of
-the slice in every cycle in which the fill pointer is valid, whether the beat
-is written, dropped as stray or dropped as long. A beat can only be accepted in
-such a cycle, so the slice is always empty or being emptied when a beat enters
-it. A skid entry behind it would fill only if the head stalled while
-``TREADY`` was high, and that cannot happen. When the pointer drops (say, after
-the last beat of a packet with no further slot allocated), a beat taken in the
-same cycle simply waits in the slice until the next pointer arrives. The bound
-checker asserts that ``TREADY`` equals the fill pointer's valid once out of
-reset, and that the head is taken whenever the pointer is valid.
+Because the framing looks at the beat as it is taken, ``sbuf_Xdone`` rises in
+the same cycle as the packet's TLAST handshake, and the sequencer has moved the
+pointer by the next cycle. If another slot needs the operand, its pointer is
+valid then and the port takes the next beat without a bubble. If none does
+(for example with ``CTRL.enable`` clear and every accepted instruction filled),
+``TREADY`` is low and the next beat waits on the port. A beat is therefore only
+ever taken for the slot that owns it. Framing the head of the slice instead
+would let the port take a beat in the cycle the previous packet ends, before it
+is known whether any slot needs it.
+
+The slice records the slot with the beat, because the pointer has usually
+moved on by the time the beat is written. For B the slice is the register that
+drives the held B write (``sbuf_bwr_*``) to all stages, so a B beat reaches the
+held stores one cycle after it is taken. An A or C row is written one cycle
+after its beat is taken, which for the last row is one cycle after the done
+pulse. The sequencer issues a slot's first row no earlier than two cycles after
+the slot's last done pulse, so the row is in the RAM before it is read. The
+bound checker asserts this for A (``a_a_issue_unwritten``) and for C.
+
+The staging control registers are kept in three copies and voted in the same
+way as the sequencer's, with ``erm_stage_buf_vote``. A flip in one copy is
+outvoted at once and repaired at the next edge. A cycle with any disagreement
+raises ``sbuf_vote_fix`` in the next cycle, and the register block counts it
+together with ``seq_vote_fix`` and ``drn_vote_fix``. Parity would not do here,
+because a flipped slot, beat or write bit moves good data with good parity to
+the wrong place. For B that means the wrong stage or slot of the held store,
+which the bank tag cannot see because the tag comes from the preload mark.
+
+.. list-table:: Staging control state
+   :header-rows: 1
+
+   * - Registers
+     - Protection
+   * - Framing state and beat count of each port (``u_frame.u_vote``)
+     - Three copies
+   * - Write bit, slot and beat of each slice (``u_skid.u_vote``), which for
+       B is the held B write
+     - Three copies
+   * - Read pipeline (valid, C = 0 and C address for t0 + 1 to t0 + M_LAT + 1)
+     - Three copies
+   * - Out-of-reset flag
+     - Three copies
+   * - Beat data and parity in the slices, A and C rows read from the RAMs
+     - Byte parity, checked at stage 0 (types 1, 2 and 4)
+   * - Event registers (``sbuf_pe_q``, ``sbuf_vote_fix_q``)
+     - None. A flip adds or drops one report and changes no operand.
+
+The staging unit test (``make unit-stage_buf``) checks that a beat is only
+taken while its own fill pointer is current, including the beat that follows a
+packet's last one when no further pointer is due. It then flips every bit of
+every voted copy and of the three reset chains in traffic, each at least twice,
+and expects no change to any write, read or packet end, an internal reset equal
+to a plain two-flop reference, and exactly one ``sbuf_vote_fix`` pulse per flip
+of a voted copy. A flipped event bit must read inverted for one cycle. The
+bound checkers are switched off during the flips, because under Verilator they
+disagreed with the RTL after a flip made through VPI (``a_vote_fix_exact``).
+In the last run there were 392 flips of voted copies and reset chains with 380
+repair pulses (the other 12 were reset chain flips) and 24 event flips.
 
 The A and C hold RAMs have 80 rows of data and byte parity. The A row is read
 with the issue address at t0 and reaches stage 0 at t0 + 2. The C row is read
@@ -1446,7 +1496,12 @@ Registers and reset
 
 The registers are specified in the interface document, section "Registers".
 The reset synchronizer ``erm_rst_sync`` releases the internal reset two edges
-after ``rst_n`` rises. Every control register is reset. Datapath registers are
+after ``rst_n`` rises. It contains three two-flop chains and a majority vote,
+so an upset in one flop neither resets the block in traffic nor holds it in
+reset. The chains are cleared asynchronously by ``rst_n``, so the vote output
+still asserts the internal reset at once. The vote is an AND-OR majority. It
+cannot glitch when only one chain changes, nor when all three rise together at
+release. Every control register is reset. Datapath registers are
 not, because their contents are ignored until a valid row loads them. The ready
 outputs are gated by a registered out-of-reset flag, so they stay low in the
 cycle the internal reset is released.

@@ -43,10 +43,11 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk``, and one active-low asynchronous reset,
-``rst_n``. Reset is released inside the block through a two-flop synchronizer.
-Counting the rising edges of ``clk`` at which ``rst_n`` is high, the internal
-reset ends at the second edge, and every unit leaves reset at the third. The
-cycle after that third edge is the first cycle out of reset.
+``rst_n``. Reset is released inside the block through three two-flop
+synchronizers and a majority vote, so one upset flop neither asserts nor holds
+the internal reset. Counting the rising edges of ``clk`` at which ``rst_n`` is
+high, the internal reset ends at the second edge, and every unit leaves reset
+at the third. The cycle after that third edge is the first cycle out of reset.
 
 Reset discards every instruction and operand in flight, the queues, the
 counters and the registers. While ``rst_n`` is low, and until the first cycle

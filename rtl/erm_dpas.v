@@ -120,6 +120,7 @@ module erm_dpas #(
   wire [           P_W-1:0] sbuf_c_row;
   wire [          PP_W-1:0] sbuf_cpar_row;
   wire [               9:0] sbuf_pe_evt;
+  wire                      sbuf_vote_fix;
 
   // Checker outputs
   wire                      chk_restart_valid;
@@ -305,7 +306,8 @@ module erm_dpas #(
       .sbuf_apar_row  (sbuf_apar_row),
       .sbuf_c_row     (sbuf_c_row),
       .sbuf_cpar_row  (sbuf_cpar_row),
-      .sbuf_pe_evt    (sbuf_pe_evt)
+      .sbuf_pe_evt    (sbuf_pe_evt),
+      .sbuf_vote_fix  (sbuf_vote_fix)
   );
 
   // Stage 0 inputs
@@ -546,7 +548,7 @@ module erm_dpas #(
       .chk_log_type     (chk_log_type),
       .chk_log_multi    (chk_log_multi),
       .chk_uncorr_evt   (chk_uncorr_evt),
-      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix | chk_state_fix),
+      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix | chk_state_fix | sbuf_vote_fix),
       .irq              (irq)
   );
 

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/erm_ram_1r1w.v
 rtl/erm_rst_sync.v
+rtl/erm_stage_buf_vote.v
 rtl/erm_skid.v
 rtl/erm_seq_slots.v
 rtl/erm_seq.v

@@ -1,23 +1,58 @@
-// Reset synchronizer: asynchronous assert, release on the second clock edge
+// Reset synchronizer: asynchronous assertion, release at the second clock
+// edge. Three two-flop chains are voted, so an upset in any one flop neither
+// asserts the internal reset nor holds it. The chains are cleared directly by
+// the reset input, so the vote asserts the internal reset as soon as it does.
 module erm_rst_sync (
     input  wire clk,
     input  wire rst_n_in,
     output wire rst_n_out
 );
 
-  reg rst_meta;
-  reg rst_sync;
+  reg rst_a_meta;
+  reg rst_a_sync;
+  reg rst_b_meta;
+  reg rst_b_sync;
+  reg rst_c_meta;
+  reg rst_c_sync;
 
+  // One block per chain with keep, because synthesis merges identical chains
+  // that share a block
+  (* keep *)
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      rst_meta <= 1'b0;
-      rst_sync <= 1'b0;
+      rst_a_meta <= 1'b0;
+      rst_a_sync <= 1'b0;
     end else begin
-      rst_meta <= 1'b1;
-      rst_sync <= rst_meta;
+      rst_a_meta <= 1'b1;
+      rst_a_sync <= rst_a_meta;
     end
   end
 
-  assign rst_n_out = rst_sync;
+  (* keep *)
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      rst_b_meta <= 1'b0;
+      rst_b_sync <= 1'b0;
+    end else begin
+      rst_b_meta <= 1'b1;
+      rst_b_sync <= rst_b_meta;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      rst_c_meta <= 1'b0;
+      rst_c_sync <= 1'b0;
+    end else begin
+      rst_c_meta <= 1'b1;
+      rst_c_sync <= rst_c_meta;
+    end
+  end
+
+  // Majority, which does not glitch when one chain changes alone or when all
+  // three rise together at release
+  assign rst_n_out = (rst_a_sync & rst_b_sync) | (rst_a_sync & rst_c_sync) |
+      (rst_b_sync & rst_c_sync);
 
 endmodule

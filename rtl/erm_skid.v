@@ -1,46 +1,52 @@
-// One-entry register slice for an operand port. The entry is the head that
-// the framing logic reads directly. The input is ready when the entry is
-// empty or is taken in the same cycle, so a beat per cycle passes.
+// One-entry register slice of an operand port. It holds the beat taken in the
+// previous cycle with its disposal, the write bit and the hold address (slot
+// and beat). The slice never stalls, because every beat is framed as it is
+// taken. Data and parity are plain flops. The write bit and the address are
+// kept in three voted copies, because a flip there would put good data in the
+// wrong place.
 module erm_skid #(
-    parameter integer WIDTH = 64
+    parameter integer WIDTH  = 64,
+    parameter integer ADDR_W = 7
 ) (
     input wire clk,
     input wire rst_n,
 
-    input  wire             skid_in_valid,
-    output wire             skid_in_ready,
-    input  wire [WIDTH-1:0] skid_in_data,
+    input wire              skid_in_load,
+    input wire              skid_in_write,
+    input wire [ADDR_W-1:0] skid_in_addr,
+    input wire [ WIDTH-1:0] skid_in_data,
 
-    output wire             skid_out_valid,
-    input  wire             skid_out_ready,
-    output wire [WIDTH-1:0] skid_out_data
+    output wire              skid_out_write,
+    output wire [ADDR_W-1:0] skid_out_addr,
+    output wire [ WIDTH-1:0] skid_out_data,
+    output wire              skid_vote_err
 );
 
-  reg              skid_out_valid_q;
-  reg  [WIDTH-1:0] skid_out_data_q;
+  localparam integer CTL_W = 1 + ADDR_W;
 
-  wire             skid_in_fire;
+  wire [CTL_W-1:0] skid_ctl_q;
+  reg  [WIDTH-1:0] skid_data_q;
 
-  assign skid_in_ready = ~skid_out_valid_q | skid_out_ready;
-  assign skid_in_fire  = skid_in_valid & skid_in_ready;
-
-  // Occupancy
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_out_valid_q <= 1'b0;
-    end else if (skid_in_ready) begin
-      skid_out_valid_q <= skid_in_fire;
-    end
-  end
+  // Write bit and address
+  erm_stage_buf_vote #(
+      .WIDTH(CTL_W)
+  ) u_vote (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vote_d  ({skid_in_write, skid_in_addr}),
+      .vote_q  (skid_ctl_q),
+      .vote_err(skid_vote_err)
+  );
 
   // Data
   always @(posedge clk) begin
-    if (skid_in_fire) begin
-      skid_out_data_q <= skid_in_data;
+    if (skid_in_load) begin
+      skid_data_q <= skid_in_data;
     end
   end
 
-  assign skid_out_valid = skid_out_valid_q;
-  assign skid_out_data  = skid_out_data_q;
+  assign skid_out_write = skid_ctl_q[ADDR_W];
+  assign skid_out_addr  = skid_ctl_q[ADDR_W-1:0];
+  assign skid_out_data  = skid_data_q;
 
 endmodule

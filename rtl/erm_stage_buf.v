@@ -1,8 +1,9 @@
-// Operand staging for the three operand ports. Beats pass a register slice and
-// the framing check, A and C rows are written to their hold RAMs, and B beats
-// go out registered to the held B stores of the stages. A rows are read with
-// the issue address, and C rows with the same address M_LAT cycles later, so
-// each arrives at stage 0 in the cycle it is used.
+// Operand staging for the three operand ports. Beats are framed as they are
+// taken and pass a register slice, A and C rows are then written to their hold
+// RAMs, and B beats go from the slice to the held B stores of the stages. A
+// rows are read with the issue address, and C rows with the same address M_LAT
+// cycles later, so each arrives at stage 0 in the cycle it is used. Every
+// control register is kept in three voted copies.
 module erm_stage_buf #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -73,8 +74,9 @@ module erm_stage_buf #(
     output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
-    // Protocol error events
-    output wire [9:0] sbuf_pe_evt
+    // Protocol events and repairs of the voted copies
+    output wire [9:0] sbuf_pe_evt,
+    output wire       sbuf_vote_fix
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -90,30 +92,41 @@ module erm_stage_buf #(
   localparam integer CP_W = C_W / 8;
   localparam integer BP_W = ERM_B_W / 8;
 
-  reg                          sbuf_run_q;
+  localparam integer RD_W = 2 * (M_LAT + 1) + M_LAT * ERM_HOLD_AW;
+  localparam integer RD_ZERO_LSB = M_LAT + 1;
+  localparam integer RD_ADDR_LSB = RD_ZERO_LSB + M_LAT + 1;
+
+  wire                         sbuf_run;
+  wire                         sbuf_run_err;
 
   // Port outputs
   wire                         sbuf_a_write;
+  wire [       ERM_SLOT_W-1:0] sbuf_a_slot;
   wire [        ERM_ROW_W-1:0] sbuf_a_beat;
   wire [              A_W-1:0] sbuf_a_data;
   wire [             AP_W-1:0] sbuf_a_par;
   wire                         sbuf_a_short;
   wire                         sbuf_a_long;
   wire                         sbuf_a_stray;
+  wire                         sbuf_a_vote_err;
   wire                         sbuf_b_write;
+  wire [       ERM_SLOT_W-1:0] sbuf_b_slot;
   wire [        ERM_ROW_W-1:0] sbuf_b_beat;
   wire [          ERM_B_W-1:0] sbuf_b_data;
   wire [             BP_W-1:0] sbuf_b_par;
   wire                         sbuf_b_short;
   wire                         sbuf_b_long;
   wire                         sbuf_b_stray;
+  wire                         sbuf_b_vote_err;
   wire                         sbuf_c_write;
+  wire [       ERM_SLOT_W-1:0] sbuf_c_slot;
   wire [        ERM_ROW_W-1:0] sbuf_c_beat;
   wire [              C_W-1:0] sbuf_c_data;
   wire [             CP_W-1:0] sbuf_c_par;
   wire                         sbuf_c_short;
   wire                         sbuf_c_long;
   wire                         sbuf_c_stray;
+  wire                         sbuf_c_vote_err;
 
   // Hold RAMs
   wire [      ERM_HOLD_AW-1:0] sbuf_a_waddr;
@@ -126,31 +139,29 @@ module erm_stage_buf #(
   wire [          A_ROW_W-1:0] sbuf_a_rdata;
   wire [          C_ROW_W-1:0] sbuf_c_rdata;
 
-  // Read pipeline, bit d of the C pipes is the row issued d + 1 cycles ago
-  reg                          sbuf_rd_valid_q;
+  // Read pipeline, bit d of the pipes is the row issued d + 1 cycles ago
+  wire [             RD_W-1:0] sbuf_rd_d;
+  wire [             RD_W-1:0] sbuf_rd_q;
+  wire                         sbuf_rd_err;
+  wire [              M_LAT:0] sbuf_c_valid;
+  wire [              M_LAT:0] sbuf_c_zero;
+  wire [M_LAT*ERM_HOLD_AW-1:0] sbuf_c_addr;
   reg  [          A_ROW_W-1:0] sbuf_a_row_q;
-  reg  [              M_LAT:0] sbuf_c_valid_q;
-  reg  [              M_LAT:0] sbuf_c_zero_q;
-  reg  [M_LAT*ERM_HOLD_AW-1:0] sbuf_c_addr_q;
   reg  [          C_ROW_W-1:0] sbuf_c_row_q;
 
-  // Held B write
-  reg                          sbuf_bwr_valid_q;
-  reg  [       ERM_SLOT_W-1:0] sbuf_bwr_slot_q;
-  reg  [        ERM_ROW_W-1:0] sbuf_bwr_beat_q;
-  reg  [          ERM_B_W-1:0] sbuf_bwr_data_q;
-  reg  [             BP_W-1:0] sbuf_bwr_par_q;
-
   reg  [         ERM_PE_W-1:0] sbuf_pe_q;
+  reg                          sbuf_vote_fix_q;
 
   // Ready outputs stay low in the cycle the reset is released
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sbuf_run_q <= 1'b0;
-    end else begin
-      sbuf_run_q <= 1'b1;
-    end
-  end
+  erm_stage_buf_vote #(
+      .WIDTH(1)
+  ) u_run_vote (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vote_d  (1'b1),
+      .vote_q  (sbuf_run),
+      .vote_err(sbuf_run_err)
+  );
 
   // Operand ports
   erm_stage_buf_port #(
@@ -158,16 +169,18 @@ module erm_stage_buf #(
   ) u_a_port (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_run       (sbuf_run_q),
+      .port_run       (sbuf_run),
       .port_in_valid  (s_a_tvalid),
       .port_in_ready  (s_a_tready),
       .port_in_data   (s_a_tdata),
       .port_in_last   (s_a_tlast),
       .port_in_id     (s_a_tid),
       .port_fill_valid(seq_afill_valid),
+      .port_fill_slot (seq_afill_slot),
       .port_fill_tag  (seq_afill_tag),
       .port_fill_beats(seq_afill_beats),
       .port_write     (sbuf_a_write),
+      .port_slot      (sbuf_a_slot),
       .port_beat      (sbuf_a_beat),
       .port_data      (sbuf_a_data),
       .port_par       (sbuf_a_par),
@@ -175,7 +188,8 @@ module erm_stage_buf #(
       .port_bad       (sbuf_abad),
       .port_short     (sbuf_a_short),
       .port_long      (sbuf_a_long),
-      .port_stray     (sbuf_a_stray)
+      .port_stray     (sbuf_a_stray),
+      .port_vote_err  (sbuf_a_vote_err)
   );
 
   erm_stage_buf_port #(
@@ -183,16 +197,18 @@ module erm_stage_buf #(
   ) u_b_port (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_run       (sbuf_run_q),
+      .port_run       (sbuf_run),
       .port_in_valid  (s_b_tvalid),
       .port_in_ready  (s_b_tready),
       .port_in_data   (s_b_tdata),
       .port_in_last   (s_b_tlast),
       .port_in_id     (s_b_tid),
       .port_fill_valid(seq_bfill_valid),
+      .port_fill_slot (seq_bfill_slot),
       .port_fill_tag  (seq_bfill_tag),
       .port_fill_beats(seq_bfill_beats),
       .port_write     (sbuf_b_write),
+      .port_slot      (sbuf_b_slot),
       .port_beat      (sbuf_b_beat),
       .port_data      (sbuf_b_data),
       .port_par       (sbuf_b_par),
@@ -200,7 +216,8 @@ module erm_stage_buf #(
       .port_bad       (sbuf_bbad),
       .port_short     (sbuf_b_short),
       .port_long      (sbuf_b_long),
-      .port_stray     (sbuf_b_stray)
+      .port_stray     (sbuf_b_stray),
+      .port_vote_err  (sbuf_b_vote_err)
   );
 
   erm_stage_buf_port #(
@@ -208,16 +225,18 @@ module erm_stage_buf #(
   ) u_c_port (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_run       (sbuf_run_q),
+      .port_run       (sbuf_run),
       .port_in_valid  (s_c_tvalid),
       .port_in_ready  (s_c_tready),
       .port_in_data   (s_c_tdata),
       .port_in_last   (s_c_tlast),
       .port_in_id     (s_c_tid),
       .port_fill_valid(seq_cfill_valid),
+      .port_fill_slot (seq_cfill_slot),
       .port_fill_tag  (seq_cfill_tag),
       .port_fill_beats(seq_cfill_beats),
       .port_write     (sbuf_c_write),
+      .port_slot      (sbuf_c_slot),
       .port_beat      (sbuf_c_beat),
       .port_data      (sbuf_c_data),
       .port_par       (sbuf_c_par),
@@ -225,19 +244,20 @@ module erm_stage_buf #(
       .port_bad       (sbuf_cbad),
       .port_short     (sbuf_c_short),
       .port_long      (sbuf_c_long),
-      .port_stray     (sbuf_c_stray)
+      .port_stray     (sbuf_c_stray),
+      .port_vote_err  (sbuf_c_vote_err)
   );
 
   // Hold RAM writes, row address is slot * 8 + beat
-  assign sbuf_a_waddr = {seq_afill_slot, sbuf_a_beat};
+  assign sbuf_a_waddr = {sbuf_a_slot, sbuf_a_beat};
   assign sbuf_a_wdata = {sbuf_a_par, sbuf_a_data};
-  assign sbuf_c_waddr = {seq_cfill_slot, sbuf_c_beat};
+  assign sbuf_c_waddr = {sbuf_c_slot, sbuf_c_beat};
   assign sbuf_c_wdata = {sbuf_c_par[PP_W-1:0], sbuf_c_data[P_W-1:0]};
 
   // Hold RAM reads, A at t0 and C at t0 + M_LAT
   assign sbuf_raddr   = {seq_iss_slot, seq_iss_row};
-  assign sbuf_c_raddr = sbuf_c_addr_q[(M_LAT-1)*ERM_HOLD_AW+:ERM_HOLD_AW];
-  assign sbuf_c_re    = sbuf_c_valid_q[M_LAT-1] & ~sbuf_c_zero_q[M_LAT-1];
+  assign sbuf_c_raddr = sbuf_c_addr[(M_LAT-1)*ERM_HOLD_AW+:ERM_HOLD_AW];
+  assign sbuf_c_re    = sbuf_c_valid[M_LAT-1] & ~sbuf_c_zero[M_LAT-1];
 
   erm_ram_1r1w #(
       .DEPTH(ERM_HOLD_ROWS),
@@ -267,49 +287,38 @@ module erm_stage_buf #(
       .ram_rdata(sbuf_c_rdata)
   );
 
-  // Read valid pipeline, t0 + 1 onwards
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sbuf_rd_valid_q <= 1'b0;
-      sbuf_c_valid_q  <= {(M_LAT + 1) {1'b0}};
-    end else begin
-      sbuf_rd_valid_q <= seq_iss_valid;
-      sbuf_c_valid_q  <= {sbuf_c_valid_q[M_LAT-1:0], seq_iss_valid};
-    end
-  end
+  // Read pipeline from t0 + 1, shifted in every cycle
+  assign sbuf_rd_d[0+:M_LAT+1] = {sbuf_c_valid[M_LAT-1:0], seq_iss_valid};
+  assign sbuf_rd_d[RD_ZERO_LSB+:M_LAT+1] = {sbuf_c_zero[M_LAT-1:0], seq_iss_czero};
+  assign sbuf_rd_d[RD_ADDR_LSB+:M_LAT*ERM_HOLD_AW] = {
+    sbuf_c_addr[0+:(M_LAT-1)*ERM_HOLD_AW], sbuf_raddr
+  };
+
+  erm_stage_buf_vote #(
+      .WIDTH(RD_W)
+  ) u_rd_vote (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vote_d  (sbuf_rd_d),
+      .vote_q  (sbuf_rd_q),
+      .vote_err(sbuf_rd_err)
+  );
+
+  assign sbuf_c_valid = sbuf_rd_q[0+:M_LAT+1];
+  assign sbuf_c_zero  = sbuf_rd_q[RD_ZERO_LSB+:M_LAT+1];
+  assign sbuf_c_addr  = sbuf_rd_q[RD_ADDR_LSB+:M_LAT*ERM_HOLD_AW];
 
   // A row at t0 + 2
   always @(posedge clk) begin
-    if (sbuf_rd_valid_q) begin
+    if (sbuf_c_valid[0]) begin
       sbuf_a_row_q <= sbuf_a_rdata;
-    end
-  end
-
-  // C address delay. A slot is never refilled before it retires, so the
-  // row cannot change between issue and the late read.
-  always @(posedge clk) begin : p_c_addr
-    integer delay_idx;
-    if (seq_iss_valid) begin
-      sbuf_c_zero_q[0] <= seq_iss_czero;
-      sbuf_c_addr_q[0+:ERM_HOLD_AW] <= sbuf_raddr;
-    end
-    for (delay_idx = 1; delay_idx < M_LAT; delay_idx = delay_idx + 1) begin
-      if (sbuf_c_valid_q[delay_idx-1]) begin
-        sbuf_c_addr_q[delay_idx*ERM_HOLD_AW+:ERM_HOLD_AW] <=
-            sbuf_c_addr_q[(delay_idx-1)*ERM_HOLD_AW+:ERM_HOLD_AW];
-      end
-    end
-    for (delay_idx = 1; delay_idx <= M_LAT; delay_idx = delay_idx + 1) begin
-      if (sbuf_c_valid_q[delay_idx-1]) begin
-        sbuf_c_zero_q[delay_idx] <= sbuf_c_zero_q[delay_idx-1];
-      end
     end
   end
 
   // C row at t0 + 2 + M_LAT, zero with zero parity for C = 0
   always @(posedge clk) begin
-    if (sbuf_c_valid_q[M_LAT]) begin
-      sbuf_c_row_q <= sbuf_c_zero_q[M_LAT] ? {C_ROW_W{1'b0}} : sbuf_c_rdata;
+    if (sbuf_c_valid[M_LAT]) begin
+      sbuf_c_row_q <= sbuf_c_zero[M_LAT] ? {C_ROW_W{1'b0}} : sbuf_c_rdata;
     end
   end
 
@@ -318,29 +327,12 @@ module erm_stage_buf #(
   assign sbuf_c_row = sbuf_c_row_q[P_W-1:0];
   assign sbuf_cpar_row = sbuf_c_row_q[P_W+:PP_W];
 
-  // Held B write, registered once to reach every stage
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sbuf_bwr_valid_q <= 1'b0;
-    end else begin
-      sbuf_bwr_valid_q <= sbuf_b_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sbuf_b_write) begin
-      sbuf_bwr_slot_q <= seq_bfill_slot;
-      sbuf_bwr_beat_q <= sbuf_b_beat;
-      sbuf_bwr_data_q <= sbuf_b_data;
-      sbuf_bwr_par_q  <= sbuf_b_par;
-    end
-  end
-
-  assign sbuf_bwr_valid = sbuf_bwr_valid_q;
-  assign sbuf_bwr_slot  = sbuf_bwr_slot_q;
-  assign sbuf_bwr_beat  = sbuf_bwr_beat_q;
-  assign sbuf_bwr_data  = sbuf_bwr_data_q;
-  assign sbuf_bwr_par   = sbuf_bwr_par_q;
+  // Held B write, straight from the B slice
+  assign sbuf_bwr_valid = sbuf_b_write;
+  assign sbuf_bwr_slot = sbuf_b_slot;
+  assign sbuf_bwr_beat = sbuf_b_beat;
+  assign sbuf_bwr_data = sbuf_b_data;
+  assign sbuf_bwr_par = sbuf_b_par;
 
   // Protocol events
   always @(posedge clk or negedge rst_n) begin
@@ -361,5 +353,17 @@ module erm_stage_buf #(
   end
 
   assign sbuf_pe_evt = sbuf_pe_q;
+
+  // Repair report, once per cycle with any disagreeing copies
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbuf_vote_fix_q <= 1'b0;
+    end else begin
+      sbuf_vote_fix_q <= sbuf_run_err | sbuf_rd_err | sbuf_a_vote_err | sbuf_b_vote_err |
+          sbuf_c_vote_err;
+    end
+  end
+
+  assign sbuf_vote_fix = sbuf_vote_fix_q;
 
 endmodule

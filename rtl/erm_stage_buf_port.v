@@ -1,8 +1,10 @@
-// One operand port: byte parity at the input, a one-entry register slice and
-// the packet framing. TREADY is the fill pointer's valid, and the framing pops
-// the head in every cycle that pointer is valid, so the slice is always empty
-// or being emptied when a beat is taken. A second, skid entry would never
-// fill, and the port still moves a beat per cycle.
+// One operand port: byte parity at the input, the packet framing and a
+// one-entry register slice. TREADY is the fill pointer's valid, and every beat
+// is framed in the cycle it is taken, so the done pulse of a packet's last beat
+// moves the pointer before the next beat is taken. A beat is therefore never
+// taken for a slot that does not need it, and the port still moves a beat per
+// cycle. The beat reaches the hold RAM or the held B stores one cycle later
+// from the slice.
 module erm_stage_buf_port #(
     parameter integer DATA_W = 512
 ) (
@@ -19,41 +21,45 @@ module erm_stage_buf_port #(
 
     // Fill pointer
     input wire       port_fill_valid,
+    input wire [3:0] port_fill_slot,
     input wire [7:0] port_fill_tag,
     input wire [3:0] port_fill_beats,
 
-    // Beat to store, parity generated at the input
+    // Beat to store, one cycle after it was taken
     output wire                port_write,
+    output wire [         3:0] port_slot,
     output wire [         2:0] port_beat,
     output wire [  DATA_W-1:0] port_data,
     output wire [DATA_W/8-1:0] port_par,
 
-    // Packet end and protocol events
+    // Packet end and protocol events, in the cycle the beat is taken
     output wire port_done,
     output wire port_bad,
     output wire port_short,
     output wire port_long,
-    output wire port_stray
+    output wire port_stray,
+
+    output wire port_vote_err
 );
 
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
   localparam integer PAR_W = DATA_W / 8;
-  localparam integer PAR_LSB = DATA_W;
-  localparam integer LAST_BIT = DATA_W + PAR_W;
-  localparam integer ID_LSB = LAST_BIT + 1;
-  localparam integer SKID_W = ID_LSB + 8;
+  localparam integer SLICE_W = DATA_W + PAR_W;
 
-  wire              port_gate;
-  wire              port_skid_valid;
-  wire [SKID_W-1:0] port_skid_data;
-  wire              port_skid_ready;
-  wire [ PAR_W-1:0] port_in_par;
-  wire [SKID_W-1:0] port_head;
-  wire              port_head_valid;
-  wire              port_pop;
+  wire                   port_fire;
+  wire [      PAR_W-1:0] port_in_par;
+  wire                   port_frm_write;
+  wire [  ERM_ROW_W-1:0] port_frm_beat;
+  wire                   port_frm_err;
+  wire [    SLICE_W-1:0] port_slice_data;
+  wire [ERM_HOLD_AW-1:0] port_slice_addr;
+  wire                   port_slice_err;
 
-  assign port_gate       = port_run & port_fill_valid;
-  assign port_in_ready   = port_gate & port_skid_ready;
-  assign port_skid_valid = port_in_valid & port_gate;
+  assign port_in_ready = port_run & port_fill_valid;
+  assign port_fire     = port_in_valid & port_in_ready;
 
   // Byte parity
   genvar byte_idx;
@@ -63,41 +69,44 @@ module erm_stage_buf_port #(
     end
   endgenerate
 
-  assign port_skid_data = {port_in_id, port_in_last, port_in_par, port_in_data};
-
-  erm_skid #(
-      .WIDTH(SKID_W)
-  ) u_skid (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .skid_in_valid (port_skid_valid),
-      .skid_in_ready (port_skid_ready),
-      .skid_in_data  (port_skid_data),
-      .skid_out_valid(port_head_valid),
-      .skid_out_ready(port_pop),
-      .skid_out_data (port_head)
-  );
-
   erm_stage_buf_frame u_frame (
       .clk           (clk),
       .rst_n         (rst_n),
-      .frm_head_valid(port_head_valid),
-      .frm_head_tid  (port_head[ID_LSB+:8]),
-      .frm_head_last (port_head[LAST_BIT]),
-      .frm_pop       (port_pop),
-      .frm_fill_valid(port_fill_valid),
+      .frm_in_fire   (port_fire),
+      .frm_in_tid    (port_in_id),
+      .frm_in_last   (port_in_last),
       .frm_fill_tag  (port_fill_tag),
       .frm_fill_beats(port_fill_beats),
-      .frm_write     (port_write),
-      .frm_beat      (port_beat),
+      .frm_write     (port_frm_write),
+      .frm_beat      (port_frm_beat),
       .frm_done      (port_done),
       .frm_bad       (port_bad),
       .frm_short     (port_short),
       .frm_long      (port_long),
-      .frm_stray     (port_stray)
+      .frm_stray     (port_stray),
+      .frm_vote_err  (port_frm_err)
   );
 
-  assign port_data = port_head[DATA_W-1:0];
-  assign port_par  = port_head[PAR_LSB+:PAR_W];
+  erm_skid #(
+      .WIDTH (SLICE_W),
+      .ADDR_W(ERM_HOLD_AW)
+  ) u_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_load  (port_fire),
+      .skid_in_write (port_frm_write),
+      .skid_in_addr  ({port_fill_slot, port_frm_beat}),
+      .skid_in_data  ({port_in_par, port_in_data}),
+      .skid_out_write(port_write),
+      .skid_out_addr (port_slice_addr),
+      .skid_out_data (port_slice_data),
+      .skid_vote_err (port_slice_err)
+  );
+
+  assign port_slot     = port_slice_addr[ERM_ROW_W+:ERM_SLOT_W];
+  assign port_beat     = port_slice_addr[ERM_ROW_W-1:0];
+  assign port_data     = port_slice_data[DATA_W-1:0];
+  assign port_par      = port_slice_data[DATA_W+:PAR_W];
+  assign port_vote_err = port_frm_err | port_slice_err;
 
 endmodule

@@ -137,6 +137,7 @@ module erm_syn_ctl #(
   wire        sbuf_cdone;
   wire        sbuf_cbad;
   wire [ 9:0] sbuf_pe_evt;
+  wire        sbuf_vote_fix;
 
   // Checker outputs
   wire        chk_restart_valid;
@@ -301,7 +302,8 @@ module erm_syn_ctl #(
       .sbuf_apar_row  (sbuf_apar_row),
       .sbuf_c_row     (sbuf_c_row),
       .sbuf_cpar_row  (sbuf_cpar_row),
-      .sbuf_pe_evt    (sbuf_pe_evt)
+      .sbuf_pe_evt    (sbuf_pe_evt),
+      .sbuf_vote_fix  (sbuf_vote_fix)
   );
 
   // Checker
@@ -453,7 +455,7 @@ module erm_syn_ctl #(
       .chk_log_type     (chk_log_type),
       .chk_log_multi    (chk_log_multi),
       .chk_uncorr_evt   (chk_uncorr_evt),
-      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix | chk_state_fix),
+      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix | chk_state_fix | sbuf_vote_fix),
       .irq              (irq)
   );
 

@@ -62,33 +62,39 @@ module erm_stage_buf_sva #(
     input logic [9:0] sbuf_pe_evt,
 
     // Internal state
-    input logic sbuf_run_q,
+    input logic sbuf_run,
     input logic [6:0] sbuf_raddr,
-    input logic [C_DELAY:0] sbuf_c_valid_q,
-    input logic [C_DELAY:0] sbuf_c_zero_q,
-    input logic [C_DELAY*7-1:0] sbuf_c_addr_q,
+    input logic [C_DELAY:0] sbuf_c_valid,
+    input logic [C_DELAY:0] sbuf_c_zero,
+    input logic [C_DELAY*7-1:0] sbuf_c_addr,
     input logic [6:0] sbuf_c_waddr,
+    input logic [6:0] sbuf_a_waddr,
+    input logic sbuf_vote_fix,
+    input logic sbuf_vote_any,
     input logic sbuf_a_write,
+    input logic [3:0] sbuf_a_slot,
+    input logic [2:0] sbuf_a_beat,
     input logic sbuf_a_short,
     input logic sbuf_a_long,
     input logic sbuf_a_stray,
-    input logic sbuf_a_pop,
-    input logic sbuf_a_head_valid,
-    input logic sbuf_a_head_last,
+    input logic sbuf_a_frm_write,
+    input logic [2:0] sbuf_a_frm_beat,
     input logic sbuf_b_write,
+    input logic [3:0] sbuf_b_slot,
+    input logic [2:0] sbuf_b_beat,
     input logic sbuf_b_short,
     input logic sbuf_b_long,
     input logic sbuf_b_stray,
-    input logic sbuf_b_pop,
-    input logic sbuf_b_head_valid,
-    input logic sbuf_b_head_last,
+    input logic sbuf_b_frm_write,
+    input logic [2:0] sbuf_b_frm_beat,
     input logic sbuf_c_write,
+    input logic [3:0] sbuf_c_slot,
+    input logic [2:0] sbuf_c_beat,
     input logic sbuf_c_short,
     input logic sbuf_c_long,
     input logic sbuf_c_stray,
-    input logic sbuf_c_pop,
-    input logic sbuf_c_head_valid,
-    input logic sbuf_c_head_last
+    input logic sbuf_c_frm_write,
+    input logic [2:0] sbuf_c_frm_beat
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -110,14 +116,19 @@ module erm_stage_buf_sva #(
   a_iss_slot :
   assert property (seq_iss_valid |-> seq_iss_slot < SVA_SLOTS);
 
+  // A row is written from the slice one cycle after its beat is taken, which
+  // must still be before the row is first read
+  a_a_issue_unwritten :
+  assert property (seq_iss_valid && sbuf_a_write |-> sbuf_a_waddr != sbuf_raddr);
+
   // The C row is read M_LAT cycles after issue, so nothing may write it between
   a_c_issue_unwritten :
   assert property (seq_iss_valid && !seq_iss_czero && sbuf_c_write |-> sbuf_c_waddr != sbuf_raddr);
 
   for (genvar delay = 0; delay < C_DELAY; delay++) begin : g_c_late
     a_c_row_unwritten :
-    assert property (sbuf_c_valid_q[delay] && !sbuf_c_zero_q[delay] && sbuf_c_write |->
-        sbuf_c_waddr != sbuf_c_addr_q[delay*7+:7]);
+    assert property (sbuf_c_valid[delay] && !sbuf_c_zero[delay] && sbuf_c_write |->
+        sbuf_c_waddr != sbuf_c_addr[delay*7+:7]);
   end
 
   a_czero_row :
@@ -136,6 +147,13 @@ module erm_stage_buf_sva #(
 
   c_read_every_cycle :
   cover property (seq_iss_valid ##1 seq_iss_valid ##1 seq_iss_valid);
+
+  // One repair pulse for each cycle with disagreeing copies, and nothing else
+  a_vote_fix_exact :
+  assert property (sbuf_vote_fix == $past(sbuf_vote_any));
+
+  c_vote_fix :
+  cover property (sbuf_vote_fix);
 
   // A port, stream rules of the source
   a_a_valid_hold :
@@ -164,23 +182,16 @@ module erm_stage_buf_sva #(
       seq_afill_beats
   ));
 
-  // A ready rules
+  // A ready, full rate exactly while the pointer is valid
   a_a_ready_run :
-  assert property (!sbuf_run_q |-> !s_a_tready);
+  assert property (!sbuf_run |-> !s_a_tready);
 
-  a_a_ready_fill :
-  assert property (!seq_afill_valid |-> !s_a_tready);
-
-  // Full rate while the pointer is valid, the register slice never stalls it
   a_a_ready_full :
-  assert property (s_a_tready == (sbuf_run_q && seq_afill_valid));
+  assert property (s_a_tready == (sbuf_run && seq_afill_valid));
 
-  a_a_head_taken :
-  assert property (seq_afill_valid |-> sbuf_a_pop == sbuf_a_head_valid);
-
-  // A packet end, one done per TLAST beat taken
+  // A packet end, one done per TLAST beat taken, in the cycle it is taken
   a_a_done_last :
-  assert property (sbuf_adone |-> sbuf_a_pop && sbuf_a_head_last);
+  assert property (sbuf_adone |-> s_a_tvalid && s_a_tready && s_a_tlast);
 
   a_a_bad_done :
   assert property (sbuf_abad |-> sbuf_adone);
@@ -189,10 +200,23 @@ module erm_stage_buf_sva #(
   assert property (sbuf_abad == (sbuf_a_short || sbuf_a_long));
 
   a_a_stray_alone :
-  assert property (sbuf_a_stray |-> !sbuf_adone && !sbuf_a_write);
+  assert property (sbuf_a_stray |-> !sbuf_adone && !sbuf_a_frm_write);
+
+  a_a_write_taken :
+  assert property (sbuf_a_frm_write |-> s_a_tvalid && s_a_tready);
+
+  // A slice, the beat is stored in the next cycle at its slot and beat
+  a_a_slice :
+  assert property (sbuf_a_write == $past(
+      sbuf_a_frm_write
+  ) && (!sbuf_a_write || (sbuf_a_slot == $past(
+      seq_afill_slot
+  ) && sbuf_a_beat == $past(
+      sbuf_a_frm_beat
+  ))));
 
   a_a_write_slot :
-  assert property (sbuf_a_write |-> seq_afill_valid && seq_afill_slot < SVA_SLOTS);
+  assert property (sbuf_a_write |-> sbuf_a_slot < SVA_SLOTS);
 
   a_a_pe :
   assert property (sbuf_pe_evt[ERM_PE_A_SHORT] == $past(
@@ -216,10 +240,13 @@ module erm_stage_buf_sva #(
   cover property (sbuf_a_stray);
 
   c_a_done_back_to_back :
-  cover property (sbuf_adone ##1 sbuf_a_write);
+  cover property (sbuf_adone ##1 sbuf_a_frm_write);
 
   c_a_stray_then_frame :
-  cover property (sbuf_a_stray && sbuf_a_head_last ##1 sbuf_a_write);
+  cover property (sbuf_a_stray && s_a_tlast ##1 sbuf_a_frm_write);
+
+  c_a_wait_after_done :
+  cover property (sbuf_adone ##1 s_a_tvalid && !s_a_tready);
 
   // B port, stream rules of the source
   a_b_valid_hold :
@@ -247,23 +274,16 @@ module erm_stage_buf_sva #(
       seq_bfill_beats
   ));
 
-  // B ready rules
+  // B ready, full rate exactly while the pointer is valid
   a_b_ready_run :
-  assert property (!sbuf_run_q |-> !s_b_tready);
+  assert property (!sbuf_run |-> !s_b_tready);
 
-  a_b_ready_fill :
-  assert property (!seq_bfill_valid |-> !s_b_tready);
-
-  // Full rate while the pointer is valid, the register slice never stalls it
   a_b_ready_full :
-  assert property (s_b_tready == (sbuf_run_q && seq_bfill_valid));
+  assert property (s_b_tready == (sbuf_run && seq_bfill_valid));
 
-  a_b_head_taken :
-  assert property (seq_bfill_valid |-> sbuf_b_pop == sbuf_b_head_valid);
-
-  // B packet end, one done per TLAST beat taken
+  // B packet end, one done per TLAST beat taken, in the cycle it is taken
   a_b_done_last :
-  assert property (sbuf_bdone |-> sbuf_b_pop && sbuf_b_head_last);
+  assert property (sbuf_bdone |-> s_b_tvalid && s_b_tready && s_b_tlast);
 
   a_b_bad_done :
   assert property (sbuf_bbad |-> sbuf_bdone);
@@ -272,10 +292,23 @@ module erm_stage_buf_sva #(
   assert property (sbuf_bbad == (sbuf_b_short || sbuf_b_long));
 
   a_b_stray_alone :
-  assert property (sbuf_b_stray |-> !sbuf_bdone && !sbuf_b_write);
+  assert property (sbuf_b_stray |-> !sbuf_bdone && !sbuf_b_frm_write);
+
+  a_b_write_taken :
+  assert property (sbuf_b_frm_write |-> s_b_tvalid && s_b_tready);
+
+  // B slice, the beat is stored in the next cycle at its slot and beat
+  a_b_slice :
+  assert property (sbuf_b_write == $past(
+      sbuf_b_frm_write
+  ) && (!sbuf_b_write || (sbuf_b_slot == $past(
+      seq_bfill_slot
+  ) && sbuf_b_beat == $past(
+      sbuf_b_frm_beat
+  ))));
 
   a_b_write_slot :
-  assert property (sbuf_b_write |-> seq_bfill_valid && seq_bfill_slot < SVA_SLOTS);
+  assert property (sbuf_b_write |-> sbuf_b_slot < SVA_SLOTS);
 
   a_b_pe :
   assert property (sbuf_pe_evt[ERM_PE_B_SHORT] == $past(
@@ -299,10 +332,13 @@ module erm_stage_buf_sva #(
   cover property (sbuf_b_stray);
 
   c_b_done_back_to_back :
-  cover property (sbuf_bdone ##1 sbuf_b_write);
+  cover property (sbuf_bdone ##1 sbuf_b_frm_write);
 
   c_b_stray_then_frame :
-  cover property (sbuf_b_stray && sbuf_b_head_last ##1 sbuf_b_write);
+  cover property (sbuf_b_stray && s_b_tlast ##1 sbuf_b_frm_write);
+
+  c_b_wait_after_done :
+  cover property (sbuf_bdone ##1 s_b_tvalid && !s_b_tready);
 
   // C port, stream rules of the source
   a_c_valid_hold :
@@ -331,23 +367,16 @@ module erm_stage_buf_sva #(
       seq_cfill_beats
   ));
 
-  // C ready rules
+  // C ready, full rate exactly while the pointer is valid
   a_c_ready_run :
-  assert property (!sbuf_run_q |-> !s_c_tready);
+  assert property (!sbuf_run |-> !s_c_tready);
 
-  a_c_ready_fill :
-  assert property (!seq_cfill_valid |-> !s_c_tready);
-
-  // Full rate while the pointer is valid, the register slice never stalls it
   a_c_ready_full :
-  assert property (s_c_tready == (sbuf_run_q && seq_cfill_valid));
+  assert property (s_c_tready == (sbuf_run && seq_cfill_valid));
 
-  a_c_head_taken :
-  assert property (seq_cfill_valid |-> sbuf_c_pop == sbuf_c_head_valid);
-
-  // C packet end, one done per TLAST beat taken
+  // C packet end, one done per TLAST beat taken, in the cycle it is taken
   a_c_done_last :
-  assert property (sbuf_cdone |-> sbuf_c_pop && sbuf_c_head_last);
+  assert property (sbuf_cdone |-> s_c_tvalid && s_c_tready && s_c_tlast);
 
   a_c_bad_done :
   assert property (sbuf_cbad |-> sbuf_cdone);
@@ -356,10 +385,23 @@ module erm_stage_buf_sva #(
   assert property (sbuf_cbad == (sbuf_c_short || sbuf_c_long));
 
   a_c_stray_alone :
-  assert property (sbuf_c_stray |-> !sbuf_cdone && !sbuf_c_write);
+  assert property (sbuf_c_stray |-> !sbuf_cdone && !sbuf_c_frm_write);
+
+  a_c_write_taken :
+  assert property (sbuf_c_frm_write |-> s_c_tvalid && s_c_tready);
+
+  // C slice, the beat is stored in the next cycle at its slot and beat
+  a_c_slice :
+  assert property (sbuf_c_write == $past(
+      sbuf_c_frm_write
+  ) && (!sbuf_c_write || (sbuf_c_slot == $past(
+      seq_cfill_slot
+  ) && sbuf_c_beat == $past(
+      sbuf_c_frm_beat
+  ))));
 
   a_c_write_slot :
-  assert property (sbuf_c_write |-> seq_cfill_valid && seq_cfill_slot < SVA_SLOTS);
+  assert property (sbuf_c_write |-> sbuf_c_slot < SVA_SLOTS);
 
   a_c_pe :
   assert property (sbuf_pe_evt[ERM_PE_C_SHORT] == $past(
@@ -383,10 +425,13 @@ module erm_stage_buf_sva #(
   cover property (sbuf_c_stray);
 
   c_c_done_back_to_back :
-  cover property (sbuf_cdone ##1 sbuf_c_write);
+  cover property (sbuf_cdone ##1 sbuf_c_frm_write);
 
   c_c_stray_then_frame :
-  cover property (sbuf_c_stray && sbuf_c_head_last ##1 sbuf_c_write);
+  cover property (sbuf_c_stray && s_c_tlast ##1 sbuf_c_frm_write);
+
+  c_c_wait_after_done :
+  cover property (sbuf_cdone ##1 s_c_tvalid && !s_c_tready);
 
 endmodule
 
@@ -441,31 +486,38 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .sbuf_bwr_valid(sbuf_bwr_valid),
     .sbuf_bwr_slot(sbuf_bwr_slot),
     .sbuf_pe_evt(sbuf_pe_evt),
-    .sbuf_run_q(sbuf_run_q),
+    .sbuf_run(sbuf_run),
     .sbuf_raddr(sbuf_raddr),
-    .sbuf_c_valid_q(sbuf_c_valid_q),
-    .sbuf_c_zero_q(sbuf_c_zero_q),
-    .sbuf_c_addr_q(sbuf_c_addr_q),
+    .sbuf_c_valid(sbuf_c_valid),
+    .sbuf_c_zero(sbuf_c_zero),
+    .sbuf_c_addr(sbuf_c_addr),
     .sbuf_c_waddr(sbuf_c_waddr),
+    .sbuf_a_waddr(sbuf_a_waddr),
+    .sbuf_vote_fix(sbuf_vote_fix),
+    .sbuf_vote_any(sbuf_run_err || sbuf_rd_err || sbuf_a_vote_err || sbuf_b_vote_err ||
+        sbuf_c_vote_err),
     .sbuf_a_write(sbuf_a_write),
+    .sbuf_a_slot(sbuf_a_slot),
+    .sbuf_a_beat(sbuf_a_beat),
     .sbuf_a_short(sbuf_a_short),
     .sbuf_a_long(sbuf_a_long),
     .sbuf_a_stray(sbuf_a_stray),
-    .sbuf_a_pop(u_a_port.port_pop),
-    .sbuf_a_head_valid(u_a_port.port_head_valid),
-    .sbuf_a_head_last(u_a_port.u_frame.frm_head_last),
+    .sbuf_a_frm_write(u_a_port.port_frm_write),
+    .sbuf_a_frm_beat(u_a_port.port_frm_beat),
     .sbuf_b_write(sbuf_b_write),
+    .sbuf_b_slot(sbuf_b_slot),
+    .sbuf_b_beat(sbuf_b_beat),
     .sbuf_b_short(sbuf_b_short),
     .sbuf_b_long(sbuf_b_long),
     .sbuf_b_stray(sbuf_b_stray),
-    .sbuf_b_pop(u_b_port.port_pop),
-    .sbuf_b_head_valid(u_b_port.port_head_valid),
-    .sbuf_b_head_last(u_b_port.u_frame.frm_head_last),
+    .sbuf_b_frm_write(u_b_port.port_frm_write),
+    .sbuf_b_frm_beat(u_b_port.port_frm_beat),
     .sbuf_c_write(sbuf_c_write),
+    .sbuf_c_slot(sbuf_c_slot),
+    .sbuf_c_beat(sbuf_c_beat),
     .sbuf_c_short(sbuf_c_short),
     .sbuf_c_long(sbuf_c_long),
     .sbuf_c_stray(sbuf_c_stray),
-    .sbuf_c_pop(u_c_port.port_pop),
-    .sbuf_c_head_valid(u_c_port.port_head_valid),
-    .sbuf_c_head_last(u_c_port.u_frame.frm_head_last)
+    .sbuf_c_frm_write(u_c_port.port_frm_write),
+    .sbuf_c_frm_beat(u_c_port.port_frm_beat)
 );

@@ -1,0 +1,1 @@
+rtl/erm_rst_sync.v
