@@ -179,3 +179,79 @@ are also in the known-issues list of the README.
      - High
      - Parity over the multiplier's M1 and M2 registers beside the residue.
      - ``unit-mul_dp`` flips every multiplier register bit with no escape.
+   * - 20
+     - A flip in the drain's slot table (the last row or tag of a slot) hung
+       the result port on a row that was never issued, or put TLAST early and
+       dropped the rest of the instruction, because parity could only report
+       the entry as wrong.
+     - High
+     - Every entry is held twice with a parity bit each. A parity error in
+       either copy poisons the instruction's remaining rows and is logged as
+       type 15, and the row count and tag come from the copy with good
+       parity.
+     - Drain unit test (every bit of every entry flipped once in traffic).
+       ``review_drain_table`` and ``dp_review_drain_table`` at the top.
+   * - 21
+     - A flip in a sequencer slot record (row count, credits, fill state) is
+       used in the cycle it is read, so a parity check came too late. A
+       flipped row count hung the drain, and a flipped credit bit took
+       credits twice or never.
+     - High
+     - The slot records are kept in three voted copies like the rest of the
+       sequencer's control state. A repair is counted as corrected.
+     - Sequencer unit test (every slot record bit flipped).
+       ``review_slot_records`` and ``dp_review_slot_records`` at the top.
+   * - 22
+     - After an issue history parity error the replayed row left 52 cycles
+       after the detection. In an idle gap the restart named a row that had
+       not been issued yet and waited for its operands, and a row accepted by
+       the drain in the cycle of the error was restarted again.
+     - Medium
+     - When the drain waits for exactly the row the sequencer issues next, no
+       copy is in flight, so the history is only cleared. Otherwise the
+       restart is registered one cycle later, after the drain has moved on.
+       The checker's own state is voted.
+     - Sequencer unit test (history error at every cycle of a sweep, worst
+       replay 42 cycles).
+   * - 23
+     - With ``CTRL.enable`` cleared, each operand port took one beat of the
+       first instruction that had not been accepted, because the register
+       slice's ready did not count the beat it held.
+     - Medium
+     - Every beat is framed in the cycle it is taken, and the port is ready
+       only while the fill pointer names an accepted instruction that still
+       needs beats. The slice behind the framing only delays the write.
+     - Staging unit test. ``review_enable`` and ``dp_review_enable`` at the
+       top.
+   * - 24
+     - A flip in the B beat routing or an operand port's framing state wrote
+       a good beat to the wrong bank slice or ended a packet early, with no
+       check to see it.
+     - High
+     - The framing state, the routing registers and the slice's write bit
+       and address are kept in three voted copies.
+     - Staging unit test (every control bit flipped). ``review_b_route``,
+       ``review_framing`` and their DP twins at the top.
+   * - 25
+     - One upset flop in the reset synchronizer reset the block in the middle
+       of traffic.
+     - Medium
+     - Three synchronizer chains, cleared directly by the reset input and
+       voted, so one upset neither asserts nor holds the internal reset.
+     - Staging unit test. ``review_rst_sync`` and ``dp_review_rst_sync`` at
+       the top.
+   * - 26
+     - A flip that set a stage's failed bit in the multiplier steps made no
+       record, so the drain refused the row and nothing restarted it.
+     - High
+     - The failed bit is held with its complement. The row's failed bit is
+       taken from one copy and the flags parity from the other, so either
+       flip is a flags parity error (type 11) at the next stage or the drain.
+     - ``review_stage_failed`` and ``dp_review_stage_failed`` at the top.
+   * - 27
+     - Synthesis merges register copies that load the same value, so the
+       three voted copies would become one set of flops.
+     - High
+     - Every block that loads voted copies carries the keep attribute.
+     - Not yet covered. ``make synth-ctl`` has not been run since the copies
+       were added, and no check counts the kept copies.

@@ -323,12 +323,19 @@ does a cycle in which a voted control register was repaired.
      - Poisoned, the beat leaves with poison set
    * - Control registers of the sequencer and the drain (pointers, counters,
        credits, issue outputs), slot records of the sequencer, restart,
-       replayed and error log registers of the checker
+       replayed and error log registers of the checker, framing, B routing
+       and read pipeline registers of the operand staging
      - Three copies, voted
      - Corrected in place, counted in ``CNT_CORR``, not logged
+   * - Reset synchronizer
+     - Three chains, voted
+     - Outvoted, not counted
    * - Command queue entries of the sequencer
      - Parity
      - Poisoned, logged as type 15
+   * - Slot table of the drain
+     - Two copies with parity each
+     - Remaining rows of the instruction poisoned, logged as type 15
    * - Result port register
      - None
      - Not detected (about 530 bits)
@@ -339,7 +346,8 @@ provided the result port is ready.
 A type 15 event is logged at stage 9 with slot, row and tag zero. A
 disagreement between the voted copies is not a type 15 event. It adds one to
 ``CNT_CORR`` and sets ``INT_STATUS.corr``, once per cycle however many bits of
-the sequencer, the checker and the drain were repaired in it. The error log and
+the sequencer, the checker, the drain and the operand staging were repaired
+in it. The error log and
 ``CNT_UNCORR`` do not change. Note that an upset of the same bit in two copies
 in one cycle outvotes the good copy. It is counted as a repair and is not
 detected.

@@ -41,8 +41,9 @@ its held operands.
 - A mod-3 residue beside every product and sum of both cells, checked after
   the multiplier, the product resolve, alignment, the adder and rounding, and
   parity or duplication on every other cell register.
-- The control state of the sequencer and the drain in three voted copies, so an
-  upset there is repaired in place and counted as corrected.
+- The control state of the sequencer, checker, drain and operand staging in
+  three voted copies, so an upset there is repaired in place and counted as
+  corrected. The reset synchronizer is three voted chains.
 - TLAST and TID framing checks on every operand port, so a misframed or stray
   packet never shifts later instructions.
 - APB4 registers with an error log, counters and a level interrupt. The C
