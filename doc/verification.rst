@@ -649,21 +649,42 @@ example ``g_stage[3].u_stage.g_lp.g_lane[5].u_cell.u_round.rnd_r_out``).
 into register classes. Every register must match exactly one pattern and every
 pattern of the build must match a register, or the tool fails. A class is
 ``checked`` when a check of the interface document's tables covers it, and
-``gap`` otherwise, with the reason. Changing that one word moves the class, so
-the cell classes can follow the residue checks as they land. Three registers
-that Yosys keeps as flops are variables local to a clocked block
-(``u_chk.sh_t``, ``u_seq.slot_inc.*``, ``u_stage_buf.p_c_delay.delay_idx``).
-They are listed in the class ``block_local`` and never flipped.
+``gap`` otherwise, with the reason. Changing that one word moves the class.
+The voted registers of the sequencer (``ctl_*_q`` and the slot records
+``u_slots.rec_*_q``), the drain (``drn_ctl_*_q``) and the checker
+(``u_chk.ctl_*_q``) form the checked classes ``seq_voted``, ``drain_voted``
+and ``chk_voted``. A flip there is repaired in place and counted in
+``CNT_CORR``, so it must end as no effect, which the trial line shows with its
+``CNT_CORR``. Two registers that
+Yosys keeps as flops are variables local to a clocked block (``u_chk.sh_t``
+and ``u_stage_buf.p_c_addr.delay_idx``). They are listed in the class
+``block_local`` and never flipped.
+
+The target list also gives each datapath register the cycles, counted from
+the issue cycle t0 of a row copy, in which that row is in the register. They
+follow the cycle numbering of the design document: stage s starts at
+t0 + 2 + 4s, a cell register named for a step (``_m1``, ``_p2``) holds the
+row in that step, and the other stage registers are given the whole stage.
+History entry d holds the row issued d cycles ago, the A and C read registers
+follow the hold RAM read, and the drain registers follow the arrival at
+t0 + 34 + M_LAT. We widen every window by one cycle on each side. The hold
+RAMs, the held B stores, the B banks, the port slices and the result FIFO are
+storage and have no window.
 
 Trials. One simulator process runs every trial. A trial resets the block, plays
 the first six instructions of the build's random vectors (``fmt_random`` for
 LP, ``dp_random`` for DP) with 10% operand stalls and the result port always
-ready, and flips one bit at a cycle drawn uniformly over the workload. The
-control population is drawn in 20% of the trials. Odd trials then draw the bit
-uniformly over the bits of the population, and only these trials count in the
-population figures. Even trials draw a register class of the population first
-and then a bit of that class, so that a class of eight bits is hit as often as
-the hold RAMs. Trial 0 runs without a flip and must be exact. Every beat is
+ready, and flips one bit. The control population is drawn in 20% of the
+trials. Three trials in four then draw the bit uniformly over the bits of the
+population, and only these trials count in the population figures. Every
+fourth trial draws a register class of the population first and then a bit of
+that class (``+classevery=4``), so that a class of eight bits is hit as often
+as the hold RAMs. A register with a window is flipped while a row is in it:
+the trial picks one of the row copies that the fault-free trial issued
+(``seq_iss_valid``), waits for that copy's issue and flips at a cycle drawn
+from the window. Storage and control registers are flipped at a cycle drawn
+uniformly over the workload. Trial 0 runs without a flip and must be exact.
+Every beat is
 compared with the model's fault-free beat, and ``CNT_CORR`` and ``CNT_UNCORR``
 are read afterwards. A flip in a counter alone is therefore no effect, not a
 correction.
@@ -721,10 +742,26 @@ fault-free trial is not exact, or a flip is refused.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-``make fault-full-lp`` (3,000 trials, seed 202) measured the figures below.
-The requirement is not met yet.
+The class file and the aimed flips above have not completed a run yet. The
+campaign simulator of each build is verilated and compiled from scratch, and on
+the shared machine the LP build (``make fault-full-lp`` with ``JOBS=2``) took
+about 50 minutes to verilate and more than an hour to compile, so no trial
+rate was measured and the trial counts of ``dv/fault/faults.mk`` are still the
+earlier ones. Both short runs stay on the known-failures list until they pass.
 
-.. list-table:: LP, trials drawn uniformly over bits
+One probe of 40 trials (seed 101) ran the LP simulator by hand on the tree
+before the voted slot records, with the class file of that tree. It took 105
+seconds on the loaded machine. All 13 datapath flips of the bit draws that
+altered a result were corrected, and the worst replay latency was 42 cycles.
+One flip of a sequencer slot record (``rec_stat_q``) ended silent with five
+wrong beats. Forty trials are far too few for a figure.
+
+The last full run (``make fault-full-lp``, 3,000 trials, seed 202, flips
+uniform over the workload) predates the cell residue checks, the voted control
+state and this class file. It measured the figures below, which miss the
+target.
+
+.. list-table:: LP before the residue checks, trials drawn uniformly over bits
    :header-rows: 1
 
    * - Population
@@ -749,15 +786,9 @@ The requirement is not met yet.
      - 24
      - 57.1% (lower bound 45.3%)
 
-Over all 3,000 trials, most datapath misses are in the cell classes that the
-residue checks (types 6 to 9) will cover: 15 in the multiplier, 19 in the
-alignment, 3 at the adder and 5 in the rounding step. Five are in the product
-exponent and special-value registers of steps M1 and P0, which no check type
-names, and four are in the output register. A flip in the drain slot table (9)
-or the sequencer slot records (13), both under control state parity, ended
-silent or hung instead of poisoning. The worst replay latency over 132
-corrected trials was 52 cycles, after an issue history parity error, so the
-48-cycle limit is not met either. The DP build has not run from this tree.
+Only 80 of the 1,171 datapath flips of that run altered a result, which is why
+the flips are now aimed at live rows. Its worst replay latency was 52 cycles,
+after an issue history parity error. The DP build has never run the campaign.
 
 Formal proofs
 -------------

@@ -16,6 +16,9 @@
     int    width;
     string population;
     string class_name;
+    bit    live;
+    int    live_first;
+    int    live_last;
   } camp_target_t;
 
   camp_target_t        camp_targets       [$];
@@ -47,6 +50,10 @@
   longint              camp_replay_tick;
   int                  camp_restart_row;
   logic         [ 7:0] camp_restart_tag;
+
+  // Issue cycles of the running trial, for flips aimed at a live row
+  longint              camp_issue_ticks   [$];
+  int                  camp_golden_issues;
 
   function automatic int unsigned camp_random();
     camp_rng ^= camp_rng << 13;
@@ -94,6 +101,12 @@
     end else if (camp_active) begin
       camp_idle++;
     end
+  end
+
+  // The issue outputs are registered, so they are stable at the falling edge
+  always begin
+    @(negedge clk);
+    if (camp_active && rst_n && u_dpas.seq_iss_valid) camp_issue_ticks.push_back(camp_tick);
   end
 
   // Same cycle numbering as the fault tests: the check fired one cycle
@@ -152,6 +165,7 @@
     string line;
     string kind;
     string state;
+    string window;
     int    pool;
     camp_target_t target;
 
@@ -168,19 +182,31 @@
       if (line.len() < 2 || line.substr(0, 0) == "#") continue;
       if ($sscanf(
               line,
-              "%s %d %s %s %s %s",
+              "%s %d %s %s %s %s %s",
               target.path,
               target.width,
               kind,
               target.population,
               target.class_name,
-              state
-          ) != 6) begin
+              state,
+              window
+          ) != 7) begin
         fail({"unparsed target line: ", line});
         problems++;
         continue;
       end
       if (target.population == "none") continue;
+      target.live = 1'b0;
+      if (window != "any") begin
+        if ($sscanf(
+                window, "%d:%d", target.live_first, target.live_last
+            ) != 2 || target.live_first < 0 || target.live_last < target.live_first) begin
+          fail({"unparsed window in ", line});
+          problems++;
+          continue;
+        end
+        target.live = 1'b1;
+      end
       if (target.population != "datapath" && target.population != "control") begin
         fail({"unknown population in ", line});
         problems++;
@@ -266,10 +292,12 @@
     @(negedge clk);
   endtask
 
-  // One workload run with at most one flip. The flip lands flip_at cycles
-  // after the stimulus starts, target_index < 0 runs fault-free.
+  // One workload run with at most one flip, target_index < 0 runs fault-free.
+  // A storage flip lands flip_at cycles after the stimulus starts. A flip
+  // aimed at a live row lands flip_at cycles after the issue of row copy
+  // issue_index.
   task automatic camp_trial(int trial, string sampling, int instrs, int target_index, int bit_index,
-                            int flip_at, output longint span);
+                            int issue_index, int flip_at, output longint span);
     longint        start;
     longint        flip_tick;
     int            status;
@@ -302,6 +330,7 @@
     camp_detect_tick = -1;
     camp_restart_tick = -1;
     camp_replay_tick = -1;
+    camp_issue_ticks.delete();
     sink_errors = u_sink.errors;
     apb_errors = u_apb.errors;
 
@@ -316,11 +345,26 @@
     path = "-";
     if (target_index >= 0) begin
       path = camp_targets[target_index].path;
-      repeat (flip_at) @(posedge clk);
-      @(negedge clk);
-      #1;
-      camp_armed = 1'b1;
-      status = erm_flip({CAMP_SCOPE, path}, bit_index);
+      if (issue_index >= 0) begin
+        do begin
+          @(negedge clk);
+          #1;
+        end while (camp_issue_ticks.size() <= issue_index && camp_idle <= CAMP_IDLE_LIMIT);
+        if (camp_issue_ticks.size() > issue_index)
+          while (camp_tick < camp_issue_ticks[issue_index] + flip_at) begin
+            @(negedge clk);
+            #1;
+          end
+        else status = 3;
+      end else begin
+        repeat (flip_at) @(posedge clk);
+        @(negedge clk);
+        #1;
+      end
+      if (status == 0) begin
+        camp_armed = 1'b1;
+        status = erm_flip({CAMP_SCOPE, path}, bit_index);
+      end
       flip_tick = camp_tick;
     end
 
@@ -346,8 +390,10 @@
     detail = camp_first_wrong;
     if (status != 0) begin
       outcome = "error";
-      detail  = $sformatf("flip refused with status %0d", status);
-      fail($sformatf("trial %0d: flip of %s bit %0d refused", trial, path, bit_index));
+      detail = $sformatf("flip refused with status %0d", status);
+      if (status == 3)
+        fail($sformatf("trial %0d: row copy %0d was never issued", trial, issue_index));
+      else fail($sformatf("trial %0d: flip of %s bit %0d refused", trial, path, bit_index));
     end else if (hang || camp_next < camp_expected.size() || camp_extra != 0 ||
                  camp_wrong != 0 || sink_errors != 0) begin
       outcome = "silent";
@@ -403,6 +449,9 @@
     int     trials;
     int     instrs;
     int     control_percent;
+    int     class_every;
+    int     issue_index;
+    int     flip_at;
     longint span;
     longint golden_span;
     int     target_index;
@@ -414,7 +463,9 @@
     trials = 100;
     instrs = 6;
     control_percent = 20;
+    class_every = 2;
     void'($value$plusargs("targets=%s", target_path));
+    void'($value$plusargs("classevery=%d", class_every));
     void'($value$plusargs("trials=%d", trials));
     void'($value$plusargs("workload=%d", instrs));
     void'($value$plusargs("controlpct=%d", control_percent));
@@ -429,15 +480,21 @@
     $assertoff;
     u_scoreboard.extra = 1_000_000;
 
-    camp_trial(0, "-", instrs, -1, 0, 0, golden_span);
-    $display("CAMPAIGN workload %0d instructions, %0d beats, %0d cycles", instrs,
-             camp_expected.size(), golden_span);
+    camp_trial(0, "-", instrs, -1, 0, -1, 0, golden_span);
+    camp_golden_issues = camp_issue_ticks.size();
+    $display("CAMPAIGN workload %0d instructions, %0d beats, %0d row copies, %0d cycles", instrs,
+             camp_expected.size(), camp_golden_issues, golden_span);
     if (errors != 0) return;
+    if (camp_golden_issues == 0 || class_every < 1) begin
+      fail("no row issued in the fault-free trial, or +classevery below 1");
+      return;
+    end
 
     for (int trial = 1; trial <= trials; trial++) begin
-      // Odd trials draw over the bits of a population, even ones a class first
+      // Every class_every-th trial draws a class first, the others draw over
+      // the bits of a population
       pool = (int'(camp_random() % 100) < control_percent) ? 1 : 0;
-      if (trial % 2 == 1) begin
+      if (trial % class_every != 0) begin
         camp_choose(pool, target_index, bit_index);
         sampling = "bit";
       end else begin
@@ -447,8 +504,15 @@
         end
         sampling = "class";
       end
-      camp_trial(trial, sampling, instrs, target_index, bit_index,
-                 1 + int'(camp_random() % unsigned'(golden_span)), span);
+      if (camp_targets[target_index].live) begin
+        issue_index = int'(camp_random() % unsigned'(camp_golden_issues));
+        flip_at = camp_targets[target_index].live_first + int'(camp_random() % unsigned'(
+            camp_targets[target_index].live_last - camp_targets[target_index].live_first + 1));
+      end else begin
+        issue_index = -1;
+        flip_at = 1 + int'(camp_random() % unsigned'(golden_span));
+      end
+      camp_trial(trial, sampling, instrs, target_index, bit_index, issue_index, flip_at, span);
     end
     $display("CAMPAIGN DONE %0d trials", trials);
 

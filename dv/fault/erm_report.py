@@ -49,7 +49,7 @@ def read_targets(path):
         for line in handle:
             if line.startswith("#") or not line.strip():
                 continue
-            name, _, _, population, class_name, state = line.split()
+            name, _, _, population, class_name, state, _ = line.split()
             targets[name] = (population, class_name, state)
     return targets
 

@@ -7,6 +7,10 @@ import sys
 
 POPULATIONS = ("datapath", "control", "none")
 STATES = ("checked", "gap")
+STAGES = 8
+M_LAT = {"lp": 2, "dp": 3}
+STAGE_SCOPE = re.compile(r"^g_stage\[(\d+)\]\.")
+STEP_NAME = re.compile(r"_(m|p)(\d)(\[\d+\])*$")
 
 
 def fail(text):
@@ -57,6 +61,47 @@ def read_classes(path, build):
     return rules
 
 
+def live_window(path, build):
+    """Cycles after its issue in which a row is in the register, or any."""
+    m_lat = M_LAT[build]
+    arrival = 2 + 4 * (STAGES - 1) + m_lat + 4
+    base = re.sub(r"\[\d+\]$", "", path)
+
+    # Stage s starts at t0 + 2 + 4s. A register named for a step holds the
+    # row in that step, the others are drawn over the whole stage.
+    stage = STAGE_SCOPE.match(path)
+    if stage:
+        start = 2 + 4 * int(stage.group(1))
+        if ".u_bhold." in path:
+            if ".bh_rd_" in path:
+                return start - 2, start + 1
+            return None
+        step = STEP_NAME.search(base)
+        if step and ".u_cell." in path:
+            index = int(step.group(2)) + (m_lat if step.group(1) == "p" else 0)
+            return start + index - 1, start + index + 1
+        if ".u_cell.u_mul." in path:
+            return start + m_lat - 1, start + m_lat + 1
+        if ".u_cell.u_round." in path or path.endswith("stg_valid_out_q"):
+            return start + m_lat + 3, start + m_lat + 5
+        return start, start + m_lat + 5
+
+    # History entry d holds the row issued d cycles ago
+    history = re.match(r"^u_chk\.hist_q\[(\d+)\]$", path)
+    if history:
+        return int(history.group(1)), int(history.group(1)) + 1
+
+    if re.match(r"^u_stage_buf\.(u_a_ram\.ram_q|sbuf_a_row_q)$", base):
+        return 0, 3
+    if re.match(r"^u_stage_buf\.(u_c_ram\.ram_q|sbuf_c_\w+)$", base):
+        return 0, m_lat + 3
+    if re.match(r"^u_drain\.drn_out_", base):
+        return arrival + 1, arrival + 4
+    if re.match(r"^u_drain\.drn_(sb_dly|p_a|ppar_a|flags_a|fpar_a)", base):
+        return arrival - 2, arrival + 3
+    return None
+
+
 def read_flops(path):
     flops = []
     with open(path) as handle:
@@ -98,7 +143,10 @@ def main():
             continue
         rule = hits[0]
         used[rule["line"]] += 1
-        lines.append(f"{path} {width} {kind} {rule['population']} {rule['class']} {rule['state']}")
+        window = live_window(path, args.build) if rule["population"] == "datapath" else None
+        window_text = f"{window[0]}:{window[1]}" if window else "any"
+        lines.append(f"{path} {width} {kind} {rule['population']} {rule['class']} {rule['state']} "
+                     f"{window_text}")
     for rule in rules:
         if used[rule["line"]] == 0:
             errors.append(f"pattern {rule['pattern']} (line {rule['line']}) matches no register")
@@ -108,23 +156,36 @@ def main():
         fail(f"{len(errors)} class file errors")
 
     with open(args.out, "w") as handle:
-        handle.write(f"# path width kind population class state, build {args.build}\n")
+        handle.write(f"# path width kind population class state window, build {args.build}\n")
         handle.write("\n".join(lines) + "\n")
 
-    # Making only the flop names public keeps the rest of the model optimized
+    # Making only the flop names public keeps the rest of the model optimized.
+    # The file is rewritten only when a name changes, because the simulator
+    # depends on it and takes long to build, while a class change does not
+    # touch the simulator.
     if args.vlt:
         names = sorted({re.sub(r"\[\d+\]$", "", line.split()[0]).split(".")[-1]
                         for line in lines if line.split()[3] != "none"})
-        with open(args.vlt, "w") as handle:
-            handle.write("`verilator_config\n")
-            handle.writelines(f'public_flat_rw -module "*" -var "{name}"\n' for name in names)
+        text = "`verilator_config\n" + "".join(
+            f'public_flat_rw -module "*" -var "{name}"\n' for name in names)
+        try:
+            with open(args.vlt) as handle:
+                old = handle.read()
+        except OSError:
+            old = None
+        if old != text:
+            with open(args.vlt, "w") as handle:
+                handle.write(text)
 
     totals = {}
+    live = 0
     for line in lines:
-        _, width, _, population, _, _ = line.split()
+        _, width, _, population, _, _, window = line.split()
         totals[population] = totals.get(population, 0) + int(width)
+        if window != "any":
+            live += int(width)
     summary = ", ".join(f"{name} {bits} bits" for name, bits in sorted(totals.items()))
-    print(f"{args.out}: {len(lines)} targets, {summary}")
+    print(f"{args.out}: {len(lines)} targets, {summary}, {live} datapath bits aimed at live rows")
 
 
 if __name__ == "__main__":

@@ -32,7 +32,7 @@ FAULT_SHORT_TRIALS := 300
 FAULT_FULL_TRIALS := 3000
 FAULT_SHORT_SEED := 101
 FAULT_FULL_SEED := 202
-FAULT_ARGS := +mode=campaign +stall=10 +rstall=0 +workload=6 +controlpct=20 \
+FAULT_ARGS := +mode=campaign +stall=10 +rstall=0 +workload=6 +controlpct=20 +classevery=4 \
 	+idlecycles=1000000000 +maxcycles=1000000000000
 
 TOP_TESTS += faults_short_lp faults_short_dp
@@ -58,11 +58,14 @@ $(FAULT_DIR)/$(1).flops: $(wildcard rtl/*.v rtl/*.vh) $(FAULT_RTL_$(1)) dv/fault
 	$(FLOPS) --files $(FAULT_RTL_$(1)) --top erm_dpas \
 		$(addprefix --param ,$(FAULT_PARAMS_$(1))) --out $$@
 
-$(FAULT_DIR)/$(1).targets: $(FAULT_DIR)/$(1).flops $(FAULT_CLASSES) dv/fault/erm_targets.py
+# The .vlt file keeps its date unless a public name changes, so a new class
+# or window does not rebuild the simulator
+$(FAULT_DIR)/$(1).targets $(FAULT_DIR)/$(1).vlt &: $(FAULT_DIR)/$(1).flops $(FAULT_CLASSES) \
+		dv/fault/erm_targets.py
 	$(PYTHON) dv/fault/erm_targets.py --flops $$< --classes $(FAULT_CLASSES) --build $(1) \
-		--out $$@ --vlt $(FAULT_DIR)/$(1).vlt
+		--out $(FAULT_DIR)/$(1).targets --vlt $(FAULT_DIR)/$(1).vlt
 
-$(FAULT_DIR)/$(1)/obj/erm_tb_top: $(FAULT_SOURCES) $(FAULT_DIR)/$(1).targets
+$(FAULT_DIR)/$(1)/obj/erm_tb_top: $(FAULT_SOURCES) $(FAULT_DIR)/$(1).vlt
 	@mkdir -p $(FAULT_DIR)/$(1)
 	$(VERILATOR) $(FAULT_TOP_VFLAGS) $(FAULT_DIR)/$(1).vlt +define+ERM_FAULT_CAMPAIGN +incdir+dv/fault \
 		$(addprefix -f ,$(FAULT_LISTS_$(1))) --top-module erm_tb_top $(FAULT_GFLAGS_$(1)) \
