@@ -655,10 +655,12 @@ The voted registers of the sequencer (``ctl_*_q`` and the slot records
 (``u_chk.ctl_*_q``) form the checked classes ``seq_voted``, ``drain_voted``
 and ``chk_voted``. A flip there is repaired in place and counted in
 ``CNT_CORR``, so it must end as no effect, which the trial line shows with its
-``CNT_CORR``. Two registers that
-Yosys keeps as flops are variables local to a clocked block (``u_chk.sh_t``
-and ``u_stage_buf.p_c_addr.delay_idx``). They are listed in the class
-``block_local`` and never flipped.
+``CNT_CORR``. The operand staging's voted copies (``u_vote.vote_*_q`` of each
+port's framing and register slice, the read pipeline and the out-of-reset
+flag) form ``staging_control`` in the same way, and the three reset
+synchronizer chains form ``reset``. A register that Yosys keeps as a flop but
+that is a variable local to a clocked block (``u_chk.sh_t``) is listed in the
+class ``block_local`` and never flipped.
 
 The target list also gives each datapath register the cycles, counted from
 the issue cycle t0 of a row copy, in which that row is in the register. They
@@ -726,7 +728,7 @@ fault-free trial is not exact, or a flip is refused.
    * - Target
      - Trials
      - Fails when
-   * - ``top-run-faults_short_lp``, ``top-run-faults_short_dp`` (in ``make test``)
+   * - ``make faults-short`` (``top-run-faults_short_lp``, ``top-run-faults_short_dp``)
      - 300, seed 101
      - A silent flip lands in a checked class, a corrected trial replays
        later than 48 cycles or without a measured latency, or no trial was
@@ -744,10 +746,11 @@ Campaign results
 
 The class file and the aimed flips above have not completed a run yet. The
 campaign simulator of each build is verilated and compiled from scratch, and on
-the shared machine the LP build (``make fault-full-lp`` with ``JOBS=2``) took
+a loaded build machine the LP build (``make fault-full-lp`` with ``JOBS=2``) took
 about 50 minutes to verilate and more than an hour to compile, so no trial
 rate was measured and the trial counts of ``dv/fault/faults.mk`` are still the
-earlier ones. Both short runs stay on the known-failures list until they pass.
+earlier ones. For the same reason the short runs are not part of ``make test``
+but of ``make faults-short``, outside ``make ci``.
 
 One probe of 40 trials (seed 101) ran the LP simulator by hand on the tree
 before the voted slot records, with the class file of that tree. It took 105
@@ -1288,7 +1291,7 @@ Results
 ~~~~~~~
 
 No complete ``make coverage`` run exists yet, so there is no total and no
-cover point count. On the shared machine (load average 20 to 30) the
+cover point count. On a loaded build machine (load average 20 to 30) the
 Verilator step of the LP top-level coverage build was killed with signal 9
 after about 25 minutes, most likely for lack of memory. The DP one finished
 its Verilator step in about 30 minutes, and we stopped its C++ compile

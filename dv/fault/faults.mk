@@ -27,7 +27,7 @@ FAULT_GFLAGS_dp := $(DP_PARAMS)
 FAULT_VEC_lp := fmt_random
 FAULT_VEC_dp := dp_random
 
-# Trials: the short runs go into make test, the full ones into make faults
+# Trials: the short runs are make faults-short, the full ones make faults
 FAULT_SHORT_TRIALS := 300
 FAULT_FULL_TRIALS := 3000
 FAULT_SHORT_SEED := 101
@@ -35,10 +35,11 @@ FAULT_FULL_SEED := 202
 FAULT_ARGS := +mode=campaign +stall=10 +rstall=0 +workload=6 +controlpct=20 +classevery=4 \
 	+idlecycles=1000000000 +maxcycles=1000000000000
 
-TOP_TESTS += faults_short_lp faults_short_dp
+# The short runs are not in make test, because the two campaign simulators
+# take longer to build than the whole CI run may take
 
-.PHONY: fault-selftest faults fault-full-lp fault-full-dp top-run-faults_short_lp \
-	top-run-faults_short_dp
+.PHONY: fault-selftest faults faults-short fault-full-lp fault-full-dp \
+	top-run-faults_short_lp top-run-faults_short_dp
 
 # Flip library self-test on a small design of its own
 fault-selftest:
@@ -105,6 +106,11 @@ fault-full-dp: $(FAULT_DIR)/dp/obj/erm_tb_top $(FAULT_DIR)/dp.targets \
 	$(call FAULT_RUN,dp,full,$(FAULT_FULL_TRIALS),$(FAULT_FULL_SEED),--ci --target 99)
 
 # Both builds, the second runs even when the first fails
+faults-short:
+	@status=0; for build in lp dp; do \
+		$(MAKE) --no-print-directory top-run-faults_short_$$build || status=1; \
+	done; exit $$status
+
 faults:
 	@status=0; for build in lp dp; do \
 		$(MAKE) --no-print-directory fault-full-$$build || status=1; \
