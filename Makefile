@@ -26,7 +26,7 @@ SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 formal-skid formal-drain \
+.PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 formal-port formal-drain \
 	formal-seq venv clean
 
 # Lint and elaboration run beside the tests, because each is one long
@@ -104,7 +104,7 @@ test: venv
 # Multiplier proofs in steps at reduced widths (about ten minutes, not yet in ci)
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
-formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-skid formal-drain formal-seq
+formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain formal-seq
 
 formal-mul-%:
 	@mkdir -p $(BUILD)/formal
@@ -119,10 +119,10 @@ formal-mul8-%:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/mul8 && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
-# Register slice, unbounded (PDR)
-formal-skid:
+# Operand port with its framing and register slice, unbounded (PDR)
+formal-port:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal/skid && sby -f --prefix $(abspath $(BUILD))/formal/skid skid.sby
+	cd dv/formal/port && sby -f --prefix $(abspath $(BUILD))/formal/port port.sby
 
 # Drain and sequencer, bounded. The small tasks read a copy of the shared
 # definitions with three slots and a four-row FIFO, built here, so that a full

@@ -798,9 +798,9 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Besides the
 multiplier proofs (see the design document, section "Radix-8 multiplier
-proofs") it proves the ordering, loss and progress properties of the operand
-register slice, the drain and the sequencer. Each harness instantiates one
-unit by its ports, drives the other side of every interface with free inputs
+proofs") it proves the ordering, loss and progress properties of an operand
+port, the drain and the sequencer. Each harness instantiates one unit by its
+ports, drives the other side of every interface with free inputs
 under the assumptions below, and checks the unit against a small reference
 model of its own (slot queue, pointers and counters).
 
@@ -811,6 +811,15 @@ carries the recorded row, slot, tag and data. Because the choice is free, this
 holds for every beat. Together with the beat counts it shows that nothing is
 lost, duplicated or reordered.
 
+The operand port proof is different. Each beat is written one cycle after it
+is taken, so the harness keeps the beat of the previous cycle and compares
+every write with it. Its reference framing numbers the beats of each packet
+from zero and keeps a packet whose first beat carries the pointer's tag, up to
+the pointer's beat count. For example, with a pointer of three beats and tag 5,
+a packet of tag 5 and five beats writes beats 0 to 2 to the pointer's slot,
+drops the other two and ends with ``port_long``. A packet of tag 6 writes
+nothing and raises ``port_stray`` on its first beat.
+
 The drain and sequencer proofs are bounded. A depth of N means that every
 property holds in the first N cycles after reset, for every input sequence
 that meets the assumptions. The small tasks read a copy of
@@ -819,8 +828,10 @@ Makefile writes to ``build/formal/small_defs.vh``. At that size a full FIFO
 and a slot wrap are reached within the depth (the cover tasks show this). The
 full tasks use the shipped ten slots and 64 FIFO rows, but at their depth
 neither the FIFO fills nor the slots wrap. The RTL read is the tree's own
-``rtl/erm_drain.v`` and ``rtl/erm_seq.v``, as on branch main at commit
-``aae1ae5``.
+``rtl/erm_drain.v`` and ``rtl/erm_seq.v`` with ``rtl/erm_seq_slots.v``. The
+operand port proof reads ``rtl/erm_stage_buf_port.v`` with its framing
+(``erm_stage_buf_frame``), register slice (``erm_skid``) and voted registers
+(``erm_stage_buf_vote``).
 
 .. list-table:: Formal proofs of ordering, loss and progress
    :header-rows: 1
@@ -828,12 +839,15 @@ neither the FIFO fills nor the slots wrap. The RTL read is the tree's own
    * - Unit, target
      - Property
      - Kind
-   * - ``erm_skid``, ``make formal-skid``
-     - Beats in minus beats out equals the output valid, so no beat is lost
-       or duplicated. The watched beat leaves in its own place with its own
-       data. A held beat stays on the output unchanged, and ready is low only
-       while a beat is held and not taken.
-     - Unbounded (PDR), ``WIDTH`` = 8
+   * - ``erm_stage_buf_port``, ``make formal-port``
+     - ``port_in_ready`` is high only with a valid fill pointer and
+       ``port_run``, so no beat is taken that no accepted instruction needs.
+       Every beat that the reference framing keeps is written exactly once,
+       in the next cycle, to the pointer's slot and its own beat number, with
+       its data and byte parity, and nothing else is written. ``port_done``, ``port_short``,
+       ``port_long``, ``port_bad`` and ``port_stray`` match the reference in
+       the cycle the beat is taken. With no upset, ``port_vote_err`` stays low.
+     - Unbounded (PDR), ``DATA_W`` = 16
    * - ``erm_drain``, ``small_acc``
      - The expected pointer steps row by row through each allocated
        instruction and then to the next slot. A row is accepted only from a
@@ -868,7 +882,8 @@ neither the FIFO fills nor the slots wrap. The RTL read is the tree's own
      - Depth 14
    * - ``erm_seq``, ``small_fill``
      - The A, B and C fill pointers name only owned slots that still lack the
-       operand, so no packet is delivered twice.
+       operand, so no packet is delivered twice. A valid pointer keeps its
+       slot, tag and beat count until the cycle after its done pulse.
      - Depth 14
    * - ``erm_seq``, ``small_order``
      - Rows issue in slot order, one instruction after the other, from owned
@@ -881,15 +896,17 @@ neither the FIFO fills nor the slots wrap. The RTL read is the tree's own
        cycles.
      - Depth 24
    * - ``erm_seq``, ``small_vote``
-     - The three copies of the control state agree.
+     - The three copies of the control state agree, and so do the three
+       copies of the slot records in ``erm_seq_slots``. ``seq_vote_fix``
+       stays low.
      - Depth 14
    * - ``erm_seq``, ``full_own``, ``full_order``
      - As ``small_own`` and ``small_order`` with ten slots.
      - Depth 10
 
-All eighteen tasks pass, and ``make -j3 formal-skid formal-drain formal-seq``
-took 70 seconds. The multiplier proofs that ``make formal`` also runs were not
-timed with them.
+All eighteen tasks pass. The whole ``make -j3 -k formal``, with the
+multiplier proofs, runs 54 tasks and took 5 minutes on the shared machine
+(``make formal-seq`` alone took 45 seconds).
 
 The assumptions are the other units' side of each interface:
 
@@ -898,6 +915,9 @@ The assumptions are the other units' side of each interface:
   presents the expected row only for an instruction that has been allocated
   and whose credits are outstanding. Arrival inputs carry correct parity
   flipped by single free error bits, and the ISN is held at zero.
+* Operand port: a valid fill pointer has 1 to 8 beats and does not change
+  while a packet is open. The stream inputs and ``port_run`` are free. The
+  sequencer side of the first rule is the last property of ``small_fill``.
 * Sequencer: commands have their reserved bits clear (format, repeat count,
   modes and tag are free). ``reg_enable`` is high and no restart arrives.
   Credits come back one per cycle at most, up to 64. The oldest slot retires
@@ -907,12 +927,14 @@ Each property is also meant to run as a concurrent assertion in the unit's
 bound checker in simulation. The checkers that hold them are listed under
 "Not yet tested" until they are added.
 
-The cover tasks (``small_cover`` of the drain and the sequencer) must reach
-every cover point, so a vacuous assumption set fails them. They reach a full
-FIFO, the bypass after a taken beat, a retire of the last slot, a watched
-beat leaving from the FIFO after a stall and a poisoned watched beat, and for
-the sequencer a slot wrap, all slots owned, a reallocation, a third command's
-first row and a one-cycle stall. A cover run for longer stalls (depth 22) was
+The cover tasks (``small_cover`` of the drain and the sequencer, ``cover`` of
+the operand port) must reach every cover point, so a vacuous assumption set
+fails them. They reach a full FIFO, the bypass after a taken beat, a retire of
+the last slot, a watched beat leaving from the FIFO after a stall and a
+poisoned watched beat. For the sequencer they reach a slot wrap, all slots
+owned, a reallocation, a third command's first row and a one-cycle stall, and
+for the port a full eight-beat packet, a long packet, a stray packet and two
+kept beats in consecutive cycles. A cover run for longer stalls (depth 22) was
 stopped after 400 seconds without reaching one, so the bound of 8 comes from
 the segment spacing rule and is not shown to be tight.
 
@@ -933,10 +955,14 @@ Not yet tested
   only in a two-lane LP build, whose beats cannot match the 16-lane vectors,
   so there only their own checks and outcomes could be read.
 * Combinational faults, and two flips in one cycle.
-* Formal proofs with restarts (``chk_restart_*``) in the sequencer, and the
-  drain and sequencer proofs beyond their bounded depths. The proven
+* Formal proofs with restarts (``chk_restart_*``) or with ``reg_enable`` low
+  in the sequencer, and the drain and sequencer proofs beyond their bounded
+  depths. The sequencer outputs ``seq_next_*`` are not checked. The proven
   ordering and progress properties are not yet concurrent assertions in
   ``erm_drain_sva`` and ``erm_seq_sva``.
+* Formal proofs with an upset. The vote properties show only that the copies
+  agree without one, not that a single flip is repaired. The operand port
+  proof runs at ``DATA_W`` = 16 only.
 
 Review tests
 ------------

@@ -71,6 +71,9 @@ module fv_seq #(
   wire [7:0] seq_iss_isn;
   wire seq_iss_poison;
   wire seq_iss_czero;
+  wire seq_next_valid;
+  wire [3:0] seq_next_slot;
+  wire [2:0] seq_next_row;
   wire [33:0] seq_sb;
   wire drn_retire_valid;
   wire [3:0] drn_retire_slot;
@@ -126,6 +129,9 @@ module fv_seq #(
       .chk_restart_slot  (4'd0),
       .chk_restart_row   (3'd0),
       .chk_restart_poison(1'b0),
+      .seq_next_valid    (seq_next_valid),
+      .seq_next_slot     (seq_next_slot),
+      .seq_next_row      (seq_next_row),
       .drn_retire_valid  (drn_retire_valid),
       .drn_retire_slot   (drn_retire_slot),
       .seq_idle          (seq_idle),
@@ -345,6 +351,55 @@ module fv_seq #(
     end
   end
 
+  // A valid pointer holds until its packet is done, which the operand port
+  // proof assumes while a packet is open
+  reg fv_past_on = 1'b0;
+  reg fv_past_ahold;
+  reg fv_past_bhold;
+  reg fv_past_chold;
+  reg [3:0] fv_past_aslot;
+  reg [3:0] fv_past_bslot;
+  reg [3:0] fv_past_cslot;
+  reg [7:0] fv_past_atag;
+  reg [7:0] fv_past_btag;
+  reg [7:0] fv_past_ctag;
+  reg [3:0] fv_past_abeats;
+  reg [3:0] fv_past_bbeats;
+  reg [3:0] fv_past_cbeats;
+
+  always @(posedge clk) begin
+    fv_past_on <= rst_n;
+    fv_past_ahold <= seq_afill_valid && !sbuf_adone;
+    fv_past_bhold <= seq_bfill_valid && !sbuf_bdone;
+    fv_past_chold <= seq_cfill_valid && !sbuf_cdone;
+    fv_past_aslot <= seq_afill_slot;
+    fv_past_bslot <= seq_bfill_slot;
+    fv_past_cslot <= seq_cfill_slot;
+    fv_past_atag <= seq_afill_tag;
+    fv_past_btag <= seq_bfill_tag;
+    fv_past_ctag <= seq_cfill_tag;
+    fv_past_abeats <= seq_afill_beats;
+    fv_past_bbeats <= seq_bfill_beats;
+    fv_past_cbeats <= seq_cfill_beats;
+  end
+
+  always @* begin
+    if (fv_on_fill && fv_past_on) begin
+      if (fv_past_ahold) begin
+        assert (seq_afill_valid && seq_afill_slot == fv_past_aslot);
+        assert (seq_afill_tag == fv_past_atag && seq_afill_beats == fv_past_abeats);
+      end
+      if (fv_past_bhold) begin
+        assert (seq_bfill_valid && seq_bfill_slot == fv_past_bslot);
+        assert (seq_bfill_tag == fv_past_btag && seq_bfill_beats == fv_past_bbeats);
+      end
+      if (fv_past_chold) begin
+        assert (seq_cfill_valid && seq_cfill_slot == fv_past_cslot);
+        assert (seq_cfill_tag == fv_past_ctag && seq_cfill_beats == fv_past_cbeats);
+      end
+    end
+  end
+
   // Rows issue in slot order, so commands start in acceptance order, each
   // from an owned slot with its operands and paid credits
   always @* begin
@@ -387,11 +442,15 @@ module fv_seq #(
     end
   end
 
-  // The three copies of the control state agree
+  // The three copies of the control state and of the slot records agree,
+  // so with no upset the vote never reports a repair
   always @* begin
     if (fv_on_vote) begin
       assert (u_dut.ctl_a_q == u_dut.ctl_b_q);
       assert (u_dut.ctl_a_q == u_dut.ctl_c_q);
+      assert (u_dut.u_slots.rec_a_q == u_dut.u_slots.rec_b_q);
+      assert (u_dut.u_slots.rec_a_q == u_dut.u_slots.rec_c_q);
+      assert (!seq_vote_fix);
     end
   end
 

@@ -26,15 +26,20 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-own: read_slang -I . -G CHECKS=1 erm_seq.v fv_seq.sv --top fv_seq
-fill: read_slang -I . -G CHECKS=2 erm_seq.v fv_seq.sv --top fv_seq
-order: read_slang -I . -G CHECKS=4 erm_seq.v fv_seq.sv --top fv_seq
-progress: read_slang -I . -G CHECKS=8 erm_seq.v fv_seq.sv --top fv_seq
-vote: read_slang -I . -G CHECKS=16 erm_seq.v fv_seq.sv --top fv_seq
-cover: read_slang -I . erm_seq.v fv_seq.sv --top fv_seq
+own: read_slang -I . -G CHECKS=1 erm_seq_slots.v erm_seq.v fv_seq.sv --top fv_seq
+fill: read_slang -I . -G CHECKS=2 erm_seq_slots.v erm_seq.v fv_seq.sv --top fv_seq
+order: read_slang -I . -G CHECKS=4 erm_seq_slots.v erm_seq.v fv_seq.sv --top fv_seq
+progress: read_slang -I . -G CHECKS=8 erm_seq_slots.v erm_seq.v fv_seq.sv --top fv_seq
+vote: read_slang -I . -G CHECKS=16 erm_seq_slots.v erm_seq.v fv_seq.sv --top fv_seq
+cover: read_slang -I . erm_seq_slots.v erm_seq.v fv_seq.sv --top fv_seq
 prep -top fv_seq
+# Without this, yosys-witness fails to convert a counterexample of the
+# harness arrays and the task ends in ERROR without a trace
+memory_map
+opt_clean
 
 [files]
+../../../rtl/erm_seq_slots.v
 ../../../rtl/erm_seq.v
 fv_seq.sv
 full: ../../../rtl/erm_dpas_defs.vh
