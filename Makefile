@@ -29,11 +29,11 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 .PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 formal-port formal-drain \
 	formal-seq venv clean
 
-# Lint and elaboration run beside the tests, because each is one long
-# single-threaded tool run; the mutants follow on their own
+# Lint, elaboration and the proofs run beside the tests, because each is a
+# long single-threaded tool run; the mutants follow on their own
 all: ci
 ci:
-	$(MAKE) --no-print-directory -j3 -O lint elab test
+	$(MAKE) --no-print-directory -j3 -O lint elab formal test
 	$(MAKE) --no-print-directory mutants
 
 venv: $(VENV)/.done
@@ -101,7 +101,7 @@ test: venv
 		else echo "unexpected failure: $$t"; unexpected=$$((unexpected+1)); fi; done; \
 	echo "test: $$pass passed, $$fail failed"; [ $$unexpected -eq 0 ]
 
-# Multiplier proofs in steps at reduced widths (about ten minutes, not yet in ci)
+# Multiplier proofs in steps at reduced widths
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
 formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain formal-seq
