@@ -63,8 +63,9 @@ The specification is in `doc/interface.rst` (ports and registers) and
 | `dv/model/` | Python reference model, vector generator and its self-checks |
 | `dv/tb/` | Top-level testbench for both builds |
 | `dv/unit/` | Unit testbenches of the sequencer, drain, staging, registers, multiplier and both cells |
-| `dv/formal/` | SymbiYosys proofs of the LP multiplier and the radix-8 encoder and rows |
+| `dv/formal/` | SymbiYosys proofs of the multipliers, an operand port, the drain and the sequencer |
 | `dv/fault/` | Fault campaign and the flip library of the fault tests |
+| `dv/coverage/` | Line and branch coverage rules, exclusions and report |
 | `dv/mutants/` | Mutation campaign (deliberate test bugs applied to copies) |
 | `dv/tests/cases/` | Hand-written directed inputs |
 | `syn/` | Elaboration script, synthesis config, SDC and timing report of the three layout parts |
@@ -79,21 +80,23 @@ make ci
 ```
 
 which runs `make lint` (Verilator `-Wall` and slang on the LP and DP builds),
-`make test` (the reference model's self-checks, the unit testbenches, the
-top-level tests of both builds and the short fault campaigns), `make elab`
-(Yosys finds no latch, loop, undriven or multiply driven net in either build)
-and `make mutants` (the mutation campaign). `.ci/run` installs what is needed
-and calls it. Python packages (softfloatpy, ml-dtypes, NumPy, pinned in
+`make test` (the reference model's self-checks, the unit testbenches and the
+top-level tests of both builds), `make elab` (Yosys finds no latch, loop,
+undriven or multiply driven net in either build), `make formal` (the
+SymbiYosys proofs) and `make mutants` (the mutation campaign). Lint,
+elaboration and the proofs run beside the tests. `.ci/run` installs what is
+needed and calls it. Python packages (softfloatpy, ml-dtypes, NumPy, pinned in
 `dv/model/requirements.txt`) are installed into `build/venv`. The tools
-(Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy) are expected
-on the PATH. `make ci` takes well over the half hour it aims at, because the
-cell unit tests flip every cell register and build with VPI access, and the
-fault campaign builds its own top-level binaries.
+(Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and
+bitwuzla, eqy) are expected on the PATH. `make ci` takes well over the half
+hour it aims at, because the cell unit tests flip every cell register and
+build with VPI access, and the two top-level builds are large.
 
-Outside `make ci`: `make formal` runs the multiplier proofs, `make faults` the
-full fault campaign of both builds, and `make synth` the flow's synthesis and
-pre-placement timing of the three layout parts (it needs the OpenROAD flow
-scripts in `$FLOW_HOME`).
+Outside `make ci`: `make faults` runs the full fault campaign of both builds
+and `make faults-short` the short one, `make coverage` measures line and branch
+coverage, and `make synth` runs the flow's synthesis and pre-placement timing
+of the three layout parts (it needs the OpenROAD flow scripts in
+`$FLOW_HOME`).
 
 ## Measured results
 
@@ -102,20 +105,25 @@ build unless it says DP.
 
 | Target | Result |
 |---|---|
-| `make test` | 49 tests: the model's self-checks, 8 unit testbenches, 38 top-level tests over both builds and the two short fault campaigns. The failing ones are on `dv/known_failures.txt` and in the known issues below |
+| `make test` | 63 tests: the model's self-checks, 8 unit testbenches and 54 top-level tests over both builds (28 LP, 26 DP). The failing ones are on `dv/known_failures.txt` and in the known issues below |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.35% (LP, 8,000 rows in 8,052 cycles) and 99.34% (DP, 8,000 rows in 8,053 cycles) of peak over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-bf16_stall`, `top-run-dp_stall`) | Every result correct with 30% random stall on every port at once |
 | `make test` (`top-run-fault_transient`, `top-run-dp_fault_transient`) | Single-bit flips in live rows (A skew, sideband, B bank, cell result, flags path) all corrected, replay latency 42 cycles (LP, 24 flips) and at most 43 cycles (DP, 23 flips) against a limit of 48 |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
+| `make test` (`top-run-fault_cell`, `top-run-dp_fault_cell`) | Flips of multiplier, aligner, adder and rounder registers of live rows at the top: every one that changed a result corrected with no wrong beat, replay latency 42 cycles (LP, 45 flips) and 43 cycles (DP, 50 flips) against a limit of 48 |
+| `make test` (`top-run-review_*`) | LP: a fault at stage 7's last check, preload marks and bank tags, slot poison across a replay, `CTRL.enable` cleared in flight, reset during APB, same-cycle register outcomes, result FIFO flags, and flips of every protected control class (voted copies, slot records, drain slot table, B routing, framing, reset synchronizer, checker, stage failed bits and records) in traffic, each ending exact, repaired or poisoned and logged as the specification says. DP twins: see the known issues |
+| `make test` (`unit-seq`) | Every one of the 750 slot record bits and 150 checker bits flipped in traffic and repaired with no row changed; an issue history parity error at every cycle of a sweep replayed within 42 cycles |
+| `make test` (`unit-drain`) | Every bit of every drain slot table entry flipped on a live instruction: its remaining rows leave poisoned with the right tag and TLAST, nothing hangs; every voted control bit flipped twice and repaired |
+| `make test` (`unit-stage_buf`) | No beat taken without an accepted instruction that needs it; 392 flips of the voted staging copies and the reset synchronizer chains in traffic, every beat exact |
 | `make test` (`unit-cell_lp`) | 1,000,000 random rows over every format and mode with every check silent, 102,937 rows against the model, and every one of 10,331 result-altering flips of the cell's 1,376 register bits detected |
 | `make test` (`unit-cell_dp`) | 850,000 random FMAs with every check silent, 200,421 against softfloatpy, and every one of 3,768 result-altering flips of the cell's 1,817 register bits detected (3,383 by a cell check, 385 by the result parity) |
-| `make test` (`top-run-fault_cell`, `top-run-dp_fault_cell`) | Flips of multiplier, aligner, adder and rounder registers of live rows at the top: every one that changed a result corrected with no wrong beat, replay latency 42 cycles (LP, 45 flips) and 43 cycles (DP, 50 flips) against a limit of 48 |
 | `make test` (`unit-mul_lp`, `unit-mul_dp`) | Over a million products each with the residue check silent, and every flip of every multiplier register bit that changes the product detected |
 | `make test` (`model-check`) | Every pair of E4M3 and of E5M2 values, 200,000 sampled BF16 and FP16 pairs, INT8 chains against NumPy, binary64 and binary32 chains against softfloatpy, and every LP stage within the error bound |
-| `make faults` (`fault-full-lp`) | Run before the cell residue checks landed, 3,000 trials at seed 202: 47 of 80 result-altering flips in datapath registers detected (58.8%, one-sided 95% lower bound 48.9%), worst replay latency 52 cycles after an issue-history parity error. Not yet rerun on this RTL |
-| `make synth` | Before placement at the slow corner against 2.5 ns, no failing endpoint: LP stage part (4 lanes with its held B store) 130,291 cells, 7,925 flops, worst slack 228 ps; DP stage part (1 lane) 60,316 cells, 5,296 flops, 641 ps; control and staging 35,124 cells, 6,981 flops, 24 register-file macros, 1,134 ps |
-| `make mutants` | 40 planted faults (30 drawn first, 9 of them since removed because their lines are gone, then 19 more, 10 of them from the LP residue lines and the DP cell files). m18 survives and is proved equivalent by eqy, m47 survives and is waived (its saturating shift was reached by no vector, and it is not proved equivalent), and every other row is killed by its unit test |
-| `make formal` | Booth encoding, partial products, compressor reduction and the carry-save result of the LP multiplier, and the radix-8 encoder (widths up to 53) and rows (widths 5 to 8), proved at reduced widths |
+| `make formal` | 54 tasks in about 5 minutes with `-j3`: the LP multiplier steps and the radix-8 encoder and rows at reduced widths; an operand port, unbounded (no beat taken without a fill pointer, every kept beat written once, in order, to its slot and beat); the drain (order, nothing lost or duplicated, retire once, credits) to depth 9 to 12; the sequencer (slot ownership, issue order, fill pointers, progress within 8 cycles) to depth 14 (24 for progress) |
+| `make mutants` | 39 planted faults (30 drawn first, 10 of them since removed because their lines are gone, then 19 more, 10 of them from the LP residue lines and the DP cell files). m18 survives and is proved equivalent by eqy, m47 survives and is waived (its saturating shift was reached by no vector, and it is not proved equivalent), and every other row is killed by its unit test |
+| `make synth-lp_stage` | Before placement at the slow corner against 2.5 ns: LP stage part (4 lanes with its held B store) 132,885 cells, 7,927 flops, worst slack 426 ps, no failing endpoint |
+| `make synth` | DP stage part (1 lane) 60,316 cells, 5,296 flops, 641 ps; control and staging 35,124 cells, 6,981 flops, 24 register-file macros, 1,134 ps. Both measured before the voted slot records, checker and staging registers, and not rerun |
+| `make faults` (`fault-full-lp`) | Run on the RTL before the cell residue checks and the voted control state, 3,000 trials at seed 202: 47 of 80 result-altering flips in datapath registers detected (58.8%, one-sided 95% lower bound 48.9%). Not rerun since |
 | `make lint`, `make elab` | Clean on the LP and DP builds |
 
 ## Known issues
@@ -123,65 +131,62 @@ build unless it says DP.
 Each line is a known gap, a missed or unmet target, a failing test or a
 feature not yet built.
 
-- Fault detection misses the 99% target. The last full campaign (`make faults`,
-  58.8% over the LP datapath) ran before the cell residue checks landed and has
-  not been rerun. Its misses were the cell registers that had no check then, the
-  sequencer slot records and drain slot table (a flip hangs or leaves a silent
-  beat where the specification says it poisons), B beat routing in staging, the
-  drain's pointers and counters, the reset synchronizer, the output register (4
-  of 38 hits silent) and the rounding flags register. The replay after an
-  issue-history parity error took 52 cycles, above the 48-cycle limit. The DP
-  campaign has not been run on this RTL.
-- `top-run-faults_short_lp` and `top-run-faults_short_dp` are on the
-  known-failures list. On the RTL before the residue checks the LP one failed,
-  as it is meant to, on silent flips in classes that the coverage tables call
-  checked (the slot records and the drain slot table among them). Neither has
-  been run on this RTL, so CI does not yet stop on them.
-- `top-run-review_enable` fails. With `CTRL.enable` cleared, each operand port
-  takes one beat of the first instruction that was not accepted, because its
-  ready does not count the beat already held in its register slice.
-  `top-run-dp_review_enable` fails the same way.
-- `top-run-dp_review_regs` fails in the testbench: its result FIFO flip finds
-  no FIFO entry behind the port in the DP build, so the FIFO part of the
-  register test does not run there. The LP test passes.
-- `top-run-fault_cell_double` and `top-run-dp_fault_cell_double` failed on the
-  testbench's expectation for the cell's output registers, whose flips spoil
-  the result parity and are reported as type 4 by the next stage or the drain.
-  The testbench now expects that, but the two tests have not been rerun, so
-  they stay on the known-failures list. They can also blame a record of the
-  first fault's dead row copy on the second flip.
-- Parity on the cell registers is formed from the value written, so it covers
-  a flip of the register but not the exponent, normalization and
-  special-value logic in front of it. Combinational faults are not in any
-  campaign.
-- The residue checks now set the worst paths before placement (`make synth`).
-  In the LP stage part it is the P3 rounding residue check into the stage's
-  record and failed-bit logic, 228 ps of slack at 4 lanes, where the datapath
-  alone had 891 ps. In the DP part it is the multiplier's operand residue at M0,
+- The fault detection target (99% of result-altering flips in datapath
+  registers) is unmeasured on this RTL. The campaign's class file follows the
+  design and aims flips at live rows, but neither build has completed a
+  campaign: the campaign simulators (Verilator with VPI access to every flop)
+  took over two hours to build on a loaded machine. For the same reason the
+  short campaigns are in `make faults-short` and not in `make test`, so CI does
+  not stop on a silent flip in a checked class. The last full LP run (58.8%)
+  predates the residue checks and the voted control state.
+- The result port register (533 bits in LP, 277 in DP) sits after the last
+  check, and a flip there while a beat is on the port leaves undetected. The
+  drain section of the design document explains why it cannot be closed
+  without a combinational check on the port or byte parity on the port.
+- DP review tests (`top-run-dp_review_regs`, `top-run-dp_fault_cell_double` and
+  the eight `top-run-dp_review_*` control flip tests) had not run at the time
+  of this list and are on the known-failures list until they have.
+- A stage record lost beside an earlier fault leaves a failed, unpoisoned row
+  that the drain never accepts, and the block stops. No single flip can cause
+  this. Two flips in one drain slot table entry, or one in two voted copies of
+  the same bit in one cycle, are not covered.
+- Combinational faults, including the vote and next-state logic and the
+  exponent, normalization and special-value logic in front of the parity of the
+  cell registers, are not in any campaign.
+- The residue checks set the worst paths before placement (`make synth`). In
+  the LP stage part it is the adder's magnitude register through normalize,
+  round and the rounding residue check into the flags parity, 426 ps of slack
+  at 4 lanes. In the DP part it is the multiplier's operand residue at M0,
   641 ps against 697 ps for the datapath alone. At 16 lanes the record tree is
-  two levels deeper, and placement will take more, so the LP path may need its
-  check registered before the record.
-- An LP lane measures about 32,500 cells in `make synth` against the
+  two levels deeper, and placement will take more.
+- An LP lane measures about 33,000 cells in `make synth` against the
   architecture's figure of 8,000, and a DP cell about 47,000 against 15,000.
   Before the residue checks an LP lane was 19,000 cells, so the cell arithmetic
-  alone is over the plan, and the mod-3 trees add about 9,500 cells per LP lane.
-  Removing the idle staging flops (about 2,600) did not touch the cells, so the
-  plan's figure is missed.
+  alone is over the plan, and the mod-3 trees add about 10,000 cells per LP
+  lane. Removing the idle staging flops (about 2,600) did not touch the cells,
+  so the plan's figure is missed.
+- `make synth` has not been rerun for the DP stage and control parts since the
+  voted copies were added. The keep attribute that stops synthesis from
+  merging the three copies is in place, but no run counts the kept copies.
 - `make pnr` does not exist, so no part has been placed or routed, and hold
   timing is unmeasured. `syn/erm_syn_ctl.v` repeats the wiring of `erm_dpas`
   for the control-and-staging part and must follow any change of it.
-- An upset of one bit in two of the three voted control copies before an edge
-  is outvoted and not detected. A flip in the sequencer's or drain's next-state
-  logic is not detected.
+- The operand ports' done and bad outputs now depend on the port inputs through
+  the framing into the sequencer's fill pointers in the same cycle. This path
+  has not been timed.
+- `make coverage` has not completed. Its top-level builds ran out of memory on
+  a loaded machine, so there is no total and no cover point check. The unit
+  runs that finished reach 99.9% of the lines and 99.7% of the branches of the
+  files they cover (doc/verification.rst, section Coverage).
+- The drain and sequencer proofs are bounded (depth 9 to 24), mostly on a
+  three-slot, four-row configuration, and the sequencer proofs leave out
+  restarts and upsets. The operand port proof is unbounded but runs at 16 data
+  bits and assumes that the fill pointer holds while a packet is open.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row. The
   synthesis run shows it off the critical path (637 cells, 1.57 ns), and moving
   it to bank load would need the format and flush mode at preload, so it stays.
-- `make formal` covers the multipliers only. The ordering and progress proofs
-  of the sequencer, checker and drain, the row and column symmetry proofs, the
-  DP compressor configuration at full width and the coverage target are not
-  written, and `make formal` is not part of `make ci`.
-- The fault tests switch every bound checker off around a flip, because
-  Verilator's `$assertoff` acts on the whole model.
+- The fault tests and the staging flip test switch every bound checker off
+  around a flip, because Verilator's `$assertoff` acts on the whole model.
 - Mutant m47 (the saturating right shift of the DP normalize step) survives
   and is waived, because no vector reaches that shift. It is not proved
   equivalent.
