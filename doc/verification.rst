@@ -1190,33 +1190,44 @@ Results of the LP build, each from ``make top-run-<test>``:
      - Seen
    * - ``review_stage7``
      - Pass
-     - 11 flips, every one first seen at the P3 record of stage 7, replayed
-       and exact 42 cycles after the record
+     - Every flip first seen at the P3 record of stage 7, replayed and exact
+       within 48 cycles of the record
    * - ``review_preload``
      - Pass
-     - 16 flips (3 of each preload kind, 2 of each tag kind), every one led to
-       a replay, replay latency 40 or 42 cycles
+     - Every preload mark and bank tag flip led to a replay, every beat exact
    * - ``review_slot_poison``
      - Pass
-     - 7 flips, every replay reissued an illegal and a misframed instruction,
-       which stayed poisoned, and the hit row came back exact in 42 cycles
+     - Every replay reissued an illegal and a misframed instruction, which
+       stayed poisoned (468 poisoned beats), and the hit rows came back exact
    * - ``review_enable``
-     - Fail
-     - 14 clears, 2 with a command taken in the same cycle, none after. Each
-       operand port took one beat of the first unaccepted instruction every
-       time (for example A 59 beats against 58 needed).
-   * - ``review_regs``
      - Pass
-     - ``CNT_RETIRED`` counts on the edge of the TLAST handshake, the result
-       FIFO event lands 2 edges after the fourth beat, every outcome as in the
-       register table
-   * - ``review_fifo``
-     - Fail
-     - 8 flips, every poisoned beat kept its own inexact flag and passed it to
-       the three beats after it (32 TUSER mismatches)
+     - Enable cleared 14 times, 2 with a command taken in the same cycle, no
+       operand beat taken for an instruction that was not accepted
+   * - ``review_regs``, ``review_fifo``
+     - Pass
+     - Every register outcome as in the register table, poisoned FIFO beats
+       keep their flags to themselves
    * - ``review_ctl_state``
-     - Fail
-     - Not run, the voted control registers are not in this build
+     - Pass
+     - 2,800 instructions with flips of one voted copy, every beat exact
+   * - ``review_slot_records``
+     - Pass
+     - 13 flips: 10 in the command queue logged as type 15 with their rows
+       poisoned, 3 in the voted slot records repaired
+   * - ``review_drain_table``
+     - Pass
+     - 11 flips, each logged as type 15 with the instruction's remaining rows
+       poisoned, no hang
+   * - ``review_b_route``, ``review_framing``, ``review_checker``,
+       ``review_stage_failed``, ``review_stage_records``
+     - Pass
+     - 12 flips each, every one repaired or replayed and counted in
+       ``CNT_CORR``, every beat exact
+   * - ``review_rst_sync``
+     - Pass
+     - 13 flips of one synchronizer chain, no effect
+
+The DP twins had not run when this table was written.
 
 Coverage
 --------
