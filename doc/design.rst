@@ -1038,13 +1038,13 @@ below loads only with the step's valid bit.
      - Byte parity
      - Partial parity of the next stage or the drain (4)
    * - Flags (``rnd_flags_out``)
-     - None in the cell
-     - Not checked, see below
+     - Parity ``rnd_fpar_q``
+     - Folded into byte 0 of the result parity, so the next stage or the drain
+       reports partial parity (4)
 
-The flags register is the one gap. The stage forms the flags parity from the
-cell's registered flags, so a flipped flag leaves the stage with good parity.
-Closing it needs a flags parity output from the cell that the stage compares,
-which is a change to the stage.
+No step of the cell follows the flags register, so its parity is not checked
+in the cell. A mismatch inverts byte parity 0 of the result instead, and the
+row fails the partial parity check of the next stage or the drain.
 
 The residue checks are blind to an error that is a multiple of 3. In the
 alignment, adder, normalize and round units this cannot come from one flipped
@@ -1068,16 +1068,17 @@ operations for which it checks only that no check fires.
 
    * - Outcome
      - Runs
-   * - Flips (89 registers, 1,816 bits, five operations each)
-     - 9,080
+   * - Flips (90 registers, 1,817 bits, five operations each)
+     - 9,085
    * - Result or flags altered
-     - 3,763
+     - 3,768
    * - Altered and caught by a cell check
      - 3,383
-   * - Altered, left to the result parity (``rnd_r_out``, ``rnd_rpar_out``)
-     - 360
-   * - Altered, flags register (waived)
-     - 20
+   * - Altered, left to the result parity (``rnd_r_out``, ``rnd_rpar_out``,
+       ``rnd_flags_out``, ``rnd_fpar_q``)
+     - 385
+   * - Altered, waived
+     - 0
    * - Altered and missed
      - 0
 
