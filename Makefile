@@ -33,7 +33,7 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 # long single-threaded tool run; the mutants follow on their own
 all: ci
 ci:
-	$(MAKE) --no-print-directory -j3 -O lint elab formal test
+	$(MAKE) --no-print-directory -j3 -O test lint elab formal
 	$(MAKE) --no-print-directory mutants
 
 venv: $(VENV)/.done
