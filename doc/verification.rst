@@ -1227,7 +1227,11 @@ Results of the LP build, each from ``make top-run-<test>``:
      - Pass
      - 13 flips of one synchronizer chain, no effect
 
-The DP twins had not run when this table was written.
+The DP twins pass as well, except ``dp_review_slot_records``. There a flip of
+bit 23 of a queued command (the tag field) failed the command's parity as it
+should, but the fill pointers kept the flipped tag, every operand packet of the
+instruction was dropped as a stray, and traffic stopped after 366 of 382
+beats. The same RTL serves the LP build, whose test drew no tag bit.
 
 Coverage
 --------

@@ -111,7 +111,7 @@ build unless it says DP.
 | `make test` (`top-run-fault_transient`, `top-run-dp_fault_transient`) | Single-bit flips in live rows (A skew, sideband, B bank, cell result, flags path) all corrected, replay latency 42 cycles (LP, 24 flips) and at most 43 cycles (DP, 23 flips) against a limit of 48 |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-fault_cell`, `top-run-dp_fault_cell`) | Flips of multiplier, aligner, adder and rounder registers of live rows at the top: every one that changed a result corrected with no wrong beat, replay latency 42 cycles (LP, 45 flips) and 43 cycles (DP, 50 flips) against a limit of 48 |
-| `make test` (`top-run-review_*`) | LP: a fault at stage 7's last check, preload marks and bank tags, slot poison across a replay, `CTRL.enable` cleared in flight, reset during APB, same-cycle register outcomes, result FIFO flags, and flips of every protected control class (voted copies, slot records, drain slot table, B routing, framing, reset synchronizer, checker, stage failed bits and records) in traffic, each ending exact, repaired or poisoned and logged as the specification says. DP twins: see the known issues |
+| `make test` (`top-run-review_*`) | LP: a fault at stage 7's last check, preload marks and bank tags, slot poison across a replay, `CTRL.enable` cleared in flight, reset during APB, same-cycle register outcomes, result FIFO flags, and flips of every protected control class (voted copies, slot records, drain slot table, B routing, framing, reset synchronizer, checker, stage failed bits and records) in traffic, each ending exact, repaired or poisoned and logged as the specification says. The DP twins pass too, except `dp_review_slot_records` (see the known issues) |
 | `make test` (`unit-seq`) | Every one of the 750 slot record bits and 150 checker bits flipped in traffic and repaired with no row changed; an issue history parity error at every cycle of a sweep replayed within 42 cycles |
 | `make test` (`unit-drain`) | Every bit of every drain slot table entry flipped on a live instruction: its remaining rows leave poisoned with the right tag and TLAST, nothing hangs; every voted control bit flipped twice and repaired |
 | `make test` (`unit-stage_buf`) | No beat taken without an accepted instruction that needs it; 392 flips of the voted staging copies and the reset synchronizer chains in traffic, every beat exact |
@@ -143,9 +143,15 @@ feature not yet built.
   check, and a flip there while a beat is on the port leaves undetected. The
   drain section of the design document explains why it cannot be closed
   without a combinational check on the port or byte parity on the port.
-- DP review tests (`top-run-dp_review_regs`, `top-run-dp_fault_cell_double` and
-  the eight `top-run-dp_review_*` control flip tests) had not run at the time
-  of this list and are on the known-failures list until they have.
+- `top-run-dp_review_slot_records` fails, and the fault is in the RTL of both
+  builds. A flip in the tag field of a queued command fails the command's
+  parity and poisons the instruction, but the fill pointers still carry the
+  flipped tag. Every operand packet of the instruction is then dropped as a
+  stray, the pointers never move on, and the block stops (in the test, the
+  flip of `u_seq.cq_data_q[1]` bit 23 stopped traffic after 366 of 382
+  beats). The LP twin passes only because its flips missed the tag bits. The
+  fix is to let the fill pointers of a command that failed its parity take the
+  next packet whatever its tag.
 - A stage record lost beside an earlier fault leaves a failed, unpoisoned row
   that the drain never accepts, and the block stops. No single flip can cause
   this. Two flips in one drain slot table entry, or one in two voted copies of
