@@ -196,4 +196,8 @@ feature not yet built.
 - Mutant m47 (the saturating right shift of the DP normalize step) survives
   and is waived, because no vector reaches that shift. It is not proved
   equivalent.
+- The sequencer, checker and drain each write out their three voted copies
+  and the vote, where the operand staging uses the shared
+  `erm_stage_buf_vote` module. The drain proof's harness repeats part of the
+  drain unit test's model.
 - `make ci` takes far longer than the half hour it aims at.
