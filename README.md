@@ -200,4 +200,5 @@ feature not yet built.
   and the vote, where the operand staging uses the shared
   `erm_stage_buf_vote` module. The drain proof's harness repeats part of the
   drain unit test's model.
-- `make ci` takes far longer than the half hour it aims at.
+- `make ci` takes far longer than the half hour it aims at: about 76 minutes
+  for `.ci/run` on a clean clone.
