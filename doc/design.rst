@@ -1515,10 +1515,12 @@ separately and times each one before placement at 400 MHz. Every part runs the
 stock OpenROAD flow for ASAP7 (Yosys synthesis, then an OpenROAD timing run of
 ``syn/sta.tcl``) from the one configuration ``syn/config.mk``, with the part
 named by ``ERM_PART`` and its results in ``build/synth/PART``. ``make
-synth-PART`` runs one part. ``syn/report.py`` then prints, per part, the cells
-and flops per module, the largest register groups, the macros, the worst slack
-and the ten worst paths. It fails when a report or one of its sections is
-missing, when a line cannot be parsed, and when any endpoint misses 2.5 ns.
+synth-PART`` runs one part. After each part ``syn/report.py`` prints the cells
+and flops per module, the largest register groups, the macros, the worst slack,
+the ten worst paths, the named port paths and the count of the voted copies
+(see "Voted copies" below). It fails when a report or one of its sections is
+missing, when a line cannot be parsed, when any endpoint misses 2.5 ns, when a
+named port path misses hold, and when a voted copy has lost a flop.
 
 .. list-table:: Synthesis parts
    :header-rows: 1
@@ -1630,10 +1632,21 @@ budget, and the same numbers serve the block ports and the cut between parts.
      - The reset net is not buffered before placement. Recovery and removal
        are timed once the reset tree is built.
 
+Every other input has both delays and every output has both, so ``check_setup``
+in ``syn/sta.tcl`` finds no unconstrained endpoint, and the report fails if it
+does. For ``ctl`` the timing run also reports the worst setup path (slow
+corner) and the worst hold path (fast corner) from each operand port's inputs
+through its ``sbuf_Xdone`` and ``sbuf_Xbad`` nets into a register. The pairs
+are listed in ``ERM_STA_PORTS`` in ``syn/config.mk``. We go through the driver
+pin of each net, because ``-through`` on the net itself crashes the OpenROAD
+build we use.
+
 Results
 ~~~~~~~
 
-All figures below are from ``make synth`` (slow corner, before placement). Every
+All figures below are at the slow corner before placement, and each part's row
+comes from its own ``make synth-PART`` run. The ``lp_stage`` row was measured
+before the voted control state was added, which does not touch the stage. Every
 part meets 2.5 ns.
 
 .. list-table::
@@ -1652,16 +1665,16 @@ part meets 2.5 ns.
      - 426
      - 0
    * - ``dp_stage``
-     - 60,316
-     - 5,296
+     - 60,392
+     - 5,299
      - 0
-     - 641
+     - 650
      - 0
    * - ``ctl``
-     - 35,124
-     - 6,981
+     - 32,054
+     - 7,096
      - 24
-     - 1,134
+     - 1,117
      - 0
 
 The residue checks set the worst paths of both stage parts:
@@ -1674,15 +1687,157 @@ The residue checks set the worst paths of both stage parts:
   residue checks the worst path was the bank select into the M1 compressor rows
   at 1,590 ps.
 * ``dp_stage``: the row's bank select (``stg_sb_in[24]``) through the B unpack
-  and the operand residue into ``mul_res_m1``, 1,840 ps with 30 levels. The
+  and the operand residue into ``mul_res_m1``, 1,831 ps with 29 levels. The
   datapath's own worst path, the incoming partial through the alignment
-  shifter, is 1,791 ps.
-* ``ctl``: ``paddr`` through the APB read multiplexer to ``prdata``, which is a
-  combinational path through the block, 866 ps. Between registers the worst is
-  the sequencer's voted control state, 1,112 ps with 24 levels.
+  shifter into ``aln_res_p1``, is 1,811 ps. Between registers the worst is
+  ``cell_limit_p2`` through the normalize shift into ``nrm_res_p3``, 1,778 ps
+  with 37 levels.
+* ``ctl``: an A port TID bit through the tag compare of the framing, the done
+  pulse and the slot records' fill pointer pick into the sequencer's voted
+  control state (``ctl_a_q[99]``), 1,342 ps with 18 levels including the
+  500 ps input delay. This is the operand port path described below. The worst
+  path through the block is ``paddr`` through the APB read multiplexer to
+  ``prdata``, 872 ps. Between registers the worst is the sequencer's voted
+  control state into itself, 1,021 ps with 21 levels.
+
+The same RTL without its keep attributes (``make synth-keep-check``) gives
+30,067 cells and 5,965 flops for ``ctl``, so the kept copies cost 1,987 cells
+and 1,131 flops.
 
 At 16 lanes the LP record tree is two levels deeper than in the 4-lane part, so
 the LP P3 check is the path to watch after placement.
+
+Voted copies
+~~~~~~~~~~~~
+
+Yosys merges flops that have the same clock, reset and input, so the three
+copies of a voted register would become one set of flops, and every vote would
+pass with nothing behind it. Every block that loads voted copies therefore
+carries the ``keep`` attribute, and the report counts the copies after every
+synthesis run.
+
+The count takes the RTL that synthesis started from (the flow's canonical
+``1_1_yosys_canonicalize.rtlil``), runs ``proc`` on it and lists every register
+with its width. A voted register is found by its name: three registers in the
+same instance named ``X_a_Y``, ``X_b_Y`` and ``X_c_Y`` (``ctl_a_q``,
+``rec_b_q``, ``vote_c_q``). For each of them the report then looks in the mapped
+netlist (``1_2_yosys.v``) for a flop of every bit index of every copy, by its
+full instance path. The part fails if one flop is missing from any copy, and
+``ctl`` also fails if no voted register is found at all. A bit that synthesis
+removed as constant would fail the count as well, which we accept, because a
+voted bit should never be constant.
+
+.. list-table:: Voted registers of ``ctl`` (``make synth-ctl``)
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Flops per copy
+   * - ``u_seq.ctl_X_q``
+     - 143
+     - 143
+   * - ``u_seq.u_slots.rec_X_q``
+     - 250
+     - 250
+   * - ``u_chk.ctl_X_q``
+     - 50
+     - 50
+   * - ``u_drain.drn_ctl_X_q``
+     - 58
+     - 58
+   * - ``u_stage_buf`` framing, three ports (``u_frame.u_vote.vote_X_q``)
+     - 6 each
+     - 6 each
+   * - ``u_stage_buf`` slice address, three ports (``u_skid.u_vote.vote_X_q``)
+     - 8 each
+     - 8 each
+   * - ``u_stage_buf.u_rd_vote.vote_X_q``
+     - 20
+     - 20
+   * - ``u_stage_buf.u_run_vote.vote_X_q``
+     - 1
+     - 1
+
+That is 12 registers of 564 bits, so 1,692 flops, and every copy is whole. The
+stage parts have no voted register and print that they have none.
+
+``make synth-keep-check`` shows that the count can fail. It copies ``rtl/`` and
+``syn/`` to ``build/synth/nokeep``, deletes every ``(* keep *)`` line from the
+copy, synthesizes ``ctl`` from it and passes only if the report fails on merged
+copies. In its run, synthesis dropped two of the three copies of every voted
+register, and 26 of the 36 copies lost flops. The product RTL is never changed
+by this target.
+
+The reset synchronizer (``erm_rst_sync``, three voted two-flop chains) is in
+no synthesis part, so its chains are not counted. The stage's failed bits and
+the DP adder's sum sign are held with their complement rather than voted, and
+the count does not cover them. In the ``dp_stage`` netlist we found by hand
+both flops of each ``stg_fail_m_q`` step and both ``add_sign_p2`` and
+``add_sign_inv_p2``. The ``lp_stage`` netlist was not searched.
+
+Operand port path
+~~~~~~~~~~~~~~~~~
+
+An operand port frames every beat in the cycle it is taken, and the done or bad
+pulse of the framing sets the slot record and moves the fill pointer at the
+same edge. The port inputs (``s_X_tvalid``, ``s_X_tlast``, ``s_X_tid``)
+therefore reach the sequencer's voted state in one cycle. ``make synth-ctl``
+times this path from the inputs, with the 500 ps maximum and 50 ps minimum
+input delays, through each ``sbuf_Xdone`` and ``sbuf_Xbad`` net into any
+register.
+
+.. list-table:: Port paths of ``ctl`` (``make synth-ctl``)
+   :header-rows: 1
+
+   * - Through
+     - Setup slack (ps)
+     - Arrival (ps)
+     - Levels
+     - Endpoint
+     - Hold slack (ps)
+   * - ``sbuf_adone``
+     - 1,117
+     - 1,342
+     - 18
+     - ``u_seq.ctl_a_q[99]``
+     - 134
+   * - ``sbuf_abad``
+     - 1,508
+     - 956
+     - 13
+     - ``u_seq.u_slots.rec_a_q[120]``
+     - 144
+   * - ``sbuf_bdone``
+     - 1,160
+     - 1,300
+     - 17
+     - ``u_seq.ctl_a_q[86]``
+     - 115
+   * - ``sbuf_bbad``
+     - 1,550
+     - 913
+     - 10
+     - ``u_seq.u_slots.rec_a_q[245]``
+     - 134
+   * - ``sbuf_cdone``
+     - 1,143
+     - 1,316
+     - 18
+     - ``u_seq.ctl_a_q[69]``
+     - 132
+   * - ``sbuf_cbad``
+     - 1,510
+     - 954
+     - 12
+     - ``u_seq.u_slots.rec_a_q[120]``
+     - 139
+
+The A done path is the worst path of the whole part. It starts at a TID bit,
+goes through the tag compare and the done pulse, and then through the oldest
+slot pick of the fill pointer into the voted state. The hold paths start at
+TLAST and are only the set of the done bit in a record. Hold is timed with an
+ideal clock here, so these figures do not stand for hold after clock tree
+synthesis.
 
 Where an LP lane's cells go
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1805,6 +1960,7 @@ Limits of these figures
 The timing is before placement, with an ideal clock and no wire loads, so the
 slack will shrink after placement. The stage parts have 4 lanes (LP) and 1
 lane (DP), so nets that span all lanes, such as the bank select, have a quarter
-of their full-size fanout. Only setup is reported. Hold is checked after clock
+of their full-size fanout. Only setup is reported, apart from the hold figures
+of the operand port paths with an ideal clock. Hold is checked after clock
 tree synthesis. The cell counts include the ASAP7 tie and buffer cells that
 Yosys inserts, and no filler or tap cells.

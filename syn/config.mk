@@ -23,6 +23,10 @@ else ifeq ($(ERM_PART),ctl)
   export VERILOG_TOP_PARAMS = VARIANT 0 LANES 16
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
   ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_ctl.v
+  # The framing's done and bad pulses move the fill pointers in the cycle a
+  # beat is taken, so the operand inputs reach the sequencer's voted state
+  export ERM_STA_PORTS = s_a_t*:sbuf_adone s_a_t*:sbuf_abad s_b_t*:sbuf_bdone \
+    s_b_t*:sbuf_bbad s_c_t*:sbuf_cdone s_c_t*:sbuf_cbad
 else
   $(error Unknown ERM_PART $(ERM_PART))
 endif

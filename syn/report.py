@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Summary of the synthesis parts: cells, flops, macros and setup timing."""
+"""Summary of the synthesis parts: cells, flops, macros, timing and voted copies."""
 
+import json
 import re
 import sys
 from collections import Counter, defaultdict
@@ -14,6 +15,10 @@ WORST_PATHS = 10
 FLOP_RE = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO_RE = re.compile(r"^fake(regfile|ram)")
 STEP_RE = re.compile(r"_(m\d|p\d|a\d)(_q)?$")
+# One copy of a voted register: ctl_a_q, rec_b_q, u_vote.vote_c_q, rst_a_meta
+COPY_RE = re.compile(r"^(.*_)([abc])(_[A-Za-z]\w*)$")
+# Parts whose RTL must hold voted registers
+VOTED_PARTS = {"ctl"}
 
 
 class ReportError(Exception):
@@ -96,6 +101,118 @@ def flop_classes(netlist):
     return classes
 
 
+def instance_path(module):
+    """Instance path below the part's top. Slang names the module of every
+    instance after its path (erm_seq$erm_syn_ctl.u_seq), the top has no path."""
+    module = module.lstrip("\\")
+    if "$" not in module:
+        return None
+    path = module.split("$", 1)[1]
+    return path.split(".", 1)[1] if "." in path else ""
+
+
+def full_name(path, name):
+    return f"{path}.{name}" if path else name
+
+
+def flop_bits(netlist):
+    """Bit indices of every register in the mapped netlist, by full path."""
+    bits = defaultdict(set)
+    path = None
+    tops = set()
+    for line in netlist.read_text().splitlines():
+        start = re.match(r"^module\s+(\\\S+|\w+)", line)
+        if start:
+            path = instance_path(start.group(1))
+            if path is None:
+                tops.add(start.group(1))
+                path = ""
+            continue
+        cell = re.match(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\($", line)
+        if cell and FLOP_RE.match(cell.group(1)):
+            name = re.sub(r"\$_[A-Z0-9_]+_$", "", cell.group(2).lstrip("\\"))
+            index = re.match(r"^(.*)\[(\d+)\]$", name)
+            register, bit = (index.group(1), int(index.group(2))) if index else (name, 0)
+            bits[full_name(path, register)].add(bit)
+    if len(tops) != 1:
+        raise ReportError(f"{netlist}: {len(tops)} modules not named after an instance")
+    return bits
+
+
+def rtl_registers(path):
+    """Width and lowest index of every register of the part's RTL, from the
+    flops of the canonical RTLIL that synthesis started from."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    design = json.loads(path.read_text())
+    registers = {}
+    tops = 0
+    for module_name, module in design["modules"].items():
+        module_path = instance_path(module_name)
+        if module_path is None:
+            tops += 1
+            module_path = ""
+        wires = {}
+        for name, net in module["netnames"].items():
+            for bit in net["bits"]:
+                wires.setdefault(bit, (name, net))
+        for cell_name, cell in module["cells"].items():
+            q = cell["connections"]["Q"]
+            if cell_name.startswith("$driver$"):
+                name = re.sub(r"\[\d+(:\d+)?\]$", "", cell_name[len("$driver$"):])
+                net = module["netnames"].get(name, {"bits": q})
+            else:
+                name, net = wires.get(q[0], (None, None))
+            if net is None:
+                raise ReportError(f"{path}: flop {cell_name} in {module_name} has no register")
+            registers[full_name(module_path, name)] = (len(net["bits"]), net.get("offset", 0))
+    if tops > 1:
+        raise ReportError(f"{path}: {tops} modules with flops not named after an instance")
+    return registers
+
+
+def check_copies(part, registers, bits):
+    """Every voted register of the RTL must keep each of its three copies whole.
+    For each register the RTL holds as X_a_Y, X_b_Y and X_c_Y, the netlist must
+    have one flop for every bit index of every copy."""
+    groups = defaultdict(dict)
+    for name, shape in registers.items():
+        match = COPY_RE.match(name)
+        if match:
+            groups[match.group(1) + "*" + match.group(3)][match.group(2)] = (name, shape)
+    triples = {key: copies for key, copies in groups.items() if len(copies) == 3}
+    if not triples:
+        if part in VOTED_PARTS:
+            raise ReportError(f"{part}: no voted register found in the RTL")
+        print("voted copies: none in the RTL of this part")
+        return
+    rows = []
+    merged = []
+    for key, copies in sorted(triples.items()):
+        shapes = {shape for _, shape in copies.values()}
+        if len(shapes) != 1:
+            raise ReportError(f"{part}: the copies of {key} differ in the RTL")
+        width, offset = shapes.pop()
+        expected = set(range(offset, offset + width))
+        counts = []
+        for letter in "abc":
+            name = copies[letter][0]
+            kept = bits.get(name, set())
+            counts.append(len(kept & expected))
+            if kept != expected:
+                merged.append(f"{name} keeps {len(kept & expected)} of {width} bits")
+        rows.append((key, width, counts))
+    total = sum(width for _, width, _ in rows)
+    print(f"voted copies: {len(rows)} registers of {total} bits, netlist flops per copy")
+    print(f"{'register':<52} {'bits':>5} {'a':>5} {'b':>5} {'c':>5}")
+    for key, width, counts in rows:
+        print(f"{short(key, 52):<52} {width:>5} " + " ".join(f"{n:>5}" for n in counts))
+    if merged:
+        more = f"; and {len(merged) - 4} more" if len(merged) > 4 else ""
+        raise ReportError(f"{part}: voted copies merged or removed ({len(merged)}): " +
+                          "; ".join(merged[:4]) + more)
+
+
 def parse_sta(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -116,6 +233,13 @@ def parse_sta(path):
         raise ReportError(f"{path}: reg2reg section missing")
     text = text.replace(internal.group(0), "")
     through = {"reg2reg": (0, parse_paths(path, internal.group(1)))}
+    ports = []
+    for match in re.finditer(r"^port (max|min) (\S+) (\S+) begin$(.*?)^port \1 \2 \3 end$",
+                             text, re.M | re.S):
+        ports.append((match.group(1), match.group(2), match.group(3),
+                      parse_paths(path, match.group(4))[0]))
+        text = text.replace(match.group(0), "")
+    through["ports"] = ports
     for match in re.finditer(r"^through (\S+) begin, (\d+) cells$(.*?)^through \1 end$",
                              text, re.M | re.S):
         through[match.group(1)] = (int(match.group(2)), parse_paths(path, match.group(3)))
@@ -210,6 +334,14 @@ def report_part(synth_dir, part):
     for entry in paths[:WORST_PATHS]:
         print(f"{'':<4} {entry['slack']:>7.1f} {entry['arrival']:>8.1f} {entry['levels']:>4} "
               f"{entry['buffers']:>4}  {short(entry['start'], 50)} -> {short(entry['end'], 72)}")
+    hold_failing = []
+    for delay, ports, net, entry in through.pop("ports"):
+        check = "setup" if delay == "max" else "hold"
+        print(f"{ports} through {net}, {check}: slack {entry['slack']:.1f}, arrival "
+              f"{entry['arrival']:.1f}, {entry['levels']} levels, "
+              f"{short(entry['start'], 30)} -> {short(entry['end'], 50)}")
+        if delay == "min" and entry["slack"] < 0:
+            hold_failing.append(f"{ports} through {net}")
     for entry in through.pop("reg2reg")[1]:
         print(f"register to register: slack {entry['slack']:.1f}, arrival "
               f"{entry['arrival']:.1f}, {entry['levels']} levels, "
@@ -220,6 +352,11 @@ def report_part(synth_dir, part):
               f"{short(entry['start'], 40)} -> {short(entry['end'], 60)}")
     if len(paths) < WORST_PATHS:
         raise ReportError(f"{part}: {len(paths)} paths reported, expected {WORST_PATHS}")
+
+    check_copies(part, rtl_registers(synth_dir / part / "rtl_flops.json"),
+                 flop_bits(results / "1_2_yosys.v"))
+    if hold_failing:
+        raise ReportError(f"{part}: hold fails from " + ", ".join(hold_failing))
     print()
     return failing
 

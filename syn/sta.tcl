@@ -42,6 +42,26 @@ if { [info exists ::env(ERM_STA_THROUGH)] } {
   }
 }
 
+# Port inputs through a named net into registers, setup and hold. The path
+# goes through the net's driver pin, because -through on the net itself
+# crashes this OpenROAD build.
+if { [info exists ::env(ERM_STA_PORTS)] } {
+  foreach pair $::env(ERM_STA_PORTS) {
+    lassign [split $pair :] ports net
+    set inputs [get_ports -quiet $ports]
+    set driver [get_pins -quiet -of_objects [get_nets -quiet $net] -filter "direction == output"]
+    if { [llength $inputs] == 0 || [llength $driver] != 1 } {
+      error "erm_sta: no port $ports or no single driver of $net"
+    }
+    foreach {delay scene} {max WC min BC} {
+      erm_mark $report "port $delay $ports $net begin"
+      report_checks -path_delay $delay -scenes [get_scenes $scene] -from $inputs -through $driver \
+        -to [all_registers -data_pins] -fields {fanout} -digits 1 >> $report
+      erm_mark $report "port $delay $ports $net end"
+    }
+  }
+}
+
 # Endpoints without a clock or port delay would pass silently
 erm_mark $report "check_setup begin"
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay \

@@ -6,6 +6,10 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR)/$* ERM_PART=$* \
 	NUM_CORES=$(SYN_CORES)
 
+# Flops of the RTL that synthesis started from, for the count of the voted copies
+syn_rtl_flops = read_rtlil $(1)/$(2)/results/asap7/erm_$(2)/base/1_1_yosys_canonicalize.rtlil; \
+	proc; select t:$$*dff* t:$$*dff* %x:+[Q]; write_json -selected $(1)/$(2)/rtl_flops.json
+
 .PHONY: synth
 
 synth: $(addprefix synth-,$(SYN_PARTS))
@@ -21,6 +25,31 @@ synth-%:
 		$(SYN_FLOW) clean_synth; fi
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=erm_sta
+	@rm -f $(SYN_DIR)/$*/rtl_flops.json
+	TMPDIR=/tmp $(YOSYS) -q -p '$(call syn_rtl_flops,$(SYN_DIR),$*)'
+	$(PYTHON) syn/report.py $(SYN_DIR) $*
+
+# Check of the copy count: the control part synthesized from a copy of the RTL
+# without its keep attributes must fail the count
+SYN_NOKEEP := $(SYN_DIR)/nokeep
+SYN_NOKEEP_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(SYN_NOKEEP)/src/syn/config.mk WORK_HOME=$(SYN_NOKEEP)/ctl ERM_PART=ctl \
+	NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth-keep-check
+synth-keep-check:
+	rm -rf $(SYN_NOKEEP)
+	mkdir -p $(SYN_NOKEEP)/src
+	cp -r rtl syn $(SYN_NOKEEP)/src/
+	grep -q '(\* keep \*)' $(SYN_NOKEEP)/src/rtl/erm_seq.v
+	sed -i '/^ *(\* keep \*) *$$/d' $(SYN_NOKEEP)/src/rtl/*.v
+	! grep -n 'keep \*)' $(SYN_NOKEEP)/src/rtl/*.v
+	TMPDIR=/tmp $(SYN_NOKEEP_FLOW) synth
+	TMPDIR=/tmp $(SYN_NOKEEP_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=erm_sta
+	TMPDIR=/tmp $(YOSYS) -q -p '$(call syn_rtl_flops,$(SYN_NOKEEP),ctl)'
+	$(PYTHON) syn/report.py $(SYN_NOKEEP) ctl > $(SYN_NOKEEP)/report.txt 2>&1; \
+		status=$$?; sed -n '/^voted copies/,$$p' $(SYN_NOKEEP)/report.txt; \
+		[ $$status -ne 0 ] && grep -q 'voted copies merged or removed' $(SYN_NOKEEP)/report.txt
 
 # Staging testbench with the hold RAMs built from the macro models
 SYN_RAM_SIM := $(BUILD)/unit/stage_buf_macro
