@@ -769,15 +769,16 @@ the result, and the row is replayed like any other.
      - Second copy, compared
      - 8
      - P3
-   * - Right shift, exponent base, sticky bit, special values of P3
+   * - Below flag, right shift, exponent base, sticky bit, special values of
+       P3
      - Parity made in P2
      - 8
      - P3
-   * - Result and its byte parity (``rnd_r_out``, ``rnd_rpar_out``)
+   * - Result and its byte parity (``rnd_r_out``, ``rnd_rpar_q``)
      - Byte parity in the next stage or the drain
      - 4
      - Next P0
-   * - Flags and their parity (``rnd_flags_out``)
+   * - Flags and their parity (``rnd_flags_out``, ``rnd_fpar_q``)
      - Spoiled byte parity 0 of the result
      - 4
      - Next P0
@@ -924,6 +925,16 @@ the residue of the whole 168-bit magnitude. The three top bits are zero in a
 correct sum but are registered for the check, because a wrong wrap bit moves
 the low 165 bits by 2^165 - 2^109, which is a multiple of 3.
 
+The check also fails when any of the three top bits is set. A flip in the
+registered pair (``aln_mul_s_p1``, ``aln_mul_c_p1``) that clears a bit above a
+small product makes an addition negative, and the sum wraps by 2^168, which is
+1 modulo 3. For example, with s + c = 2^106 and the wrap bit set (a zero
+product), clearing bit 1 of s moves the frame sum by -2^4 and the wrap adds
+2^168, so the residue of the 168 bits does not move. The top bits are then
+111. Without the top-bit test such a flip would only be caught in P3, because
+the normalize step drops those bits (7 * 2^165 is 2 modulo 3), and it would be
+reported with the rounding type 9 instead of the adder type 8.
+
 Normalize (P2, checked in P3). A left shift by s never drops a one, so the
 prediction is r(mag) * 2^s. A right shift below the denormal grid keeps
 (mag - lost) / 2^s, and the lost bits come from the same mask that forms
@@ -1012,11 +1023,11 @@ below loads only with the step's valid bit.
      - Parity ``aln_par_p1``
      - P1 (7)
    * - Product pair, wrap and residue copies (``aln_mul_*_p1``)
-     - Adder residue
+     - Adder residue, top bits zero
      - P2 (8)
    * - Magnitude, top bits and residue (``add_mag_p2``, ``add_mag_top_p2``,
        ``add_res_p2``)
-     - Adder residue
+     - Adder residue, top bits zero
      - P2 (8)
    * - Sum sign (``add_sign_p2``)
      - Inverted copy ``add_sign_inv_p2``
@@ -1034,7 +1045,7 @@ below loads only with the step's valid bit.
    * - Row summary in P3 (``cell_*_p3``)
      - Parity ``cell_sum_par_p3``
      - P3 (9)
-   * - Result and its parity (``rnd_r_out``, ``rnd_rpar_out``)
+   * - Result and its parity (``rnd_r_out``, ``rnd_rpar_q``)
      - Byte parity
      - Partial parity of the next stage or the drain (4)
    * - Flags (``rnd_flags_out``)
@@ -1047,8 +1058,9 @@ in the cell. A mismatch inverts byte parity 0 of the result instead, and the
 row fails the partial parity check of the next stage or the drain.
 
 The residue checks are blind to an error that is a multiple of 3. In the
-alignment, adder, normalize and round units this cannot come from one flipped
-register bit. In the multiplier it can: a flipped bit of the registered y
+alignment, normalize and round units this cannot come from one flipped
+register bit, and in the adder only through the wrap by 2^168 that the top
+bits show. In the multiplier it can: a flipped bit of the registered y
 changes the product by x * 2^k, which is a multiple of 3 whenever x is, and a
 flipped Booth digit that selects 3y or drops it changes the product by a
 multiple of 3y. The multiplier therefore also keeps parity over its M1 and M2
@@ -1056,10 +1068,13 @@ registers.
 
 The unit test (``make unit-cell_dp``) flips every bit of every cell register
 listed by ``dv/fault/erm_flops.py`` in the cycle that register holds a live
-row, for five operations, and compares each result with the operation's
+row, for seven operations, and compares each result with the operation's
 fault-free run. A result-altering flip that no cell check catches is printed,
 unless its register is waived in ``dv/unit/cell_dp/flip_waivers.txt`` with a
-reason. The same test first compares the cell with SoftFloat on the directed
+reason. Two of the operations have a small product and a zero partial (a zero
+B, and the smallest denormal A), so that clearing a pair bit in P1 wraps the
+frame sum, and the test fails unless at least one flip is caught by the
+adder with its top bits set. The same test first compares the cell with SoftFloat on the directed
 corners and the random vectors of ``gen_cell_dp.py``, and then runs random
 operations for which it checks only that no check fires.
 
@@ -1068,19 +1083,21 @@ operations for which it checks only that no check fires.
 
    * - Outcome
      - Runs
-   * - Flips (90 registers, 1,817 bits, five operations each)
-     - 9,085
+   * - Flips (90 registers, 1,817 bits, seven operations each)
+     - 12,719
    * - Result or flags altered
-     - 3,768
+     - 6,050
    * - Altered and caught by a cell check
-     - 3,383
-   * - Altered, left to the result parity (``rnd_r_out``, ``rnd_rpar_out``,
+     - 5,511
+   * - Altered, left to the result parity (``rnd_r_out``, ``rnd_rpar_q``,
        ``rnd_flags_out``, ``rnd_fpar_q``)
-     - 385
+     - 539
    * - Altered, waived
      - 0
    * - Altered and missed
      - 0
+   * - Caught by the adder with its top bits set
+     - 323
 
 DP multiplier
 ^^^^^^^^^^^^^
@@ -1115,7 +1132,8 @@ that is r(s) + r(c), and the wrap bit is subtracted with weight 1.
      - (x * y) mod 3, registered through M1 and M2
    * - ``mul_res_err_p0``
      - P0
-     - r(s) + r(c) - wrap, mod 3, differs from ``mul_res_p0``
+     - r(s) + r(c) - wrap, mod 3, differs from ``mul_res_p0``, or a parity
+       error of the M1 or M2 registers
    * - ``mul_y3_err_m1``
      - M1
      - The registered triple is not a multiple of 3
@@ -1149,9 +1167,11 @@ that belong to the code rather than to the implementation:
   multiple of 3 for even k. With x and y above 7/8 of 2^53 the product is above
   3 * 2^104 and a flip of bit 104 of a row wraps.
 
-Parity on the M1 operand and digit registers, carried from M0, would close
-the first two classes. It is not implemented, and the port contract of the
-multiplier has no output for it.
+We close these classes with parity. ``mul_par_m1`` is made in M0 over the
+digits and y and compared in M1, and ``mul_cut_par_m2`` is made over the rows
+in M1 and compared in M2. Both results are registered on to P0
+(``mul_reg_err_m2``, ``mul_reg_err_p0``) and ORed into ``mul_res_err_p0``, so
+the port contract is unchanged and the cell reports them as type 6 in P0.
 
 The unit test ``tb_mul_dp`` (``make unit-mul_dp``) checks the multiplier
 against a 128-bit product in the testbench. The first part runs random
@@ -1171,7 +1191,8 @@ Booth digits and the flipped bit. The test fails on a flip whose value
 differs from that prediction, and on an escape outside the classes above,
 which includes every escape from s, c, the wrap bit, the triple and the
 residue registers. Each escape is printed with its class in
-``build/unit/mul_dp/run.log``.
+``build/unit/mul_dp/run.log``. With the parity in place the last run had
+none.
 
 .. list-table:: ``make unit-mul_dp`` results
    :header-rows: 1
@@ -1181,13 +1202,11 @@ residue registers. Each escape is printed with its class in
    * - Random products
      - 1,000,028 products, 334,885 held cycles, no error output raised
    * - Flips
-     - 15,138 flips of 841 register bits, 14,997 change the product
+     - 15,210 flips of 845 register bits, 14,997 change the product
    * - Detected
-     - 14,049 with a changed product, 108 with the product intact
+     - 14,997 with a changed product, 213 with the product intact
    * - Escapes
-     - 948, all in the classes above: 318 with x a multiple of 3, 166 with y
-       a multiple of 3, 183 on a 3y row, 256 with two selects set and 25 by
-       the wrap modulo 2^106
+     - 0
 
 ``make formal-mul8`` proves the encoder and the rows with SymbiYosys, and
 ``make formal`` runs it after the LP proofs. Both harnesses are

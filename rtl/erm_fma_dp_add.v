@@ -134,10 +134,10 @@ module erm_fma_dp_add (
       : add_neg_p1 ? add_rdiff_res_p1 : add_diff_res_p1;
 
   // The top bits are the sign positions of the frame. They are zero in a
-  // correct sum and are registered only for the residue check, because a
-  // wrong wrap can move the low bits by a multiple of 3 (2^165 - 2^109). The
-  // sign is kept a second time inverted, so that synthesis does not merge
-  // the two flops.
+  // correct sum and are registered only for the checks, because a wrong wrap
+  // can move the low bits by a multiple of 3 (2^165 - 2^109). The sign is
+  // kept a second time inverted, so that synthesis does not merge the two
+  // flops.
   reg [SUM_W-MAG_W-1:0] add_mag_top_p2;
   reg add_sign_inv_p2;
 
@@ -161,6 +161,11 @@ module erm_fma_dp_add (
       .mod3_out(add_mag_res_p2)
   );
 
-  assign add_err_p2 = (add_mag_res_p2 != add_res_p2) | (add_sign_p2 == add_sign_inv_p2);
+  // A flip that clears a pair bit above a small product makes an addition
+  // negative, and the sum then wraps by 2^168 (1 modulo 3), which cancels the
+  // flip for an even frame position. Nonzero top bits catch it here rather
+  // than in P3.
+  assign add_err_p2 = (add_mag_res_p2 != add_res_p2) | (|add_mag_top_p2)
+      | (add_sign_p2 == add_sign_inv_p2);
 
 endmodule

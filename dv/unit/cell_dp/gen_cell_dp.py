@@ -260,13 +260,17 @@ def case(rng, form):
 
 # Operations of the flip campaign, first in the file: an effective
 # subtraction, an addend with sticky bits, a result below the denormal grid,
-# a binary32 operation and a partial far above the product
+# a binary32 operation, a partial far above the product, and two small
+# products with a zero partial (a zero B and the smallest denormal A), where a
+# cleared pair bit turns the sum negative
 FLIP_OPS = (
     (FP64, 0x3FF8123456789ABC, 0x40045555AAAA3333, 0xC01F0F0F12345678),
     (FP64, 0x4010000000000001, 0x3FF123456789ABCD, 0x3C80000000000003),
     (FP64, 0x0018000000000001, 0x3CD0000000000007, 0x0000000000000000),
     (FP32, 0x123456783FC00001, 0x9ABCDEF040490FDB, 0x55555555C0A00003),
     (FP64, 0x3FF0000000000003, 0x3FF0000000000005, 0x4340000000000001),
+    (FP64, 0x3FF5555555555555, 0x0000000000000000, 0x0000000000000000),
+    (FP64, 0x0000000000000001, 0x3FFAAAAAAAAAAAAB, 0x0000000000000000),
 )
 
 

@@ -15,7 +15,7 @@ module tb_cell_dp;
   localparam integer GEN_COUNT = 200000;
   localparam integer SILENT_COUNT = 850000;
   localparam integer MAX_FLOPS = 512;
-  localparam integer FLIP_OPS = 5;
+  localparam integer FLIP_OPS = 7;
   localparam integer OUT_STEP = 7;
 
   localparam integer PHASE_VEC = 0;
@@ -240,6 +240,7 @@ module tb_cell_dp;
   logic [1:0] flip_modes;
   logic [63:0] flip_a, flip_b, flip_c;
   logic [15:0] flip_chk_acc;
+  integer flip_top_caught;
   logic [63:0] last_r;
   logic [7:0] last_rpar;
   logic [3:0] last_flags;
@@ -292,6 +293,7 @@ module tb_cell_dp;
     exp_p0 = '0;
     if (phase == PHASE_FLIP) begin
       flip_chk_acc |= chk_m0 | chk_m1 | chk_m2 | chk_p0 | chk_p1 | chk_p2 | chk_p3;
+      flip_top_caught += int'(chk_p2[ERM_CHK_ADDRES] && dut.u_add.add_mag_top_p2 != '0);
       return;
     end
     if (ctl_m0[ERM_CTL_VALID]) begin
@@ -632,7 +634,14 @@ module tb_cell_dp;
     $display("  result altered %0d: caught in the cell %0d, by result parity only %0d,", altered,
              altered - downstream - waived - missed, downstream);
     $display("  waived %0d, missed %0d; neither altered nor caught %0d", waived, missed, masked);
+    $display("  caught by the adder with its top bits set: %0d", flip_top_caught);
     if (missed != 0) flip_errors++;
+
+    // The small-product operations must wrap the frame sum at least once
+    if (flip_top_caught == 0) begin
+      $display("ERROR: no flip reached the adder's top-bit check");
+      flip_errors++;
+    end
   endtask
 
   // Main sequence
@@ -646,6 +655,7 @@ module tb_cell_dp;
     vec_count = 0;
     load_errors = 0;
     flip_errors = 0;
+    flip_top_caught = 0;
     rst_n = 1'b0;
 
     if (!$value$plusargs("root=%s", root)) root = ".";
