@@ -135,11 +135,17 @@ issue history.
 Sequencer
 ---------
 
-Commands enter a 4-entry queue. The head is decoded and allocated the next
-slot when one is free. Slots are allocated and retired in order, so they form a
+Commands enter a 4-entry queue. Each entry is split in two. The key of the
+command (``tag``, ``rep`` and ``c_zero``) is held with the voted control state
+described below, and the other 52 bits are held in ``cq_data_q`` with one
+parity bit in ``cq_par_q``. The head is decoded and allocated the next slot
+when one is free. Slots are allocated and retired in order, so they form a
 circular queue of ten and the age order of two slots follows from the head
 pointer. At allocation the slot records the modes, M, tag, C = 0, and a slot
 poison bit that is set for an illegal command or a command queue parity error.
+A parity error can only come from the modes, ``fmt`` or a reserved bit, so the
+slot still takes its packets by the right tag and beat counts and issues M
+poisoned rows. Every later instruction is unaffected.
 The records live in ``erm_seq_slots`` together with the operand done bits and
 the credit bit of each slot. The allocation is announced on ``seq_alloc_*`` to
 the drain and the checker.
@@ -208,18 +214,25 @@ result FIFO. Parity with a poisoned slot is not enough for the slot records,
 because a record is used in the same cycle as it is checked. A flipped M would
 make the sequencer issue a different number of rows than the drain waits for,
 which hangs the block, and a flipped credit bit would take credits twice or
-never. Voting adds two gate levels in front of the next-state logic, in
+never. The same holds for the key of a queued command. With the key under
+parity, a flipped tag made every packet of the instruction a stray and the
+ports waited for good, and a flipped ``rep`` or ``c_zero`` would have set the
+beat count or the C packet wrong. No fill pointer can recover the key from the
+stream, because a C packet that is not expected looks the same as the C packet
+of the next instruction. Voting adds two gate levels in front of the next-state logic, in
 parallel with the vote of the issue pointer that selects the record, and needs
 no parity prediction for the counters. The ``keep`` attribute on the register
 blocks stops synthesis from merging the copies. The records take 750 flops for
-ten slots of 25 bits, against 290 with parity.
+ten slots of 25 bits, against 290 with parity. The queue keys take 144 flops
+for four entries of 12 bits, against 48 unprotected in ``cq_data_q``.
 
 .. list-table:: Sequencer control state
    :header-rows: 1
 
    * - Registers
      - Protection
-   * - Command queue write and read pointers and count
+   * - Command queue keys (``tag``, ``rep``, ``c_zero`` of each entry), write
+       and read pointers and count
      - Three copies
    * - Slot head, tail, count and in-use bits
      - Three copies
@@ -235,7 +248,7 @@ ten slots of 25 bits, against 290 with parity.
    * - Slot records (modes, M, tag, C = 0, poison, operand done and credit
        bits)
      - Three copies
-   * - Command queue entries
+   * - Command queue entries, other bits (``cq_data_q``, ``cq_par_q``)
      - Parity, the slot is poisoned
    * - Modes of the issued row, sideband registers
      - Sideband parity at stage 0
@@ -245,6 +258,21 @@ ten slots of 25 bits, against 290 with parity.
    * - Event registers (``seq_illegal_evt``, ``seq_state_err``,
        ``seq_vote_fix``)
      - None. A flip loses or adds one report and changes no row.
+
+The sequencer unit test (``make unit-seq``, phase ``cmdflip``) flips each of
+the 64 command bits and the parity bit once, every flip in another command
+while it waits behind the queue head. A key bit is flipped in one of the three
+copies and must give one ``seq_vote_fix`` pulse and an exact instruction. Any
+other bit must give one ``seq_state_err`` and a type 15 log, and every row of
+that instruction must issue poisoned. In both cases the fill pointers must
+carry the command's own tag, beat count and C = 0, and every later instruction
+must issue unchanged. In the last run the 65 flips gave 12 repairs and 53
+poisoned instructions, and all 180 commands retired. The bound checker
+(``erm_seq_sva``) keeps its own copy of every accepted command and asserts the
+same rules for the allocation notice, the fill pointers and ``seq_iss_czero``
+(``a_alloc_key``, ``a_afill_key``, ``a_bfill_key``, ``a_cfill_key``,
+``a_issue_czero_key``), and that a parity error is reported once and poisons
+every row of its instruction (``a_parity_event``, ``a_parity_poison``).
 
 Operand staging
 ---------------

@@ -322,7 +322,8 @@ does a cycle in which a voted control register was repaired.
      - Byte parity
      - Poisoned, the beat leaves with poison set
    * - Control registers of the sequencer and the drain (pointers, counters,
-       credits, issue outputs), slot records of the sequencer, restart,
+       credits, issue outputs), ``tag``, ``rep`` and ``c_zero`` of the
+       commands queued in the sequencer, slot records of the sequencer, restart,
        replayed and error log registers of the checker, framing, B routing
        and read pipeline registers of the operand staging
      - Three copies, voted
@@ -330,9 +331,11 @@ does a cycle in which a voted control register was repaired.
    * - Reset synchronizer
      - Three chains, voted
      - Outvoted, not counted
-   * - Command queue entries of the sequencer
+   * - Other bits of the commands queued in the sequencer
      - Parity
-     - Poisoned, logged as type 15
+     - Every row of the instruction poisoned, logged as type 15. Its packets
+       are still taken by its own tag and beat counts, so no protocol error is
+       raised and later instructions are not affected.
    * - Slot table of the drain
      - Two copies with parity each
      - Remaining rows of the instruction poisoned, logged as type 15

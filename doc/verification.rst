@@ -1227,11 +1227,17 @@ Results of the LP build, each from ``make top-run-<test>``:
      - Pass
      - 13 flips of one synchronizer chain, no effect
 
-The DP twins pass as well, except ``dp_review_slot_records``. There a flip of
-bit 23 of a queued command (the tag field) failed the command's parity as it
-should, but the fill pointers kept the flipped tag, every operand packet of the
-instruction was dropped as a stray, and traffic stopped after 366 of 382
-beats. The same RTL serves the LP build, whose test drew no tag bit.
+The DP twins pass as well. In ``dp_review_slot_records`` the 12 flips gave 8
+logged instructions (36 poisoned rows), 3 repairs and one flip of a queue
+entry that held no waiting command, with no effect. No protocol error was
+raised.
+
+Since the tag, ``rep`` and ``c_zero`` of a queued command moved into the
+sequencer's voted control state, the ``slot_records`` class flips only the
+other command bits and the parity (``cq_data_q``, ``cq_par_q``). The key bits
+are flipped at the top only as random bits of ``ctl_a_q`` to ``ctl_c_q`` in
+``review_ctl_state``, and every one of them in the sequencer unit test (phase
+``cmdflip``).
 
 Coverage
 --------

@@ -94,6 +94,18 @@ module erm_seq #(
   localparam integer CQ_AW = 2;
   localparam integer CQ_CNT_W = 3;
 
+  // Tag, rep and C = 0 of a queued command, kept with the voted control state
+  localparam integer KEY_REP_LSB = 0;
+  localparam integer KEY_CZERO = KEY_REP_LSB + ERM_CMD_REP_W;
+  localparam integer KEY_TAG_LSB = KEY_CZERO + 1;
+  localparam integer CQ_KEY_W = KEY_TAG_LSB + ERM_TAG_W;
+  localparam integer CQ_KEYS_W = ERM_CMDQ_DEPTH * CQ_KEY_W;
+  localparam integer CQ_REST_W = ERM_CMD_W - CQ_KEY_W;
+  localparam [ERM_CMD_W-1:0] CQ_KEY_MASK =
+      ({{(ERM_CMD_W - ERM_TAG_W) {1'b0}}, {ERM_TAG_W{1'b1}}} << ERM_CMD_TAG_LSB) |
+      ({{(ERM_CMD_W - 1) {1'b0}}, 1'b1} << ERM_CMD_CZERO_BIT) |
+      ({{(ERM_CMD_W - ERM_CMD_REP_W) {1'b0}}, {ERM_CMD_REP_W{1'b1}}} << ERM_CMD_REP_LSB);
+
   // Modes of a slot in sideband order
   localparam integer MODE_FMT_LSB = 0;
   localparam integer MODE_INFLUSH = 4;
@@ -114,6 +126,52 @@ module erm_seq #(
     end
   endfunction
 
+  // Split of a command into its key and the other bits, and back
+  function [CQ_KEY_W-1:0] cmd_key;
+    input [ERM_CMD_W-1:0] cmd;
+    begin
+      cmd_key[KEY_REP_LSB+:ERM_CMD_REP_W] = cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
+      cmd_key[KEY_CZERO] = cmd[ERM_CMD_CZERO_BIT];
+      cmd_key[KEY_TAG_LSB+:ERM_TAG_W] = cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+    end
+  endfunction
+
+  function [CQ_REST_W-1:0] cmd_rest;
+    input [ERM_CMD_W-1:0] cmd;
+    integer bit_idx;
+    integer rest_idx;
+    begin
+      cmd_rest = {CQ_REST_W{1'b0}};
+      rest_idx = 0;
+      for (bit_idx = 0; bit_idx < ERM_CMD_W; bit_idx = bit_idx + 1) begin
+        if (!CQ_KEY_MASK[bit_idx]) begin
+          cmd_rest[rest_idx] = cmd[bit_idx];
+          rest_idx = rest_idx + 1;
+        end
+      end
+    end
+  endfunction
+
+  function [ERM_CMD_W-1:0] cmd_join;
+    input [CQ_REST_W-1:0] rest;
+    input [CQ_KEY_W-1:0] key;
+    integer bit_idx;
+    integer rest_idx;
+    begin
+      cmd_join = {ERM_CMD_W{1'b0}};
+      rest_idx = 0;
+      for (bit_idx = 0; bit_idx < ERM_CMD_W; bit_idx = bit_idx + 1) begin
+        if (!CQ_KEY_MASK[bit_idx]) begin
+          cmd_join[bit_idx] = rest[rest_idx];
+          rest_idx = rest_idx + 1;
+        end
+      end
+      cmd_join[ERM_CMD_REP_LSB+:ERM_CMD_REP_W] = key[KEY_REP_LSB+:ERM_CMD_REP_W];
+      cmd_join[ERM_CMD_CZERO_BIT] = key[KEY_CZERO];
+      cmd_join[ERM_CMD_TAG_LSB+:ERM_TAG_W] = key[KEY_TAG_LSB+:ERM_TAG_W];
+    end
+  endfunction
+
   // Out of reset flag
   reg seq_up_q;
 
@@ -126,6 +184,7 @@ module erm_seq #(
   end
 
   // Triplicated control state, voted values under the usual register names
+  wire [CQ_KEYS_W-1:0] cq_key_q;
   wire [CQ_AW-1:0] cq_wr_q;
   wire [CQ_AW-1:0] cq_rd_q;
   wire [CQ_CNT_W-1:0] cq_cnt_q;
@@ -167,7 +226,7 @@ module erm_seq #(
   wire [3:0] cred_num_q;
   wire is_bank_q;
 
-  localparam integer CTL_CQ_W = 2 * CQ_AW + CQ_CNT_W;
+  localparam integer CTL_CQ_W = CQ_KEYS_W + 2 * CQ_AW + CQ_CNT_W;
   localparam integer CTL_SL_W = 3 * SW + NSLOT;
   localparam integer CTL_FILL_W = 3 * (1 + SW + ERM_TAG_W) + 2 * 4;
   localparam integer CTL_ALLOC_W = 1 + SW + 4 + ERM_TAG_W;
@@ -188,6 +247,7 @@ module erm_seq #(
   wire ctl_err = |((ctl_a_q ^ ctl_b_q) | (ctl_a_q ^ ctl_c_q));
 
   assign {
+    cq_key_q,
     cq_wr_q,
     cq_rd_q,
     cq_cnt_q,
@@ -230,9 +290,13 @@ module erm_seq #(
     is_bank_q
   } = ctl_q;
 
-  // Command queue with parity generated on acceptance
-  reg [ERM_CMD_W-1:0] cq_data_q[0:ERM_CMDQ_DEPTH-1];
+  // Command queue. The key (tag, rep, C = 0) steers the operand ports and the
+  // row count, and poison cannot make up for a wrong one, so it is voted with
+  // the control state. The other bits keep a parity that only poisons.
+  reg [CQ_REST_W-1:0] cq_data_q[0:ERM_CMDQ_DEPTH-1];
   reg [ERM_CMDQ_DEPTH-1:0] cq_par_q;
+  wire [CQ_REST_W-1:0] cq_in_rest = cmd_rest(seq_cmd_data);
+  wire [CQ_KEY_W-1:0] cq_in_key = cmd_key(seq_cmd_data);
 
   wire cq_full = (cq_cnt_q == ERM_CMDQ_DEPTH[CQ_CNT_W-1:0]);
   wire cq_empty = (cq_cnt_q == {CQ_CNT_W{1'b0}});
@@ -246,14 +310,26 @@ module erm_seq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (cq_i = 0; cq_i < ERM_CMDQ_DEPTH; cq_i = cq_i + 1) begin
-        cq_data_q[cq_i] <= {ERM_CMD_W{1'b0}};
+        cq_data_q[cq_i] <= {CQ_REST_W{1'b0}};
       end
       cq_par_q <= {ERM_CMDQ_DEPTH{1'b0}};
     end else if (cq_push) begin
-      cq_data_q[cq_wr_q] <= seq_cmd_data;
-      cq_par_q[cq_wr_q]  <= ^seq_cmd_data;
+      cq_data_q[cq_wr_q] <= cq_in_rest;
+      cq_par_q[cq_wr_q]  <= ^cq_in_rest;
     end
   end
+
+  wire [CQ_KEYS_W-1:0] cq_key_d;
+  wire [ CQ_KEY_W-1:0] cq_key_at[0:ERM_CMDQ_DEPTH-1];
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < ERM_CMDQ_DEPTH; gq = gq + 1) begin : g_cq_key
+      wire push_here = cq_push && (cq_wr_q == gq);
+      assign cq_key_at[gq] = cq_key_q[gq*CQ_KEY_W+:CQ_KEY_W];
+      assign cq_key_d[gq*CQ_KEY_W+:CQ_KEY_W] = push_here ? cq_in_key : cq_key_at[gq];
+    end
+  endgenerate
 
   wire [CQ_AW-1:0] cq_wr_d = cq_push ? cq_wr_q + 1'b1 : cq_wr_q;
   wire [CQ_AW-1:0] cq_rd_d = cq_pop ? cq_rd_q + 1'b1 : cq_rd_q;
@@ -270,8 +346,9 @@ module erm_seq #(
   end
 
   // Decode at the queue head
-  wire [ERM_CMD_W-1:0] dec_cmd = cq_data_q[cq_rd_q];
-  wire dec_par_err = ^{dec_cmd, cq_par_q[cq_rd_q]};
+  wire [CQ_REST_W-1:0] dec_rest = cq_data_q[cq_rd_q];
+  wire [ERM_CMD_W-1:0] dec_cmd = cmd_join(dec_rest, cq_key_at[cq_rd_q]);
+  wire dec_par_err = ^{dec_rest, cq_par_q[cq_rd_q]};
   wire [ERM_CMD_FMT_W-1:0] dec_fmt = dec_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
   wire dec_fmt_ok = (VARIANT == ERM_VARIANT_DP) ?
       (dec_fmt == ERM_FMT_FP64 || dec_fmt == ERM_FMT_FP32) : (dec_fmt <= ERM_FMT_INT8);
@@ -568,6 +645,7 @@ module erm_seq #(
   // the vote in every cycle, so an upset in one copy is repaired at the next
   // edge and reported once.
   wire [CTL_W-1:0] ctl_d = {
+    cq_key_d,
     cq_wr_d,
     cq_rd_d,
     cq_cnt_d,

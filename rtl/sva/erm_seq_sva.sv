@@ -13,17 +13,23 @@ module erm_seq_sva (
 
     input logic       seq_afill_valid,
     input logic [3:0] seq_afill_slot,
+    input logic [7:0] seq_afill_tag,
+    input logic [3:0] seq_afill_beats,
     input logic       sbuf_adone,
     input logic       seq_bfill_valid,
     input logic [3:0] seq_bfill_slot,
+    input logic [7:0] seq_bfill_tag,
     input logic       sbuf_bdone,
     input logic       seq_cfill_valid,
     input logic [3:0] seq_cfill_slot,
+    input logic [7:0] seq_cfill_tag,
+    input logic [3:0] seq_cfill_beats,
     input logic       sbuf_cdone,
 
     input logic       seq_alloc_valid,
     input logic [3:0] seq_alloc_slot,
     input logic [3:0] seq_alloc_rows,
+    input logic [7:0] seq_alloc_tag,
 
     input logic       seq_cred_take,
     input logic [3:0] seq_cred_num,
@@ -59,6 +65,7 @@ module erm_seq_sva (
     input logic [3:0] sl_used_q,
     input logic [3:0] is_age_q,
     input logic       alloc_fire,
+    input logic       dec_par_err,
     input logic [3:0] is_slot_q,
     input logic [2:0] is_row_q,
     input logic       iss_bsel_q,
@@ -99,6 +106,46 @@ module erm_seq_sva (
       if (seq_sb[ERM_SB_PRE_VALID]) begin
         sva_bank <= seq_sb[ERM_SB_PRE_BANK];
         sva_bank_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Commands as accepted, and per slot the tag, M and C = 0 of the command
+  // that owns it and whether its queue entry failed parity
+  localparam int CQ_DEPTH = ERM_CMDQ_DEPTH;
+
+  logic [63:0] sva_cmd[CQ_DEPTH];
+  logic [$clog2(CQ_DEPTH)-1:0] sva_cq_wr;
+  logic [$clog2(CQ_DEPTH)-1:0] sva_cq_rd;
+  logic [7:0] sva_tag[NSLOT];
+  logic [3:0] sva_m[NSLOT];
+  logic [NSLOT-1:0] sva_czero;
+  logic [NSLOT-1:0] sva_par_bad;
+
+  wire [63:0] sva_head = sva_cmd[sva_cq_rd];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_cq_wr   <= '0;
+      sva_cq_rd   <= '0;
+      sva_czero   <= '0;
+      sva_par_bad <= '0;
+      for (int i = 0; i < CQ_DEPTH; i++) sva_cmd[i] <= '0;
+      for (int i = 0; i < NSLOT; i++) begin
+        sva_tag[i] <= 8'd0;
+        sva_m[i]   <= 4'd0;
+      end
+    end else begin
+      if (cq_push) begin
+        sva_cmd[sva_cq_wr] <= seq_cmd_data;
+        sva_cq_wr <= sva_cq_wr + 1'b1;
+      end
+      if (cq_pop) sva_cq_rd <= sva_cq_rd + 1'b1;
+      if (alloc_fire) begin
+        sva_tag[sl_tail_q] <= sva_head[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+        sva_m[sl_tail_q] <= {1'b0, sva_head[ERM_CMD_REP_LSB+:ERM_CMD_REP_W]} + 4'd1;
+        sva_czero[sl_tail_q] <= sva_head[ERM_CMD_CZERO_BIT];
+        sva_par_bad[sl_tail_q] <= dec_par_err;
       end
     end
   end
@@ -171,6 +218,37 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sbuf_bdone |-> seq_bfill_valid);
   a_cdone_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sbuf_cdone |-> seq_cfill_valid);
+
+  // A slot, its fill pointers and its rows follow the tag, M and C = 0 of the
+  // command as accepted, even when its queue entry was upset
+  a_alloc_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_alloc_valid |-> seq_alloc_tag == sva_tag[seq_alloc_slot] &&
+          seq_alloc_rows == sva_m[seq_alloc_slot]);
+  a_afill_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_afill_valid |-> seq_afill_tag == sva_tag[seq_afill_slot] &&
+          seq_afill_beats == sva_m[seq_afill_slot]);
+  a_bfill_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_bfill_valid |-> seq_bfill_tag == sva_tag[seq_bfill_slot]);
+  a_cfill_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cfill_valid |-> !sva_czero[seq_cfill_slot] && seq_cfill_tag == sva_tag[seq_cfill_slot] &&
+          seq_cfill_beats == sva_m[seq_cfill_slot]);
+  a_issue_czero_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid |-> seq_iss_czero == sva_czero[seq_iss_slot]);
+
+  // A queue entry that fails parity is reported once and every row of its
+  // instruction issues poisoned
+  a_parity_event :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state_err == $past(
+      alloc_fire && dec_par_err
+  ));
+  a_parity_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid && sva_par_bad[seq_iss_slot] |-> seq_iss_poison);
 
   // Credits once per instruction, with its first row
   a_cred_once :
@@ -305,6 +383,8 @@ module erm_seq_sva (
   cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && seq_iss_poison);
   c_illegal :
   cover property (@(posedge clk) disable iff (!rst_n) seq_illegal_evt);
+  c_parity_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && sva_par_bad[seq_iss_slot]);
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) cq_cnt_q == 3'd4);
   c_slots_full :

@@ -1223,6 +1223,52 @@ module tb_seq;
   int n_ctl_flips = 0;
   int flip_bit;
   int flip_copy;
+  int n_cq_flips;
+  int n_cq_key_flips;
+  int cq_flip_cmd;
+
+  // Command queue layout: the key (rep, C = 0, tag) of each entry sits at the
+  // top of the voted control state, entry 0 lowest, and the other command
+  // bits fill the entry in bit order
+  localparam int CQ_KEY_W = ERM_CMD_REP_W + 1 + ERM_TAG_W;
+
+  function automatic bit cmd_key_bit(input int b);
+    return (b >= ERM_CMD_REP_LSB && b < ERM_CMD_REP_LSB + ERM_CMD_REP_W) ||
+        b == ERM_CMD_CZERO_BIT || (b >= ERM_CMD_TAG_LSB && b < ERM_CMD_TAG_LSB + ERM_TAG_W);
+  endfunction
+
+  function automatic int cmd_key_pos(input int b);
+    if (b == ERM_CMD_CZERO_BIT) return ERM_CMD_REP_W;
+    if (b >= ERM_CMD_TAG_LSB) return ERM_CMD_REP_W + 1 + b - ERM_CMD_TAG_LSB;
+    return b - ERM_CMD_REP_LSB;
+  endfunction
+
+  function automatic int cmd_rest_pos(input int b);
+    int n = 0;
+    for (int i = 0; i < b; i++) if (!cmd_key_bit(i)) n++;
+    return n;
+  endfunction
+
+  // One bit of a queued command: bit ERM_CMD_W is the entry's parity, a key
+  // bit is flipped in one of the three control state copies
+  task automatic flip_cq_bit(input int entry, input int k, input int b);
+    if (b == ERM_CMD_W) begin
+      u_seq.cq_par_q[entry] = !u_seq.cq_par_q[entry];
+    end else if (cmd_key_bit(b)) begin
+      automatic int pos = ctl_w - ERM_CMDQ_DEPTH * CQ_KEY_W + entry * CQ_KEY_W + cmd_key_pos(b);
+      if (u_seq.ctl_q[pos] != cmds[k][b])
+        fail($sformatf("cmd %0d bit %0d is not at control state bit %0d", k, b, pos));
+      flip_copy = $urandom_range(2);
+      if (flip_copy == 0) u_seq.ctl_a_q[pos] = !u_seq.ctl_a_q[pos];
+      else if (flip_copy == 1) u_seq.ctl_b_q[pos] = !u_seq.ctl_b_q[pos];
+      else u_seq.ctl_c_q[pos] = !u_seq.ctl_c_q[pos];
+    end else begin
+      automatic int pos = cmd_rest_pos(b);
+      if (u_seq.cq_data_q[entry][pos] != cmds[k][b])
+        fail($sformatf("cmd %0d bit %0d is not at queue bit %0d", k, b, pos));
+      u_seq.cq_data_q[entry][pos] = !u_seq.cq_data_q[entry][pos];
+    end
+  endtask
 
   function automatic logic [63:0] make_cmd(input int k, input int m, input bit czero,
                                            input int fmt);
@@ -1749,6 +1795,50 @@ module tb_seq;
       if (trig[t].row >= cmd_m[trig[t].cmd]) trig[t].row = 0;
     end
     run_phase("randfault", -1, 0);
+
+    // Every bit of a queued command flipped once, each in another command
+    // while it waits behind the queue head. A key flip is voted out with one
+    // vote-fix pulse and the command runs exact. Any other bit, or the
+    // parity, poisons every row of the command and logs one state error.
+    clear_phase();
+    add_random(180);
+    port_stall_pct = 30;
+    cred_delay = 40;
+    ctl_w = $bits(u_seq.ctl_a_q);
+    n_cq_flips = 0;
+    n_cq_key_flips = 0;
+    for (int b = 0; b < ERM_CMD_W; b++) if (cmd_key_bit(b)) n_cq_key_flips++;
+    want_vote  = n_cq_key_flips;
+    want_state = ERM_CMD_W + 1 - n_cq_key_flips;
+    flips_on   = 1'b1;
+    fork
+      begin
+        wait (rst_n);
+        for (int b = 0; b <= ERM_CMD_W && flips_on; b++) begin
+          automatic int entry;
+          do @(negedge clk); while (flips_on && !(u_seq.cq_cnt_q >= 3'd2 && cmd_sent < n_cmds - 2));
+          if (!flips_on) break;
+          entry = (int'(u_seq.cq_rd_q) + 1) % ERM_CMDQ_DEPTH;
+          cq_flip_cmd = cmd_sent - int'(u_seq.cq_cnt_q) + 1;
+          flip_cq_bit(entry, cq_flip_cmd, b);
+          if (b == ERM_CMD_W || !cmd_key_bit(b)) begin
+            // The sideband carries the modes as stored, so the reference
+            // takes the flipped word
+            if (b < ERM_CMD_W) cmds[cq_flip_cmd][b] = !cmds[cq_flip_cmd][b];
+            cmd_parflip[cq_flip_cmd] = 1'b1;
+            for (int rr = 0; rr < 8; rr++) exp_poison[cq_flip_cmd][rr] = 1'b1;
+          end
+          n_cq_flips++;
+          flip_cyc = cyc;
+          wait (n_alloc > cq_flip_cmd);
+        end
+      end
+    join_none
+    run_phase("cmdflip", 0, ERM_CMD_W + 1 - n_cq_key_flips);
+    flips_on = 1'b0;
+    if (n_cq_flips != ERM_CMD_W + 1)
+      fail($sformatf("cmdflip: %0d of %0d queue bits flipped", n_cq_flips, ERM_CMD_W + 1));
+    $display("  %0d queue bits flipped, %0d of them voted key bits", n_cq_flips, n_cq_key_flips);
 
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
