@@ -470,14 +470,21 @@ the row is replayed.
    * - ``stg_rec_det_q``
      - Replay of the live row at the tap, poison when its slot was replayed,
        nothing without a live row
-     - A lost record leaves the row failed and unpoisoned, and the drain drops
-       it and waits
+     - A lost record leaves the row failed and unpoisoned, and the drain makes
+       the record (type 12)
    * - ``stg_rec_lane_q``, ``stg_rec_type_q``
      - No effect
      - Wrong lane or type in the error log
 
-The lost record is a double fault that stops the block. The drain could close
-it by making its own record for a live, unpoisoned row that arrives failed.
+A lost record needs two faults, and it used to stop the block because the
+drain dropped the failed row and waited for it. The drain now makes its own
+``LOST`` record for a live, unpoisoned row that arrives failed, which the
+checker treats like any other record. It restarts the row, or poisons it when
+the slot was already replayed. In the normal case the row's own record has
+acted on the entry by the drain's tap (the last stage record is seen at the
+arrival tap), so the drain's record finds the entry dead or poisoned and is
+ignored. The checker passes the poison bit of the arrival tap to the drain on
+``chk_harr_poison`` for this.
 
 Arithmetic
 ----------
@@ -1310,7 +1317,11 @@ Every older row is written and no younger row has been issued. The checker
 then only clears the history. No row is restarted and the slot keeps its
 replay, so an error in an idle gap neither waits for operands that have not
 arrived nor costs the instruction its one replay. The cycle counts as a repair
-on ``chk_state_fix``.
+on ``chk_state_fix``. The same test is made again in the cycle of the pending
+restart (``pend_idle``), because the drain may have accepted its last issued
+row in the cycle of the error. Without it, such an error restarted at a row
+that was not yet issued, or in a slot not yet allocated, which cost the slot
+its replay and waited for operands.
 
 For example, with eight-row instructions streaming, a flip at any tap while
 row 5 of slot 2 is the drain's expected row gives the restart at slot 2 row 5
@@ -1358,9 +1369,18 @@ and ``CNT_UNCORR`` are not touched. Repairs in several units in the same cycle
 count once. A repair and a replay-corrected retire in the same cycle count
 twice.
 
+A drain timeout (``drn_hol_err``, see the drain section) is handled like a
+history error. The checker kills the whole history in that cycle and one cycle
+later restarts at ``drn_exp_*``, which has already moved past the given-up
+row, or only clears the history when that row is the sequencer's next one. The
+timeout is logged as type 16 with the slot, row and tag of the given-up row
+(``drn_hol_slot``, ``drn_hol_row``), and a poisoned restart that follows it is
+logged as type 16 too. The voted bit ``pend_hol_q`` remembers which of the
+two started the pending restart.
+
 When several uncorrected events meet in one cycle the checker logs the first
-in the order FIFO, control state, history, oldest poisoned row, and raises
-``chk_log_multi`` so that the log's overflow bit is set.
+in the order FIFO, control state, drain timeout, history, oldest poisoned row,
+and raises ``chk_log_multi`` so that the log's overflow bit is set.
 
 Drain
 -----
@@ -1387,19 +1407,23 @@ M-1, and retires the slot when the TLAST beat is taken. Credits (64 at reset)
 are taken by ``seq_cred_take`` and returned one per beat taken on the result
 port.
 
-The slot table holds every entry (last row and tag) twice, and each copy has
-its own parity bit. A parity error in either copy poisons every row of the
-instruction accepted from then on and raises ``drn_state_err`` for each of
-them, which the checker logs as type 15. The last row and the tag are taken
-from a copy with good parity, so the instruction still ends on its own TLAST
-and every poisoned beat carries the right tag. We need the second copy because
-parity alone only tells that the entry is wrong. With one copy a flipped last
-row left the drain waiting for a row that was never issued, or ended the
-instruction early and dropped its remaining rows. For example, if bit 1 of the
-last row of a four-row instruction (3) flips after row 0 is accepted, rows 1
-to 3 leave poisoned, row 3 carries TLAST and the slot retires poisoned, where
-a single copy would have put TLAST on row 1. Two flips in one entry are not
-covered, and two in the same copy pass its parity.
+The slot table holds every entry (last row and tag) three times, and each copy
+has its own parity bit. A parity error in any copy, or any difference between
+the copies, poisons every row of the instruction accepted from then on and
+raises ``drn_state_err`` for each of them, which the checker logs as type 15.
+The last row and the tag are taken from the vote of the three copies when
+every parity is good, and otherwise from the first copy with good parity, so
+the instruction still ends on its own TLAST and every poisoned beat carries
+the right tag. We need more than parity because parity only tells that the
+entry is wrong. With one copy a flipped last row left the drain waiting for a
+row that was never issued, or ended the instruction early and dropped its
+remaining rows. For example, if bit 1 of the last row of a four-row
+instruction (3) flips after row 0 is accepted, rows 1 to 3 leave poisoned, row
+3 carries TLAST and the slot retires poisoned, where a single copy would have
+put TLAST on row 1. The third copy covers two flips in one entry. Two flips in
+one copy keep its parity but are outvoted, and one flip in each of two copies
+leaves the third copy with good parity. Three flips in one entry are not
+covered.
 
 The FIFO holds each row's own flags, which are zero for a row poisoned at
 acceptance. The instruction's flags are accumulated only as beats enter the
@@ -1431,10 +1455,12 @@ raises ``drn_vote_fix`` for one cycle and is counted as corrected.
      - Three copies
    * - Credit count, retire poison accumulator
      - Three copies
+   * - Wait counter, timeout report with its slot and row
+     - Three copies
    * - FIFO error report with its slot and row, ``drn_state_err``
      - Three copies
    * - Slot table
-     - Two copies with parity each, the beats leave poisoned
+     - Three copies with parity each, the beats leave poisoned
    * - Sideband delay to the partial
      - Sideband parity, a ``LOST`` record
    * - Data, parity and flags of A1 and A2
@@ -1443,6 +1469,38 @@ raises ``drn_vote_fix`` for one cycle and is counted as corrected.
      - None, as for the result port register
    * - ``drn_vote_fix``
      - None. A flip adds or loses one corrected count and changes no beat.
+
+Bounded wait
+~~~~~~~~~~~~
+
+The drain must never wait for ever, and the order of the beats must hold even
+when a row copy vanishes without any check seeing it. This takes two upsets
+(for example the live and the parity bit of one history entry, or the same bit
+in two voted copies), so it is outside the single-upset model, but a stopped
+block is the worst outcome we can give the execution unit.
+
+The drain counts in ``drn_wait_cnt`` the cycles in which it waits for an
+expected row that the sequencer has already issued, which is every cycle in
+which the row is not accepted and ``seq_next_*`` does not name it. The count
+clears on every acceptance and whenever the expected row is the sequencer's
+next row, so waiting for operands, credits or the result port never counts.
+When the count reaches ``ERM_DRN_WAIT`` - 1 without an acceptance,
+``drn_hol_fire`` writes the expected row as a poisoned beat through the normal
+acceptance path (zero data, no flags, tag and TLAST from the slot table) and
+moves the expected row on. ``drn_hol_err`` reports it in the next cycle, and
+the checker flushes and restarts from the next row as described in the
+checker section. Rows of the younger instructions that went by in the meantime
+were dropped, and they come again in order after the restart.
+
+The limit is 88 cycles, the history depth plus the replay budget. With one
+fault the longest wait is a replay from the last check point or a history
+error at the acceptance tap, both about two trips from issue to acceptance
+(2 x 38 cycles plus the restart delay in LP). ``make unit-drain_wait``
+measures these cases (see below). A timeout with an unknown cause does not
+repair everything. A double flip of the drain's expected row can repeat beats
+of the instruction before the restart realigns the sequencer and the drain,
+and three flips in one slot table entry can still give an instruction the
+wrong number of beats. In both cases the block goes on.
 
 The output register drives the result port and is the known gap of the
 interface document (533 bits in LP, 512 of data and 21 of TUSER, TLAST and
@@ -1472,23 +1530,63 @@ bit of the status, record, flags or report fields waits up to 300 cycles for a
 cycle in which its field is in use. Then every bit of every slot table entry is
 flipped once, each on a different instruction that still has rows to accept,
 in traffic with the port ready 60% of the time and a fault planned in one
-instruction of six.
+instruction of six. The sweep is then repeated with two flips in the entry.
 
 .. list-table:: Drain flips (``make unit-drain``, default seed)
    :header-rows: 1
 
    * - Flips
      - Outcome
-   * - Voted control word, 58 bits twice
-     - 116 repairs reported, one per flip, every beat exact
+   * - Voted control word, 73 bits twice
+     - 146 repairs reported, one per flip, every beat exact
    * - Of these, while the field was in use
      - Status 8 of 8, records 10 of 10, flags 8 of 8, reports 18 of 18
-   * - Slot table, 10 entries of 24 bits once each
-     - No hang and no missing, extra or reordered beat. 1,069 rows poisoned
+   * - Slot table, 10 entries of 36 bits once each, then again with a second
+       flip in the same entry (the same bit of the next copy, or the next bit
+       of the same copy)
+     - No hang and no missing, extra or reordered beat. 3,327 rows poisoned
        with the right tag and TLAST, one ``drn_state_err`` each, and every
        flipped instruction retired poisoned
    * - ``drn_vote_fix``, 2 flips from 0 to 1
      - One extra repair reported for each, every beat exact
+
+The testbench ties ``seq_next_*`` to the drain's own expected row, so the wait
+counter never runs there. A failed row that arrives live and unpoisoned must
+get a ``LOST`` record, and the run fails if any such row is dropped.
+
+The bounded wait is tested in ``make unit-drain_wait``, which connects the
+sequencer, the checker, the drain and the registers as in ``erm_dpas``. The
+staging answers every fill pointer at once, and the stage array is a delay
+line that brings each row copy to the drain at its taps with data made from
+its tag and row. The testbench forces faults on chosen row copies: a stage
+record with the failed bit, the failed bit alone (a lost record), a history
+flip at the acceptance tap, and a lost copy, whose history entry loses its
+live and parity bits together so that no check sees it. Every beat is compared
+in order, and the error log, counters and interrupt are read over APB after
+each phase.
+
+.. list-table:: Bounded wait (``make unit-drain_wait``, LP)
+   :header-rows: 1
+
+   * - Phase
+     - Outcome
+   * - Failed row without its record, slot not replayed
+     - Drain record, one replay, every beat exact, ``CNT_CORR`` 1, no log
+   * - Single faults at the last record tap and the acceptance tap
+     - One replay each, every beat exact, longest wait 79 cycles against the
+       limit of 88
+   * - Failed row without its record after a replay of its slot
+     - Row poisoned, logged as type 12 at stage 8, interrupt raised
+   * - Lost copy of row 2 of eight, port ready 100% and 60%
+     - Row poisoned after 88 cycles, logged as type 16 with its slot, row and
+       tag, ``CNT_UNCORR`` 1, interrupt raised, rows 3 to 7 reissued, every
+       other beat exact and in order
+   * - Lost last row, and lost last row of the last instruction
+     - The same, and the drain moves on to the next instruction
+
+With the timeout removed from a copy of the drain, the lost-copy phases hang
+and fail. With the drain record removed, the bound checker fails at the first
+lost record (``a_orphan_record``).
 
 Budgets
 -------

@@ -337,14 +337,30 @@ does a cycle in which a voted control register was repaired.
        are still taken by its own tag and beat counts, so no protocol error is
        raised and later instructions are not affected.
    * - Slot table of the drain
-     - Two copies with parity each
+     - Three copies with parity each
      - Remaining rows of the instruction poisoned, logged as type 15
    * - Result port register
      - None
      - Not detected (about 530 bits)
+   * - A row copy that no check can see, after two upsets (for example the
+       live and parity bits of one issue history entry)
+     - Drain wait limit
+     - Poisoned, logged as type 16
 
 A replayed row's beat leaves within 48 cycles of the cycle the check fired,
 provided the result port is ready.
+
+The drain waits a bounded time for every issued row. It counts the cycles in
+which its expected row is neither accepted nor the next row the sequencer
+will issue, and the count restarts whenever the expected row changes. In the
+``ERM_DRN_WAIT`` = 88th such cycle in a row (the issue history depth of 40 plus
+the replay budget of 48) the row is given up. It leaves as a poisoned
+beat in its own place, with its own tag and with TLAST if it is the last row,
+and it is logged as type 16 at stage 8 with its slot, row and tag and counted
+in ``CNT_UNCORR``. Every row copy in flight is then discarded and the rows
+after the given-up row are issued again in command order, poisoned if their
+instruction had already been replayed. A row with at most one upset in the
+block is never given up.
 
 A type 15 event is logged at stage 9 with slot, row and tag zero. A
 disagreement between the voted copies is not a type 15 event. It adds one to
@@ -423,7 +439,7 @@ Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
      - ``ERRLOG0``
      - RO, W1C on bit 0
      - 0x0
-     - ``valid`` 0, ``overflow`` 1, ``type`` 11:8, ``slot`` 19:16, ``row``
+     - ``valid`` 0, ``overflow`` 1, ``type`` 12:8, ``slot`` 19:16, ``row``
        22:20, ``tag`` 31:24
    * - 0x034
      - ``ERRLOG1``
@@ -490,13 +506,17 @@ event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
    * - 11
      - Flags parity
    * - 12
-     - Row lost before the drain
+     - Row lost before the drain, or a live, unpoisoned row that reaches the
+       drain failed without the record of its check
    * - 13
      - Result FIFO parity
    * - 14
      - Issue history parity
    * - 15
      - Control state parity: a command queue entry or the drain's slot table
+   * - 16
+     - Drain wait timeout: an issued row not accepted within ``ERM_DRN_WAIT``
+       cycles (see "Errors, replay and poison")
 
 Same-cycle outcomes
 -------------------

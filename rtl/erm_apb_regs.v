@@ -45,7 +45,7 @@ module erm_apb_regs #(
     input wire [2:0] chk_log_row,
     input wire [3:0] chk_log_stage,
     input wire [3:0] chk_log_lane,
-    input wire [3:0] chk_log_type,
+    input wire [4:0] chk_log_type,
     input wire       chk_log_multi,
     input wire       chk_uncorr_evt,
     input wire       ctl_vote_fix,
@@ -88,7 +88,7 @@ module erm_apb_regs #(
   reg [ERM_FLAG_W-1:0] reg_flags_q;
   reg                  reg_log_valid_q;
   reg                  reg_log_overflow_q;
-  reg [           3:0] reg_log_type_q;
+  reg [           4:0] reg_log_type_q;
   reg [           3:0] reg_log_slot_q;
   reg [           2:0] reg_log_row_q;
   reg [           7:0] reg_log_tag_q;
@@ -210,7 +210,7 @@ module erm_apb_regs #(
     if (!rst_n) begin
       reg_log_valid_q <= 1'b0;
       reg_log_overflow_q <= 1'b0;
-      reg_log_type_q <= 4'd0;
+      reg_log_type_q <= 5'd0;
       reg_log_slot_q <= 4'd0;
       reg_log_row_q <= 3'd0;
       reg_log_tag_q <= 8'd0;
@@ -290,7 +290,7 @@ module erm_apb_regs #(
     reg_rd_errlog0 = 32'd0;
     reg_rd_errlog0[ERRLOG0_VALID] = reg_log_valid_q;
     reg_rd_errlog0[ERRLOG0_OVERFLOW] = reg_log_overflow_q;
-    reg_rd_errlog0[ERRLOG0_TYPE_LSB+:4] = reg_log_type_q;
+    reg_rd_errlog0[ERRLOG0_TYPE_LSB+:5] = reg_log_type_q;
     reg_rd_errlog0[ERRLOG0_SLOT_LSB+:4] = reg_log_slot_q;
     reg_rd_errlog0[ERRLOG0_ROW_LSB+:3] = reg_log_row_q;
     reg_rd_errlog0[ERRLOG0_TAG_LSB+:8] = reg_log_tag_q;

@@ -38,6 +38,11 @@ module erm_chk #(
     input wire [3:0] drn_fifo_err_slot,
     input wire [2:0] drn_fifo_err_row,
 
+    // Expected row given up by the drain
+    input wire       drn_hol_err,
+    input wire [3:0] drn_hol_slot,
+    input wire [2:0] drn_hol_row,
+
     // Parity error in protected control state of the sequencer or drain
     input wire ctl_state_err,
 
@@ -59,6 +64,7 @@ module erm_chk #(
     output wire [2:0] chk_harr_row,
     output wire [7:0] chk_harr_isn,
     output wire       chk_harr_ok,
+    output wire       chk_harr_poison,
     output wire       chk_hacc_valid,
     output wire       chk_hacc_live,
     output wire       chk_hacc_poison,
@@ -75,7 +81,7 @@ module erm_chk #(
     output wire [2:0] chk_log_row,
     output wire [3:0] chk_log_stage,
     output wire [3:0] chk_log_lane,
-    output wire [3:0] chk_log_type,
+    output wire [4:0] chk_log_type,
     output wire       chk_log_multi,
     output wire       chk_uncorr_evt,
     output wire       chk_state_fix
@@ -108,8 +114,11 @@ module erm_chk #(
 
   localparam integer SLOT_SPACE = 1 << SW;
 
+  localparam integer LTW = ERM_LOG_TYPE_W;
+
   // Triplicated control state, voted values under the usual register names
   wire hist_pend_q;
+  wire pend_hol_q;
   wire rs_valid_q;
   wire [SW-1:0] rs_slot_q;
   wire [ERM_ROW_W-1:0] rs_row_q;
@@ -121,12 +130,12 @@ module erm_chk #(
   wire [ERM_ROW_W-1:0] log_row_q;
   wire [ERM_STAGE_IDX_W-1:0] log_stage_q;
   wire [ERM_LANE_IDX_W-1:0] log_lane_q;
-  wire [ERM_CHK_TYPE_W-1:0] log_type_q;
+  wire [LTW-1:0] log_type_q;
   wire log_multi_q;
   wire uncorr_q;
 
-  localparam integer CTL_W = 3 + SW + ERM_ROW_W + NSLOT + 1 + ERM_TAG_W + SW + ERM_ROW_W +
-      ERM_STAGE_IDX_W + ERM_LANE_IDX_W + ERM_CHK_TYPE_W + 2;
+  localparam integer CTL_W = 4 + SW + ERM_ROW_W + NSLOT + 1 + ERM_TAG_W + SW + ERM_ROW_W +
+      ERM_STAGE_IDX_W + ERM_LANE_IDX_W + LTW + 2;
 
   reg [CTL_W-1:0] ctl_a_q;
   reg [CTL_W-1:0] ctl_b_q;
@@ -137,6 +146,7 @@ module erm_chk #(
 
   assign {
     hist_pend_q,
+    pend_hol_q,
     rs_valid_q,
     rs_slot_q,
     rs_row_q,
@@ -309,11 +319,23 @@ module erm_chk #(
   // must name the row after it.
   wire hist_idle = seq_next_valid && !rs_valid_q && !hist_pend_q &&
       seq_next_slot == drn_exp_slot && seq_next_row == drn_exp_row;
-  wire hist_pend_d = hist_err && !hist_idle && !hist_pend_q;
-  wire rec_restart = rs_any && !hist_err && !hist_pend_q;
-  wire rec_poison = pois_any && !hist_err;
+  // A drain timeout is handled like a history error, except for its log. The
+  // drain has already moved past the row it gave up, and every row after it
+  // is restarted in order.
+  wire hist_kill = hist_err || drn_hol_err;
+  wire hist_pend_d = hist_kill && !hist_idle && !hist_pend_q;
+  wire pend_hol_d = hist_pend_d && !hist_err;
+  wire rec_restart = rs_any && !hist_kill && !hist_pend_q;
+  wire rec_poison = pois_any && !hist_kill;
   wire hist_restart_poison = rp_lookup[drn_exp_slot];
-  wire restart_go = rec_restart || hist_pend_q;
+
+  // The drain may have accepted its last issued row in the cycle of the error.
+  // When the row it waits for now is the sequencer's next one, nothing was in
+  // flight, and we skip the restart so that the slot keeps its replay.
+  wire pend_idle = hist_pend_q && seq_next_valid && !rs_valid_q &&
+      seq_next_slot == drn_exp_slot && seq_next_row == drn_exp_row;
+  wire pend_restart = hist_pend_q && !pend_idle;
+  wire restart_go = rec_restart || pend_restart;
   wire [SW-1:0] restart_slot = hist_pend_q ? drn_exp_slot : cand_slot;
   wire [ERM_ROW_W-1:0] restart_row = hist_pend_q ? drn_exp_row : cand_row;
 
@@ -325,7 +347,7 @@ module erm_chk #(
       for (sh_t = 1; sh_t <= TAP_ACC; sh_t = sh_t + 1) begin
         hist_q[sh_t] <= {HE_W{1'b0}};
       end
-    end else if (hist_err) begin
+    end else if (hist_kill) begin
       for (sh_t = 1; sh_t <= TAP_ACC; sh_t = sh_t + 1) begin
         hist_q[sh_t] <= {HE_W{1'b0}};
       end
@@ -358,12 +380,14 @@ module erm_chk #(
   assign chk_replayed = rp_q;
 
   // Uncorrected events of this cycle, and whether more than one met
-  wire hist_poison_evt = hist_pend_q && hist_restart_poison;
+  wire hist_poison_evt = pend_restart && hist_restart_poison;
   wire [NTAP-1:0] pois_taps = pois_mask & ~tap_restartable;
   wire pois_multi = |(pois_taps & (pois_taps - 1'b1));
-  wire log_any = drn_fifo_err || ctl_state_err || hist_poison_evt || rec_poison;
-  wire log_multi = pois_multi || (drn_fifo_err && (ctl_state_err || hist_poison_evt || rec_poison))
-      || (ctl_state_err && (hist_poison_evt || rec_poison));
+  wire log_any = drn_fifo_err || ctl_state_err || drn_hol_err || hist_poison_evt || rec_poison;
+  wire log_multi = pois_multi ||
+      (drn_fifo_err && (ctl_state_err || drn_hol_err || hist_poison_evt || rec_poison)) ||
+      (ctl_state_err && (drn_hol_err || hist_poison_evt || rec_poison)) ||
+      (drn_hol_err && (hist_poison_evt || rec_poison));
 
   // Restart and log, a FIFO error is older than any row in flight
   reg [ERM_TAG_W-1:0] log_tag_d;
@@ -371,7 +395,7 @@ module erm_chk #(
   reg [ERM_ROW_W-1:0] log_row_d;
   reg [ERM_STAGE_IDX_W-1:0] log_stage_d;
   reg [ERM_LANE_IDX_W-1:0] log_lane_d;
-  reg [ERM_CHK_TYPE_W-1:0] log_type_d;
+  reg [LTW-1:0] log_type_d;
 
   always @* begin
     if (drn_fifo_err) begin
@@ -380,33 +404,41 @@ module erm_chk #(
       log_row_d   = drn_fifo_err_row;
       log_stage_d = ERM_LOG_STAGE_DRAIN;
       log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
-      log_type_d  = ERM_CHK_FIFOPAR[ERM_CHK_TYPE_W-1:0];
+      log_type_d  = ERM_CHK_FIFOPAR[LTW-1:0];
     end else if (ctl_state_err) begin
       log_tag_d   = {ERM_TAG_W{1'b0}};
       log_slot_d  = {SW{1'b0}};
       log_row_d   = {ERM_ROW_W{1'b0}};
       log_stage_d = ERM_LOG_STAGE_CTRL;
       log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
-      log_type_d  = ERM_CHK_STATEPAR[ERM_CHK_TYPE_W-1:0];
+      log_type_d  = ERM_CHK_STATEPAR[LTW-1:0];
+    end else if (drn_hol_err) begin
+      log_tag_d   = slot_tag[drn_hol_slot];
+      log_slot_d  = drn_hol_slot;
+      log_row_d   = drn_hol_row;
+      log_stage_d = ERM_LOG_STAGE_DRAIN;
+      log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
+      log_type_d  = ERM_CHK_TIMEOUT[LTW-1:0];
     end else if (hist_pend_q) begin
       log_tag_d   = slot_tag[drn_exp_slot];
       log_slot_d  = drn_exp_slot;
       log_row_d   = drn_exp_row;
-      log_stage_d = ERM_LOG_STAGE_CTRL;
+      log_stage_d = pend_hol_q ? ERM_LOG_STAGE_DRAIN : ERM_LOG_STAGE_CTRL;
       log_lane_d  = {ERM_LANE_IDX_W{1'b0}};
-      log_type_d  = ERM_CHK_HISTPAR[ERM_CHK_TYPE_W-1:0];
+      log_type_d  = pend_hol_q ? ERM_CHK_TIMEOUT[LTW-1:0] : ERM_CHK_HISTPAR[LTW-1:0];
     end else begin
       log_tag_d   = slot_tag[pois_slot];
       log_slot_d  = pois_slot;
       log_row_d   = pois_row;
       log_stage_d = pois_stage;
       log_lane_d  = pois_lane;
-      log_type_d  = pois_type;
+      log_type_d  = {1'b0, pois_type};
     end
   end
 
   wire [CTL_W-1:0] ctl_d = {
     hist_pend_d,
+    pend_hol_d,
     restart_go,
     restart_go ? restart_slot : {SW{1'b0}},
     restart_go ? restart_row : {ERM_ROW_W{1'b0}},
@@ -445,7 +477,7 @@ module erm_chk #(
     if (!rst_n) begin
       state_fix_q <= 1'b0;
     end else begin
-      state_fix_q <= ctl_err || (hist_err && hist_idle);
+      state_fix_q <= ctl_err || (hist_err && hist_idle) || (pend_idle && !pend_hol_q);
     end
   end
 
@@ -476,6 +508,7 @@ module erm_chk #(
   assign chk_harr_row = arr_ent[HE_ROW_LSB+:ERM_ROW_W];
   assign chk_harr_isn = arr_ent[HE_ISN_LSB+:ERM_ISN_W];
   assign chk_harr_ok = !tap_bad[TAP_ARR];
+  assign chk_harr_poison = arr_ent[HE_POISON];
   assign chk_hacc_valid = acc_ent[HE_VALID];
   assign chk_hacc_live = acc_ent[HE_LIVE];
   assign chk_hacc_poison = acc_ent[HE_POISON];

@@ -30,6 +30,12 @@ localparam integer ERM_B_LOAD = 2;
 localparam integer ERM_RD_LAT = 2;
 localparam integer ERM_REC_BASE = 3;
 localparam integer ERM_HIST_DEPTH = 40;
+localparam integer ERM_REPLAY_MAX = 48;
+
+// The drain gives up on an issued row after the history depth plus the replay
+// budget, which no row with a single fault can reach
+localparam integer ERM_DRN_WAIT = ERM_HIST_DEPTH + ERM_REPLAY_MAX;
+localparam integer ERM_DRN_WAIT_W = 7;
 
 // Check steps of the LP stage, counted in cycles from M0 (P0 is step M_LAT)
 localparam integer ERM_STEP_M0 = 0;
@@ -135,6 +141,10 @@ localparam integer ERM_CHK_LOST = 12;
 localparam integer ERM_CHK_FIFOPAR = 13;
 localparam integer ERM_CHK_HISTPAR = 14;
 localparam integer ERM_CHK_STATEPAR = 15;
+
+// Error log types, which add the drain wait timeout to the record types
+localparam integer ERM_LOG_TYPE_W = 5;
+localparam integer ERM_CHK_TIMEOUT = 16;
 
 // Stage numbers used in the error log outside the array
 localparam [3:0] ERM_LOG_STAGE_DRAIN = 4'd8;

@@ -27,6 +27,7 @@ module erm_drain #(
     input wire [2:0] chk_harr_row,
     input wire [7:0] chk_harr_isn,
     input wire       chk_harr_ok,
+    input wire       chk_harr_poison,
 
     // Issue history at the acceptance tap
     input wire       chk_hacc_valid,
@@ -46,6 +47,11 @@ module erm_drain #(
     output wire [6:0] drn_cred_avail,
     input  wire       seq_cred_take,
     input  wire [3:0] seq_cred_num,
+
+    // Next row the sequencer will issue
+    input wire       seq_next_valid,
+    input wire [3:0] seq_next_slot,
+    input wire [2:0] seq_next_row,
 
     // Detection record, registered, tap ARRIVE + 1
     output wire       drn_rec_det,
@@ -76,6 +82,11 @@ module erm_drain #(
     // Slot table parity failure on an accepted row
     output wire drn_state_err,
 
+    // Expected row given up after the wait limit, registered
+    output wire       drn_hol_err,
+    output wire [3:0] drn_hol_slot,
+    output wire [2:0] drn_hol_row,
+
     // Control state repaired by the vote
     output wire drn_vote_fix,
 
@@ -90,12 +101,12 @@ module erm_drain #(
   localparam integer DATA_W = LANES * LANE_W;
   localparam integer PAR_W = DATA_W / 8;
 
-  // Slot table entry, two copies with a parity bit each
+  // Slot table entry, three copies with a parity bit each
   localparam integer ENT_LAST_LSB = 0;
   localparam integer ENT_TAG_LSB = ERM_ROW_W;
   localparam integer ENT_PAR = ENT_TAG_LSB + ERM_TAG_W;
   localparam integer ENT_W = ENT_PAR + 1;
-  localparam integer TAB_W = 2 * ENT_W;
+  localparam integer TAB_W = 3 * ENT_W;
 
   // Stored beat fields, the low bits match the result TUSER
   localparam integer META_LAST = ERM_RUSER_W;
@@ -120,12 +131,18 @@ module erm_drain #(
   localparam [ERM_CRED_W-1:0] CRED_RESET = ERM_FIFO_ROWS[ERM_CRED_W-1:0];
   localparam [FIFO_CNT_W-1:0] FIFO_ONE = {{(FIFO_CNT_W - 1) {1'b0}}, 1'b1};
   localparam [3:0] ROWS_MAX = ERM_ROWS_MAX[3:0];
+  localparam integer WAIT_LAST_INT = ERM_DRN_WAIT - 1;
+  localparam [ERM_DRN_WAIT_W-1:0] WAIT_LAST = WAIT_LAST_INT[ERM_DRN_WAIT_W-1:0];
 
   genvar byte_idx;
   genvar dly_idx;
   integer slot_idx;
 
   // Triplicated control state, voted values under the usual register names
+  wire drn_hol_err_q;
+  wire [ERM_SLOT_W-1:0] drn_hol_slot_q;
+  wire [ERM_ROW_W-1:0] drn_hol_row_q;
+  wire [ERM_DRN_WAIT_W-1:0] drn_wait_cnt;
   wire drn_fifo_err_q;
   wire [ERM_SLOT_W-1:0] drn_fifo_err_slot_q;
   wire [ERM_ROW_W-1:0] drn_fifo_err_row_q;
@@ -147,13 +164,14 @@ module erm_drain #(
   wire drn_ret_poison_acc;
   wire [ERM_CRED_W-1:0] drn_cred;
 
+  localparam integer HOL_W = 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
   localparam integer REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
-  localparam integer CTL_W = REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 +
+  localparam integer CTL_W = HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 +
       ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
 
   // The failed bits reset to 1 and the credits to a full FIFO
   localparam [CTL_W-1:0] CTL_RESET = {
-    {(REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
+    {(HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
     2'b11,
     {(1 + ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3) {1'b0}},
     CRED_RESET
@@ -168,6 +186,10 @@ module erm_drain #(
   wire drn_ctl_err = |((drn_ctl_a_q ^ drn_ctl_b_q) | (drn_ctl_a_q ^ drn_ctl_c_q));
 
   assign {
+    drn_hol_err_q,
+    drn_hol_slot_q,
+    drn_hol_row_q,
+    drn_wait_cnt,
     drn_fifo_err_q,
     drn_fifo_err_slot_q,
     drn_fifo_err_row_q,
@@ -243,7 +265,12 @@ module erm_drain #(
   wire drn_fpar_err_a0 = ^{drn_flags_in, drn_failed_in, drn_fpar_in};
   wire drn_arr_err_a0 = drn_lost_a0 | drn_ppar_err_a0 | drn_fpar_err_a0;
 
-  wire drn_rec_det_d = drn_chk_a0 & drn_arr_err_a0;
+  // A live row that arrives failed but unpoisoned has lost the record of its
+  // check. We make the record here, so the row is restarted or poisoned
+  // instead of being dropped for ever.
+  wire drn_orphan_a0 = drn_failed_in & ~chk_harr_poison;
+
+  wire drn_rec_det_d = drn_chk_a0 & (drn_arr_err_a0 | drn_orphan_a0);
   reg [ERM_CHK_TYPE_W-1:0] drn_rec_type_d;
 
   always @* begin
@@ -255,6 +282,8 @@ module erm_drain #(
       drn_rec_type_d = REC_PPAR;
     end else if (drn_fpar_err_a0) begin
       drn_rec_type_d = REC_FLGPAR;
+    end else if (drn_orphan_a0) begin
+      drn_rec_type_d = REC_LOST;
     end else begin
       drn_rec_type_d = REC_NONE;
     end
@@ -294,7 +323,7 @@ module erm_drain #(
 
   wire [ERM_ROW_W-1:0] drn_alloc_last = seq_alloc_rows[ERM_ROW_W-1:0] - 1'b1;
 
-  // A row count outside 1 to 8 is stored with bad parity in both copies, so
+  // A row count outside 1 to 8 is stored with bad parity in every copy, so
   // its beats leave poisoned
   wire drn_alloc_bad = (seq_alloc_rows == 4'd0) | (seq_alloc_rows > ROWS_MAX);
   wire [ENT_W-1:0] drn_alloc_ent = {
@@ -307,32 +336,67 @@ module erm_drain #(
         drn_slot_tab[slot_idx] <= {TAB_W{1'b0}};
       end
     end else if (seq_alloc_valid) begin
-      drn_slot_tab[seq_alloc_slot] <= {drn_alloc_ent, drn_alloc_ent};
+      drn_slot_tab[seq_alloc_slot] <= {drn_alloc_ent, drn_alloc_ent, drn_alloc_ent};
     end
   end
 
   // Expected row
   //
-  // We poison the beat on a parity error in either copy but take the row count
-  // and tag from a copy with good parity. With parity alone a flipped row count
-  // hung the drain on a row that never came or cut the instruction short.
+  // We poison the beat on a parity error or a disagreement in any copy, but
+  // take the row count and tag from the vote when every parity is good, and
+  // otherwise from the first copy with good parity. The vote outvotes two flips
+  // in one copy, and the parity pick survives one flip in each of two copies.
+  // With parity alone a flipped row count hung the drain on a row that never
+  // came or cut the instruction short.
   wire [TAB_W-1:0] drn_tab_a2 = drn_slot_tab[drn_exp_slot_q];
-  wire [ENT_W-1:0] drn_ent_main_a2 = drn_tab_a2[ENT_W-1:0];
-  wire [ENT_W-1:0] drn_ent_spare_a2 = drn_tab_a2[TAB_W-1:ENT_W];
-  wire drn_ent_main_err_a2 = ^drn_ent_main_a2;
-  wire drn_ent_spare_err_a2 = ^drn_ent_spare_a2;
-  wire [ENT_PAR-1:0] drn_ent_a2 = drn_ent_main_err_a2 ? drn_ent_spare_a2[ENT_PAR-1:0] :
-      drn_ent_main_a2[ENT_PAR-1:0];
+  wire [ENT_W-1:0] drn_ent_a_a2 = drn_tab_a2[0+:ENT_W];
+  wire [ENT_W-1:0] drn_ent_b_a2 = drn_tab_a2[ENT_W+:ENT_W];
+  wire [ENT_W-1:0] drn_ent_c_a2 = drn_tab_a2[2*ENT_W+:ENT_W];
+  wire drn_ent_a_err_a2 = ^drn_ent_a_a2;
+  wire drn_ent_b_err_a2 = ^drn_ent_b_a2;
+  wire drn_ent_c_err_a2 = ^drn_ent_c_a2;
+  wire [ENT_PAR-1:0] drn_ent_vote_a2 =
+      (drn_ent_a_a2[ENT_PAR-1:0] & drn_ent_b_a2[ENT_PAR-1:0]) |
+      (drn_ent_a_a2[ENT_PAR-1:0] & drn_ent_c_a2[ENT_PAR-1:0]) |
+      (drn_ent_b_a2[ENT_PAR-1:0] & drn_ent_c_a2[ENT_PAR-1:0]);
+  wire drn_ent_par_err_a2 = drn_ent_a_err_a2 | drn_ent_b_err_a2 | drn_ent_c_err_a2;
+  reg [ENT_PAR-1:0] drn_ent_a2;
+
+  always @* begin
+    if (!drn_ent_par_err_a2) begin
+      drn_ent_a2 = drn_ent_vote_a2;
+    end else if (!drn_ent_a_err_a2) begin
+      drn_ent_a2 = drn_ent_a_a2[ENT_PAR-1:0];
+    end else if (!drn_ent_b_err_a2) begin
+      drn_ent_a2 = drn_ent_b_a2[ENT_PAR-1:0];
+    end else begin
+      drn_ent_a2 = drn_ent_c_a2[ENT_PAR-1:0];
+    end
+  end
+
   wire [ERM_ROW_W-1:0] drn_last_row_a2 = drn_ent_a2[ENT_LAST_LSB+:ERM_ROW_W];
   wire [ERM_TAG_W-1:0] drn_tag_a2 = drn_ent_a2[ENT_TAG_LSB+:ERM_TAG_W];
-  wire drn_ent_err_a2 = drn_ent_main_err_a2 | drn_ent_spare_err_a2;
+  wire drn_ent_err_a2 = drn_ent_par_err_a2 | (drn_ent_a_a2 != drn_ent_b_a2) |
+      (drn_ent_a_a2 != drn_ent_c_a2);
 
   // Acceptance
   wire drn_match_a2 = chk_hacc_valid & chk_hacc_live & chk_hacc_ok &
       (chk_hacc_slot == drn_exp_slot_q) & (chk_hacc_row == drn_exp_row_q);
 
   wire drn_acc_a2 = drn_match_a2 & (~drn_fail_a2 | chk_hacc_poison);
-  wire drn_poison_a2 = chk_hacc_poison | drn_ent_err_a2;
+
+  // Head-of-line wait. While the expected row is not the one the sequencer
+  // will issue next, it has been issued and must be accepted within
+  // ERM_DRN_WAIT cycles. Past that we write it as a poisoned beat in its own
+  // place and report it, and the checker restarts from the row after it.
+  wire drn_exp_unissued = seq_next_valid & (seq_next_slot == drn_exp_slot_q) &
+      (seq_next_row == drn_exp_row_q);
+  wire drn_hol_fire = ~drn_exp_unissued & ~drn_acc_a2 & (drn_wait_cnt == WAIT_LAST);
+  wire [ERM_DRN_WAIT_W-1:0] drn_wait_cnt_d = (drn_exp_unissued | drn_acc_a2 | drn_hol_fire) ?
+      {ERM_DRN_WAIT_W{1'b0}} : drn_wait_cnt + 1'b1;
+
+  wire drn_take_a2 = drn_acc_a2 | drn_hol_fire;
+  wire drn_poison_a2 = chk_hacc_poison | drn_ent_err_a2 | drn_hol_fire;
   wire drn_last_a2 = drn_exp_row_q == drn_last_row_a2;
 
   reg [ERM_SLOT_W-1:0] drn_exp_slot_d;
@@ -341,7 +405,7 @@ module erm_drain #(
   always @* begin
     drn_exp_slot_d = drn_exp_slot_q;
     drn_exp_row_d  = drn_exp_row_q;
-    if (drn_acc_a2) begin
+    if (drn_take_a2) begin
       if (drn_last_a2) begin
         drn_exp_row_d = {ERM_ROW_W{1'b0}};
         drn_exp_slot_d = (drn_exp_slot_q == SLOT_LAST) ? {ERM_SLOT_W{1'b0}} : drn_exp_slot_q + 1'b1;
@@ -382,7 +446,7 @@ module erm_drain #(
   wire [PAR_W-1:0] drn_dpar_a2 = drn_poison_a2 ? {PAR_W{1'b0}} : drn_ppar_a2;
 
   wire [META_W-1:0] drn_meta_a2 = {
-    chk_hacc_slot, drn_last_a2, drn_tag_a2, chk_hacc_row, drn_flags_own_a2, drn_poison_a2
+    drn_exp_slot_q, drn_last_a2, drn_tag_a2, drn_exp_row_q, drn_flags_own_a2, drn_poison_a2
   };
 
   wire drn_mpar_a2 = (^drn_meta_a2) ^ drn_ferr_a2;
@@ -402,11 +466,11 @@ module erm_drain #(
   wire drn_rd_take = drn_out_load & drn_rd_valid;
   wire drn_ram_empty = drn_ram_cnt == {FIFO_CNT_W{1'b0}};
   wire drn_ram_re = ~drn_ram_empty & (~drn_rd_valid | drn_rd_take);
-  wire drn_byp = drn_acc_a2 & drn_out_load & ~drn_rd_valid & drn_ram_empty;
+  wire drn_byp = drn_take_a2 & drn_out_load & ~drn_rd_valid & drn_ram_empty;
 
   // Every accepted beat is written, also on a bypass, which then skips the
   // entry. This keeps the result port ready off the RAM write enable.
-  wire drn_ram_we = drn_acc_a2;
+  wire drn_ram_we = drn_take_a2;
   wire [FIFO_W-1:0] drn_ram_wdata = {drn_mpar_a2, drn_meta_a2, drn_dpar_a2, drn_data_a2};
   wire [FIFO_W-1:0] drn_ram_rdata;
 
@@ -505,8 +569,8 @@ module erm_drain #(
         drn_fifo_err_slot_d = drn_meta_rd[META_SLOT_LSB+:ERM_SLOT_W];
         drn_fifo_err_row_d  = drn_meta_rd[ERM_RU_ROW_LSB+:ERM_ROW_W];
       end else if (drn_byp) begin
-        drn_fifo_err_slot_d = chk_hacc_slot;
-        drn_fifo_err_row_d  = chk_hacc_row;
+        drn_fifo_err_slot_d = drn_exp_slot_q;
+        drn_fifo_err_row_d  = drn_exp_row_q;
       end
     end
   end
@@ -528,7 +592,14 @@ module erm_drain #(
   // Control state registers. All three copies load the value computed from
   // the vote in every cycle, so an upset in one copy is repaired at the next
   // edge and reported once.
+  wire [ERM_SLOT_W-1:0] drn_hol_slot_d = drn_hol_fire ? drn_exp_slot_q : drn_hol_slot_q;
+  wire [ERM_ROW_W-1:0] drn_hol_row_d = drn_hol_fire ? drn_exp_row_q : drn_hol_row_q;
+
   wire [CTL_W-1:0] drn_ctl_d = {
+    drn_hol_fire,
+    drn_hol_slot_d,
+    drn_hol_row_d,
+    drn_wait_cnt_d,
     drn_fifo_err_d,
     drn_fifo_err_slot_d,
     drn_fifo_err_row_d,
@@ -589,6 +660,10 @@ module erm_drain #(
   assign drn_retire_slot = drn_out_meta[META_SLOT_LSB+:ERM_SLOT_W];
   assign drn_retire_poison = drn_out_poison | drn_ret_poison_acc;
   assign drn_retire_flags = drn_out_meta[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+
+  assign drn_hol_err = drn_hol_err_q;
+  assign drn_hol_slot = drn_hol_slot_q;
+  assign drn_hol_row = drn_hol_row_q;
 
   assign drn_fifo_err = drn_fifo_err_q;
   assign drn_fifo_err_slot = drn_fifo_err_slot_q;

@@ -150,6 +150,7 @@ module erm_syn_ctl #(
   wire [ 2:0] chk_harr_row;
   wire [ 7:0] chk_harr_isn;
   wire        chk_harr_ok;
+  wire        chk_harr_poison;
   wire        chk_hacc_valid;
   wire        chk_hacc_live;
   wire        chk_hacc_poison;
@@ -163,7 +164,7 @@ module erm_syn_ctl #(
   wire [ 2:0] chk_log_row;
   wire [ 3:0] chk_log_stage;
   wire [ 3:0] chk_log_lane;
-  wire [ 3:0] chk_log_type;
+  wire [ 4:0] chk_log_type;
   wire        chk_log_multi;
   wire        chk_uncorr_evt;
   wire        chk_state_fix;
@@ -182,6 +183,9 @@ module erm_syn_ctl #(
   wire [ 3:0] drn_fifo_err_slot;
   wire [ 2:0] drn_fifo_err_row;
   wire        drn_state_err;
+  wire        drn_hol_err;
+  wire [ 3:0] drn_hol_slot;
+  wire [ 2:0] drn_hol_row;
   wire        drn_vote_fix;
   wire        drn_empty;
 
@@ -332,6 +336,9 @@ module erm_syn_ctl #(
       .drn_fifo_err      (drn_fifo_err),
       .drn_fifo_err_slot (drn_fifo_err_slot),
       .drn_fifo_err_row  (drn_fifo_err_row),
+      .drn_hol_err       (drn_hol_err),
+      .drn_hol_slot      (drn_hol_slot),
+      .drn_hol_row       (drn_hol_row),
       .ctl_state_err     (seq_state_err | drn_state_err),
       .seq_next_valid    (seq_next_valid),
       .seq_next_slot     (seq_next_slot),
@@ -346,6 +353,7 @@ module erm_syn_ctl #(
       .chk_harr_row      (chk_harr_row),
       .chk_harr_isn      (chk_harr_isn),
       .chk_harr_ok       (chk_harr_ok),
+      .chk_harr_poison   (chk_harr_poison),
       .chk_hacc_valid    (chk_hacc_valid),
       .chk_hacc_live     (chk_hacc_live),
       .chk_hacc_poison   (chk_hacc_poison),
@@ -385,6 +393,7 @@ module erm_syn_ctl #(
       .chk_harr_row     (chk_harr_row),
       .chk_harr_isn     (chk_harr_isn),
       .chk_harr_ok      (chk_harr_ok),
+      .chk_harr_poison  (chk_harr_poison),
       .chk_hacc_valid   (chk_hacc_valid),
       .chk_hacc_live    (chk_hacc_live),
       .chk_hacc_poison  (chk_hacc_poison),
@@ -398,6 +407,9 @@ module erm_syn_ctl #(
       .drn_cred_avail   (drn_cred_avail),
       .seq_cred_take    (seq_cred_take),
       .seq_cred_num     (seq_cred_num),
+      .seq_next_valid   (seq_next_valid),
+      .seq_next_slot    (seq_next_slot),
+      .seq_next_row     (seq_next_row),
       .drn_rec_det      (drn_rec_det),
       .drn_rec_type     (drn_rec_type),
       .drn_exp_slot     (drn_exp_slot),
@@ -415,6 +427,9 @@ module erm_syn_ctl #(
       .drn_fifo_err_slot(drn_fifo_err_slot),
       .drn_fifo_err_row (drn_fifo_err_row),
       .drn_state_err    (drn_state_err),
+      .drn_hol_err      (drn_hol_err),
+      .drn_hol_slot     (drn_hol_slot),
+      .drn_hol_row      (drn_hol_row),
       .drn_vote_fix     (drn_vote_fix),
       .drn_empty        (drn_empty)
   );

@@ -28,11 +28,12 @@ module erm_chk_sva #(
 
     input logic [9:0] chk_replayed,
     input logic       chk_log_valid,
-    input logic [3:0] chk_log_type,
+    input logic [4:0] chk_log_type,
     input logic [3:0] chk_log_stage,
     input logic       chk_uncorr_evt,
     input logic       drn_fifo_err,
     input logic       ctl_state_err,
+    input logic       drn_hol_err,
 
     // Internal state
     input logic            hist_err,
@@ -46,6 +47,8 @@ module erm_chk_sva #(
     input logic            hist1_live,
     input logic            hist_idle,
     input logic            hist_pend_q,
+    input logic            pend_idle,
+    input logic            pend_hol_q,
     input logic            ctl_err,
     input logic            chk_state_fix
 );
@@ -84,7 +87,7 @@ module erm_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) pois_any == |pois_mask);
   a_hist_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hist_err && !hist_idle && !hist_pend_q |-> ##2 chk_restart_valid);
+      hist_err && !hist_idle && !hist_pend_q ##1 !pend_idle |-> ##1 chk_restart_valid);
   a_hist_idle_no_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
       hist_err && hist_idle |-> ##1 !chk_restart_valid ##1 !chk_restart_valid);
@@ -92,6 +95,15 @@ module erm_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) hist_pend_q && seq_iss_valid |=> !hist1_live);
   a_history_error_wins :
   assert property (@(posedge clk) disable iff (!rst_n) hist_err |-> !rec_restart && !rec_poison);
+
+  // A drain timeout flushes the history like a history error
+  a_timeout_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_hol_err && !hist_idle && !hist_pend_q ##1 !pend_idle |-> ##1 chk_restart_valid);
+  a_timeout_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |-> !rec_restart && !rec_poison);
+  a_timeout_kills_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |=> !hist1_live);
 
   // Events
   a_log_with_event :
@@ -103,19 +115,24 @@ module erm_chk_sva #(
   // entry has one of its own sources behind it
   a_log_has_source :
   assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid |-> $past(
-      drn_fifo_err || ctl_state_err || hist_pend_q || rec_poison
+      drn_fifo_err || ctl_state_err || drn_hol_err || hist_pend_q || rec_poison
   ));
 
   a_ctl_state_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_state_err && !drn_fifo_err |=> chk_log_valid &&
-          chk_log_type == 4'(ERM_CHK_STATEPAR) && chk_log_stage == ERM_LOG_STAGE_CTRL);
+          chk_log_type == 5'(ERM_CHK_STATEPAR) && chk_log_stage == ERM_LOG_STAGE_CTRL);
+
+  a_timeout_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_hol_err && !drn_fifo_err && !ctl_state_err |=> chk_log_valid &&
+          chk_log_type == 5'(ERM_CHK_TIMEOUT) && chk_log_stage == ERM_LOG_STAGE_DRAIN);
 
   // One repair pulse for each cycle with disagreeing copies or an idle
   // history error, and nothing else
   a_state_fix_exact :
   assert property (@(posedge clk) disable iff (!rst_n) chk_state_fix == $past(
-      ctl_err || (hist_err && hist_idle)
+      ctl_err || (hist_err && hist_idle) || (pend_idle && !pend_hol_q)
   ));
 
   // Drain taps
@@ -141,6 +158,8 @@ module erm_chk_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) hist_err);
   c_hist_idle :
   cover property (@(posedge clk) disable iff (!rst_n) hist_err && hist_idle);
+  c_pend_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) pend_idle);
   c_ctl_err :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_err);
   c_hist_poison :
@@ -149,6 +168,8 @@ module erm_chk_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) drn_fifo_err);
   c_ctl_state_err :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_state_err);
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) drn_hol_err);
   c_accept_poison :
   cover property (@(posedge clk) disable iff (!rst_n)
       chk_hacc_valid && chk_hacc_live && chk_hacc_poison);

@@ -46,6 +46,15 @@ module erm_drain_sva #(
     input logic       drn_ctl_err,
     input logic       drn_acc_a2,
     input logic       drn_match_a2,
+    input logic       drn_hol_fire,
+    input logic       drn_take_a2,
+    input logic       drn_exp_unissued,
+    input logic       drn_hol_err,
+    input logic       chk_harr_valid,
+    input logic       chk_harr_live,
+    input logic       chk_harr_poison,
+    input logic       chk_harr_ok,
+    input logic       drn_failed_in,
     input logic       drn_fail_a2,
     input logic       drn_byp,
     input logic       drn_ram_we,
@@ -162,6 +171,25 @@ module erm_drain_sva #(
   a_acc_no_record :
   assert property (drn_acc_a2 && !chk_hacc_poison |-> !$past(drn_rec_det));
 
+  // A timeout never meets an acceptance, and only a row already issued
+  // can time out
+  a_hol_alone :
+  assert property (drn_hol_fire |-> !drn_acc_a2 && !drn_exp_unissued);
+
+  a_hol_take :
+  assert property (drn_take_a2 == (drn_acc_a2 || drn_hol_fire));
+
+  a_hol_reported :
+  assert property (drn_hol_fire |=> drn_hol_err);
+
+  a_hol_exp_moves :
+  assert property (drn_hol_fire |=> !$stable({drn_exp_slot, drn_exp_row}));
+
+  // A live, unpoisoned row that arrives failed always gets a record
+  a_orphan_record :
+  assert property (chk_harr_valid && chk_harr_live && chk_harr_ok && !chk_harr_poison &&
+      drn_failed_in |=> drn_rec_det);
+
   a_exp_slot_range :
   assert property (drn_exp_slot < SLOTS);
 
@@ -247,6 +275,9 @@ module erm_drain_sva #(
   c_retire_poisoned :
   cover property (drn_retire_valid && drn_retire_poison);
 
+  c_hol_fire :
+  cover property (drn_hol_fire);
+
 endmodule
 
 bind erm_drain erm_drain_sva #(
@@ -284,6 +315,15 @@ bind erm_drain erm_drain_sva #(
     .drn_ctl_err      (drn_ctl_err),
     .drn_acc_a2       (drn_acc_a2),
     .drn_match_a2     (drn_match_a2),
+    .drn_hol_fire     (drn_hol_fire),
+    .drn_take_a2      (drn_take_a2),
+    .drn_exp_unissued (drn_exp_unissued),
+    .drn_hol_err      (drn_hol_err),
+    .chk_harr_valid   (chk_harr_valid),
+    .chk_harr_live    (chk_harr_live),
+    .chk_harr_poison  (chk_harr_poison),
+    .chk_harr_ok      (chk_harr_ok),
+    .drn_failed_in    (drn_failed_in),
     .drn_fail_a2      (drn_fail_a2),
     .drn_byp          (drn_byp),
     .drn_ram_we       (drn_ram_we),

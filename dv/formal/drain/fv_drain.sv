@@ -23,6 +23,7 @@ module fv_drain #(
     input wire [3:0] chk_harr_slot,
     input wire [2:0] chk_harr_row,
     input wire       chk_harr_ok,
+    input wire       chk_harr_poison,
 
     input wire       chk_hacc_valid,
     input wire       chk_hacc_live,
@@ -38,6 +39,9 @@ module fv_drain #(
 
     input wire       seq_cred_take,
     input wire [3:0] seq_cred_num,
+    input wire       seq_next_valid,
+    input wire [3:0] seq_next_slot,
+    input wire [2:0] seq_next_row,
 
     input wire m_r_tready,
     input wire fv_watch
@@ -90,6 +94,9 @@ module fv_drain #(
   wire [  3:0] drn_fifo_err_slot;
   wire [  2:0] drn_fifo_err_row;
   wire         drn_state_err;
+  wire         drn_hol_err;
+  wire [  3:0] drn_hol_slot;
+  wire [  2:0] drn_hol_row;
   wire         drn_vote_fix;
   wire         drn_empty;
 
@@ -112,6 +119,7 @@ module fv_drain #(
       .chk_harr_row     (chk_harr_row),
       .chk_harr_isn     (chk_harr_isn),
       .chk_harr_ok      (chk_harr_ok),
+      .chk_harr_poison  (chk_harr_poison),
       .chk_hacc_valid   (chk_hacc_valid),
       .chk_hacc_live    (chk_hacc_live),
       .chk_hacc_poison  (chk_hacc_poison),
@@ -125,6 +133,9 @@ module fv_drain #(
       .drn_cred_avail   (drn_cred_avail),
       .seq_cred_take    (seq_cred_take),
       .seq_cred_num     (seq_cred_num),
+      .seq_next_valid   (seq_next_valid),
+      .seq_next_slot    (seq_next_slot),
+      .seq_next_row     (seq_next_row),
       .drn_rec_det      (drn_rec_det),
       .drn_rec_type     (drn_rec_type),
       .drn_exp_slot     (drn_exp_slot),
@@ -142,6 +153,9 @@ module fv_drain #(
       .drn_fifo_err_slot(drn_fifo_err_slot),
       .drn_fifo_err_row (drn_fifo_err_row),
       .drn_state_err    (drn_state_err),
+      .drn_hol_err      (drn_hol_err),
+      .drn_hol_slot     (drn_hol_slot),
+      .drn_hol_row      (drn_hol_row),
       .drn_vote_fix     (drn_vote_fix),
       .drn_empty        (drn_empty)
   );

@@ -62,7 +62,7 @@ module tb_apb_regs;
   reg  [ 2:0] chk_log_row = 3'd0;
   reg  [ 3:0] chk_log_stage = 4'd0;
   reg  [ 3:0] chk_log_lane = 4'd0;
-  reg  [ 3:0] chk_log_type = 4'd0;
+  reg  [ 4:0] chk_log_type = 5'd0;
   reg         chk_log_multi = 1'b0;
   reg         chk_uncorr_evt = 1'b0;
   reg         ctl_vote_fix = 1'b0;
@@ -163,7 +163,7 @@ module tb_apb_regs;
   reg [ 3:0] m_flags;
   reg        m_log_valid;
   reg        m_log_overflow;
-  reg [ 3:0] m_log_type;
+  reg [ 4:0] m_log_type;
   reg [ 3:0] m_log_slot;
   reg [ 2:0] m_log_row;
   reg [ 7:0] m_log_tag;
@@ -222,7 +222,7 @@ module tb_apb_regs;
       m_flags <= 4'd0;
       m_log_valid <= 1'b0;
       m_log_overflow <= 1'b0;
-      m_log_type <= 4'd0;
+      m_log_type <= 5'd0;
       m_log_slot <= 4'd0;
       m_log_row <= 3'd0;
       m_log_tag <= 8'd0;
@@ -282,7 +282,7 @@ module tb_apb_regs;
       OFS_FLAGS: return {28'd0, m_flags};
       OFS_ERRLOG0:
       return {
-        m_log_tag, 1'b0, m_log_row, m_log_slot, 4'd0, m_log_type, 6'd0, m_log_overflow, m_log_valid
+        m_log_tag, 1'b0, m_log_row, m_log_slot, 3'd0, m_log_type, 6'd0, m_log_overflow, m_log_valid
       };
       OFS_ERRLOG1: return {20'd0, m_log_lane, 4'd0, m_log_stage};
       OFS_CNT_CORR: return m_cnt_corr;
@@ -342,7 +342,7 @@ module tb_apb_regs;
     chk_log_valid = ($urandom % 14 == 0);
     chk_log_multi = ($urandom % 4 == 0);
     {chk_log_tag, chk_log_slot, chk_log_row} = 15'($urandom);
-    {chk_log_stage, chk_log_lane, chk_log_type} = 12'($urandom);
+    {chk_log_stage, chk_log_lane, chk_log_type} = 13'($urandom);
     if ($urandom % 50 == 0) chk_replayed = 10'($urandom);
     if ($urandom % 20 == 0) begin
       seq_idle = 1'($urandom);
@@ -577,7 +577,7 @@ module tb_apb_regs;
     check_field(defines, "ERM_DPAS_FLAGS_NX", 3, 1);
     check_field(defines, "ERM_DPAS_ERRLOG0_VALID", 0, 1);
     check_field(defines, "ERM_DPAS_ERRLOG0_OVERFLOW", 1, 1);
-    check_field(defines, "ERM_DPAS_ERRLOG0_TYPE", 8, 4);
+    check_field(defines, "ERM_DPAS_ERRLOG0_TYPE", 8, 5);
     check_field(defines, "ERM_DPAS_ERRLOG0_SLOT", 16, 4);
     check_field(defines, "ERM_DPAS_ERRLOG0_ROW", 20, 3);
     check_field(defines, "ERM_DPAS_ERRLOG0_TAG", 24, 8);
@@ -589,6 +589,7 @@ module tb_apb_regs;
     check_define(defines, "ERM_DPAS_CHK_SBPAR", 5);
     check_define(defines, "ERM_DPAS_CHK_CTLPAR", 10);
     check_define(defines, "ERM_DPAS_CHK_STATEPAR", 15);
+    check_define(defines, "ERM_DPAS_CHK_TIMEOUT", 16);
   endtask
 
   // Reset values straight from the register table

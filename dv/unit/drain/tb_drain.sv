@@ -36,10 +36,12 @@ module tb_drain #(
   localparam int FIFO_PAR_LSB = DATA_W;
   localparam int FIFO_MPAR = DATA_W + PAR_W + FIFO_META_W;
   localparam int ENT_PAR = 11;
-  localparam int TAB_W = 24;
+  localparam int ENT_W = 12;
+  localparam int TAB_W = 3 * ENT_W;
   localparam int FIFO_AW = 6;
   localparam int REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
-  localparam int CTL_W = REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
+  localparam int HOL_W = 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
+  localparam int CTL_W = HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
       2 * FIFO_AW + FIFO_AW + 1 + 3 + ERM_CRED_W;
 
   // Voted fields named by the fault classes, as bit ranges of the control word
@@ -117,6 +119,7 @@ module tb_drain #(
   logic [2:0] chk_harr_row;
   logic [7:0] chk_harr_isn;
   logic chk_harr_ok;
+  logic chk_harr_poison;
 
   logic chk_hacc_valid;
   logic chk_hacc_live;
@@ -177,6 +180,7 @@ module tb_drain #(
       .chk_harr_row     (chk_harr_row),
       .chk_harr_isn     (chk_harr_isn),
       .chk_harr_ok      (chk_harr_ok),
+      .chk_harr_poison  (chk_harr_poison),
       .chk_hacc_valid   (chk_hacc_valid),
       .chk_hacc_live    (chk_hacc_live),
       .chk_hacc_poison  (chk_hacc_poison),
@@ -190,6 +194,9 @@ module tb_drain #(
       .drn_cred_avail   (drn_cred_avail),
       .seq_cred_take    (seq_cred_take),
       .seq_cred_num     (seq_cred_num),
+      .seq_next_valid   (1'b1),
+      .seq_next_slot    (drn_exp_slot),
+      .seq_next_row     (drn_exp_row),
       .drn_rec_det      (drn_rec_det),
       .drn_rec_type     (drn_rec_type),
       .drn_exp_slot     (drn_exp_slot),
@@ -207,6 +214,9 @@ module tb_drain #(
       .drn_fifo_err_slot(drn_fifo_err_slot),
       .drn_fifo_err_row (drn_fifo_err_row),
       .drn_state_err    (drn_state_err),
+      .drn_hol_err      (),
+      .drn_hol_slot     (),
+      .drn_hol_row      (),
       .drn_vote_fix     (drn_vote_fix),
       .drn_empty        (drn_empty)
   );
@@ -301,6 +311,8 @@ module tb_drain #(
   int n_ent_flips;
   bit tab_sweep_on;
   int tab_next_bit[ERM_SLOTS];
+  bit tab_double;
+  int n_tab_double;
   int tab_flip_wait;
   int n_tab_flips;
   int n_tab_rows;
@@ -321,6 +333,7 @@ module tb_drain #(
   int n_drop_dead;
   int n_drop_unexpected;
   int n_drop_failed;
+  int n_orphan;
   int n_drop_hist;
   int n_bypass;
   int n_full;
@@ -491,6 +504,7 @@ module tb_drain #(
     chk_harr_row <= e.row;
     chk_harr_isn <= e.isn;
     chk_harr_ok <= !(e.valid && e.fault == F_HIST_ARR);
+    chk_harr_poison <= e.poison;
 
     e = hist[TAP_ACC];
     chk_hacc_valid <= e.valid;
@@ -900,6 +914,10 @@ module tb_drain #(
         pred_det  = 1'b1;
         pred_type = arrival_type(e.fault);
         n_fault_seen[e.fault]++;
+      end else if (!e.poison && (e.fault == F_STAGE || e.fault == F_STAGE_LATE)) begin
+        pred_det  = 1'b1;
+        pred_type = 4'(ERM_CHK_LOST);
+        n_orphan++;
       end
     end else if (e.valid && arrival_fault(e.fault)) begin
       n_fault_dead++;
@@ -963,7 +981,7 @@ module tb_drain #(
         automatic bit is_status = pos >= CTL_STATUS_LSB && pos < CTL_STATUS_LSB + 4;
         automatic bit is_rec = pos >= CTL_REC_LSB && pos < CTL_STATUS_LSB;
         automatic bit is_flag = pos >= CTL_FLAG_LSB && pos < CTL_FLAG_LSB + ERM_FLAG_W;
-        automatic bit is_report = pos >= CTL_REPORT_LSB;
+        automatic bit is_report = pos >= CTL_REPORT_LSB && pos < CTL_REPORT_LSB + REPORT_W;
         automatic bit status_busy = u_dut.drn_valid_a1 || u_dut.drn_valid_a2;
         automatic bit flag_busy = u_dut.drn_flag_acc != 4'd0;
         automatic bit rec_busy = u_dut.drn_rec_det_q;
@@ -1006,11 +1024,21 @@ module tb_drain #(
           automatic int bit_idx = tab_next_bit[slot];
           if (bit_idx < TAB_W && owner >= texp_ins && owner >= 0 && !ins_tab_flipped[owner]) begin
             u_dut.drn_slot_tab[slot][bit_idx] = ~u_dut.drn_slot_tab[slot][bit_idx];
+            // The second flip hits the same bit of the next copy or the next
+            // bit of the same copy, in turn
+            if (tab_double) begin
+              automatic
+              int
+              partner = bit_idx % 2 == 0 ? (bit_idx + ENT_W) % TAB_W :
+                  (bit_idx / ENT_W) * ENT_W + (bit_idx % ENT_W + 1) % ENT_W;
+              u_dut.drn_slot_tab[slot][partner] = ~u_dut.drn_slot_tab[slot][partner];
+              n_tab_double++;
+            end
             ins_ent_bad[owner] = 1'b1;
             ins_tab_flipped[owner] = 1'b1;
             tab_next_bit[slot]++;
             n_tab_flips++;
-            if (bit_idx >= TAB_W / 2) n_tab_spare++;
+            if (bit_idx >= ENT_W) n_tab_spare++;
             tab_flip_wait = 1 + rnd_below(4);
             break;
           end
@@ -1043,6 +1071,7 @@ module tb_drain #(
     chk_harr_row <= '0;
     chk_harr_isn <= '0;
     chk_harr_ok <= 1'b1;
+    chk_harr_poison <= 1'b0;
     chk_hacc_valid <= 1'b0;
     chk_hacc_live <= 1'b0;
     chk_hacc_poison <= 1'b0;
@@ -1145,6 +1174,7 @@ module tb_drain #(
     n_drop_dead = 0;
     n_drop_unexpected = 0;
     n_drop_failed = 0;
+    n_orphan = 0;
     n_drop_hist = 0;
     n_bypass = 0;
     n_full = 0;
@@ -1186,6 +1216,8 @@ module tb_drain #(
     n_tab_flips = 0;
     n_tab_rows = 0;
     n_tab_spare = 0;
+    tab_double = 1'b0;
+    n_tab_double = 0;
     sustain_on = 1'b0;
     sustain_first = -1;
     sustain_last = -1;
@@ -1372,6 +1404,25 @@ module tb_drain #(
     if (n_tab_flips != ERM_SLOTS * TAB_W)
       fail($sformatf("slot table flips: %0d placed, expected %0d", n_tab_flips, ERM_SLOTS * TAB_W));
 
+    // The same sweep with two flips in the entry each time
+    for (int slot = 0; slot < ERM_SLOTS; slot++) tab_next_bit[slot] = 0;
+    tab_double = 1'b1;
+    tab_sweep_on = 1'b1;
+    start_cyc = cyc;
+    while (!tab_sweep_done() && cyc - start_cyc < WATCHDOG / 4) begin
+      if (n_created - n_retired < 2 * ERM_SLOTS) begin
+        idx = new_ins(1 + rnd_below(8), 1'b0);
+        if (rnd_below(6) == 0) plan(idx, rnd_below(ins_m[idx]), 0, random_fault());
+      end
+      @(posedge clk);
+    end
+    tab_sweep_on = 1'b0;
+    tab_double   = 1'b0;
+    wait_drained("double slot table flips");
+    if (n_tab_double != ERM_SLOTS * TAB_W)
+      fail($sformatf(
+           "double slot table flips: %0d placed, expected %0d", n_tab_double, ERM_SLOTS * TAB_W));
+
     // Random traffic, stalls and faults
     for (int round = 0; round < 8; round++) begin
       fix_flip_req = round < 2;
@@ -1406,8 +1457,13 @@ module tb_drain #(
     if (n_fault_dead == 0) fail("no fault on a dead row");
     if (n_lost_poisoned == 0) fail("no lost row left poisoned");
     if (n_poison_beats == 0) fail("no poisoned beat");
-    if (n_drop_dead == 0 || n_drop_unexpected == 0 || n_drop_failed == 0 || n_drop_hist == 0)
+    if (n_drop_dead == 0 || n_drop_unexpected == 0 || n_drop_hist == 0)
       fail("a drop case was never seen");
+    if (n_orphan == 0) fail("no failed row arrived without its record");
+    if (n_drop_failed != 0)
+      fail($sformatf(
+           "%0d live failed rows dropped, the drain record should have caught them", n_drop_failed
+           ));
     if (n_bypass == 0) fail("no bypass beat");
     if (n_full == 0) fail("FIFO never full");
     if (n_flips[FLIP_RAM_DATA] == 0 || n_flips[FLIP_RAM_DPAR] == 0 ||
@@ -1433,13 +1489,15 @@ module tb_drain #(
 
     $display("control flips %0d, repair report flips %0d, vote fixes %0d, state error pulses %0d",
              n_ctl_flips, n_fix_flips, n_vote_fix, n_state_err);
-    $display("slot table flips %0d (%0d in the spare copy), %0d rows accepted after them",
-             n_tab_flips, n_tab_spare, n_tab_rows);
+    $display(
+        "slot table flips %0d (%0d in the other copies, %0d of them doubled), %0d rows accepted after them",
+        n_tab_flips, n_tab_spare, n_tab_double, n_tab_rows);
     $display("beats %0d, retired %0d, poisoned %0d, bypass %0d, stall cycles %0d", n_beats,
              n_retire, n_poison_beats, n_bypass, n_stall);
     $display("records LOST %0d PPAR %0d FLGPAR %0d, drops dead %0d unexpected %0d failed %0d",
              n_rec[ERM_CHK_LOST], n_rec[ERM_CHK_PPAR], n_rec[ERM_CHK_FLGPAR], n_drop_dead,
              n_drop_unexpected, n_drop_failed);
+    $display("failed rows without a record %0d, each given a drain record", n_orphan);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

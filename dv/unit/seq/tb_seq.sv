@@ -129,7 +129,7 @@ module tb_seq;
   logic [2:0] log_row;
   logic [3:0] log_stage;
   logic [3:0] log_lane;
-  logic [3:0] log_type;
+  logic [4:0] log_type;
   logic uncorr_evt;
 
   erm_seq #(
@@ -215,6 +215,9 @@ module tb_seq;
       .drn_fifo_err      (fifo_err),
       .drn_fifo_err_slot (fifo_err_slot),
       .drn_fifo_err_row  (fifo_err_row),
+      .drn_hol_err       (1'b0),
+      .drn_hol_slot      (4'd0),
+      .drn_hol_row       (3'd0),
       .ctl_state_err     (state_err),
       .seq_next_valid    (next_valid),
       .seq_next_slot     (next_slot),
@@ -229,6 +232,7 @@ module tb_seq;
       .chk_harr_row      (harr_row),
       .chk_harr_isn      (harr_isn),
       .chk_harr_ok       (harr_ok),
+      .chk_harr_poison   (),
       .chk_hacc_valid    (hacc_valid),
       .chk_hacc_live     (hacc_live),
       .chk_hacc_poison   (hacc_poison),
@@ -651,7 +655,7 @@ module tb_seq;
       if (log_valid !== exp_log) fail($sformatf("log %0b, expected %0b", log_valid, exp_log));
       else if (exp_log && exp_log_ctl) begin
         n_log++;
-        if (log_stage != ERM_LOG_STAGE_CTRL || log_type != 4'(ERM_CHK_STATEPAR))
+        if (log_stage != ERM_LOG_STAGE_CTRL || log_type != 5'(ERM_CHK_STATEPAR))
           fail($sformatf("control state log stage %0d type %0d", log_stage, log_type));
       end else if (exp_log) begin
         n_log++;
@@ -664,7 +668,7 @@ module tb_seq;
                exp_log_row
                ));
         if (log_tag != cmds[exp_log_cmd][23:16]) fail("log tag");
-        if (log_stage != 4'(exp_log_stage) || log_type != 4'(exp_log_type) ||
+        if (log_stage != 4'(exp_log_stage) || log_type != 5'(exp_log_type) ||
             log_lane != 4'(exp_log_lane))
           fail($sformatf("log stage %0d type %0d lane %0d", log_stage, log_type, log_lane));
       end
@@ -899,7 +903,15 @@ module tb_seq;
       // Reference decision over the records seen in this cycle
       exp_rs  = 1'b0;
       exp_log = 1'b0;
-      if (hist_pend) begin
+      if (hist_pend && !iss_valid && !rs_prev && ptr_cmd == seen_exp_cmd &&
+          ptr_row == seen_exp_r) begin
+        // The drain accepted its last issued row in the cycle of the error and
+        // now waits for the row the sequencer issues next, so nothing is
+        // restarted
+        hist_pend = 1'b0;
+        n_hist_idle++;
+        fix_due = c + 1;
+      end else if (hist_pend) begin
         // Restart one cycle after a history error at the row the drain
         // expects now, after any acceptance in the cycle of the error
         hist_pend = 1'b0;
