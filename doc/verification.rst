@@ -1258,7 +1258,24 @@ top-level build. An annotated copy of every RTL file is written to
 Only the design is instrumented. ``dv/coverage/coverage.vlt`` switches
 coverage off for ``dv/`` and ``rtl/sva/``, and the report counts
 ``rtl/*.v`` only. We compile the coverage binaries with ``-O0`` to shorten
-the C++ compile of the large generated models, at the price of slower runs.
+the C++ compile of the large generated models, at the price of slower runs,
+and with ``-fno-dfg``.
+
+Memory sets the shape of the run. The binaries are built one at a time, each
+with ``JOBS`` compiler processes, and the runs follow with ``-j$(JOBS)``. Every
+build writes ``/usr/bin/time -v`` output to ``build.time`` in its folder, and
+the report prints the wall time and the peak memory of the largest process of
+each. Even so, the LP top-level build with all 128 cells instrumented grew past
+7.8 GB in its Verilator step and was killed by the kernel when the machine ran
+out of memory. We therefore build the LP top level with
+``dv/coverage/coverage_top_lp.vlt`` as well, which switches coverage off for
+the files that only the cells use (``erm_cell_lp.v`` and everything below it,
+including the shared ``erm_mod3.v``, ``erm_lzc.v``, ``erm_csa_tree.v`` and
+``erm_csa_32.v``). Those files are still counted by ``unit-cell_lp``,
+``unit-mul_lp`` and, for the shared ones, the DP build. A cell line that only
+the LP top-level tests reach would show up as a hole. A build at fewer LP
+lanes was not an option, because the model writes 16-lane vectors and the
+scoreboard compares every lane and the OR of the lane flags.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1325,29 +1342,30 @@ Test subset
 ~~~~~~~~~~~
 
 All unit tests run. The top-level subset is ``COV_TOP_LP`` and ``COV_TOP_DP``
-in ``dv/coverage/coverage.mk``. We chose it by feature rather than by
-measurement, because the run of every top-level test that ``make
-coverage-all-top`` does for ``verilator_coverage --rank`` has not completed
-yet. The subset takes the directed, random, protocol, reset, register, fault
-and review tests of both builds. It leaves out the known failures of
-``dv/known_failures.txt``, the stall tests (every chosen stream test already
-stalls 10% of the cycles on each port), the rate tests and ``bf16_random``,
-because ``fmt_random`` also draws random BF16 instructions.
+in ``dv/coverage/coverage.mk``. It was chosen by feature: the directed,
+random, protocol, reset, register, fault and review tests of both builds. It
+leaves out the known failures of ``dv/known_failures.txt``, the stall tests
+(every chosen stream test already stalls 10% of the cycles on each port), the
+rate tests and ``bf16_random``, because ``fmt_random`` also draws random BF16
+instructions.
+
+``make coverage-all-top`` runs every top-level test with coverage and ranks
+them with ``dv/coverage/rank.py``. The ranking starts from the points of the
+unit runs and then takes, one at a time, the run that adds the most points,
+so a test that adds nothing is a candidate to drop. We rank by source location
+and arm, as the report counts. ``verilator_coverage --rank`` keys its points
+by instance, so there a unit run and a top-level run never share a point.
 
 Results
 ~~~~~~~
 
-No complete ``make coverage`` run exists yet, so there is no total and no
-cover point count. On a loaded build machine (load average 20 to 30) the
-Verilator step of the LP top-level coverage build was killed with signal 9
-after about 25 minutes, most likely for lack of memory. The DP one finished
-its Verilator step in about 30 minutes, and we stopped its C++ compile
-(three compiler processes of about 2 GB each) when 5 objects were done. The unit tests that finished (every one but
-``cell_lp``) give the figures below. They come from the
-unit runs of ``make coverage JOBS=3``, merged by hand with
-``verilator_coverage`` and read with ``report.py``, after the five
-constant-function exclusions. Files that only the top level or ``cell_lp``
-reach have no figure yet.
+The figures below come from the coverage runs of ``dv/coverage/coverage.mk``
+(the binaries of ``coverage-builds`` and the run folders of ``coverage-runs``),
+merged and read by ``report.py`` exactly as ``make coverage`` does. They cover
+the 8 unit tests and the 13 DP top-level tests of the subset. The LP
+top-level binary was not built in time (see below), so its 15 runs and the LP
+cover points are missing, and ``make coverage`` as a whole fails on them. The
+five constant-function exclusions apply.
 
 .. list-table::
    :header-rows: 1
@@ -1355,21 +1373,36 @@ reach have no figure yet.
    * - File
      - Lines
      - Branches
+   * - ``erm_add_lp.v``
+     - 36/36
+     - 16/16
+   * - ``erm_align_lp.v``
+     - 49/49
+     - 30/30
    * - ``erm_apb_regs.v``
      - 91/91
      - 29/29
    * - ``erm_bhold.v``
      - 27/27
      - 10/10
+   * - ``erm_booth8_pp.v``
+     - 4/4
+     - none
+   * - ``erm_booth_pp.v``
+     - 4/4
+     - none
    * - ``erm_cell_dp.v``
      - 53/53
      - 10/10
+   * - ``erm_cell_lp.v``
+     - 27/27
+     - 8/8
    * - ``erm_chk.v``
-     - 117/117
-     - 32/32
+     - 98/98
+     - 26/26
    * - ``erm_drain.v``
-     - 107/107
-     - 67/67
+     - 105/105
+     - 68/69
    * - ``erm_fma_dp_add.v``
      - 19/19
      - 18/18
@@ -1385,6 +1418,15 @@ reach have no figure yet.
    * - ``erm_fma_dp_unpack.v``
      - 5/5
      - 10/10
+   * - ``erm_lzc.v``
+     - 1/1
+     - 2/2
+   * - ``erm_mod3.v``
+     - 1/1
+     - 2/2
+   * - ``erm_mod3_prefix_dp.v``
+     - 1/1
+     - 2/2
    * - ``erm_mul_dp.v``
      - 30/30
      - 12/12
@@ -1394,51 +1436,114 @@ reach have no figure yet.
    * - ``erm_ram_1r1w.v``
      - 6/6
      - 4/4
+   * - ``erm_round_lp.v``
+     - 44/44
+     - 23/23
+   * - ``erm_rst_sync.v``
+     - 21/21
+     - 6/6
    * - ``erm_seq.v``
-     - 162/163
-     - 71/72
+     - 122/122
+     - 61/61
+   * - ``erm_seq_slots.v``
+     - 29/29
+     - 10/10
    * - ``erm_skid.v``
-     - 8/8
-     - 5/5
+     - 3/3
+     - 2/2
+   * - ``erm_stage.v``
+     - 115/115
+     - 48/48
    * - ``erm_stage_buf.v``
-     - 55/55
-     - 22/22
+     - 25/25
+     - 10/10
    * - ``erm_stage_buf_frame.v``
-     - 17/17
+     - 16/16
+     - 8/8
+   * - ``erm_stage_buf_vote.v``
      - 9/9
-   * - ``erm_lzc.v``, ``erm_mod3.v``, ``erm_mod3_prefix_dp.v``
-     - 1/1 each
-     - 2/2 each
-   * - ``erm_booth_pp.v``, ``erm_booth8_pp.v``
-     - 4/4 each
-     - none
-   * - Total of these files
-     - 810/811 (99.9%)
-     - 380/381 (99.7%)
+     - 2/2
+   * - ``erm_unpack_lp.v``
+     - 66/66
+     - 17/17
+   * - Total after exclusions
+     - 1109/1109 (100%)
+     - 509/510 (99.8%)
 
-The one arm missed in ``erm_seq.v`` is the DP side of ``dec_fmt_ok``, which
-only the DP build takes, and the seq unit test is LP only. The DP top-level
-runs will cover it once they run. ``erm_csa_32.v``, ``erm_booth_enc.v``,
-``erm_booth8_enc.v``, ``erm_fma_dp_triple.v``, ``erm_mul_lp.v`` and
-``erm_stage_buf_port.v`` have no coverage points at all.
+Every other file in ``rtl/*.v`` has no coverage point: ``erm_booth_enc.v``,
+``erm_booth8_enc.v``, ``erm_csa_32.v``, ``erm_dpas.v``,
+``erm_fma_dp_triple.v``, ``erm_mul_lp.v`` and ``erm_stage_buf_port.v`` hold
+only continuous assignments and instances. ``erm_csa_tree.v`` has points only
+in its constant functions, which are excluded.
 
-Run time
-~~~~~~~~
+No file is under 90%, so there is no hole to report. The only arm missed is in
+``erm_drain.v``: the implied ``else`` of ``else if (drn_byp)`` in the block
+that keeps the slot and row of a result FIFO error. It sits inside ``if
+(drn_load_beat)``, and ``drn_load_beat`` is ``drn_rd_take | drn_byp``, so the
+arm is dead code. It is not excluded. Written as a plain ``else``, the arm
+would be gone.
 
-The cost is in the builds. With ``JOBS=3`` under that load, the Verilator
-step and C++ compile of each unit testbench took 3.5 to 10 minutes with
-``-O1`` (the ``Walltime`` line of its ``build.log``). The ``stage_buf`` unit
-testbench, the only one built after the switch to ``-O0``, was built and run
-in 46 s, when the load had eased. The unit runs took up to 6 s for
-``apb_regs``, ``drain``, ``seq`` and ``stage_buf``, 108 s for ``mul_dp``, 1,016 s for
-``mul_lp`` and 1,824 s for ``cell_dp``. We could not measure ``make
-coverage`` with ``JOBS=2`` as a whole for the reasons above, so
-it cannot join ``make ci`` yet, and its cost there is unknown. To bring it
-towards 20 minutes we would first drop the longest top-level runs by their
-plusargs (``fault_cell`` and ``dp_fault_cell`` with 8 and 12 passes,
-``review_ctl_state`` and ``dp_review_ctl_state`` with 14 and 24), and run the
-cell and multiplier unit tests with fewer vectors, which needs a plusarg of
-those testbenches.
+Every required cover point is non-zero in the DP build (for example 559
+poisoned beats, 2 resets with all three operand packets open and 2 with
+every port stalled). The LP column is zero because no LP run was done, and
+the report fails on it as it should.
+
+The ranking of these runs (``rank.py`` with the unit runs kept) shows that
+``dp_fault_double`` alone adds every point the DP top-level runs add (66
+points past the unit runs), and the ten other DP runs add none. Taken without
+the units first, ``dp_fault_double`` (489 points), ``unit-cell_lp`` (112),
+``unit-drain`` (10), ``unit-seq`` (7), ``unit-apb_regs`` (5) and
+``unit-stage_buf`` (3) reach every point of the run, and ``unit-cell_dp``,
+``unit-mul_dp`` and ``unit-mul_lp`` add nothing to them. Note that the cover
+points need more than this, because only the reset test counts resets.
+
+Run time and memory
+~~~~~~~~~~~~~~~~~~~
+
+Each build was measured by ``/usr/bin/time -v`` (``build.time``) on a shared
+machine with ``JOBS=3``. The peak is that of the largest process, which is the
+Verilator step for the top-level builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Wall time
+     - Peak memory
+   * - Each of the 8 unit testbenches
+     - 0.4 to 0.8 minutes (4.3 in all)
+     - 0.28 to 0.39 GiB
+   * - DP top level
+     - 14.9 minutes
+     - 4.00 GiB
+   * - LP top level, all cells instrumented
+     - killed after about 12 minutes
+     - 7.42 GiB when killed
+   * - LP top level, cells uninstrumented
+     - killed after 12.1 minutes
+     - 5.64 GiB when killed
+
+Both LP builds were stopped by the kernel when the whole machine ran out of
+memory, with other heavy jobs running beside them, and the figures are the
+size of the Verilator step at that moment (from the kernel log). They do not
+show what the build needs on its own. The first one was still growing.
+
+The runs took 2 to 36 s for ``apb_regs``, ``drain``, ``seq`` and
+``stage_buf``, 294 s for ``mul_dp``, 355 s for ``mul_lp``, 1,020 s for
+``cell_lp`` and 1,179 s for ``cell_dp``. The DP top-level runs took 23 to
+73 s for the stream, protocol, reset and register tests, 78 to 207 s for the
+review tests and 520 to 546 s for the three fault tests. ``-O0`` makes the
+runs slow.
+
+A full ``make coverage`` is therefore about 35 minutes of serial builds before
+any long run, and the cell unit runs alone take about 20 minutes, so it does
+not fit the 20 minutes it would have in ``make ci``. A cheaper run that still
+measures every RTL file would keep the units but run ``cell_lp`` and
+``cell_dp`` with fewer vectors (``+count`` and ``+silent`` exist), keep
+``dp_fault_double``, ``dp_proto_errors`` and ``dp_reset_mid`` and their LP
+twins for the cover points, and drop the rest of the subset. Whether that
+keeps every point must be measured with ``make coverage-all-top`` first, and
+the LP build time is still unknown.
 
 Mutation campaign
 -----------------

@@ -3,8 +3,13 @@
 
 COV_DIR := $(BUILD)/coverage
 # Compiled without optimization to shorten the C++ compile of the large models, at the price
-# of slower runs
-COV_VFLAGS := $(VFLAGS) --coverage-line dv/coverage/coverage.vlt -CFLAGS -O0 -MAKEFLAGS OPT_FAST=-O0
+# of slower runs. The DFG optimizer is switched off as well, to lower the memory of the
+# Verilator step (its effect was not measured on its own).
+COV_VFLAGS := $(VFLAGS) --coverage-line dv/coverage/coverage.vlt -fno-dfg -CFLAGS -O0 \
+	-MAKEFLAGS OPT_FAST=-O0
+
+# Every build records its time and the peak memory of its largest process
+COV_TIME = /usr/bin/time -v -o $(1)/build.time
 COV_BIN := $(COV_DIR)/top/obj/erm_tb_top
 COV_BIN_DP := $(COV_DIR)/top_dp/obj/erm_tb_top
 
@@ -27,13 +32,14 @@ $(foreach test,$(TOP_TESTS_DP),$(eval COV_BIN_$(test) := $(COV_BIN_DP)))
 COV_STAMPS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/status) \
 	$(foreach test,$(COV_TOP),$(COV_RUN_$(test))/status)
 
-.PHONY: coverage coverage-runs coverage-all-top
+.PHONY: coverage coverage-builds coverage-runs coverage-all-top
 
 # Runs record their exit status and never stop make, so the report sees every failure.
 # A run without coverage data is left out of the merge and fails in the report.
 coverage: venv
 	@mkdir -p $(COV_DIR)
 	@date +%s > $(COV_DIR)/start
+	$(MAKE) --no-print-directory -j1 coverage-builds
 	$(MAKE) --no-print-directory -j$(JOBS) coverage-runs
 	@date +%s > $(COV_DIR)/end
 	rm -rf $(COV_DIR)/merged.dat $(COV_DIR)/annotate
@@ -47,9 +53,16 @@ coverage: venv
 		--unit-runs $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)) \
 		--top-runs $(foreach test,$(COV_TOP_LP),lp:$(COV_RUN_$(test))) \
 			$(foreach test,$(COV_TOP_DP),dp:$(COV_RUN_$(test))) \
+		--builds $(COV_BUILDS) \
 		--elapsed $(COV_DIR)/start $(COV_DIR)/end --out $(COV_DIR)/report.txt
 
-coverage-runs: $(COV_BIN) $(COV_BIN_DP) $(COV_STAMPS)
+# The binaries are built one at a time, each with JOBS compiler processes, because two
+# top-level builds side by side need 10 GB or more.
+COV_BUILDS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)) $(COV_DIR)/top $(COV_DIR)/top_dp
+coverage-builds: $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/obj/tb_$(unit)) \
+	$(COV_BIN_DP) $(COV_BIN)
+
+coverage-runs: $(COV_STAMPS)
 
 # Unit testbenches, with the flags and plusargs of unit-%
 COV_UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/unit/*/* dv/fault/erm_flip.cpp) \
@@ -58,8 +71,9 @@ COV_UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/unit/*/* dv/faul
 define COV_UNIT_RULE
 $(COV_DIR)/unit/$(1)/obj/tb_$(1): $(COV_UNIT_SOURCES)
 	@mkdir -p $(COV_DIR)/unit/$(1)
-	$(VERILATOR) $(COV_VFLAGS) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
-		-Mdir $(COV_DIR)/unit/$(1)/obj -o tb_$(1) > $(COV_DIR)/unit/$(1)/build.log 2>&1 \
+	$(call COV_TIME,$(COV_DIR)/unit/$(1)) $(VERILATOR) $(COV_VFLAGS) -f dv/unit/$(1)/files.f \
+		--top-module tb_$(1) -Mdir $(COV_DIR)/unit/$(1)/obj -o tb_$(1) \
+		> $(COV_DIR)/unit/$(1)/build.log 2>&1 \
 		|| (tail -40 $(COV_DIR)/unit/$(1)/build.log; exit 1)
 
 $(COV_DIR)/unit/$(1)/status: $(COV_DIR)/unit/$(1)/obj/tb_$(1)
@@ -73,17 +87,20 @@ endef
 
 $(foreach unit,$(COV_UNITS),$(eval $(call COV_UNIT_RULE,$(unit))))
 
-# Top-level testbench of each build, with the cell targets of top.mk
-$(COV_BIN): $(TOP_SOURCES) $(TOP_CELL) dv/coverage/coverage.vlt
+# Top-level testbench of each build, with the cell and control targets of top.mk
+$(COV_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) dv/coverage/coverage.vlt \
+		dv/coverage/coverage_top_lp.vlt
 	@mkdir -p $(COV_DIR)/top
-	$(VERILATOR) $(COV_VFLAGS) $(TOP_CELL_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) \
+	$(call COV_TIME,$(COV_DIR)/top) $(VERILATOR) $(COV_VFLAGS) dv/coverage/coverage_top_lp.vlt \
+		$(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) \
 		--top-module erm_tb_top \
 		-Mdir $(COV_DIR)/top/obj -o erm_tb_top > $(COV_DIR)/top/build.log 2>&1 \
 		|| (tail -40 $(COV_DIR)/top/build.log; exit 1)
 
-$(COV_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) dv/coverage/coverage.vlt
+$(COV_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) dv/coverage/coverage.vlt
 	@mkdir -p $(COV_DIR)/top_dp
-	$(VERILATOR) $(COV_VFLAGS) $(TOP_CELL_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
+	$(call COV_TIME,$(COV_DIR)/top_dp) $(VERILATOR) $(COV_VFLAGS) $(TOP_CELL_FLAGS_DP) \
+		$(TOP_CTL_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
 		--top-module erm_tb_top \
 		$(DP_PARAMS) -Mdir $(COV_DIR)/top_dp/obj -o erm_tb_top > $(COV_DIR)/top_dp/build.log 2>&1 \
 		|| (tail -40 $(COV_DIR)/top_dp/build.log; exit 1)
@@ -101,7 +118,14 @@ endef
 
 $(foreach test,$(TOP_TESTS_LP) $(TOP_TESTS_DP),$(eval $(call COV_TOP_RULE,$(test))))
 
-# Every top-level test with coverage, for choosing COV_TOP again with verilator_coverage --rank
-coverage-all-top: $(foreach test,$(TOP_TESTS_LP) $(TOP_TESTS_DP),$(COV_RUN_$(test))/status)
-	verilator_coverage --rank $(foreach test,$(TOP_TESTS_LP) $(TOP_TESTS_DP),$(COV_RUN_$(test))/coverage.dat) \
-		> $(COV_DIR)/rank.txt
+# Every top-level test with coverage, ranked by the RTL points each adds to the unit runs.
+# verilator_coverage --rank keys its points by instance, so a unit run and a top-level run
+# never share a point there.
+COV_ALL_TOP := $(foreach test,$(TOP_TESTS_LP) $(TOP_TESTS_DP),$(COV_RUN_$(test)))
+coverage-all-top: venv
+	$(MAKE) --no-print-directory -j1 coverage-builds
+	$(MAKE) --no-print-directory -j$(JOBS) $(addsuffix /status,$(COV_ALL_TOP)) \
+		$(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/status)
+	$(PY) dv/coverage/rank.py --rtl $(wildcard rtl/*.v) \
+		--keep $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)) -- $(COV_ALL_TOP) \
+		> $(COV_DIR)/rank.txt; status=$$?; cat $(COV_DIR)/rank.txt; exit $$status

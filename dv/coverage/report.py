@@ -132,7 +132,7 @@ def read_exclusions(path, problems):
 
 
 def read_cover_shapes(path, problems):
-    """Each shape is a cover line with N for every count, and the names of the counts."""
+    """Each shape is a cover line with N for every count and * for a word, and the names of the counts."""
     shapes = []
     for number, raw in enumerate(Path(path).read_text(encoding="utf-8").splitlines(), 1):
         text = raw.strip()
@@ -141,7 +141,7 @@ def read_cover_shapes(path, problems):
         level, _, rest = text.partition(" ")
         shape, _, names = rest.partition(" = ")
         names = [name.strip() for name in names.split(",")]
-        regex = re.escape(shape.strip()).replace("N", r"(\d+)")
+        regex = re.escape(shape.strip()).replace(r"\*", r"\w+").replace("N", r"(\d+)")
         if level not in ("required", "counted") or regex.count(r"(\d+)") != len(names):
             problems.append(f"{path}:{number}: shape and names do not agree")
             continue
@@ -174,6 +174,20 @@ def run_verdict(kind, run):
     return "pass"
 
 
+def build_figures(folder):
+    """Wall time in seconds and peak memory in kB of the largest process, from time -v."""
+    text = (folder / "build.time").read_text(errors="replace")
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    status = re.search(r"Exit status: (\d+)", text)
+    if not wall or not memory or not status:
+        raise ValueError(f"{folder}/build.time: no wall time, peak memory or exit status")
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds, int(memory.group(1)), int(status.group(1))
+
+
 def percent(covered, total):
     return 100.0 * covered / total if total else 100.0
 
@@ -190,6 +204,7 @@ def main():
     parser.add_argument("--rtl", nargs="+", required=True)
     parser.add_argument("--unit-runs", nargs="*", default=[])
     parser.add_argument("--top-runs", nargs="*", default=[], help="build:folder")
+    parser.add_argument("--builds", nargs="*", default=[], help="folders with a build.time")
     parser.add_argument("--elapsed", nargs=2, metavar=("START", "END"))
     parser.add_argument("--holes", type=int, default=12, help="uncovered points listed per file")
     parser.add_argument("--out")
@@ -350,13 +365,27 @@ def main():
             else:
                 problems.append(f"{run.name}: unparsed cover line: {line.strip()}")
     names = required + sorted({name for build in builds for name in counts[build]} - set(required))
-    say(f"  {'Cover point':34}" + "".join(f"{build:>10}" for build in builds))
+    say(f"  {'Cover point':46}" + "".join(f"{build:>10}" for build in builds))
     for name in names:
         mark = "" if name in required else " (counted only)"
-        say(f"  {name + mark:34}" + "".join(f"{counts[build][name]:>10}" for build in builds))
+        say(f"  {name + mark:46}" + "".join(f"{counts[build][name]:>10}" for build in builds))
         for build in builds:
             if name in required and counts[build][name] == 0:
                 problems.append(f"cover point {name} not hit in the {build} build")
+
+    # Builds
+    if args.builds:
+        say()
+        say(f"{'Build':36} {'Minutes':>8} {'Peak GiB':>8}")
+    for folder in map(Path, args.builds):
+        try:
+            seconds, memory, status = build_figures(folder)
+        except (OSError, ValueError) as error:
+            problems.append(f"build {folder}: {error}")
+            continue
+        say(f"{str(folder):36} {seconds / 60:8.1f} {memory / 1024 / 1024:8.2f}")
+        if status != 0:
+            problems.append(f"build {folder}: exit status {status}")
 
     if args.elapsed:
         start, end = (int(Path(name).read_text()) for name in args.elapsed)
