@@ -1258,8 +1258,7 @@ top-level build. An annotated copy of every RTL file is written to
 Only the design is instrumented. ``dv/coverage/coverage.vlt`` switches
 coverage off for ``dv/`` and ``rtl/sva/``, and the report counts
 ``rtl/*.v`` only. We compile the coverage binaries with ``-O0`` to shorten
-the C++ compile of the large generated models, at the price of slower runs,
-and with ``-fno-dfg``.
+the C++ compile of the large generated models, at the price of slower runs.
 
 Memory sets the shape of the run. The binaries are built one at a time, each
 with ``JOBS`` compiler processes, and the runs follow with ``-j$(JOBS)``. Every
@@ -1361,11 +1360,12 @@ Results
 
 The figures below come from the coverage runs of ``dv/coverage/coverage.mk``
 (the binaries of ``coverage-builds`` and the run folders of ``coverage-runs``),
-merged and read by ``report.py`` exactly as ``make coverage`` does. They cover
-the 8 unit tests and the 13 DP top-level tests of the subset. The LP
-top-level binary was not built in time (see below), so its 15 runs and the LP
-cover points are missing, and ``make coverage`` as a whole fails on them. The
-five constant-function exclusions apply.
+merged and read by ``report.py`` in the same way as ``make coverage``. They cover
+the 8 unit tests and 12 of the 13 DP top-level tests of the subset, all
+passing. ``dp_review_ctl_state`` was stopped after 29 minutes without a
+result. The LP top-level binary was never built (see below), so its 15 runs
+and the LP cover points are missing, and ``make coverage`` as a whole fails
+on them. The five constant-function exclusions apply.
 
 .. list-table::
    :header-rows: 1
@@ -1490,7 +1490,8 @@ the report fails on it as it should.
 
 The ranking of these runs (``rank.py`` with the unit runs kept) shows that
 ``dp_fault_double`` alone adds every point the DP top-level runs add (66
-points past the unit runs), and the ten other DP runs add none. Taken without
+points past the unit runs), and so does ``dp_fault_cell``. The other ten DP
+runs add none. Taken without
 the units first, ``dp_fault_double`` (489 points), ``unit-cell_lp`` (112),
 ``unit-drain`` (10), ``unit-seq`` (7), ``unit-apb_regs`` (5) and
 ``unit-stage_buf`` (3) reach every point of the run, and ``unit-cell_dp``,
@@ -1522,11 +1523,18 @@ Verilator step for the top-level builds.
    * - LP top level, cells uninstrumented
      - killed after 12.1 minutes
      - 5.64 GiB when killed
+   * - LP top level, cells uninstrumented, ``-fno-dfg``
+     - stopped after 19 minutes, still in its Verilator step
+     - 7.80 GiB
 
-Both LP builds were stopped by the kernel when the whole machine ran out of
-memory, with other heavy jobs running beside them, and the figures are the
-size of the Verilator step at that moment (from the kernel log). They do not
-show what the build needs on its own. The first one was still growing.
+The first two LP builds were stopped by the kernel when the whole machine ran
+out of memory, with other heavy jobs running beside them, and the figures are
+the size of the Verilator step at that moment (from the kernel log). They do
+not show what the build needs on its own. The first one was still growing.
+The third, with the DFG optimizer off, was stopped by hand when the machine
+had no memory left, and its figure is the largest sampled size of its process
+tree. It grew faster than the second, so ``-fno-dfg`` is no longer passed. The
+unit and DP builds in the table were made with ``-fno-dfg``.
 
 The runs took 2 to 36 s for ``apb_regs``, ``drain``, ``seq`` and
 ``stage_buf``, 294 s for ``mul_dp``, 355 s for ``mul_lp``, 1,020 s for
@@ -1535,15 +1543,16 @@ The runs took 2 to 36 s for ``apb_regs``, ``drain``, ``seq`` and
 review tests and 520 to 546 s for the three fault tests. ``-O0`` makes the
 runs slow.
 
-A full ``make coverage`` is therefore about 35 minutes of serial builds before
-any long run, and the cell unit runs alone take about 20 minutes, so it does
-not fit the 20 minutes it would have in ``make ci``. A cheaper run that still
-measures every RTL file would keep the units but run ``cell_lp`` and
-``cell_dp`` with fewer vectors (``+count`` and ``+silent`` exist), keep
-``dp_fault_double``, ``dp_proto_errors`` and ``dp_reset_mid`` and their LP
-twins for the cover points, and drop the rest of the subset. Whether that
-keeps every point must be measured with ``make coverage-all-top`` first, and
-the LP build time is still unknown.
+A full ``make coverage`` therefore spends at least 38 minutes on serial
+builds (4.3 for the units, 14.9 for DP and over 19 for LP) before its runs, and
+the cell unit runs alone take about 20 minutes. It does not fit the 20 minutes
+it would have in ``make ci``, and it cannot join ``make ci`` before the LP
+top-level build has once completed with a measured time and memory. A cheaper
+run that still measures every RTL file would keep the units, run ``cell_lp``
+and ``cell_dp`` with fewer vectors (``+count`` and ``+silent`` exist), keep
+``dp_fault_double``, ``dp_reset_mid`` and their LP twins for the points and
+the cover points, and drop the rest of the subset. Whether that keeps every
+point must first be measured with ``make coverage-all-top``.
 
 Mutation campaign
 -----------------

@@ -3,9 +3,9 @@
 
 COV_DIR := $(BUILD)/coverage
 # Compiled without optimization to shorten the C++ compile of the large models, at the price
-# of slower runs. The DFG optimizer is switched off as well, to lower the memory of the
-# Verilator step (its effect was not measured on its own).
-COV_VFLAGS := $(VFLAGS) --coverage-line dv/coverage/coverage.vlt -fno-dfg -CFLAGS -O0 \
+# of slower runs. Leave Verilator's DFG optimizer on: without it the LP top-level build
+# needed more memory, not less.
+COV_VFLAGS := $(VFLAGS) --coverage-line dv/coverage/coverage.vlt -CFLAGS -O0 \
 	-MAKEFLAGS OPT_FAST=-O0
 
 # Every build records its time and the peak memory of its largest process
