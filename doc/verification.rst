@@ -633,12 +633,29 @@ Fault campaign
 --------------
 
 The campaign measures how many single-bit flips in the datapath registers are
-caught before writeback. It runs in a separate build of the top-level
-testbench, compiled with Verilator's ``--vpi --public-flat-rw`` and the flip
-library of ``dv/fault`` (``FAULT_VFLAGS`` in ``dv/fault/faults.mk``). The
-campaign code is ``dv/fault/erm_campaign.svh``, which ``erm_tb_top`` includes
-when ``ERM_FAULT_CAMPAIGN`` is defined, and it is started with
-``+mode=campaign``.
+caught before writeback. It runs in the normal top-level binary of each build
+(``make top-build-lp`` and ``make top-build-dp``), started with
+``+mode=campaign``. The campaign code is ``dv/fault/erm_campaign.svh``, which
+``erm_tb_top`` includes when ``ERM_FAULT_CAMPAIGN`` is defined, and
+``dv/tb/top.mk`` defines it in both builds.
+
+Flips. At build time ``dv/fault/erm_flip_targets.py`` reads the build's flop
+list and writes ``erm_flip_targets.svh`` into the build folder
+(``$(BUILD)/top/flip`` and ``$(BUILD)/top_dp/flip``). The file is generated and
+never committed. It holds a case over the target index whose arm inverts
+``u_dpas.<path>[bit]`` with a nonblocking assignment (a memory word is
+``<path>[row][bit]``), a function
+giving each target's width as ``$bits`` of the same reference, and one giving
+its path. A path that is missing from the design fails the build, and the
+campaign compares the path and width of every target in its list with these
+functions when it loads the list, so a list that disagrees with the binary
+fails the run. The arms are split into groups of 256, each in a process of its
+own started by one event, because Verilator copies a task into its caller and
+cannot keep apart a task that names design registers. The flip lands in the
+calling time step and is read back one time unit later, and a bit that kept
+its value fails the trial. The registers of the class ``block_local`` are left out, since they have
+no hierarchical name. The unit testbenches still flip through the VPI library
+``dv/fault/erm_flip.cpp``.
 
 Targets. ``dv/fault/erm_flops.py`` elaborates the build with Yosys
 (``read_slang``, ``proc``, ``flatten``) and lists every flop, one register per
@@ -728,7 +745,8 @@ fault-free trial is not exact, or a flip is refused.
    * - Target
      - Trials
      - Fails when
-   * - ``make faults-short`` (``top-run-faults_short_lp``, ``top-run-faults_short_dp``)
+   * - ``make test`` and ``make faults-short`` (``top-run-faults_short_lp``,
+       ``top-run-faults_short_dp``)
      - 300, seed 101
      - A silent flip lands in a checked class, a corrected trial replays
        later than 48 cycles or without a measured latency, or no trial was
@@ -737,20 +755,47 @@ fault-free trial is not exact, or a flip is refused.
      - 3,000 per build, seed 202
      - As above, or the datapath lower bound is below 99%
    * - ``make fault-selftest``
-     - Every bit of a small design of its own
-     - A listed bit does not flip, a flip is not seen by the logic it drives,
-       or a wrong path or bit is accepted
+     - Every bit of a small design of its own, once through the generated
+       flip task and once through the VPI library
+     - A listed bit does not flip, the task's path or width differs from the
+       list, a flip is not seen by the logic it drives, or a wrong target or
+       bit is accepted
 
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-The class file and the aimed flips above have not completed a run yet. The
-campaign simulator of each build is verilated and compiled from scratch, and on
-a loaded build machine the LP build (``make fault-full-lp`` with ``JOBS=2``) took
-about 50 minutes to verilate and more than an hour to compile, so no trial
-rate was measured and the trial counts of ``dv/fault/faults.mk`` are still the
-earlier ones. For the same reason the short runs are not part of ``make test``
-but of ``make faults-short``, outside ``make ci``.
+No campaign has completed on the current RTL, with the old or the new flip.
+Moving the flip into the top-level binary removed the separate campaign
+simulator, but it made the normal LP build larger. We verilated both on the
+shared machine with ``JOBS=3`` (``make top-build-lp`` under ``/usr/bin/time
+-v``), and neither C++ compile finished in the time we had, so no trial rate
+was measured and the trial counts of ``dv/fault/faults.mk`` are still the
+earlier ones.
+
+.. list-table:: LP top-level build with and without the flip task
+   :header-rows: 1
+
+   * - Build
+     - C++ files
+     - C++ size
+     - Verilator peak memory
+   * - Without the campaign (``make top-build-lp`` before the change)
+     - 588
+     - 725 MB
+     - 5.0 GB
+   * - With the campaign and the blocking flip
+     - 877
+     - 1.1 GB
+     - 7.4 GB
+
+Most of the growth is in the cell class (683 MB to 1,005 MB). With a blocking
+write the flip processes changed design registers in the active region, and
+Verilator added a second, active-region copy of the combinational logic those
+registers feed (652 ``act_comb`` functions in ``erm_cell_lp`` against one
+before). The flip now writes with a nonblocking assignment and reads the bit
+back one time unit later. We expect this to keep that logic in the NBA region
+only, but it has been run in the self-test alone, not in a full LP or DP
+build.
 
 One probe of 40 trials (seed 101) ran the LP simulator by hand on the tree
 before the voted slot records, with the class file of that tree. It took 105

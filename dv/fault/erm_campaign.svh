@@ -1,18 +1,14 @@
 // Fault campaign, included in the body of erm_tb_top
 
-  import "DPI-C" function int erm_flip(
-    input string path,
-    input int bit_index
-  );
-  import "DPI-C" function int erm_flip_width(input string path);
+`include "erm_flip_targets.svh"
 
-  localparam string CAMP_SCOPE = "erm_tb_top.u_dpas.";
   localparam int CAMP_IDLE_LIMIT = 400;
   localparam int CAMP_TAIL = 48;
   localparam int CAMP_POISON_BIT = ERM_RU_POISON_BIT;
 
   typedef struct {
     string path;
+    int    flip_index;
     int    width;
     string population;
     string class_name;
@@ -62,10 +58,24 @@
     return camp_rng;
   endfunction
 
+  bit                  camp_start;
+  bit                  camp_done;
+
   initial begin
     camp_tick   = 0;
     camp_active = 1'b0;
     camp_armed  = 1'b0;
+  end
+
+  // The campaign runs in a process of its own, because Verilator copies every
+  // task that the main initial block calls into one C++ function, which is
+  // already the longest file of the build to compile
+  initial begin
+    camp_start = 1'b0;
+    camp_done  = 1'b0;
+    wait (camp_start);
+    run_campaign();
+    camp_done = 1'b1;
   end
 
   always begin
@@ -167,9 +177,11 @@
     string state;
     string window;
     int    pool;
+    int    flip_index;
     camp_target_t target;
 
     problems = 0;
+    flip_index = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail({"cannot open the target list ", path});
@@ -196,6 +208,22 @@
         continue;
       end
       if (target.population == "none") continue;
+
+      // Line order of the list must be the flip task's own
+      target.flip_index = flip_index++;
+      if (fault_name(target.flip_index) != target.path) begin
+        fail($sformatf("target %s: flip task has %s at index %0d", target.path,
+                       fault_name(target.flip_index), target.flip_index));
+        problems++;
+        continue;
+      end
+      if (fault_width(target.flip_index) != target.width) begin
+        fail($sformatf("target %s: design width %0d, listed %0d", target.path,
+                       fault_width(target.flip_index), target.width));
+        problems++;
+        continue;
+      end
+
       target.live = 1'b0;
       if (window != "any") begin
         if ($sscanf(
@@ -212,18 +240,6 @@
         problems++;
         continue;
       end
-      if (erm_flip_width({CAMP_SCOPE, target.path}) != target.width) begin
-        fail($sformatf(
-             "target %s: simulator width %0d, listed %0d",
-             target.path,
-             erm_flip_width(
-                 {CAMP_SCOPE, target.path}
-             ),
-             target.width
-             ));
-        problems++;
-        continue;
-      end
       camp_targets.push_back(target);
       pool = (target.population == "datapath") ? 0 : 1;
       if (!camp_class_id.exists(target.class_name)) begin
@@ -236,6 +252,11 @@
       camp_pool_end[pool].push_back(camp_pool_bits[pool]);
     end
     $fclose(fd);
+    if (flip_index != FAULT_TARGETS) begin
+      fail($sformatf("target list has %0d flip targets, the flip task %0d", flip_index,
+                     FAULT_TARGETS));
+      problems++;
+    end
     if (camp_pool_bits[0] == 0 || camp_pool_bits[1] == 0) begin
       fail("target list lacks the datapath or the control population");
       problems++;
@@ -363,7 +384,7 @@
       end
       if (status == 0) begin
         camp_armed = 1'b1;
-        status = erm_flip({CAMP_SCOPE, path}, bit_index);
+        fault_flip(camp_targets[target_index].flip_index, bit_index, status);
       end
       flip_tick = camp_tick;
     end

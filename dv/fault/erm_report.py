@@ -91,6 +91,7 @@ def main():
     passed = False
     exit_status = None
     workload = ""
+    run_time = "not recorded"
     for line in log:
         if line.startswith("TRIAL "):
             match = TRIAL.match(line)
@@ -112,6 +113,8 @@ def main():
             passed = True
         elif line.startswith("simulator exit status"):
             exit_status = int(line.split()[-1])
+        elif line.startswith("run time "):
+            run_time = line[len("run time "):]
 
     if exit_status != 0:
         problems.append(f"simulator exit status {exit_status}")
@@ -123,6 +126,7 @@ def main():
         problems.append(f"{len(trials)} trials in the log, {args.trials} asked for")
 
     print(f"Fault campaign, {args.build.upper()} build, {len(trials)} trials, {workload}")
+    print(f"Run time {run_time}")
     print()
 
     # Populations and classes

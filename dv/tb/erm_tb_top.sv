@@ -1019,7 +1019,10 @@ module erm_tb_top
         "fault": run_fault();
         "review": run_review();
 `ifdef ERM_FAULT_CAMPAIGN
-"campaign": run_campaign();
+"campaign": begin
+          camp_start = 1'b1;
+          wait (camp_done);
+        end
 `endif
         default: fail({"unknown mode ", mode});
       endcase

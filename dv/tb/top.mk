@@ -164,6 +164,24 @@ $(TOP_CTL_DP): $(TOP_CTL_SOURCES) rtl/erm_dpas_dp.f
 		--param LANES=1 --out $(@D)/ctl.flops
 	$(PYTHON) dv/tb/erm_ctl_targets.py --flops $(@D)/ctl.flops --out $@
 
+# Flip task of the fault campaign, one arm per register of each build's own
+# flop list, so the campaign runs in the same binary as the other tests
+TOP_FLIP_SOURCES := dv/fault/erm_flip_targets.py dv/fault/erm_targets.py dv/fault/erm_classes.txt
+TOP_FLIP := $(TOP_DIR)/flip/erm_flip_targets.svh
+TOP_FLIP_DP := $(TOP_DIR_DP)/flip/erm_flip_targets.svh
+TOP_FLIP_FLAGS := +define+ERM_FAULT_CAMPAIGN +incdir+dv/fault -I$(TOP_DIR)/flip
+TOP_FLIP_FLAGS_DP := +define+ERM_FAULT_CAMPAIGN +incdir+dv/fault -I$(TOP_DIR_DP)/flip
+
+# The generator keeps the file's date when its text is unchanged, so a class
+# change that leaves the set of registers alone does not rebuild the binary
+$(TOP_FLIP): $(BUILD)/fault/lp.flops $(TOP_FLIP_SOURCES)
+	$(PYTHON) dv/fault/erm_flip_targets.py --flops $< --scope u_dpas \
+		--classes dv/fault/erm_classes.txt --build lp --out $@
+
+$(TOP_FLIP_DP): $(BUILD)/fault/dp.flops $(TOP_FLIP_SOURCES)
+	$(PYTHON) dv/fault/erm_flip_targets.py --flops $< --scope u_dpas \
+		--classes dv/fault/erm_classes.txt --build dp --out $@
+
 # Binary and run folder of each test
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_BIN_$(test) := $(TOP_BIN)))
 $(foreach test,$(TOP_TESTS_LP),$(eval TOP_RUN_$(test) := $(TOP_DIR)/$(test)))
@@ -176,17 +194,19 @@ top-build: top-build-lp top-build-dp
 top-build-lp: $(TOP_BIN)
 top-build-dp: $(TOP_BIN_DP)
 
-$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL)
+$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) \
+	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) $(TOP_FLIP_FLAGS) \
+		$(addprefix -f ,$(TOP_FILE_LISTS)) \
 		--top-module erm_tb_top \
 		-Mdir $(TOP_DIR)/obj -o erm_tb_top > $(TOP_DIR)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
 # The testbench top takes the build parameters and passes them down
-$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP)
+$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) dv/fault/erm_campaign.svh
 	@mkdir -p $(TOP_DIR_DP)
-	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS_DP) $(TOP_CTL_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
+	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS_DP) $(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) \
+		$(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
 		--top-module erm_tb_top \
 		$(DP_PARAMS) -Mdir $(TOP_DIR_DP)/obj -o erm_tb_top > $(TOP_DIR_DP)/build.log 2>&1 \
 		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
@@ -204,6 +224,9 @@ top-run-$(1): $(TOP_BIN_$(1)) $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
 endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
+
+# Short fault campaigns, run from the same binaries by the rules of dv/fault/faults.mk
+TOP_TESTS += faults_short_lp faults_short_dp
 
 top-tests: top-build
 	@fail=0; for t in $(TOP_TESTS); do \
