@@ -1281,8 +1281,8 @@ Since the tag, ``rep`` and ``c_zero`` of a queued command moved into the
 sequencer's voted control state, the ``slot_records`` class flips only the
 other command bits and the parity (``cq_data_q``, ``cq_par_q``). The key bits
 are flipped at the top only as random bits of ``ctl_a_q`` to ``ctl_c_q`` in
-``review_ctl_state``, and every one of them in the sequencer unit test (phase
-``cmdflip``).
+``review_ctl_state``. The sequencer unit test (phase ``cmdflip``) flips each of
+the 64 command bits and the parity once in a queued command.
 
 Coverage
 --------
