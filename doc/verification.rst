@@ -1072,7 +1072,7 @@ only where a row must be poisoned, exactly as in the fault tests.
        flags, and ``ERRLOG0`` (type 13, row, tag), ``ERRLOG1`` (stage 8),
        ``CNT_UNCORR`` and ``INT_STATUS.uncorr`` report each flip.
    * - ``review_ctl_state``
-     - ``bf16_random`` 14 times with 10% stalls. Every bit of the voted
+     - ``bf16_random`` 18 times with 10% stalls. Every bit of the voted
        control registers of the sequencer and the drain is flipped in one copy,
        one at a time, the copy chosen in turn.
      - Every beat exact and no hang. Each flip adds one to ``CNT_CORR`` and
@@ -1254,7 +1254,7 @@ Results of the LP build, each from ``make top-run-<test>``:
        keep their flags to themselves
    * - ``review_ctl_state``
      - Pass
-     - 2,800 instructions with flips of one voted copy, every beat exact
+     - 3,600 instructions with flips of one voted copy, every beat exact
    * - ``review_slot_records``
      - Pass
      - 13 flips: 10 in the command queue logged as type 15 with their rows
