@@ -568,7 +568,7 @@ module erm_drain #(
       if (drn_rd_take) begin
         drn_fifo_err_slot_d = drn_meta_rd[META_SLOT_LSB+:ERM_SLOT_W];
         drn_fifo_err_row_d  = drn_meta_rd[ERM_RU_ROW_LSB+:ERM_ROW_W];
-      end else if (drn_byp) begin
+      end else begin
         drn_fifo_err_slot_d = drn_exp_slot_q;
         drn_fifo_err_row_d  = drn_exp_row_q;
       end
