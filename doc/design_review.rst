@@ -185,10 +185,11 @@ are also in the known-issues list of the README.
        dropped the rest of the instruction, because parity could only report
        the entry as wrong.
      - High
-     - Every entry is held twice with a parity bit each. A parity error in
-       either copy poisons the instruction's remaining rows and is logged as
-       type 15, and the row count and tag come from the copy with good
-       parity.
+     - Every entry is held in three copies with a parity bit each. A parity
+       error or a disagreement poisons the instruction's remaining rows and is
+       logged as type 15, and the row count and tag come from the vote, or
+       from a copy with good parity when the parity fails, so two flips in
+       one entry still give the right count.
      - Drain unit test (every bit of every entry flipped once in traffic).
        ``review_drain_table`` and ``dp_review_drain_table`` at the top.
    * - 21
@@ -253,5 +254,52 @@ are also in the known-issues list of the README.
        three voted copies would become one set of flops.
      - High
      - Every block that loads voted copies carries the keep attribute.
-     - Not yet covered. ``make synth-ctl`` has not been run since the copies
-       were added, and no check counts the kept copies.
+     - ``make synth-ctl`` counts a flop for every bit of every copy of the 12
+       voted registers in the netlist and fails on a missing one.
+       ``make synth-keep-check`` removes the attribute in a copy of the RTL
+       and shows that the count then fails.
+   * - 28
+     - A flip in the tag of a queued command failed the command's parity,
+       but the fill pointers kept the flipped tag, so every operand packet of
+       the instruction was dropped as a stray and the block stopped. A flipped
+       row count or C = 0 bit would have taken the wrong number of beats or
+       the next instruction's C packet.
+     - High
+     - The tag, row count and C = 0 bit of every queued command are kept with
+       the sequencer's voted control state and repaired in place. The other
+       command bits keep their parity, which poisons the instruction and logs
+       type 15, while its packets are still taken by the right tag and count.
+     - Sequencer unit test (phase ``cmdflip``, every command bit and the
+       parity bit) and the sequencer checker's key assertions.
+       ``review_slot_records`` and ``dp_review_slot_records`` at the top.
+   * - 29
+     - A row that arrived failed after its record was lost beside an earlier
+       fault, or a row copy that no check could see after two upsets, left
+       the drain waiting for it for ever.
+     - High
+     - The drain makes the missing record itself (type 12) for a failed row
+       that the history does not mark poisoned. A row that was issued and is
+       not accepted within 88 cycles (the history depth plus the replay limit)
+       leaves poisoned in its own place, is logged as type 16 and counted as
+       uncorrected, and the rows after it are restarted in order.
+     - ``unit-drain_wait`` (lost records and lost rows, worst single-fault
+       wait 79 cycles against 88) and ``unit-drain``.
+   * - 30
+     - After an issue history error the drain could accept the last issued
+       row in the same cycle, and the delayed restart then named the row the
+       sequencer had not issued yet, which poisoned a good row and logged an
+       error for it.
+     - Medium
+     - The delayed restart is dropped when the row the drain waits for is the
+       sequencer's next row, and the slot keeps its replay.
+     - Sequencer unit test (phase ``histsweep`` at seeds 1 to 20).
+   * - 31
+     - In the DP adder a flip of the P1 product pair that clears a bit above a
+       small product makes the sum wrap by 2^168, which leaves the P2 residue
+       unchanged at even positions, so the fault was seen a stage late as a
+       rounding error.
+     - Low
+     - The three sign positions of the sum must be zero at P2, so the flip is
+       an adder residue error (type 8) at the adder.
+     - ``unit-cell_dp`` (two small-product operations, 323 flips caught by the
+       sign positions).
