@@ -764,52 +764,44 @@ fault-free trial is not exact, or a flip is refused.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-No campaign has completed on the current RTL, with the old or the new flip.
-Moving the flip into the top-level binary removed the separate campaign
-simulator, but it made the normal LP build larger. We verilated both on the
-shared machine with ``JOBS=3`` (``make top-build-lp`` under ``/usr/bin/time
--v``), and neither C++ compile finished in the time we had, so no trial rate
-was measured and the trial counts of ``dv/fault/faults.mk`` are still the
-earlier ones.
+Both builds run the campaign in their normal top-level binary. With the
+campaign compiled in, ``make top-build-lp`` took 25 minutes and 7.6 GB
+(``/usr/bin/time -v``, ``JOBS=3``) and ``make top-build-dp`` about 10 minutes.
+The short campaigns of ``make test`` pass in both builds: 300 trials at seed
+101 took 22 seconds (DP) and about two minutes (LP) of simulation.
 
-.. list-table:: LP top-level build with and without the flip task
+.. list-table:: Short campaigns (``make test``), trials drawn uniformly over bits
    :header-rows: 1
 
    * - Build
-     - C++ files
-     - C++ size
-     - Verilator peak memory
-   * - Without the campaign (``make top-build-lp`` before the change)
-     - 588
-     - 725 MB
-     - 5.0 GB
-   * - With the campaign and the blocking flip
-     - 877
-     - 1.1 GB
-     - 7.4 GB
+     - Datapath hits
+     - Result-altering
+     - Detected
+     - Silent trials
+     - Worst replay
+   * - LP (``top-run-faults_short_lp``)
+     - 194
+     - 79
+     - 79
+     - 3, all in the result port register
+     - 42 cycles over 88 corrected trials
+   * - DP (``top-run-faults_short_dp``)
+     - 183
+     - 75
+     - 75
+     - 4, all in the result port register
+     - 43 cycles over 90 corrected trials
 
-Most of the growth is in the cell class (683 MB to 1,005 MB). With a blocking
-write the flip processes changed design registers in the active region, and
-Verilator added a second, active-region copy of the combinational logic those
-registers feed (652 ``act_comb`` functions in ``erm_cell_lp`` against one
-before). The flip now writes with a nonblocking assignment and reads the bit
-back one time unit later. We expect this to keep that logic in the NBA region
-only, but it has been run in the self-test alone, not in a full LP or DP
-build.
+``make fault-full-dp`` ran 3,000 trials at seed 202 in 205 seconds and meets
+the target: 541 of the 542 result-altering flips drawn uniformly over the
+datapath bits were detected, 99.82% with a one-sided 95% lower bound of
+99.13%. The one miss, and all 13 silent trials of the run, are in the result
+port register (``drn_out_data`` and ``drn_out_meta``), the known gap of the
+design review's row 12. Every checked class ended with no silent trial. The
+control population had 37 result-altering flips, all detected. The worst
+replay took 43 cycles over 744 corrected trials, against the limit of 48.
 
-One probe of 40 trials (seed 101) ran the LP simulator by hand on the tree
-before the voted slot records, with the class file of that tree. It took 105
-seconds on the loaded machine. All 13 datapath flips of the bit draws that
-altered a result were corrected, and the worst replay latency was 42 cycles.
-One flip of a sequencer slot record (``rec_stat_q``) ended silent with five
-wrong beats. Forty trials are far too few for a figure.
-
-The last full run (``make fault-full-lp``, 3,000 trials, seed 202, flips
-uniform over the workload) predates the cell residue checks, the voted control
-state and this class file. It measured the figures below, which miss the
-target.
-
-.. list-table:: LP before the residue checks, trials drawn uniformly over bits
+.. list-table:: ``make fault-full-dp``, trials drawn uniformly over bits
    :header-rows: 1
 
    * - Population
@@ -818,25 +810,55 @@ target.
      - Corrected
      - Poisoned
      - Silent
-     - Detected
    * - Datapath
-     - 1,171
-     - 1,091
-     - 17
-     - 30
-     - 33
-     - 58.8% (lower bound 48.9%)
+     - 1,768
+     - 1,226
+     - 485
+     - 56
+     - 1
    * - Control
-     - 329
-     - 273
-     - 9
-     - 23
-     - 24
-     - 57.1% (lower bound 45.3%)
+     - 482
+     - 445
+     - 1
+     - 36
+     - 0
 
-Only 80 of the 1,171 datapath flips of that run altered a result, which is why
-the flips are now aimed at live rows. Its worst replay latency was 52 cycles,
-after an issue history parity error. The DP build has never run the campaign.
+``make fault-full-lp`` ran 3,000 trials at seed 202 in 29 minutes, beside a
+CI run on the same machine, and meets the target too: 766 of the 767
+result-altering flips drawn uniformly over the datapath bits were detected,
+99.87% with a one-sided 95% lower bound of 99.38%. Again the one miss and all
+9 silent trials are in the result port register, and every checked class ended
+with no silent trial. The control population had 19 result-altering flips,
+all detected. The worst replay took 44 cycles over 979 corrected trials,
+after a flip of the sequencer's issue sideband (``u_seq.sb_q``).
+
+.. list-table:: ``make fault-full-lp``, trials drawn uniformly over bits
+   :header-rows: 1
+
+   * - Population
+     - Hits
+     - No effect
+     - Corrected
+     - Poisoned
+     - Silent
+   * - Datapath
+     - 1,789
+     - 1,022
+     - 731
+     - 35
+     - 1
+   * - Control
+     - 461
+     - 442
+     - 1
+     - 18
+     - 0
+
+Every register class of the datapath was hit at least 15 times in each full
+run (the class draws see to that). The result FIFO was hit 225 times (LP) and
+214 times (DP) with no result-altering outcome. The campaign keeps the result
+port ready, so every beat passes the FIFO on its bypass and no flipped row is
+ever read back. The campaign therefore does not measure the FIFO's parity.
 
 Formal proofs
 -------------
@@ -989,16 +1011,12 @@ Not yet tested
 * Faults during a result-port stall.
 * The review tests' result FIFO case in the DP build (``review_fifo`` has LP
   vectors only). The drain is the same RTL in both builds.
-* The full fault campaign (``make faults``) after the cell residue checks
-  landed. Its last full run predates them.
 * Formats other than BF16 beyond ``fmt_random``, and the INT8 sign modes
   beyond what that stream draws.
 * Reset while ``irq`` is high.
-* The control register flip tests (``review_slot_records`` to
-  ``review_stage_records`` and their ``dp_review_*`` twins), and the changed
-  ``reset_mid`` and cell double tests, in a full-width build. They have run
-  only in a two-lane LP build, whose beats cannot match the 16-lane vectors,
-  so there only their own checks and outcomes could be read.
+* The drain's bounded wait and its type 16 log at the top level. It is
+  tested in ``unit-drain_wait`` only, because no single flip at the top can
+  lose a row copy.
 * Combinational faults, and two flips in one cycle.
 * Formal proofs with restarts (``chk_restart_*``) or with ``reg_enable`` low
   in the sequencer, and the drain and sequencer proofs beyond their bounded
