@@ -116,7 +116,9 @@ are also in the known-issues list of the README.
      - The result port register sits after the last check.
      - Low
      - None. About 530 bits stay a known gap.
-     - ``make faults`` prints the register's share of the misses.
+     - ``make faults`` prints the register's share of the misses. It held
+       every silent trial of both full runs (9 of 3,000 LP, 13 of 3,000 DP),
+       and it was the one miss of each build's uniform draws.
    * - 13
      - A replay cleared the poison of a misframed or illegal instruction, whose
        reissued rows then left as good data.
