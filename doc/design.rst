@@ -195,7 +195,8 @@ and no slot in use.
 case unless a segment is open, a row is presented on ``seq_iss_*`` in this
 cycle, or all ten slots are issued and the pointer has wrapped onto the oldest
 one. The checker uses it after a history parity error (see the checker
-section).
+section). The drain compares the pointer alone, without ``seq_next_valid``,
+for its bounded wait (see the drain section).
 
 The sequencer's control registers are kept in three copies (``ctl_a_q``,
 ``ctl_b_q``, ``ctl_c_q``), and so are the slot records (``rec_a_q``,
@@ -1484,6 +1485,13 @@ expected row that the sequencer has already issued, which is every cycle in
 which the row is not accepted and ``seq_next_*`` does not name it. The count
 clears on every acceptance and whenever the expected row is the sequencer's
 next row, so waiting for operands, credits or the result port never counts.
+The pointer is compared without ``seq_next_valid``. With all ten slots issued
+the pointer wraps onto the oldest slot, and while the result port stalls the
+drain waits there for a row that is not issued yet. Gating the compare with
+``seq_next_valid`` would count that wait, give up a good row after 88 cycles
+of port stall and write a beat that has no credit. The price is that a row
+copy lost in row 0 of the oldest slot while all ten slots are issued is not
+given up.
 When the count reaches ``ERM_DRN_WAIT`` - 1 without an acceptance,
 ``drn_hol_fire`` writes the expected row as a poisoned beat through the normal
 acceptance path (zero data, no flags, tag and TLAST from the slot table) and

@@ -500,7 +500,6 @@ module erm_dpas #(
       .drn_cred_avail   (drn_cred_avail),
       .seq_cred_take    (seq_cred_take),
       .seq_cred_num     (seq_cred_num),
-      .seq_next_valid   (seq_next_valid),
       .seq_next_slot    (seq_next_slot),
       .seq_next_row     (seq_next_row),
       .drn_rec_det      (drn_rec_det),

@@ -49,7 +49,6 @@ module erm_drain #(
     input  wire [3:0] seq_cred_num,
 
     // Next row the sequencer will issue
-    input wire       seq_next_valid,
     input wire [3:0] seq_next_slot,
     input wire [2:0] seq_next_row,
 
@@ -389,8 +388,10 @@ module erm_drain #(
   // will issue next, it has been issued and must be accepted within
   // ERM_DRN_WAIT cycles. Past that we write it as a poisoned beat in its own
   // place and report it, and the checker restarts from the row after it.
-  wire drn_exp_unissued = seq_next_valid & (seq_next_slot == drn_exp_slot_q) &
-      (seq_next_row == drn_exp_row_q);
+  // The pointer is compared without its valid bit on purpose. With every
+  // slot issued it wraps onto the oldest slot, and the drain then waits there
+  // for a row that is not issued yet, for as long as the result port stalls.
+  wire drn_exp_unissued = (seq_next_slot == drn_exp_slot_q) & (seq_next_row == drn_exp_row_q);
   wire drn_hol_fire = ~drn_exp_unissued & ~drn_acc_a2 & (drn_wait_cnt == WAIT_LAST);
   wire [ERM_DRN_WAIT_W-1:0] drn_wait_cnt_d = (drn_exp_unissued | drn_acc_a2 | drn_hol_fire) ?
       {ERM_DRN_WAIT_W{1'b0}} : drn_wait_cnt + 1'b1;

@@ -39,7 +39,6 @@ module fv_drain #(
 
     input wire       seq_cred_take,
     input wire [3:0] seq_cred_num,
-    input wire       seq_next_valid,
     input wire [3:0] seq_next_slot,
     input wire [2:0] seq_next_row,
 
@@ -133,7 +132,6 @@ module fv_drain #(
       .drn_cred_avail   (drn_cred_avail),
       .seq_cred_take    (seq_cred_take),
       .seq_cred_num     (seq_cred_num),
-      .seq_next_valid   (seq_next_valid),
       .seq_next_slot    (seq_next_slot),
       .seq_next_row     (seq_next_row),
       .drn_rec_det      (drn_rec_det),

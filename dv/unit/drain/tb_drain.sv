@@ -194,7 +194,6 @@ module tb_drain #(
       .drn_cred_avail   (drn_cred_avail),
       .seq_cred_take    (seq_cred_take),
       .seq_cred_num     (seq_cred_num),
-      .seq_next_valid   (1'b1),
       .seq_next_slot    (drn_exp_slot),
       .seq_next_row     (drn_exp_row),
       .drn_rec_det      (drn_rec_det),

@@ -324,7 +324,6 @@ module tb_drain_wait #(
       .drn_cred_avail   (cred_avail),
       .seq_cred_take    (cred_take),
       .seq_cred_num     (cred_num),
-      .seq_next_valid   (next_valid),
       .seq_next_slot    (next_slot),
       .seq_next_row     (next_row),
       .drn_rec_det      (drn_det),
