@@ -83,7 +83,7 @@ TOP_ARGS_dp_review_preload := $(TOP_ARGS_review_preload)
 TOP_ARGS_dp_review_slot_poison := $(TOP_ARGS_review_slot_poison)
 TOP_ARGS_dp_review_enable := $(TOP_ARGS_review_enable)
 TOP_ARGS_dp_review_regs := $(TOP_ARGS_review_regs)
-TOP_ARGS_dp_review_ctl_state := +mode=review +review=ctl_state +seed=18 +stall=10 +rstall=10 +passes=24
+TOP_ARGS_dp_review_ctl_state := +mode=review +review=ctl_state +seed=18 +stall=10 +rstall=10 +passes=30
 
 # The review_fifo vectors come from the model through a small script of the testbench
 $(BUILD)/vectors/review_fifo.vec: dv/tb/review_vectors.py $(MODEL_SRC) | $(BUILD)/vectors venv
