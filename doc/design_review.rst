@@ -283,9 +283,13 @@ are also in the known-issues list of the README.
        that the history does not mark poisoned. A row that was issued and is
        not accepted within 88 cycles (the history depth plus the replay limit)
        leaves poisoned in its own place, is logged as type 16 and counted as
-       uncorrected, and the rows after it are restarted in order.
+       uncorrected, and the rows after it are restarted in order. The wait
+       counts only while the sequencer's issue pointer does not name the
+       expected row, compared without its valid bit, so a long result port
+       stall with every slot issued never counts.
      - ``unit-drain_wait`` (lost records and lost rows, worst single-fault
-       wait 79 cycles against 88) and ``unit-drain``.
+       wait 79 cycles against 88) and ``unit-drain``. ``review_regs`` stalls
+       the result port with every slot issued.
    * - 30
      - After an issue history error the drain could accept the last issued
        row in the same cycle, and the delayed restart then named the row the

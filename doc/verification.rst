@@ -792,7 +792,7 @@ The short campaigns of ``make test`` pass in both builds: 300 trials at seed
      - 4, all in the result port register
      - 43 cycles over 90 corrected trials
 
-``make fault-full-dp`` ran 3,000 trials at seed 202 in 205 seconds and meets
+``make fault-full-dp`` ran 3,000 trials at seed 202 in 231 seconds and meets
 the target: 541 of the 542 result-altering flips drawn uniformly over the
 datapath bits were detected, 99.82% with a one-sided 95% lower bound of
 99.13%. The one miss, and all 13 silent trials of the run, are in the result
