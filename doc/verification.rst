@@ -830,7 +830,10 @@ result-altering flips drawn uniformly over the datapath bits were detected,
 9 silent trials are in the result port register, and every checked class ended
 with no silent trial. The control population had 19 result-altering flips,
 all detected. The worst replay took 44 cycles over 979 corrected trials,
-after a flip of the sequencer's issue sideband (``u_seq.sb_q``).
+after a flip of the sequencer's issue sideband (``u_seq.sb_q``). Both full
+runs were first made before the drain's bounded wait stopped using
+``seq_next_valid``. The DP run was repeated after that change with the same
+counts, and the LP run was not repeated.
 
 .. list-table:: ``make fault-full-lp``, trials drawn uniformly over bits
    :header-rows: 1

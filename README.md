@@ -133,7 +133,7 @@ build unless it says DP.
 | `make synth-ctl` | Control and staging 32,054 cells, 7,096 flops, 24 register-file macros, worst slack 1,117 ps (an A port TID through the framing into the voted sequencer state, with the 500 ps input delay). Every one of the 1,692 flops of the 12 voted registers is kept, and `make synth-keep-check` shows that the count fails without the keep attributes. Measured before the voted command key and the drain wait |
 | `make test` (`top-run-faults_short_lp`, `top-run-faults_short_dp`) | 300 trials per build at seed 101: no silent flip in a checked class, LP 79 of 79 and DP 75 of 75 result-altering datapath flips detected, worst replay 42 (LP) and 43 (DP) cycles against 48 |
 | `make faults` (`fault-full-dp`) | 3,000 trials at seed 202 in 231 s: 541 of 542 result-altering flips drawn uniformly over the DP datapath bits detected (99.82%, one-sided 95% lower bound 99.13%, against a target of 99%). The miss is in the result port register, as are all 13 silent trials of the run. Control 37 of 37. Worst replay 43 cycles over 744 corrected trials |
-| `make faults` (`fault-full-lp`) | 3,000 trials at seed 202 in 29 minutes (beside a CI run): 766 of 767 result-altering flips drawn uniformly over the LP datapath bits detected (99.87%, one-sided 95% lower bound 99.38%, against a target of 99%). The miss is in the result port register, as are all 9 silent trials of the run. Control 19 of 19. Worst replay 44 cycles over 979 corrected trials (a flip of the sequencer's issue sideband) |
+| `make faults` (`fault-full-lp`) | 3,000 trials at seed 202 in 29 minutes (beside a CI run): 766 of 767 result-altering flips drawn uniformly over the LP datapath bits detected (99.87%, one-sided 95% lower bound 99.38%, against a target of 99%). The miss is in the result port register, as are all 9 silent trials of the run. Control 19 of 19. Worst replay 44 cycles over 979 corrected trials (a flip of the sequencer's issue sideband). Measured before the drain's wait stopped using the pointer's valid bit, a change that the DP rerun showed no effect of |
 | `make lint`, `make elab` | Clean on the LP and DP builds |
 
 ## Known issues
