@@ -127,7 +127,7 @@ build unless it says DP.
 | `make test` (`unit-mul_lp`, `unit-mul_dp`) | Over a million products each with the residue check silent, and every flip of every multiplier register bit that changes the product detected |
 | `make test` (`model-check`) | Every pair of E4M3 and of E5M2 values, 200,000 sampled BF16 and FP16 pairs, INT8 chains against NumPy, binary64 and binary32 chains against softfloatpy, and every LP stage within the error bound |
 | `make formal` | 54 tasks in about 5 minutes with `-j3`: the LP multiplier steps and the radix-8 encoder and rows at reduced widths; an operand port, unbounded (no beat taken without a fill pointer, every kept beat written once, in order, to its slot and beat); the drain (order, nothing lost or duplicated, retire once, credits) to depth 9 to 12; the sequencer (slot ownership, issue order, fill pointers, progress within 8 cycles) to depth 14 (24 for progress) |
-| `make mutants` | 39 planted faults (30 drawn first, 10 of them since removed because their lines are gone, then 19 more, 10 of them from the LP residue lines and the DP cell files). m18 survives and is proved equivalent by eqy, m47 survives and is waived (its saturating shift was reached by no vector, and it is not proved equivalent), and every other row is killed by its unit test |
+| `make mutants` | 38 planted faults (30 drawn first, 11 of them since removed because their lines are gone, then 19 more, 10 of them from the LP residue lines and the DP cell files). m18 survives and is proved equivalent by eqy, m47 survives and is waived (its saturating shift was reached by no vector, and it is not proved equivalent), and every other row is killed by its unit test |
 | `make synth-lp_stage` | Before placement at the slow corner against 2.5 ns: LP stage part (4 lanes with its held B store) 132,885 cells, 7,927 flops, worst slack 426 ps, no failing endpoint |
 | `make synth-dp_stage` | DP stage part (1 lane) 60,392 cells, 5,299 flops, worst slack 650 ps. Measured before the check of the DP adder's sign positions |
 | `make synth-ctl` | Control and staging 32,054 cells, 7,096 flops, 24 register-file macros, worst slack 1,117 ps (an A port TID through the framing into the voted sequencer state, with the 500 ps input delay). Every one of the 1,692 flops of the 12 voted registers is kept, and `make synth-keep-check` shows that the count fails without the keep attributes. Measured before the voted command key and the drain wait |
