@@ -98,8 +98,8 @@ Ports
      - AXI4-Stream slave, M beats per instruction, none when C = 0
    * - ``m_r_tvalid``, ``m_r_tready``, ``m_r_tdata``, ``m_r_tuser``, ``m_r_tlast``
      - out, in, out, out, out
-     - 512, 16
-     - 512, 16
+     - 512, 81
+     - 512, 81
      - AXI4-Stream master, M beats per instruction, in command order
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
      - in
@@ -246,12 +246,26 @@ Result TUSER
    * - 15:8
      - ``tag``
      - The command's tag
+   * - 16
+     - ``upar``
+     - Even parity over bits 15:0
+   * - 80:17
+     - ``dpar``
+     - Even parity of each data byte, bit 17 + i over ``m_r_tdata[8i+7:8i]``
 
 The flags of beat r are the OR of the flags of rows 0 to r of the instruction
 over every lane and stage, so the TLAST beat holds the flags of the whole
 instruction. A poisoned row adds no flags, whether it was poisoned in the array
 or at the result FIFO read. INT8 rows raise no flags. ``m_r_tlast``
 is set on the beat of row M-1.
+
+The parity bits let the writeback check every beat end to end. The data byte
+parity is the parity that the last stage generated when it packed the row, carried
+through the result FIFO and the output register and never generated again, and
+``upar`` is generated before the drain's last check of the beat. A beat whose
+parity does not match must be treated as poisoned by the receiver. A poisoned
+beat has zero data, so its data parity bits are zero too. In the DP build the
+upper 256 data bits are zero and so are their parity bits.
 
 Operand flow and ordering
 -------------------------
@@ -340,8 +354,8 @@ does a cycle in which a voted control register was repaired.
      - Three copies with parity each
      - Remaining rows of the instruction poisoned, logged as type 15
    * - Result port register
-     - None
-     - Not detected (about 530 bits)
+     - Byte parity and ``upar`` in TUSER
+     - Detected by the receiver's check of the beat, not by the block
    * - A row copy that no check can see, after two upsets (for example the
        live and parity bits of one issue history entry)
      - Drain wait limit

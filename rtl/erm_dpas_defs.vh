@@ -86,6 +86,9 @@ localparam integer ERM_RU_POISON_BIT = 0;
 localparam integer ERM_RU_FLAGS_LSB = 1;
 localparam integer ERM_RU_ROW_LSB = 5;
 localparam integer ERM_RU_TAG_LSB = 8;
+localparam integer ERM_RU_META_W = 16;
+localparam integer ERM_RU_UPAR_BIT = 16;
+localparam integer ERM_RU_DPAR_LSB = 17;
 
 // IEEE flag bits
 localparam integer ERM_FLAG_W = 4;
