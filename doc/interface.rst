@@ -261,9 +261,11 @@ is set on the beat of row M-1.
 
 The parity bits let the writeback check every beat end to end. The data byte
 parity is the parity that the last stage generated when it packed the row, carried
-through the result FIFO and the output register and never generated again, and
-``upar`` is generated before the drain's last check of the beat. A beat whose
-parity does not match must be treated as poisoned by the receiver. A poisoned
+through the result FIFO and the output register and never generated again.
+``upar`` is generated in the cycle of the drain's last check of the beat, from
+the metadata that the beat leaves with, so it covers the poison bit that this
+check may set. A beat whose parity does not match must be treated as poisoned
+by the receiver. A poisoned
 beat has zero data, so its data parity bits are zero too. In the DP build the
 upper 256 data bits are zero and so are their parity bits.
 

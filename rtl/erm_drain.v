@@ -64,7 +64,7 @@ module erm_drain #(
     output wire         m_r_tvalid,
     input  wire         m_r_tready,
     output wire [511:0] m_r_tdata,
-    output wire [ 15:0] m_r_tuser,
+    output wire [ 80:0] m_r_tuser,
     output wire         m_r_tlast,
 
     // Retire
@@ -99,6 +99,7 @@ module erm_drain #(
   localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
   localparam integer DATA_W = LANES * LANE_W;
   localparam integer PAR_W = DATA_W / 8;
+  localparam integer R_PAR_W = ERM_R_W / 8;
 
   // Slot table entry, three copies with a parity bit each
   localparam integer ENT_LAST_LSB = 0;
@@ -108,7 +109,7 @@ module erm_drain #(
   localparam integer TAB_W = 3 * ENT_W;
 
   // Stored beat fields, the low bits match the result TUSER
-  localparam integer META_LAST = ERM_RUSER_W;
+  localparam integer META_LAST = ERM_RU_META_W;
   localparam integer META_SLOT_LSB = META_LAST + 1;
   localparam integer META_W = META_SLOT_LSB + ERM_SLOT_W;
 
@@ -538,20 +539,30 @@ module erm_drain #(
   assign drn_meta_out[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = drn_flags_ld;
   assign drn_meta_out[META_W-1:ERM_RU_ROW_LSB] = drn_meta_ld[META_W-1:ERM_RU_ROW_LSB];
 
+  // The beat's TUSER parity is made here, where its metadata is last checked.
+  // The data byte parity is the stage 7 parity carried from the FIFO or the
+  // arrival registers, and is never made again.
+  wire drn_upar_ld = ^drn_meta_out[ERM_RU_META_W-1:0];
+
   // Output register
   reg [DATA_W-1:0] drn_out_data;
+  reg [PAR_W-1:0] drn_out_dpar;
   reg [META_W-1:0] drn_out_meta;
+  reg drn_out_upar;
 
   wire drn_out_valid_d = drn_out_load ? (drn_rd_valid | drn_byp) : drn_out_valid;
 
   always @(posedge clk) begin
     if (drn_rd_take) begin
       drn_out_data <= drn_err_rd ? {DATA_W{1'b0}} : drn_data_rd;
+      drn_out_dpar <= drn_err_rd ? {PAR_W{1'b0}} : drn_dpar_rd;
     end else if (drn_byp) begin
       drn_out_data <= drn_byp_err_a2 ? {DATA_W{1'b0}} : drn_data_a2;
+      drn_out_dpar <= drn_byp_err_a2 ? {PAR_W{1'b0}} : drn_dpar_a2;
     end
     if (drn_load_beat) begin
       drn_out_meta <= drn_meta_out;
+      drn_out_upar <= drn_upar_ld;
     end
   end
 
@@ -646,14 +657,17 @@ module erm_drain #(
   assign drn_exp_row = drn_exp_row_q;
 
   assign m_r_tvalid = drn_out_valid;
-  assign m_r_tuser = drn_out_meta[ERM_RUSER_W-1:0];
   assign m_r_tlast = drn_out_last;
 
   generate
     if (DATA_W < ERM_R_W) begin : g_r_pad
       assign m_r_tdata = {{(ERM_R_W - DATA_W) {1'b0}}, drn_out_data};
+      assign m_r_tuser = {
+        {(R_PAR_W - PAR_W) {1'b0}}, drn_out_dpar, drn_out_upar, drn_out_meta[ERM_RU_META_W-1:0]
+      };
     end else begin : g_r_full
       assign m_r_tdata = drn_out_data;
+      assign m_r_tuser = {drn_out_dpar, drn_out_upar, drn_out_meta[ERM_RU_META_W-1:0]};
     end
   endgenerate
 

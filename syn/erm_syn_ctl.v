@@ -43,7 +43,7 @@ module erm_syn_ctl #(
     output wire         m_r_tvalid,
     input  wire         m_r_tready,
     output wire [511:0] m_r_tdata,
-    output wire [ 15:0] m_r_tuser,
+    output wire [ 80:0] m_r_tuser,
     output wire         m_r_tlast,
 
     // APB4

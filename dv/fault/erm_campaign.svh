@@ -95,7 +95,7 @@
       end else begin
         tb_result_t beat;
         beat = camp_expected[camp_next];
-        if (m_r_tdata !== beat.data || m_r_tuser !== beat.user || m_r_tlast !== beat.last) begin
+        if (m_r_tdata !== beat.data || m_r_tuser[ERM_RU_META_W-1:0] !== beat.user || m_r_tlast !== beat.last) begin
           if (m_r_tuser[CAMP_POISON_BIT] === 1'b1) begin
             camp_poisoned++;
           end else begin
@@ -147,7 +147,7 @@
         beat.user[ERM_RU_TAG_LSB+:ERM_TAG_W],
         beat.user[ERM_RU_ROW_LSB+:ERM_ROW_W]
     );
-    if (m_r_tuser !== beat.user || m_r_tlast !== beat.last)
+    if (m_r_tuser[ERM_RU_META_W-1:0] !== beat.user || m_r_tlast !== beat.last)
       text = {
         text,
         $sformatf(

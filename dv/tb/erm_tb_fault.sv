@@ -1120,7 +1120,7 @@ module erm_tb_fault
       if (erm_tb_top.m_r_tvalid && erm_tb_top.m_r_tready &&
           erm_tb_top.m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W] == flip.tag &&
           int'(erm_tb_top.m_r_tuser[ERM_RU_ROW_LSB+:ERM_ROW_W]) == flip.row) begin
-        if (erm_tb_top.m_r_tdata === expected.data && erm_tb_top.m_r_tuser === expected.user) begin
+        if (erm_tb_top.m_r_tdata === expected.data && erm_tb_top.m_r_tuser[ERM_RU_META_W-1:0] === expected.user) begin
           cell_no_effect[class_index]++;
         end else begin
           cell_wrong[class_index]++;

@@ -7,7 +7,7 @@ module erm_tb_sink (
     input  logic           valid,
     output logic           ready,
     input  logic   [511:0] data,
-    input  logic   [ 15:0] user,
+    input  logic   [ 80:0] user,
     input  logic           last
 );
 
@@ -20,7 +20,7 @@ module erm_tb_sink (
 
   logic                held_valid;
   logic        [511:0] held_data;
-  logic        [ 15:0] held_user;
+  logic        [ 80:0] held_user;
   logic                held_last;
 
   initial begin

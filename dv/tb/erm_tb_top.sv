@@ -73,7 +73,7 @@ module erm_tb_top
   logic           m_r_tvalid;
   logic           m_r_tready;
   logic [  511:0] m_r_tdata;
-  logic [   15:0] m_r_tuser;
+  logic [   80:0] m_r_tuser;
   logic           m_r_tlast;
   logic           psel;
   logic           penable;
@@ -212,7 +212,7 @@ module erm_tb_top
       .valid(m_r_tvalid),
       .ready(m_r_tready),
       .data (m_r_tdata),
-      .user (m_r_tuser),
+      .user (m_r_tuser[ERM_RU_META_W-1:0]),
       .last (m_r_tlast)
   );
 

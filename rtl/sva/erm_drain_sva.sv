@@ -33,7 +33,7 @@ module erm_drain_sva #(
     input logic         m_r_tvalid,
     input logic         m_r_tready,
     input logic [511:0] m_r_tdata,
-    input logic [ 15:0] m_r_tuser,
+    input logic [ 80:0] m_r_tuser,
     input logic         m_r_tlast,
 
     input logic drn_retire_valid,
@@ -76,6 +76,7 @@ module erm_drain_sva #(
   localparam logic [3:0] TYPE_LOST = ERM_CHK_LOST[3:0];
   localparam logic [3:0] TYPE_PPAR = ERM_CHK_PPAR[3:0];
   localparam logic [3:0] TYPE_FLGPAR = ERM_CHK_FLGPAR[3:0];
+  localparam integer R_PAR_W = ERM_R_W / 8;
 
   logic [7:0] sva_stored;
   logic [7:0] sva_cred_next;
@@ -124,6 +125,19 @@ module erm_drain_sva #(
 
   a_r_poison_zero :
   assert property (m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT] |-> m_r_tdata == '0);
+
+  // Port parity, even, over the metadata and each data byte
+  logic [R_PAR_W-1:0] sva_dpar;
+
+  for (genvar byte_idx = 0; byte_idx < R_PAR_W; byte_idx++) begin : g_dpar
+    assign sva_dpar[byte_idx] = ^m_r_tdata[8*byte_idx+:8];
+  end
+
+  a_r_upar :
+  assert property (m_r_tvalid |-> m_r_tuser[ERM_RU_UPAR_BIT] == ^m_r_tuser[ERM_RU_META_W-1:0]);
+
+  a_r_dpar :
+  assert property (m_r_tvalid |-> m_r_tuser[ERM_RU_DPAR_LSB+:R_PAR_W] == sva_dpar);
 
   if (DATA_W < ERM_R_W) begin : g_pad
     a_r_pad_zero :

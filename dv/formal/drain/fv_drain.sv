@@ -83,7 +83,7 @@ module fv_drain #(
   wire [  2:0] drn_exp_row;
   wire         m_r_tvalid;
   wire [511:0] m_r_tdata;
-  wire [ 15:0] m_r_tuser;
+  wire [ 80:0] m_r_tuser;
   wire         m_r_tlast;
   wire         drn_retire_valid;
   wire [  3:0] drn_retire_slot;
@@ -319,7 +319,7 @@ module fv_drain #(
   reg fv_past_valid;
   reg fv_past_held;
   reg [DATA_W-1:0] fv_past_data;
-  reg [15:0] fv_past_user;
+  reg [80:0] fv_past_user;
   reg fv_past_last;
 
   always @(posedge clk) begin

@@ -145,7 +145,7 @@ module tb_drain #(
   logic m_r_tvalid;
   logic m_r_tready;
   logic [511:0] m_r_tdata;
-  logic [15:0] m_r_tuser;
+  logic [80:0] m_r_tuser;
   logic m_r_tlast;
 
   logic drn_retire_valid;
@@ -297,7 +297,7 @@ module tb_drain #(
   bit front_seen;
   bit prev_stall;
   logic [511:0] prev_data;
-  logic [15:0] prev_user;
+  logic [80:0] prev_user;
   logic prev_last;
 
   // Phase controls
@@ -586,7 +586,7 @@ module tb_drain #(
              ));
     end
     if (m_r_tdata !== want_data) fail($sformatf("beat %0d data mismatch", b.idx));
-    if (m_r_tuser !== want_user)
+    if (m_r_tuser[ERM_RU_META_W-1:0] !== want_user)
       fail($sformatf("beat %0d TUSER %h, expected %h", b.idx, m_r_tuser, want_user));
     if (m_r_tlast !== b.last) fail($sformatf("beat %0d TLAST mismatch", b.idx));
     if (want_user[ERM_RU_POISON_BIT]) begin

@@ -144,7 +144,7 @@ module tb_drain_wait #(
   logic              r_valid;
   logic              r_ready;
   logic [     511:0] r_data;
-  logic [      15:0] r_user;
+  logic [      80:0] r_user;
   logic              r_last;
   logic              retire_valid;
   logic [       3:0] retire_slot;
@@ -561,7 +561,7 @@ module tb_drain_wait #(
     poison = want_poison[out_cmd][out_row];
     want_data = poison ? '0 : row_data(cmd_tag[out_cmd], out_row);
     want_user = {cmd_tag[out_cmd], 3'(out_row), 4'd0, poison};
-    if (r_user !== want_user || r_data[DATA_W-1:0] !== want_data ||
+    if (r_user[ERM_RU_META_W-1:0] !== want_user || r_data[DATA_W-1:0] !== want_data ||
         r_last !== (out_row == cmd_rows[out_cmd] - 1))
       fail($sformatf(
            "beat of command %0d row %0d: user %04x last %0d, expected %04x%s",
