@@ -184,47 +184,47 @@ module erm_seq #(
   end
 
   // Triplicated control state, voted values under the usual register names
-  wire [CQ_KEYS_W-1:0] cq_key_q;
-  wire [CQ_AW-1:0] cq_wr_q;
-  wire [CQ_AW-1:0] cq_rd_q;
-  wire [CQ_CNT_W-1:0] cq_cnt_q;
-  wire [SW-1:0] sl_head_q;
-  wire [SW-1:0] sl_tail_q;
-  wire [SW-1:0] sl_used_q;
-  wire [NSLOT-1:0] sl_use_q;
-  wire afill_valid_q;
-  wire [SW-1:0] afill_slot_q;
-  wire [ERM_TAG_W-1:0] afill_tag_q;
-  wire [3:0] afill_beats_q;
-  wire bfill_valid_q;
-  wire [SW-1:0] bfill_slot_q;
-  wire [ERM_TAG_W-1:0] bfill_tag_q;
-  wire cfill_valid_q;
-  wire [SW-1:0] cfill_slot_q;
-  wire [ERM_TAG_W-1:0] cfill_tag_q;
-  wire [3:0] cfill_beats_q;
-  wire alloc_valid_q;
-  wire [SW-1:0] alloc_slot_q;
-  wire [3:0] alloc_rows_q;
-  wire [ERM_TAG_W-1:0] alloc_tag_q;
-  wire [SW-1:0] is_slot_q;
-  wire [ERM_ROW_W-1:0] is_row_q;
-  wire is_open_q;
-  wire [ERM_ROW_W-1:0] is_gap_q;
-  wire [ERM_ISN_W-1:0] is_isn_q;
-  wire [SW-1:0] is_age_q;
-  wire iss_valid_q;
-  wire [SW-1:0] iss_slot_q;
-  wire [ERM_ROW_W-1:0] iss_row_q;
-  wire [ERM_ISN_W-1:0] iss_isn_q;
-  wire iss_poison_q;
-  wire iss_czero_q;
-  wire iss_bsel_q;
-  wire iss_first_q;
-  wire iss_last_q;
-  wire cred_take_q;
-  wire [3:0] cred_num_q;
-  wire is_bank_q;
+  wire [CQ_KEYS_W-1:0] seq_cq_key_q;
+  wire [CQ_AW-1:0] seq_cq_wr_q;
+  wire [CQ_AW-1:0] seq_cq_rd_q;
+  wire [CQ_CNT_W-1:0] seq_cq_cnt_q;
+  wire [SW-1:0] seq_sl_head_q;
+  wire [SW-1:0] seq_sl_tail_q;
+  wire [SW-1:0] seq_sl_used_q;
+  wire [NSLOT-1:0] seq_sl_use_q;
+  wire seq_afill_valid_q;
+  wire [SW-1:0] seq_afill_slot_q;
+  wire [ERM_TAG_W-1:0] seq_afill_tag_q;
+  wire [3:0] seq_afill_beats_q;
+  wire seq_bfill_valid_q;
+  wire [SW-1:0] seq_bfill_slot_q;
+  wire [ERM_TAG_W-1:0] seq_bfill_tag_q;
+  wire seq_cfill_valid_q;
+  wire [SW-1:0] seq_cfill_slot_q;
+  wire [ERM_TAG_W-1:0] seq_cfill_tag_q;
+  wire [3:0] seq_cfill_beats_q;
+  wire seq_alloc_valid_q;
+  wire [SW-1:0] seq_alloc_slot_q;
+  wire [3:0] seq_alloc_rows_q;
+  wire [ERM_TAG_W-1:0] seq_alloc_tag_q;
+  wire [SW-1:0] seq_is_slot_q;
+  wire [ERM_ROW_W-1:0] seq_is_row_q;
+  wire seq_is_open_q;
+  wire [ERM_ROW_W-1:0] seq_is_gap_q;
+  wire [ERM_ISN_W-1:0] seq_is_isn_q;
+  wire [SW-1:0] seq_is_age_q;
+  wire seq_iss_valid_t0;
+  wire [SW-1:0] seq_iss_slot_t0;
+  wire [ERM_ROW_W-1:0] seq_iss_row_t0;
+  wire [ERM_ISN_W-1:0] seq_iss_isn_t0;
+  wire seq_iss_poison_t0;
+  wire seq_iss_czero_t0;
+  wire seq_iss_bsel_t0;
+  wire seq_iss_first_t0;
+  wire seq_iss_last_t0;
+  wire seq_cred_take_q;
+  wire [3:0] seq_cred_num_q;
+  wire seq_is_bank_q;
 
   localparam integer CTL_CQ_W = CQ_KEYS_W + 2 * CQ_AW + CQ_CNT_W;
   localparam integer CTL_SL_W = 3 * SW + NSLOT;
@@ -239,453 +239,453 @@ module erm_seq #(
   // The bank bit is the lowest bit and the only one that resets to 1
   localparam [CTL_W-1:0] CTL_RESET = {{(CTL_W - 1) {1'b0}}, 1'b1};
 
-  reg [CTL_W-1:0] ctl_a_q;
-  reg [CTL_W-1:0] ctl_b_q;
-  reg [CTL_W-1:0] ctl_c_q;
+  reg [CTL_W-1:0] seq_ctl_a_q;
+  reg [CTL_W-1:0] seq_ctl_b_q;
+  reg [CTL_W-1:0] seq_ctl_c_q;
 
-  wire [CTL_W-1:0] ctl_q = (ctl_a_q & ctl_b_q) | (ctl_a_q & ctl_c_q) | (ctl_b_q & ctl_c_q);
-  wire ctl_err = |((ctl_a_q ^ ctl_b_q) | (ctl_a_q ^ ctl_c_q));
+  wire [CTL_W-1:0] seq_ctl_q = (seq_ctl_a_q & seq_ctl_b_q) | (seq_ctl_a_q & seq_ctl_c_q) | (seq_ctl_b_q & seq_ctl_c_q);
+  wire seq_ctl_err = |((seq_ctl_a_q ^ seq_ctl_b_q) | (seq_ctl_a_q ^ seq_ctl_c_q));
 
   assign {
-    cq_key_q,
-    cq_wr_q,
-    cq_rd_q,
-    cq_cnt_q,
-    sl_head_q,
-    sl_tail_q,
-    sl_used_q,
-    sl_use_q,
-    afill_valid_q,
-    afill_slot_q,
-    afill_tag_q,
-    afill_beats_q,
-    bfill_valid_q,
-    bfill_slot_q,
-    bfill_tag_q,
-    cfill_valid_q,
-    cfill_slot_q,
-    cfill_tag_q,
-    cfill_beats_q,
-    alloc_valid_q,
-    alloc_slot_q,
-    alloc_rows_q,
-    alloc_tag_q,
-    is_slot_q,
-    is_row_q,
-    is_open_q,
-    is_gap_q,
-    is_isn_q,
-    is_age_q,
-    iss_valid_q,
-    iss_slot_q,
-    iss_row_q,
-    iss_isn_q,
-    iss_poison_q,
-    iss_czero_q,
-    iss_bsel_q,
-    iss_first_q,
-    iss_last_q,
-    cred_take_q,
-    cred_num_q,
-    is_bank_q
-  } = ctl_q;
+    seq_cq_key_q,
+    seq_cq_wr_q,
+    seq_cq_rd_q,
+    seq_cq_cnt_q,
+    seq_sl_head_q,
+    seq_sl_tail_q,
+    seq_sl_used_q,
+    seq_sl_use_q,
+    seq_afill_valid_q,
+    seq_afill_slot_q,
+    seq_afill_tag_q,
+    seq_afill_beats_q,
+    seq_bfill_valid_q,
+    seq_bfill_slot_q,
+    seq_bfill_tag_q,
+    seq_cfill_valid_q,
+    seq_cfill_slot_q,
+    seq_cfill_tag_q,
+    seq_cfill_beats_q,
+    seq_alloc_valid_q,
+    seq_alloc_slot_q,
+    seq_alloc_rows_q,
+    seq_alloc_tag_q,
+    seq_is_slot_q,
+    seq_is_row_q,
+    seq_is_open_q,
+    seq_is_gap_q,
+    seq_is_isn_q,
+    seq_is_age_q,
+    seq_iss_valid_t0,
+    seq_iss_slot_t0,
+    seq_iss_row_t0,
+    seq_iss_isn_t0,
+    seq_iss_poison_t0,
+    seq_iss_czero_t0,
+    seq_iss_bsel_t0,
+    seq_iss_first_t0,
+    seq_iss_last_t0,
+    seq_cred_take_q,
+    seq_cred_num_q,
+    seq_is_bank_q
+  } = seq_ctl_q;
 
   // Command queue. The key (tag, rep, C = 0) steers the operand ports and the
   // row count, and poison cannot make up for a wrong one, so it is voted with
   // the control state. The other bits keep a parity that only poisons.
-  reg [CQ_REST_W-1:0] cq_data_q[0:ERM_CMDQ_DEPTH-1];
-  reg [ERM_CMDQ_DEPTH-1:0] cq_par_q;
-  wire [CQ_REST_W-1:0] cq_in_rest = cmd_rest(seq_cmd_data);
-  wire [CQ_KEY_W-1:0] cq_in_key = cmd_key(seq_cmd_data);
+  reg [CQ_REST_W-1:0] seq_cq_data_q[0:ERM_CMDQ_DEPTH-1];
+  reg [ERM_CMDQ_DEPTH-1:0] seq_cq_par_q;
+  wire [CQ_REST_W-1:0] seq_cq_in_rest = cmd_rest(seq_cmd_data);
+  wire [CQ_KEY_W-1:0] seq_cq_in_key = cmd_key(seq_cmd_data);
 
-  wire cq_full = (cq_cnt_q == ERM_CMDQ_DEPTH[CQ_CNT_W-1:0]);
-  wire cq_empty = (cq_cnt_q == {CQ_CNT_W{1'b0}});
-  wire cq_push = seq_cmd_valid && seq_cmd_ready;
-  wire cq_pop;
+  wire seq_cq_full = (seq_cq_cnt_q == ERM_CMDQ_DEPTH[CQ_CNT_W-1:0]);
+  wire seq_cq_empty = (seq_cq_cnt_q == {CQ_CNT_W{1'b0}});
+  wire seq_cq_push = seq_cmd_valid && seq_cmd_ready;
+  wire seq_cq_pop;
 
-  assign seq_cmd_ready = seq_up_q && reg_enable && !cq_full;
+  assign seq_cmd_ready = seq_up_q && reg_enable && !seq_cq_full;
 
   integer cq_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (cq_i = 0; cq_i < ERM_CMDQ_DEPTH; cq_i = cq_i + 1) begin
-        cq_data_q[cq_i] <= {CQ_REST_W{1'b0}};
+        seq_cq_data_q[cq_i] <= {CQ_REST_W{1'b0}};
       end
-      cq_par_q <= {ERM_CMDQ_DEPTH{1'b0}};
-    end else if (cq_push) begin
-      cq_data_q[cq_wr_q] <= cq_in_rest;
-      cq_par_q[cq_wr_q]  <= ^cq_in_rest;
+      seq_cq_par_q <= {ERM_CMDQ_DEPTH{1'b0}};
+    end else if (seq_cq_push) begin
+      seq_cq_data_q[seq_cq_wr_q] <= seq_cq_in_rest;
+      seq_cq_par_q[seq_cq_wr_q]  <= ^seq_cq_in_rest;
     end
   end
 
-  wire [CQ_KEYS_W-1:0] cq_key_d;
-  wire [ CQ_KEY_W-1:0] cq_key_at[0:ERM_CMDQ_DEPTH-1];
+  wire [CQ_KEYS_W-1:0] seq_cq_key_d;
+  wire [ CQ_KEY_W-1:0] seq_cq_key_at[0:ERM_CMDQ_DEPTH-1];
 
   genvar gq;
   generate
     for (gq = 0; gq < ERM_CMDQ_DEPTH; gq = gq + 1) begin : g_cq_key
-      wire push_here = cq_push && (cq_wr_q == gq);
-      assign cq_key_at[gq] = cq_key_q[gq*CQ_KEY_W+:CQ_KEY_W];
-      assign cq_key_d[gq*CQ_KEY_W+:CQ_KEY_W] = push_here ? cq_in_key : cq_key_at[gq];
+      wire seq_push_here = seq_cq_push && (seq_cq_wr_q == gq);
+      assign seq_cq_key_at[gq] = seq_cq_key_q[gq*CQ_KEY_W+:CQ_KEY_W];
+      assign seq_cq_key_d[gq*CQ_KEY_W+:CQ_KEY_W] = seq_push_here ? seq_cq_in_key : seq_cq_key_at[gq];
     end
   endgenerate
 
-  wire [CQ_AW-1:0] cq_wr_d = cq_push ? cq_wr_q + 1'b1 : cq_wr_q;
-  wire [CQ_AW-1:0] cq_rd_d = cq_pop ? cq_rd_q + 1'b1 : cq_rd_q;
-  reg [CQ_CNT_W-1:0] cq_cnt_d;
+  wire [CQ_AW-1:0] seq_cq_wr_d = seq_cq_push ? seq_cq_wr_q + 1'b1 : seq_cq_wr_q;
+  wire [CQ_AW-1:0] seq_cq_rd_d = seq_cq_pop ? seq_cq_rd_q + 1'b1 : seq_cq_rd_q;
+  reg [CQ_CNT_W-1:0] seq_cq_cnt_d;
 
   always @* begin
-    if (cq_push && !cq_pop) begin
-      cq_cnt_d = cq_cnt_q + 1'b1;
-    end else if (!cq_push && cq_pop) begin
-      cq_cnt_d = cq_cnt_q - 1'b1;
+    if (seq_cq_push && !seq_cq_pop) begin
+      seq_cq_cnt_d = seq_cq_cnt_q + 1'b1;
+    end else if (!seq_cq_push && seq_cq_pop) begin
+      seq_cq_cnt_d = seq_cq_cnt_q - 1'b1;
     end else begin
-      cq_cnt_d = cq_cnt_q;
+      seq_cq_cnt_d = seq_cq_cnt_q;
     end
   end
 
   // Decode at the queue head
-  wire [CQ_REST_W-1:0] dec_rest = cq_data_q[cq_rd_q];
-  wire [ERM_CMD_W-1:0] dec_cmd = cmd_join(dec_rest, cq_key_at[cq_rd_q]);
-  wire dec_par_err = ^{dec_rest, cq_par_q[cq_rd_q]};
-  wire [ERM_CMD_FMT_W-1:0] dec_fmt = dec_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
-  wire dec_fmt_ok = (VARIANT == ERM_VARIANT_DP) ?
-      (dec_fmt == ERM_FMT_FP64 || dec_fmt == ERM_FMT_FP32) : (dec_fmt <= ERM_FMT_INT8);
-  wire dec_illegal = |(dec_cmd & ERM_CMD_RSVD_MASK) || !dec_fmt_ok;
-  wire dec_czero = dec_cmd[ERM_CMD_CZERO_BIT];
+  wire [CQ_REST_W-1:0] seq_dec_rest = seq_cq_data_q[seq_cq_rd_q];
+  wire [ERM_CMD_W-1:0] seq_dec_cmd = cmd_join(seq_dec_rest, seq_cq_key_at[seq_cq_rd_q]);
+  wire seq_dec_par_err = ^{seq_dec_rest, seq_cq_par_q[seq_cq_rd_q]};
+  wire [ERM_CMD_FMT_W-1:0] seq_dec_fmt = seq_dec_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
+  wire seq_dec_fmt_ok = (VARIANT == ERM_VARIANT_DP) ?
+      (seq_dec_fmt == ERM_FMT_FP64 || seq_dec_fmt == ERM_FMT_FP32) : (seq_dec_fmt <= ERM_FMT_INT8);
+  wire seq_dec_illegal = |(seq_dec_cmd & ERM_CMD_RSVD_MASK) || !seq_dec_fmt_ok;
+  wire seq_dec_czero = seq_dec_cmd[ERM_CMD_CZERO_BIT];
 
-  wire [MODE_W-1:0] dec_mode;
-  assign dec_mode[MODE_FMT_LSB+:ERM_CMD_FMT_W] = dec_fmt;
-  assign dec_mode[MODE_INFLUSH] = dec_cmd[ERM_CMD_INFLUSH_BIT];
-  assign dec_mode[MODE_OUTFLUSH] = dec_cmd[ERM_CMD_OUTFLUSH_BIT];
-  assign dec_mode[MODE_ASIGNED] = dec_cmd[ERM_CMD_ASIGNED_BIT];
-  assign dec_mode[MODE_BSIGNED] = dec_cmd[ERM_CMD_BSIGNED_BIT];
-  wire [ERM_ROW_W-1:0] dec_rep = dec_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
-  wire [ERM_TAG_W-1:0] dec_tag = dec_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+  wire [MODE_W-1:0] seq_dec_mode;
+  assign seq_dec_mode[MODE_FMT_LSB+:ERM_CMD_FMT_W] = seq_dec_fmt;
+  assign seq_dec_mode[MODE_INFLUSH] = seq_dec_cmd[ERM_CMD_INFLUSH_BIT];
+  assign seq_dec_mode[MODE_OUTFLUSH] = seq_dec_cmd[ERM_CMD_OUTFLUSH_BIT];
+  assign seq_dec_mode[MODE_ASIGNED] = seq_dec_cmd[ERM_CMD_ASIGNED_BIT];
+  assign seq_dec_mode[MODE_BSIGNED] = seq_dec_cmd[ERM_CMD_BSIGNED_BIT];
+  wire [ERM_ROW_W-1:0] seq_dec_rep = seq_dec_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
+  wire [ERM_TAG_W-1:0] seq_dec_tag = seq_dec_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
 
   // Slot queue
-  wire alloc_fire = !cq_empty && !sl_use_q[sl_tail_q];
-  wire retire_fire = drn_retire_valid;
-  assign cq_pop = alloc_fire;
+  wire seq_alloc_fire = !seq_cq_empty && !seq_sl_use_q[seq_sl_tail_q];
+  wire seq_retire_fire = drn_retire_valid;
+  assign seq_cq_pop = seq_alloc_fire;
 
-  wire [SW-1:0] sl_tail_d = alloc_fire ? slot_inc(sl_tail_q) : sl_tail_q;
-  wire [SW-1:0] sl_head_d = retire_fire ? slot_inc(sl_head_q) : sl_head_q;
-  reg [SW-1:0] sl_used_d;
-  wire [NSLOT-1:0] sl_use_d;
+  wire [SW-1:0] seq_sl_tail_d = seq_alloc_fire ? slot_inc(seq_sl_tail_q) : seq_sl_tail_q;
+  wire [SW-1:0] seq_sl_head_d = seq_retire_fire ? slot_inc(seq_sl_head_q) : seq_sl_head_q;
+  reg [SW-1:0] seq_sl_used_d;
+  wire [NSLOT-1:0] seq_sl_use_d;
 
   always @* begin
-    if (alloc_fire && !retire_fire) begin
-      sl_used_d = sl_used_q + 1'b1;
-    end else if (!alloc_fire && retire_fire) begin
-      sl_used_d = sl_used_q - 1'b1;
+    if (seq_alloc_fire && !seq_retire_fire) begin
+      seq_sl_used_d = seq_sl_used_q + 1'b1;
+    end else if (!seq_alloc_fire && seq_retire_fire) begin
+      seq_sl_used_d = seq_sl_used_q - 1'b1;
     end else begin
-      sl_used_d = sl_used_q;
+      seq_sl_used_d = seq_sl_used_q;
     end
   end
 
   // Slot records and fill pointers
-  wire [NSLOT*ERM_TAG_W-1:0] rec_tags;
-  wire [NSLOT*MODE_W-1:0] rec_modes;
-  wire [NSLOT*ERM_ROW_W-1:0] rec_reps;
-  wire [NSLOT-1:0] rec_czero;
-  wire [NSLOT-1:0] rec_poison;
-  wire [NSLOT-1:0] rec_ready;
-  wire [NSLOT-1:0] rec_cred;
-  wire [SW:0] a_pick;
-  wire [ERM_TAG_W-1:0] a_tag;
-  wire [3:0] a_beats;
-  wire [SW:0] b_pick;
-  wire [ERM_TAG_W-1:0] b_tag;
-  wire [SW:0] c_pick;
-  wire [ERM_TAG_W-1:0] c_tag;
-  wire [3:0] c_beats;
-  wire rec_vote_err;
+  wire [NSLOT*ERM_TAG_W-1:0] seq_rec_tags;
+  wire [NSLOT*MODE_W-1:0] seq_rec_modes;
+  wire [NSLOT*ERM_ROW_W-1:0] seq_rec_reps;
+  wire [NSLOT-1:0] seq_rec_czero;
+  wire [NSLOT-1:0] seq_rec_poison;
+  wire [NSLOT-1:0] seq_rec_ready;
+  wire [NSLOT-1:0] seq_rec_cred;
+  wire [SW:0] seq_a_pick;
+  wire [ERM_TAG_W-1:0] seq_a_tag;
+  wire [3:0] seq_a_beats;
+  wire [SW:0] seq_b_pick;
+  wire [ERM_TAG_W-1:0] seq_b_tag;
+  wire [SW:0] seq_c_pick;
+  wire [ERM_TAG_W-1:0] seq_c_tag;
+  wire [3:0] seq_c_beats;
+  wire seq_rec_vote_err;
 
-  wire iss_take;
-  wire [SW-1:0] iss_cur_slot;
+  wire seq_iss_take;
+  wire [SW-1:0] seq_iss_cur_slot;
 
-  wire [MODE_W-1:0] rec_mode[0:NSLOT-1];
-  wire [ERM_ROW_W-1:0] rec_rep[0:NSLOT-1];
+  wire [MODE_W-1:0] seq_rec_mode[0:NSLOT-1];
+  wire [ERM_ROW_W-1:0] seq_rec_rep[0:NSLOT-1];
 
   genvar gs;
   generate
     for (gs = 0; gs < NSLOT; gs = gs + 1) begin : g_slot
-      wire alloc_here = alloc_fire && (sl_tail_q == gs);
-      wire retire_here = retire_fire && (drn_retire_slot == gs);
-      assign sl_use_d[gs] = alloc_here || (sl_use_q[gs] && !retire_here);
-      assign rec_mode[gs] = rec_modes[gs*MODE_W+:MODE_W];
-      assign rec_rep[gs]  = rec_reps[gs*ERM_ROW_W+:ERM_ROW_W];
+      wire seq_alloc_here = seq_alloc_fire && (seq_sl_tail_q == gs);
+      wire seq_retire_here = seq_retire_fire && (drn_retire_slot == gs);
+      assign seq_sl_use_d[gs] = seq_alloc_here || (seq_sl_use_q[gs] && !seq_retire_here);
+      assign seq_rec_mode[gs] = seq_rec_modes[gs*MODE_W+:MODE_W];
+      assign seq_rec_rep[gs]  = seq_rec_reps[gs*ERM_ROW_W+:ERM_ROW_W];
     end
   endgenerate
 
   erm_seq_slots u_slots (
       .clk            (clk),
       .rst_n          (rst_n),
-      .slt_alloc      (alloc_fire),
-      .slt_tail       (sl_tail_q),
-      .slt_head       (sl_head_q),
-      .slt_use        (sl_use_q),
-      .slt_new_mode   (dec_mode),
-      .slt_new_rep    (dec_rep),
-      .slt_new_czero  (dec_czero),
-      .slt_new_tag    (dec_tag),
-      .slt_new_poison (dec_illegal || dec_par_err),
-      .slt_a_done     (sbuf_adone && afill_valid_q),
-      .slt_a_bad      (sbuf_abad && afill_valid_q),
-      .slt_a_slot     (afill_slot_q),
-      .slt_b_done     (sbuf_bdone && bfill_valid_q),
-      .slt_b_bad      (sbuf_bbad && bfill_valid_q),
-      .slt_b_slot     (bfill_slot_q),
-      .slt_c_done     (sbuf_cdone && cfill_valid_q),
-      .slt_c_bad      (sbuf_cbad && cfill_valid_q),
-      .slt_c_slot     (cfill_slot_q),
+      .slt_alloc      (seq_alloc_fire),
+      .slt_tail       (seq_sl_tail_q),
+      .slt_head       (seq_sl_head_q),
+      .slt_use        (seq_sl_use_q),
+      .slt_new_mode   (seq_dec_mode),
+      .slt_new_rep    (seq_dec_rep),
+      .slt_new_czero  (seq_dec_czero),
+      .slt_new_tag    (seq_dec_tag),
+      .slt_new_poison (seq_dec_illegal || seq_dec_par_err),
+      .slt_a_done     (sbuf_adone && seq_afill_valid_q),
+      .slt_a_bad      (sbuf_abad && seq_afill_valid_q),
+      .slt_a_slot     (seq_afill_slot_q),
+      .slt_b_done     (sbuf_bdone && seq_bfill_valid_q),
+      .slt_b_bad      (sbuf_bbad && seq_bfill_valid_q),
+      .slt_b_slot     (seq_bfill_slot_q),
+      .slt_c_done     (sbuf_cdone && seq_cfill_valid_q),
+      .slt_c_bad      (sbuf_cbad && seq_cfill_valid_q),
+      .slt_c_slot     (seq_cfill_slot_q),
       .slt_poison_set (chk_restart_valid && chk_restart_poison),
       .slt_poison_slot(chk_restart_slot),
-      .slt_cred_set   (iss_take),
-      .slt_cred_slot  (iss_cur_slot),
-      .slt_tags       (rec_tags),
-      .slt_modes      (rec_modes),
-      .slt_reps       (rec_reps),
-      .slt_czero      (rec_czero),
-      .slt_poison     (rec_poison),
-      .slt_ready      (rec_ready),
-      .slt_cred       (rec_cred),
-      .slt_a_pick     (a_pick),
-      .slt_a_tag      (a_tag),
-      .slt_a_beats    (a_beats),
-      .slt_b_pick     (b_pick),
-      .slt_b_tag      (b_tag),
-      .slt_c_pick     (c_pick),
-      .slt_c_tag      (c_tag),
-      .slt_c_beats    (c_beats),
-      .slt_vote_err   (rec_vote_err)
+      .slt_cred_set   (seq_iss_take),
+      .slt_cred_slot  (seq_iss_cur_slot),
+      .slt_tags       (seq_rec_tags),
+      .slt_modes      (seq_rec_modes),
+      .slt_reps       (seq_rec_reps),
+      .slt_czero      (seq_rec_czero),
+      .slt_poison     (seq_rec_poison),
+      .slt_ready      (seq_rec_ready),
+      .slt_cred       (seq_rec_cred),
+      .slt_a_pick     (seq_a_pick),
+      .slt_a_tag      (seq_a_tag),
+      .slt_a_beats    (seq_a_beats),
+      .slt_b_pick     (seq_b_pick),
+      .slt_b_tag      (seq_b_tag),
+      .slt_c_pick     (seq_c_pick),
+      .slt_c_tag      (seq_c_tag),
+      .slt_c_beats    (seq_c_beats),
+      .slt_vote_err   (seq_rec_vote_err)
   );
 
-  assign seq_slot_tags   = rec_tags;
+  assign seq_slot_tags   = seq_rec_tags;
 
-  assign seq_afill_valid = afill_valid_q;
-  assign seq_afill_slot  = afill_slot_q;
-  assign seq_afill_tag   = afill_tag_q;
-  assign seq_afill_beats = afill_beats_q;
-  assign seq_bfill_valid = bfill_valid_q;
-  assign seq_bfill_slot  = bfill_slot_q;
-  assign seq_bfill_tag   = bfill_tag_q;
+  assign seq_afill_valid = seq_afill_valid_q;
+  assign seq_afill_slot  = seq_afill_slot_q;
+  assign seq_afill_tag   = seq_afill_tag_q;
+  assign seq_afill_beats = seq_afill_beats_q;
+  assign seq_bfill_valid = seq_bfill_valid_q;
+  assign seq_bfill_slot  = seq_bfill_slot_q;
+  assign seq_bfill_tag   = seq_bfill_tag_q;
   assign seq_bfill_beats = B_BEATS[3:0];
-  assign seq_cfill_valid = cfill_valid_q;
-  assign seq_cfill_slot  = cfill_slot_q;
-  assign seq_cfill_tag   = cfill_tag_q;
-  assign seq_cfill_beats = cfill_beats_q;
+  assign seq_cfill_valid = seq_cfill_valid_q;
+  assign seq_cfill_slot  = seq_cfill_slot_q;
+  assign seq_cfill_tag   = seq_cfill_tag_q;
+  assign seq_cfill_beats = seq_cfill_beats_q;
 
   // Allocation notice and events
-  wire [SW-1:0] alloc_slot_d = alloc_fire ? sl_tail_q : alloc_slot_q;
-  wire [3:0] alloc_rows_d = alloc_fire ? {1'b0, dec_rep} + 4'd1 : alloc_rows_q;
-  wire [ERM_TAG_W-1:0] alloc_tag_d = alloc_fire ? dec_tag : alloc_tag_q;
+  wire [SW-1:0] seq_alloc_slot_d = seq_alloc_fire ? seq_sl_tail_q : seq_alloc_slot_q;
+  wire [3:0] seq_alloc_rows_d = seq_alloc_fire ? {1'b0, seq_dec_rep} + 4'd1 : seq_alloc_rows_q;
+  wire [ERM_TAG_W-1:0] seq_alloc_tag_d = seq_alloc_fire ? seq_dec_tag : seq_alloc_tag_q;
 
   // A command that fails its parity is a control-state error, and its decode
   // is not trusted, so it never reports an illegal command as well
-  reg illegal_evt_q;
-  reg state_err_q;
-  reg vote_fix_q;
+  reg seq_illegal_evt_q;
+  reg seq_state_err_q;
+  reg seq_vote_fix_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      illegal_evt_q <= 1'b0;
-      state_err_q   <= 1'b0;
-      vote_fix_q    <= 1'b0;
+      seq_illegal_evt_q <= 1'b0;
+      seq_state_err_q   <= 1'b0;
+      seq_vote_fix_q    <= 1'b0;
     end else begin
-      illegal_evt_q <= alloc_fire && dec_illegal && !dec_par_err;
-      state_err_q   <= alloc_fire && dec_par_err;
-      vote_fix_q    <= ctl_err || rec_vote_err;
+      seq_illegal_evt_q <= seq_alloc_fire && seq_dec_illegal && !seq_dec_par_err;
+      seq_state_err_q   <= seq_alloc_fire && seq_dec_par_err;
+      seq_vote_fix_q    <= seq_ctl_err || seq_rec_vote_err;
     end
   end
 
-  assign seq_alloc_valid = alloc_valid_q;
-  assign seq_alloc_slot = alloc_slot_q;
-  assign seq_alloc_rows = alloc_rows_q;
-  assign seq_alloc_tag = alloc_tag_q;
-  assign seq_illegal_evt = illegal_evt_q;
-  assign seq_state_err = state_err_q;
-  assign seq_vote_fix = vote_fix_q;
-  assign seq_idle = cq_empty && (sl_used_q == {SW{1'b0}});
-  assign seq_slots_used = sl_used_q;
+  assign seq_alloc_valid = seq_alloc_valid_q;
+  assign seq_alloc_slot = seq_alloc_slot_q;
+  assign seq_alloc_rows = seq_alloc_rows_q;
+  assign seq_alloc_tag = seq_alloc_tag_q;
+  assign seq_illegal_evt = seq_illegal_evt_q;
+  assign seq_state_err = seq_state_err_q;
+  assign seq_vote_fix = seq_vote_fix_q;
+  assign seq_idle = seq_cq_empty && (seq_sl_used_q == {SW{1'b0}});
+  assign seq_slots_used = seq_sl_used_q;
 
   // Issue decision for the next cycle, a restart overrides the pointer
-  wire rs_valid = chk_restart_valid;
-  assign iss_cur_slot = rs_valid ? chk_restart_slot : is_slot_q;
-  wire [ERM_ROW_W-1:0] cur_row = rs_valid ? chk_restart_row : is_row_q;
-  wire cur_open = is_open_q && !rs_valid;
-  wire [MODE_W-1:0] cur_mode = rec_mode[iss_cur_slot];
-  wire [ERM_ROW_W-1:0] cur_rep = rec_rep[iss_cur_slot];
-  wire [3:0] cur_rows = {1'b0, cur_rep} + 4'd1;
-  wire cur_last = (cur_row == cur_rep);
-  wire cur_cred = rec_cred[iss_cur_slot];
+  wire seq_rs_valid = chk_restart_valid;
+  assign seq_iss_cur_slot = seq_rs_valid ? chk_restart_slot : seq_is_slot_q;
+  wire [ERM_ROW_W-1:0] seq_cur_row = seq_rs_valid ? chk_restart_row : seq_is_row_q;
+  wire seq_cur_open = seq_is_open_q && !seq_rs_valid;
+  wire [MODE_W-1:0] seq_cur_mode = seq_rec_mode[seq_iss_cur_slot];
+  wire [ERM_ROW_W-1:0] seq_cur_rep = seq_rec_rep[seq_iss_cur_slot];
+  wire [3:0] seq_cur_rows = {1'b0, seq_cur_rep} + 4'd1;
+  wire seq_cur_last = (seq_cur_row == seq_cur_rep);
+  wire seq_cur_cred = seq_rec_cred[seq_iss_cur_slot];
 
   // The pointer counts slots from the oldest one. With all ten slots in use
   // and issued it wraps onto the oldest slot, which must not issue again.
   localparam [SW-1:0] SLOT_COUNT = NSLOT[SW-1:0];
-  wire [SW-1:0] rs_dist = chk_restart_slot - sl_head_q;
-  wire [SW-1:0] rs_age = (chk_restart_slot < sl_head_q) ? rs_dist + SLOT_COUNT : rs_dist;
-  wire [SW-1:0] cur_age = rs_valid ? rs_age : is_age_q;
-  wire cur_pending = (cur_age != sl_used_q);
+  wire [SW-1:0] seq_rs_dist = chk_restart_slot - seq_sl_head_q;
+  wire [SW-1:0] seq_rs_age = (chk_restart_slot < seq_sl_head_q) ? seq_rs_dist + SLOT_COUNT : seq_rs_dist;
+  wire [SW-1:0] seq_cur_age = seq_rs_valid ? seq_rs_age : seq_is_age_q;
+  wire seq_cur_pending = (seq_cur_age != seq_sl_used_q);
 
   // Credits taken in this cycle are not yet in drn_cred_avail
-  wire cred_ok = cur_cred || (!cred_take_q && drn_cred_avail >= {3'b000, cur_rows});
-  wire seg_bank = !is_bank_q;
-  wire bank_free = !(iss_valid_q && iss_bsel_q == seg_bank);
-  wire start_ok = rs_valid || (is_gap_q == {ERM_ROW_W{1'b0}} && bank_free);
-  wire cur_ready = cur_pending && rec_ready[iss_cur_slot] && cred_ok;
-  wire present = cur_open || (cur_ready && start_ok);
-  wire new_seg = present && !cur_open;
-  assign iss_take = new_seg && !cur_cred;
+  wire seq_cred_ok = seq_cur_cred || (!seq_cred_take_q && drn_cred_avail >= {3'b000, seq_cur_rows});
+  wire seq_seg_bank = !seq_is_bank_q;
+  wire seq_bank_free = !(seq_iss_valid_t0 && seq_iss_bsel_t0 == seq_seg_bank);
+  wire seq_start_ok = seq_rs_valid || (seq_is_gap_q == {ERM_ROW_W{1'b0}} && seq_bank_free);
+  wire seq_cur_ready = seq_cur_pending && seq_rec_ready[seq_iss_cur_slot] && seq_cred_ok;
+  wire seq_present = seq_cur_open || (seq_cur_ready && seq_start_ok);
+  wire seq_new_seg = seq_present && !seq_cur_open;
+  assign seq_iss_take = seq_new_seg && !seq_cur_cred;
 
   // Rule 2 spacing, a new segment waits max(rows, B_LOAD) cycles
   localparam [ERM_ROW_W-1:0] LOAD_WAIT = ERM_B_LOAD[ERM_ROW_W-1:0] - 1'b1;
-  wire [ERM_ROW_W-1:0] seg_left = cur_rep - cur_row;
-  wire [ERM_ROW_W-1:0] seg_wait = (seg_left > LOAD_WAIT) ? seg_left : LOAD_WAIT;
+  wire [ERM_ROW_W-1:0] seq_seg_left = seq_cur_rep - seq_cur_row;
+  wire [ERM_ROW_W-1:0] seq_seg_wait = (seq_seg_left > LOAD_WAIT) ? seq_seg_left : LOAD_WAIT;
 
   // Next issue state
-  reg [SW-1:0] is_slot_d;
-  reg [ERM_ROW_W-1:0] is_row_d;
-  reg is_open_d;
-  reg is_bank_d;
-  reg [ERM_ROW_W-1:0] is_gap_d;
-  reg [ERM_ISN_W-1:0] is_isn_d;
-  reg [SW-1:0] iss_slot_d;
-  reg [ERM_ROW_W-1:0] iss_row_d;
-  reg [ERM_ISN_W-1:0] iss_isn_d;
-  reg iss_poison_d;
-  reg iss_czero_d;
-  reg iss_bsel_d;
-  reg iss_first_d;
-  reg iss_last_d;
+  reg [SW-1:0] seq_is_slot_d;
+  reg [ERM_ROW_W-1:0] seq_is_row_d;
+  reg seq_is_open_d;
+  reg seq_is_bank_d;
+  reg [ERM_ROW_W-1:0] seq_is_gap_d;
+  reg [ERM_ISN_W-1:0] seq_is_isn_d;
+  reg [SW-1:0] seq_iss_slot_t0_d;
+  reg [ERM_ROW_W-1:0] seq_iss_row_t0_d;
+  reg [ERM_ISN_W-1:0] seq_iss_isn_t0_d;
+  reg seq_iss_poison_t0_d;
+  reg seq_iss_czero_t0_d;
+  reg seq_iss_bsel_t0_d;
+  reg seq_iss_first_t0_d;
+  reg seq_iss_last_t0_d;
 
-  wire [SW-1:0] is_age_d = cur_age + {{(SW - 1) {1'b0}}, present && cur_last} -
-      {{(SW - 1) {1'b0}}, retire_fire};
-  wire [3:0] cred_num_d = iss_take ? cur_rows : 4'd0;
+  wire [SW-1:0] seq_is_age_d = seq_cur_age + {{(SW - 1) {1'b0}}, seq_present && seq_cur_last} -
+      {{(SW - 1) {1'b0}}, seq_retire_fire};
+  wire [3:0] seq_cred_num_d = seq_iss_take ? seq_cur_rows : 4'd0;
 
   always @* begin
-    is_bank_d = is_bank_q;
-    is_gap_d  = is_gap_q;
-    if (new_seg) begin
-      is_bank_d = seg_bank;
-      is_gap_d  = seg_wait;
-    end else if (is_gap_q != {ERM_ROW_W{1'b0}}) begin
-      is_gap_d = is_gap_q - 1'b1;
+    seq_is_bank_d = seq_is_bank_q;
+    seq_is_gap_d  = seq_is_gap_q;
+    if (seq_new_seg) begin
+      seq_is_bank_d = seq_seg_bank;
+      seq_is_gap_d  = seq_seg_wait;
+    end else if (seq_is_gap_q != {ERM_ROW_W{1'b0}}) begin
+      seq_is_gap_d = seq_is_gap_q - 1'b1;
     end
 
-    if (present) begin
-      iss_slot_d = iss_cur_slot;
-      iss_row_d = cur_row;
-      iss_isn_d = is_isn_q;
-      iss_poison_d = rec_poison[iss_cur_slot] || (rs_valid && chk_restart_poison);
-      iss_czero_d = rec_czero[iss_cur_slot];
-      iss_bsel_d = new_seg ? seg_bank : is_bank_q;
-      iss_first_d = (cur_row == {ERM_ROW_W{1'b0}});
-      iss_last_d = cur_last;
-      is_isn_d = is_isn_q + 1'b1;
-      if (cur_last) begin
-        is_slot_d = slot_inc(iss_cur_slot);
-        is_row_d  = {ERM_ROW_W{1'b0}};
-        is_open_d = 1'b0;
+    if (seq_present) begin
+      seq_iss_slot_t0_d = seq_iss_cur_slot;
+      seq_iss_row_t0_d = seq_cur_row;
+      seq_iss_isn_t0_d = seq_is_isn_q;
+      seq_iss_poison_t0_d = seq_rec_poison[seq_iss_cur_slot] || (seq_rs_valid && chk_restart_poison);
+      seq_iss_czero_t0_d = seq_rec_czero[seq_iss_cur_slot];
+      seq_iss_bsel_t0_d = seq_new_seg ? seq_seg_bank : seq_is_bank_q;
+      seq_iss_first_t0_d = (seq_cur_row == {ERM_ROW_W{1'b0}});
+      seq_iss_last_t0_d = seq_cur_last;
+      seq_is_isn_d = seq_is_isn_q + 1'b1;
+      if (seq_cur_last) begin
+        seq_is_slot_d = slot_inc(seq_iss_cur_slot);
+        seq_is_row_d  = {ERM_ROW_W{1'b0}};
+        seq_is_open_d = 1'b0;
       end else begin
-        is_slot_d = iss_cur_slot;
-        is_row_d  = cur_row + 1'b1;
-        is_open_d = 1'b1;
+        seq_is_slot_d = seq_iss_cur_slot;
+        seq_is_row_d  = seq_cur_row + 1'b1;
+        seq_is_open_d = 1'b1;
       end
     end else begin
-      iss_slot_d = {SW{1'b0}};
-      iss_row_d = {ERM_ROW_W{1'b0}};
-      iss_isn_d = {ERM_ISN_W{1'b0}};
-      iss_poison_d = 1'b0;
-      iss_czero_d = 1'b0;
-      iss_bsel_d = 1'b0;
-      iss_first_d = 1'b0;
-      iss_last_d = 1'b0;
-      is_isn_d = is_isn_q;
-      is_slot_d = iss_cur_slot;
-      is_row_d = cur_row;
-      is_open_d = cur_open;
+      seq_iss_slot_t0_d = {SW{1'b0}};
+      seq_iss_row_t0_d = {ERM_ROW_W{1'b0}};
+      seq_iss_isn_t0_d = {ERM_ISN_W{1'b0}};
+      seq_iss_poison_t0_d = 1'b0;
+      seq_iss_czero_t0_d = 1'b0;
+      seq_iss_bsel_t0_d = 1'b0;
+      seq_iss_first_t0_d = 1'b0;
+      seq_iss_last_t0_d = 1'b0;
+      seq_is_isn_d = seq_is_isn_q;
+      seq_is_slot_d = seq_iss_cur_slot;
+      seq_is_row_d = seq_cur_row;
+      seq_is_open_d = seq_cur_open;
     end
   end
 
   // Modes of the issued row, covered by the sideband parity
-  reg [MODE_W-1:0] iss_mode_q;
-  reg iss_mpar_q;
+  reg [MODE_W-1:0] seq_iss_mode_t0;
+  reg seq_iss_mpar_t0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_mode_q <= {MODE_W{1'b0}};
-      iss_mpar_q <= 1'b0;
-    end else if (present) begin
-      iss_mode_q <= cur_mode;
-      iss_mpar_q <= ^cur_mode;
+      seq_iss_mode_t0 <= {MODE_W{1'b0}};
+      seq_iss_mpar_t0 <= 1'b0;
+    end else if (seq_present) begin
+      seq_iss_mode_t0 <= seq_cur_mode;
+      seq_iss_mpar_t0 <= ^seq_cur_mode;
     end else begin
-      iss_mode_q <= {MODE_W{1'b0}};
-      iss_mpar_q <= 1'b0;
+      seq_iss_mode_t0 <= {MODE_W{1'b0}};
+      seq_iss_mpar_t0 <= 1'b0;
     end
   end
 
-  assign seq_iss_valid  = iss_valid_q;
-  assign seq_iss_slot   = iss_slot_q;
-  assign seq_iss_row    = iss_row_q;
-  assign seq_iss_isn    = iss_isn_q;
-  assign seq_iss_poison = iss_poison_q;
-  assign seq_iss_czero  = iss_czero_q;
-  assign seq_cred_take  = cred_take_q;
-  assign seq_cred_num   = cred_num_q;
+  assign seq_iss_valid  = seq_iss_valid_t0;
+  assign seq_iss_slot   = seq_iss_slot_t0;
+  assign seq_iss_row    = seq_iss_row_t0;
+  assign seq_iss_isn    = seq_iss_isn_t0;
+  assign seq_iss_poison = seq_iss_poison_t0;
+  assign seq_iss_czero  = seq_iss_czero_t0;
+  assign seq_cred_take  = seq_cred_take_q;
+  assign seq_cred_num   = seq_cred_num_q;
 
   // The pointer names a row not yet issued unless a segment is open, a row is
   // presented, or all ten slots are issued and the pointer has wrapped
-  assign seq_next_valid = !is_open_q && !iss_valid_q && (is_age_q != SLOT_COUNT);
-  assign seq_next_slot  = is_slot_q;
-  assign seq_next_row   = is_row_q;
+  assign seq_next_valid = !seq_is_open_q && !seq_iss_valid_t0 && (seq_is_age_q != SLOT_COUNT);
+  assign seq_next_slot  = seq_is_slot_q;
+  assign seq_next_row   = seq_is_row_q;
 
   // Control state registers. All three copies load the value computed from
   // the vote in every cycle, so an upset in one copy is repaired at the next
   // edge and reported once.
-  wire [CTL_W-1:0] ctl_d = {
-    cq_key_d,
-    cq_wr_d,
-    cq_rd_d,
-    cq_cnt_d,
-    sl_head_d,
-    sl_tail_d,
-    sl_used_d,
-    sl_use_d,
-    a_pick[SW],
-    a_pick[SW-1:0],
-    a_tag,
-    a_beats,
-    b_pick[SW],
-    b_pick[SW-1:0],
-    b_tag,
-    c_pick[SW],
-    c_pick[SW-1:0],
-    c_tag,
-    c_beats,
-    alloc_fire,
-    alloc_slot_d,
-    alloc_rows_d,
-    alloc_tag_d,
-    is_slot_d,
-    is_row_d,
-    is_open_d,
-    is_gap_d,
-    is_isn_d,
-    is_age_d,
-    present,
-    iss_slot_d,
-    iss_row_d,
-    iss_isn_d,
-    iss_poison_d,
-    iss_czero_d,
-    iss_bsel_d,
-    iss_first_d,
-    iss_last_d,
-    iss_take,
-    cred_num_d,
-    is_bank_d
+  wire [CTL_W-1:0] seq_ctl_d = {
+    seq_cq_key_d,
+    seq_cq_wr_d,
+    seq_cq_rd_d,
+    seq_cq_cnt_d,
+    seq_sl_head_d,
+    seq_sl_tail_d,
+    seq_sl_used_d,
+    seq_sl_use_d,
+    seq_a_pick[SW],
+    seq_a_pick[SW-1:0],
+    seq_a_tag,
+    seq_a_beats,
+    seq_b_pick[SW],
+    seq_b_pick[SW-1:0],
+    seq_b_tag,
+    seq_c_pick[SW],
+    seq_c_pick[SW-1:0],
+    seq_c_tag,
+    seq_c_beats,
+    seq_alloc_fire,
+    seq_alloc_slot_d,
+    seq_alloc_rows_d,
+    seq_alloc_tag_d,
+    seq_is_slot_d,
+    seq_is_row_d,
+    seq_is_open_d,
+    seq_is_gap_d,
+    seq_is_isn_d,
+    seq_is_age_d,
+    seq_present,
+    seq_iss_slot_t0_d,
+    seq_iss_row_t0_d,
+    seq_iss_isn_t0_d,
+    seq_iss_poison_t0_d,
+    seq_iss_czero_t0_d,
+    seq_iss_bsel_t0_d,
+    seq_iss_first_t0_d,
+    seq_iss_last_t0_d,
+    seq_iss_take,
+    seq_cred_num_d,
+    seq_is_bank_d
   };
 
   // The keep attribute stops synthesis from merging the three copies into
@@ -693,52 +693,54 @@ module erm_seq #(
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_a_q <= CTL_RESET;
-      ctl_b_q <= CTL_RESET;
-      ctl_c_q <= CTL_RESET;
+      seq_ctl_a_q <= CTL_RESET;
+      seq_ctl_b_q <= CTL_RESET;
+      seq_ctl_c_q <= CTL_RESET;
     end else begin
-      ctl_a_q <= ctl_d;
-      ctl_b_q <= ctl_d;
-      ctl_c_q <= ctl_d;
+      seq_ctl_a_q <= seq_ctl_d;
+      seq_ctl_b_q <= seq_ctl_d;
+      seq_ctl_c_q <= seq_ctl_d;
     end
   end
 
   // Sideband: row fields two cycles after issue, preload mark with the
   // segment's first row
-  wire [SB_ROWF_W-1:0] iss_rowf;
-  assign iss_rowf[ERM_SB_VALID] = iss_valid_q;
-  assign iss_rowf[ERM_SB_SLOT_LSB+:SW] = iss_slot_q;
-  assign iss_rowf[ERM_SB_ROW_LSB+:ERM_ROW_W] = iss_row_q;
-  assign iss_rowf[ERM_SB_ISN_LSB+:ERM_ISN_W] = iss_isn_q;
-  assign iss_rowf[ERM_SB_FMT_LSB+:MODE_W] = iss_mode_q;
-  assign iss_rowf[ERM_SB_BSEL] = iss_bsel_q;
-  assign iss_rowf[ERM_SB_FIRST] = iss_first_q;
-  assign iss_rowf[ERM_SB_LAST] = iss_last_q;
+  wire [SB_ROWF_W-1:0] seq_iss_rowf_t0;
+  assign seq_iss_rowf_t0[ERM_SB_VALID] = seq_iss_valid_t0;
+  assign seq_iss_rowf_t0[ERM_SB_SLOT_LSB+:SW] = seq_iss_slot_t0;
+  assign seq_iss_rowf_t0[ERM_SB_ROW_LSB+:ERM_ROW_W] = seq_iss_row_t0;
+  assign seq_iss_rowf_t0[ERM_SB_ISN_LSB+:ERM_ISN_W] = seq_iss_isn_t0;
+  assign seq_iss_rowf_t0[ERM_SB_FMT_LSB+:MODE_W] = seq_iss_mode_t0;
+  assign seq_iss_rowf_t0[ERM_SB_BSEL] = seq_iss_bsel_t0;
+  assign seq_iss_rowf_t0[ERM_SB_FIRST] = seq_iss_first_t0;
+  assign seq_iss_rowf_t0[ERM_SB_LAST] = seq_iss_last_t0;
 
-  wire [ERM_SB_W-1:ERM_SB_PRE_VALID] pre_next;
-  assign pre_next[ERM_SB_PRE_VALID] = new_seg;
-  assign pre_next[ERM_SB_PRE_SLOT_LSB+:SW] = new_seg ? iss_cur_slot : {SW{1'b0}};
-  assign pre_next[ERM_SB_PRE_BANK] = new_seg && seg_bank;
-  assign pre_next[ERM_SB_PAR] = 1'b0;
+  wire [ERM_SB_W-1:ERM_SB_PRE_VALID] seq_pre_next;
+  assign seq_pre_next[ERM_SB_PRE_VALID] = seq_new_seg;
+  assign seq_pre_next[ERM_SB_PRE_SLOT_LSB+:SW] = seq_new_seg ? seq_iss_cur_slot : {SW{1'b0}};
+  assign seq_pre_next[ERM_SB_PRE_BANK] = seq_new_seg && seq_seg_bank;
+  assign seq_pre_next[ERM_SB_PAR] = 1'b0;
 
-  reg [SB_ROWF_W-1:0] sb_d1_q;
-  reg sb_d1_par_q;
-  reg [ERM_SB_W-1:0] sb_q;
+  reg [SB_ROWF_W-1:0] seq_sb_t1;
+  reg seq_sb_par_t1;
+  reg [ERM_SB_W-1:0] seq_sb_t2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sb_d1_q <= {SB_ROWF_W{1'b0}};
-      sb_d1_par_q <= 1'b0;
-      sb_q <= {ERM_SB_W{1'b0}};
+      seq_sb_t1 <= {SB_ROWF_W{1'b0}};
+      seq_sb_par_t1 <= 1'b0;
+      seq_sb_t2 <= {ERM_SB_W{1'b0}};
     end else begin
-      sb_d1_q <= iss_rowf;
-      sb_d1_par_q <= iss_mpar_q ^ (^{
-        iss_valid_q, iss_slot_q, iss_row_q, iss_isn_q, iss_bsel_q, iss_first_q, iss_last_q
+      seq_sb_t1 <= seq_iss_rowf_t0;
+      seq_sb_par_t1 <= seq_iss_mpar_t0 ^ (^{
+        seq_iss_valid_t0, seq_iss_slot_t0, seq_iss_row_t0, seq_iss_isn_t0, seq_iss_bsel_t0, seq_iss_first_t0, seq_iss_last_t0
       });
-      sb_q <= {sb_d1_par_q ^ (^pre_next), pre_next[ERM_SB_PAR-1:ERM_SB_PRE_VALID], sb_d1_q};
+      seq_sb_t2 <= {
+        seq_sb_par_t1 ^ (^seq_pre_next), seq_pre_next[ERM_SB_PAR-1:ERM_SB_PRE_VALID], seq_sb_t1
+      };
     end
   end
 
-  assign seq_sb = sb_q;
+  assign seq_sb = seq_sb_t2;
 
 endmodule

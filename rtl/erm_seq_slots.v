@@ -110,70 +110,70 @@ module erm_seq_slots (
   endfunction
 
   // Three copies and their vote
-  reg  [NSLOT*REC_W-1:0] rec_a_q;
-  reg  [NSLOT*REC_W-1:0] rec_b_q;
-  reg  [NSLOT*REC_W-1:0] rec_c_q;
+  reg [NSLOT*REC_W-1:0] slt_rec_a_q;
+  reg [NSLOT*REC_W-1:0] slt_rec_b_q;
+  reg [NSLOT*REC_W-1:0] slt_rec_c_q;
 
-  wire [NSLOT*REC_W-1:0] rec_q = (rec_a_q & rec_b_q) | (rec_a_q & rec_c_q) | (rec_b_q & rec_c_q);
-  wire [NSLOT*REC_W-1:0] rec_d;
+  wire [NSLOT*REC_W-1:0] slt_rec_q = (slt_rec_a_q & slt_rec_b_q) | (slt_rec_a_q & slt_rec_c_q) | (slt_rec_b_q & slt_rec_c_q);
+  wire [NSLOT*REC_W-1:0] slt_rec_d;
 
-  assign slt_vote_err = |((rec_a_q ^ rec_b_q) | (rec_a_q ^ rec_c_q));
+  assign slt_vote_err = |((slt_rec_a_q ^ slt_rec_b_q) | (slt_rec_a_q ^ slt_rec_c_q));
 
   // New record
-  wire [REC_W-1:0] rec_new;
-  assign rec_new[REC_MODE_LSB+:REC_MODE_W] = slt_new_mode;
-  assign rec_new[REC_REP_LSB+:ERM_ROW_W] = slt_new_rep;
-  assign rec_new[REC_CZERO] = slt_new_czero;
-  assign rec_new[REC_TAG_LSB+:ERM_TAG_W] = slt_new_tag;
-  assign rec_new[REC_POISON] = slt_new_poison;
-  assign rec_new[REC_ADONE] = 1'b0;
-  assign rec_new[REC_BDONE] = 1'b0;
-  assign rec_new[REC_CDONE] = slt_new_czero;
-  assign rec_new[REC_CRED] = 1'b0;
+  wire [REC_W-1:0] slt_rec_new;
+  assign slt_rec_new[REC_MODE_LSB+:REC_MODE_W] = slt_new_mode;
+  assign slt_rec_new[REC_REP_LSB+:ERM_ROW_W] = slt_new_rep;
+  assign slt_rec_new[REC_CZERO] = slt_new_czero;
+  assign slt_rec_new[REC_TAG_LSB+:ERM_TAG_W] = slt_new_tag;
+  assign slt_rec_new[REC_POISON] = slt_new_poison;
+  assign slt_rec_new[REC_ADONE] = 1'b0;
+  assign slt_rec_new[REC_BDONE] = 1'b0;
+  assign slt_rec_new[REC_CDONE] = slt_new_czero;
+  assign slt_rec_new[REC_CRED] = 1'b0;
 
-  wire [ERM_TAG_W-1:0] rec_tag[0:NSLOT-1];
-  wire [ERM_ROW_W-1:0] rec_rep[0:NSLOT-1];
-  wire [NSLOT-1:0] need_a;
-  wire [NSLOT-1:0] need_b;
-  wire [NSLOT-1:0] need_c;
+  wire [ERM_TAG_W-1:0] slt_rec_tag[0:NSLOT-1];
+  wire [ERM_ROW_W-1:0] slt_rec_rep[0:NSLOT-1];
+  wire [NSLOT-1:0] slt_need_a;
+  wire [NSLOT-1:0] slt_need_b;
+  wire [NSLOT-1:0] slt_need_c;
 
   genvar gs;
   generate
     for (gs = 0; gs < NSLOT; gs = gs + 1) begin : g_slot
-      wire [REC_W-1:0] rec = rec_q[gs*REC_W+:REC_W];
-      wire [REC_W-1:0] rec_set;
-      wire alloc_here = slt_alloc && (slt_tail == gs);
-      wire a_here = slt_a_slot == gs;
-      wire b_here = slt_b_slot == gs;
-      wire c_here = slt_c_slot == gs;
+      wire [REC_W-1:0] slt_rec = slt_rec_q[gs*REC_W+:REC_W];
+      wire [REC_W-1:0] slt_rec_set;
+      wire slt_alloc_here = slt_alloc && (slt_tail == gs);
+      wire slt_a_here = slt_a_slot == gs;
+      wire slt_b_here = slt_b_slot == gs;
+      wire slt_c_here = slt_c_slot == gs;
 
-      assign rec_set[REC_CZERO:0] = {(REC_CZERO + 1) {1'b0}};
-      assign rec_set[REC_TAG_LSB+:ERM_TAG_W] = {ERM_TAG_W{1'b0}};
-      assign rec_set[REC_POISON] = (slt_a_bad && a_here) || (slt_b_bad && b_here) ||
-          (slt_c_bad && c_here) || (slt_poison_set && slt_poison_slot == gs);
-      assign rec_set[REC_ADONE] = slt_a_done && a_here;
-      assign rec_set[REC_BDONE] = slt_b_done && b_here;
-      assign rec_set[REC_CDONE] = slt_c_done && c_here;
-      assign rec_set[REC_CRED] = slt_cred_set && slt_cred_slot == gs;
+      assign slt_rec_set[REC_CZERO:0] = {(REC_CZERO + 1) {1'b0}};
+      assign slt_rec_set[REC_TAG_LSB+:ERM_TAG_W] = {ERM_TAG_W{1'b0}};
+      assign slt_rec_set[REC_POISON] = (slt_a_bad && slt_a_here) || (slt_b_bad && slt_b_here) ||
+          (slt_c_bad && slt_c_here) || (slt_poison_set && slt_poison_slot == gs);
+      assign slt_rec_set[REC_ADONE] = slt_a_done && slt_a_here;
+      assign slt_rec_set[REC_BDONE] = slt_b_done && slt_b_here;
+      assign slt_rec_set[REC_CDONE] = slt_c_done && slt_c_here;
+      assign slt_rec_set[REC_CRED] = slt_cred_set && slt_cred_slot == gs;
 
-      assign rec_d[gs*REC_W+:REC_W] = alloc_here ? rec_new : (rec | rec_set);
+      assign slt_rec_d[gs*REC_W+:REC_W] = slt_alloc_here ? slt_rec_new : (slt_rec | slt_rec_set);
 
-      assign rec_tag[gs] = rec[REC_TAG_LSB+:ERM_TAG_W];
-      assign rec_rep[gs] = rec[REC_REP_LSB+:ERM_ROW_W];
+      assign slt_rec_tag[gs] = slt_rec[REC_TAG_LSB+:ERM_TAG_W];
+      assign slt_rec_rep[gs] = slt_rec[REC_REP_LSB+:ERM_ROW_W];
 
-      assign slt_tags[gs*ERM_TAG_W+:ERM_TAG_W] = rec[REC_TAG_LSB+:ERM_TAG_W];
-      assign slt_modes[gs*REC_MODE_W+:REC_MODE_W] = rec[REC_MODE_LSB+:REC_MODE_W];
-      assign slt_reps[gs*ERM_ROW_W+:ERM_ROW_W] = rec[REC_REP_LSB+:ERM_ROW_W];
-      assign slt_czero[gs] = rec[REC_CZERO];
-      assign slt_poison[gs] = rec[REC_POISON];
-      assign slt_cred[gs] = rec[REC_CRED];
-      assign slt_ready[gs] = slt_use[gs] && rec[REC_ADONE] && rec[REC_BDONE] && rec[REC_CDONE];
+      assign slt_tags[gs*ERM_TAG_W+:ERM_TAG_W] = slt_rec[REC_TAG_LSB+:ERM_TAG_W];
+      assign slt_modes[gs*REC_MODE_W+:REC_MODE_W] = slt_rec[REC_MODE_LSB+:REC_MODE_W];
+      assign slt_reps[gs*ERM_ROW_W+:ERM_ROW_W] = slt_rec[REC_REP_LSB+:ERM_ROW_W];
+      assign slt_czero[gs] = slt_rec[REC_CZERO];
+      assign slt_poison[gs] = slt_rec[REC_POISON];
+      assign slt_cred[gs] = slt_rec[REC_CRED];
+      assign slt_ready[gs] = slt_use[gs] && slt_rec[REC_ADONE] && slt_rec[REC_BDONE] && slt_rec[REC_CDONE];
 
       // A slot whose packet ends in this cycle is no longer a candidate, so
       // the pointer moves on at the same edge as the done bit is set
-      assign need_a[gs] = slt_use[gs] && !rec[REC_ADONE] && !(slt_a_done && a_here);
-      assign need_b[gs] = slt_use[gs] && !rec[REC_BDONE] && !(slt_b_done && b_here);
-      assign need_c[gs] = slt_use[gs] && !rec[REC_CDONE] && !(slt_c_done && c_here);
+      assign slt_need_a[gs] = slt_use[gs] && !slt_rec[REC_ADONE] && !(slt_a_done && slt_a_here);
+      assign slt_need_b[gs] = slt_use[gs] && !slt_rec[REC_BDONE] && !(slt_b_done && slt_b_here);
+      assign slt_need_c[gs] = slt_use[gs] && !slt_rec[REC_CDONE] && !(slt_c_done && slt_c_here);
     end
   endgenerate
 
@@ -181,24 +181,24 @@ module erm_seq_slots (
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_a_q <= {(NSLOT * REC_W) {1'b0}};
-      rec_b_q <= {(NSLOT * REC_W) {1'b0}};
-      rec_c_q <= {(NSLOT * REC_W) {1'b0}};
+      slt_rec_a_q <= {(NSLOT * REC_W) {1'b0}};
+      slt_rec_b_q <= {(NSLOT * REC_W) {1'b0}};
+      slt_rec_c_q <= {(NSLOT * REC_W) {1'b0}};
     end else begin
-      rec_a_q <= rec_d;
-      rec_b_q <= rec_d;
-      rec_c_q <= rec_d;
+      slt_rec_a_q <= slt_rec_d;
+      slt_rec_b_q <= slt_rec_d;
+      slt_rec_c_q <= slt_rec_d;
     end
   end
 
   // Fill pointers
-  assign slt_a_pick  = pick_oldest(need_a, slt_head);
-  assign slt_b_pick  = pick_oldest(need_b, slt_head);
-  assign slt_c_pick  = pick_oldest(need_c, slt_head);
-  assign slt_a_tag   = rec_tag[slt_a_pick[SW-1:0]];
-  assign slt_b_tag   = rec_tag[slt_b_pick[SW-1:0]];
-  assign slt_c_tag   = rec_tag[slt_c_pick[SW-1:0]];
-  assign slt_a_beats = {1'b0, rec_rep[slt_a_pick[SW-1:0]]} + 4'd1;
-  assign slt_c_beats = {1'b0, rec_rep[slt_c_pick[SW-1:0]]} + 4'd1;
+  assign slt_a_pick  = pick_oldest(slt_need_a, slt_head);
+  assign slt_b_pick  = pick_oldest(slt_need_b, slt_head);
+  assign slt_c_pick  = pick_oldest(slt_need_c, slt_head);
+  assign slt_a_tag   = slt_rec_tag[slt_a_pick[SW-1:0]];
+  assign slt_b_tag   = slt_rec_tag[slt_b_pick[SW-1:0]];
+  assign slt_c_tag   = slt_rec_tag[slt_c_pick[SW-1:0]];
+  assign slt_a_beats = {1'b0, slt_rec_rep[slt_a_pick[SW-1:0]]} + 4'd1;
+  assign slt_c_beats = {1'b0, slt_rec_rep[slt_c_pick[SW-1:0]]} + 4'd1;
 
 endmodule

@@ -87,7 +87,7 @@ def live_window(path, build):
         return start, start + m_lat + 5
 
     # History entry d holds the row issued d cycles ago
-    history = re.match(r"^u_chk\.hist_q\[(\d+)\]$", path)
+    history = re.match(r"^u_chk\.chk_hist_q\[(\d+)\]$", path)
     if history:
         return int(history.group(1)), int(history.group(1)) + 1
 

@@ -12,7 +12,7 @@ import sys
 # Entries of the drain table are numbered by slot.
 SLOT_CLASS = "drain_table"
 CLASSES = [
-    ("slot_records", [r"^u_seq\.([\w.]*\.)?(rec|cq)_\w+"]),
+    ("slot_records", [r"^u_seq\.([\w.]*\.)?(slt_rec|seq_cq)_\w+"]),
     ("drain_table", [r"^u_drain\.([\w.]*\.)?drn_(slot_)?tab\w*"]),
     (
         "b_route",

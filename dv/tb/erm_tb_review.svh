@@ -1150,9 +1150,9 @@ task automatic review_ctl_flip(int unit, int copy, int bit_index);
   case ({
     unit[0], copy[1:0]
   })
-    3'b000:  u_dpas.u_seq.ctl_a_q[bit_index] ^= 1'b1;
-    3'b001:  u_dpas.u_seq.ctl_b_q[bit_index] ^= 1'b1;
-    3'b010:  u_dpas.u_seq.ctl_c_q[bit_index] ^= 1'b1;
+    3'b000:  u_dpas.u_seq.seq_ctl_a_q[bit_index] ^= 1'b1;
+    3'b001:  u_dpas.u_seq.seq_ctl_b_q[bit_index] ^= 1'b1;
+    3'b010:  u_dpas.u_seq.seq_ctl_c_q[bit_index] ^= 1'b1;
     3'b100:  u_dpas.u_drain.drn_ctl_a_q[bit_index] ^= 1'b1;
     3'b101:  u_dpas.u_drain.drn_ctl_b_q[bit_index] ^= 1'b1;
     default: u_dpas.u_drain.drn_ctl_c_q[bit_index] ^= 1'b1;
@@ -1171,7 +1171,7 @@ task automatic review_ctl_state();
     expect_instrs(0, count);
   end
   hold_all(1'b0);
-  width = '{$bits(u_dpas.u_seq.ctl_a_q), $bits(u_dpas.u_drain.drn_ctl_a_q)};
+  width = '{$bits(u_dpas.u_seq.seq_ctl_a_q), $bits(u_dpas.u_drain.drn_ctl_a_q)};
   $display("voted control state: sequencer %0d bits, drain %0d bits", width[0], width[1]);
 
   flips = 0;

@@ -36,20 +36,20 @@ module erm_chk_sva #(
     input logic       drn_hol_err,
 
     // Internal state
-    input logic            hist_err,
-    input logic            restart_go,
-    input logic            rec_restart,
-    input logic            rec_poison,
-    input logic [NTAP-1:0] pois_mask,
-    input logic [NTAP-1:0] tap_restartable,
-    input logic [NTAP-1:0] rs_above,
-    input logic            pois_any,
+    input logic            chk_hist_err,
+    input logic            chk_restart_go,
+    input logic            chk_rec_restart,
+    input logic            chk_rec_poison,
+    input logic [NTAP-1:0] chk_pois_mask,
+    input logic [NTAP-1:0] chk_tap_restartable,
+    input logic [NTAP-1:0] chk_rs_above,
+    input logic            chk_pois_any,
     input logic            hist1_live,
-    input logic            hist_idle,
-    input logic            hist_pend_q,
-    input logic            pend_idle,
-    input logic            pend_hol_q,
-    input logic            ctl_err,
+    input logic            chk_hist_idle,
+    input logic            chk_hist_pend_q,
+    input logic            chk_pend_idle,
+    input logic            chk_pend_hol_q,
+    input logic            chk_ctl_err,
     input logic            chk_state_fix
 );
 
@@ -70,7 +70,7 @@ module erm_chk_sva #(
   a_restart_poison_valid :
   assert property (@(posedge clk) disable iff (!rst_n) chk_restart_poison |-> chk_restart_valid);
   a_restart_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_go |=> chk_restart_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_restart_go |=> chk_restart_valid);
 
   // The row presented with a registered restart enters dead
   a_restart_kills_entry :
@@ -80,28 +80,28 @@ module erm_chk_sva #(
   // Selection: nothing restartable is poisoned, nothing younger than the
   // candidate is poisoned, and the candidate is the oldest restartable row
   a_no_poison_restartable :
-  assert property (@(posedge clk) disable iff (!rst_n) (pois_mask & tap_restartable) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_pois_mask & chk_tap_restartable) == '0);
   a_poison_older_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (pois_mask & rs_above) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_pois_mask & chk_rs_above) == '0);
   a_poison_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) pois_any == |pois_mask);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_pois_any == |chk_pois_mask);
   a_hist_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hist_err && !hist_idle && !hist_pend_q ##1 !pend_idle |-> ##1 chk_restart_valid);
+      chk_hist_err && !chk_hist_idle && !chk_hist_pend_q ##1 !chk_pend_idle |-> ##1 chk_restart_valid);
   a_hist_idle_no_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hist_err && hist_idle |-> ##1 !chk_restart_valid ##1 !chk_restart_valid);
+      chk_hist_err && chk_hist_idle |-> ##1 !chk_restart_valid ##1 !chk_restart_valid);
   a_hist_pend_kills_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_pend_q && seq_iss_valid |=> !hist1_live);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_hist_pend_q && seq_iss_valid |=> !hist1_live);
   a_history_error_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_err |-> !rec_restart && !rec_poison);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_hist_err |-> !chk_rec_restart && !chk_rec_poison);
 
   // A drain timeout flushes the history like a history error
   a_timeout_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drn_hol_err && !hist_idle && !hist_pend_q ##1 !pend_idle |-> ##1 chk_restart_valid);
+      drn_hol_err && !chk_hist_idle && !chk_hist_pend_q ##1 !chk_pend_idle |-> ##1 chk_restart_valid);
   a_timeout_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |-> !rec_restart && !rec_poison);
+  assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |-> !chk_rec_restart && !chk_rec_poison);
   a_timeout_kills_entry :
   assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |=> !hist1_live);
 
@@ -115,7 +115,7 @@ module erm_chk_sva #(
   // entry has one of its own sources behind it
   a_log_has_source :
   assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid |-> $past(
-      drn_fifo_err || ctl_state_err || drn_hol_err || hist_pend_q || rec_poison
+      drn_fifo_err || ctl_state_err || drn_hol_err || chk_hist_pend_q || chk_rec_poison
   ));
 
   a_ctl_state_logged :
@@ -132,7 +132,7 @@ module erm_chk_sva #(
   // history error, and nothing else
   a_state_fix_exact :
   assert property (@(posedge clk) disable iff (!rst_n) chk_state_fix == $past(
-      ctl_err || (hist_err && hist_idle) || (pend_idle && !pend_hol_q)
+      chk_ctl_err || (chk_hist_err && chk_hist_idle) || (chk_pend_idle && !chk_pend_hol_q)
   ));
 
   // Drain taps
@@ -147,21 +147,21 @@ module erm_chk_sva #(
 
   // Covers
   c_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_restart);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_rec_restart);
   c_poison :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_poison);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_rec_poison);
   c_restart_and_poison :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_restart && rec_poison);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_rec_restart && chk_rec_poison);
   c_poison_two :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(pois_mask) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(chk_pois_mask) > 1);
   c_hist_err :
-  cover property (@(posedge clk) disable iff (!rst_n) hist_err);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_hist_err);
   c_hist_idle :
-  cover property (@(posedge clk) disable iff (!rst_n) hist_err && hist_idle);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_hist_err && chk_hist_idle);
   c_pend_idle :
-  cover property (@(posedge clk) disable iff (!rst_n) pend_idle);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_pend_idle);
   c_ctl_err :
-  cover property (@(posedge clk) disable iff (!rst_n) ctl_err);
+  cover property (@(posedge clk) disable iff (!rst_n) chk_ctl_err);
   c_hist_poison :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
   c_fifo_err :
@@ -180,6 +180,6 @@ bind erm_chk erm_chk_sva #(
     .TAP_ACC(TAP_ACC),
     .NTAP(NTAP)
 ) u_erm_chk_sva (
-    .hist1_live(hist_q[1][HE_LIVE]),
+    .hist1_live(chk_hist_q[1][HE_LIVE]),
     .*
 );

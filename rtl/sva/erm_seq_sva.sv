@@ -56,24 +56,24 @@ module erm_seq_sva (
     input logic       seq_vote_fix,
 
     // Internal state
-    input logic [2:0] cq_cnt_q,
-    input logic       cq_push,
-    input logic       cq_pop,
-    input logic [3:0] sl_head_q,
-    input logic [3:0] sl_tail_q,
-    input logic [9:0] sl_use_q,
-    input logic [3:0] sl_used_q,
-    input logic [3:0] is_age_q,
-    input logic       alloc_fire,
-    input logic       dec_par_err,
-    input logic [3:0] is_slot_q,
-    input logic [2:0] is_row_q,
-    input logic       iss_bsel_q,
-    input logic       iss_first_q,
-    input logic       iss_last_q,
-    input logic       cur_ready,
-    input logic       ctl_err,
-    input logic       rec_vote_err,
+    input logic [2:0] seq_cq_cnt_q,
+    input logic       seq_cq_push,
+    input logic       seq_cq_pop,
+    input logic [3:0] seq_sl_head_q,
+    input logic [3:0] seq_sl_tail_q,
+    input logic [9:0] seq_sl_use_q,
+    input logic [3:0] seq_sl_used_q,
+    input logic [3:0] seq_is_age_q,
+    input logic       seq_alloc_fire,
+    input logic       seq_dec_par_err,
+    input logic [3:0] seq_is_slot_q,
+    input logic [2:0] seq_is_row_q,
+    input logic       seq_iss_bsel_t0,
+    input logic       seq_iss_first_t0,
+    input logic       seq_iss_last_t0,
+    input logic       seq_cur_ready,
+    input logic       seq_ctl_err,
+    input logic       seq_rec_vote_err,
     input logic       seq_next_valid,
     input logic [3:0] seq_next_slot,
     input logic [2:0] seq_next_row
@@ -136,16 +136,16 @@ module erm_seq_sva (
         sva_m[i]   <= 4'd0;
       end
     end else begin
-      if (cq_push) begin
+      if (seq_cq_push) begin
         sva_cmd[sva_cq_wr] <= seq_cmd_data;
         sva_cq_wr <= sva_cq_wr + 1'b1;
       end
-      if (cq_pop) sva_cq_rd <= sva_cq_rd + 1'b1;
-      if (alloc_fire) begin
-        sva_tag[sl_tail_q] <= sva_head[ERM_CMD_TAG_LSB+:ERM_TAG_W];
-        sva_m[sl_tail_q] <= {1'b0, sva_head[ERM_CMD_REP_LSB+:ERM_CMD_REP_W]} + 4'd1;
-        sva_czero[sl_tail_q] <= sva_head[ERM_CMD_CZERO_BIT];
-        sva_par_bad[sl_tail_q] <= dec_par_err;
+      if (seq_cq_pop) sva_cq_rd <= sva_cq_rd + 1'b1;
+      if (seq_alloc_fire) begin
+        sva_tag[seq_sl_tail_q] <= sva_head[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+        sva_m[seq_sl_tail_q] <= {1'b0, sva_head[ERM_CMD_REP_LSB+:ERM_CMD_REP_W]} + 4'd1;
+        sva_czero[seq_sl_tail_q] <= sva_head[ERM_CMD_CZERO_BIT];
+        sva_par_bad[seq_sl_tail_q] <= seq_dec_par_err;
       end
     end
   end
@@ -169,24 +169,26 @@ module erm_seq_sva (
 
   // Queue bounds
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> cq_cnt_q != 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cq_push |-> seq_cq_cnt_q != 3'd4);
   a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_pop |-> cq_cnt_q != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cq_pop |-> seq_cq_cnt_q != 3'd0);
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_cnt_q <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cq_cnt_q <= 3'd4);
 
   // Slots
   a_slots_bound :
   assert property (@(posedge clk) disable iff (!rst_n) seq_slots_used <= 4'(NSLOT));
   a_slots_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(seq_slots_used) == $countones(sl_use_q));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(seq_slots_used) == $countones(
+      seq_sl_use_q
+  ));
   a_pointer_age :
-  assert property (@(posedge clk) disable iff (!rst_n) is_age_q <= sl_used_q);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_is_age_q <= seq_sl_used_q);
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !sl_use_q[sl_tail_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_alloc_fire |-> !seq_sl_use_q[seq_sl_tail_q]);
   a_retire_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drn_retire_valid |-> drn_retire_slot == sl_head_q && sl_use_q[sl_head_q]);
+      drn_retire_valid |-> drn_retire_slot == seq_sl_head_q && seq_sl_use_q[seq_sl_head_q]);
 
   // Fill pointers hold their slot until the operand is done
   logic [3:0] afill_last;
@@ -244,7 +246,7 @@ module erm_seq_sva (
   // instruction issues poisoned
   a_parity_event :
   assert property (@(posedge clk) disable iff (!rst_n) seq_state_err == $past(
-      alloc_fire && dec_par_err
+      seq_alloc_fire && seq_dec_par_err
   ));
   a_parity_poison :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -264,7 +266,7 @@ module erm_seq_sva (
   // Issued rows are of allocated slots and within M
   a_issue_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid |-> sl_use_q[seq_iss_slot] && 4'(seq_iss_row) < sva_rows[seq_iss_slot]);
+      seq_iss_valid |-> seq_sl_use_q[seq_iss_slot] && 4'(seq_iss_row) < sva_rows[seq_iss_slot]);
 
   // Issue fields rest at zero between rows, so the read side never acts on them
   a_issue_idle_zero :
@@ -274,7 +276,7 @@ module erm_seq_sva (
   // One row per cycle, consecutive within a segment
   a_issue_next_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid && !iss_last_q && !chk_restart_valid |=>
+      seq_iss_valid && !seq_iss_last_t0 && !chk_restart_valid |=>
           seq_iss_valid && seq_iss_slot == $past(
       seq_iss_slot
   ) && seq_iss_row == $past(
@@ -289,7 +291,7 @@ module erm_seq_sva (
   // Restart row in the next cycle, only toward rows issued or next in line
   a_restart_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && cur_ready |=>
+      chk_restart_valid && seq_cur_ready |=>
           seq_iss_valid && seq_iss_slot == $past(
       chk_restart_slot
   ) && seq_iss_row == $past(
@@ -297,16 +299,16 @@ module erm_seq_sva (
   ) && seq_sb[ERM_SB_PRE_VALID]);
   a_restart_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && !(seq_slots_used == 4'(NSLOT) && is_slot_q == sl_head_q &&
-                             is_row_q == 3'd0) |->
+      chk_restart_valid && !(seq_slots_used == 4'(NSLOT) && seq_is_slot_q == seq_sl_head_q &&
+                             seq_is_row_q == 3'd0) |->
           age_key(
-      chk_restart_slot, chk_restart_row, sl_head_q
+      chk_restart_slot, chk_restart_row, seq_sl_head_q
   ) <= age_key(
-      is_slot_q, is_row_q, sl_head_q
+      seq_is_slot_q, seq_is_row_q, seq_sl_head_q
   ));
   a_restart_poison_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && chk_restart_poison && cur_ready |=> seq_iss_poison);
+      chk_restart_valid && chk_restart_poison && seq_cur_ready |=> seq_iss_poison);
 
   // Sideband: parity, row fields two cycles after issue, preload marks
   a_sb_parity :
@@ -321,11 +323,11 @@ module erm_seq_sva (
   ) && seq_sb[ERM_SB_ISN_LSB+:8] == $past(
       seq_iss_isn, 2
   ) && seq_sb[ERM_SB_BSEL] == $past(
-      iss_bsel_q, 2
+      seq_iss_bsel_t0, 2
   ) && seq_sb[ERM_SB_FIRST] == $past(
-      iss_first_q, 2
+      seq_iss_first_t0, 2
   ) && seq_sb[ERM_SB_LAST] == $past(
-      iss_last_q, 2
+      seq_iss_last_t0, 2
   ));
   a_sb_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -334,10 +336,10 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sb[ERM_SB_PRE_VALID] |-> seq_iss_valid &&
           seq_sb[ERM_SB_PRE_SLOT_LSB+:4] == seq_iss_slot &&
-          seq_sb[ERM_SB_PRE_BANK] == iss_bsel_q);
+          seq_sb[ERM_SB_PRE_BANK] == seq_iss_bsel_t0);
   a_preload_segment :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid && iss_first_q |-> seq_sb[ERM_SB_PRE_VALID]);
+      seq_iss_valid && seq_iss_first_t0 |-> seq_sb[ERM_SB_PRE_VALID]);
   a_bank_alternates :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sb[ERM_SB_PRE_VALID] && sva_bank_seen |-> seq_sb[ERM_SB_PRE_BANK] != sva_bank);
@@ -345,13 +347,13 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) seq_sb[ERM_SB_PRE_VALID] |-> !($past(
       seq_iss_valid
   ) && $past(
-      iss_bsel_q
+      seq_iss_bsel_t0
   ) == seq_sb[ERM_SB_PRE_BANK]));
 
   // One vote-fix pulse for each cycle with disagreeing copies, and nothing else
   a_vote_fix_exact :
   assert property (@(posedge clk) disable iff (!rst_n) seq_vote_fix == $past(
-      ctl_err || rec_vote_err
+      seq_ctl_err || seq_rec_vote_err
   ));
 
   // A valid next row is the first row of its segment, issued next unless a
@@ -367,9 +369,9 @@ module erm_seq_sva (
 
   // Covers
   c_ctl_err :
-  cover property (@(posedge clk) disable iff (!rst_n) ctl_err);
+  cover property (@(posedge clk) disable iff (!rst_n) seq_ctl_err);
   c_rec_vote_err :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_vote_err);
+  cover property (@(posedge clk) disable iff (!rst_n) seq_rec_vote_err);
   c_restart :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid);
   c_restart_b2b :
@@ -378,7 +380,7 @@ module erm_seq_sva (
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
   c_restart_unissued :
   cover property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && chk_restart_slot == is_slot_q && chk_restart_row == is_row_q);
+      chk_restart_valid && chk_restart_slot == seq_is_slot_q && chk_restart_row == seq_is_row_q);
   c_poison_issue :
   cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && seq_iss_poison);
   c_illegal :
@@ -386,12 +388,12 @@ module erm_seq_sva (
   c_parity_poison :
   cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && sva_par_bad[seq_iss_slot]);
   c_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) cq_cnt_q == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) seq_cq_cnt_q == 3'd4);
   c_slots_full :
   cover property (@(posedge clk) disable iff (!rst_n) seq_slots_used == 4'(NSLOT));
   c_segment_b2b :
   cover property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid && iss_last_q ##1 seq_iss_valid && iss_first_q);
+      seq_iss_valid && seq_iss_last_t0 ##1 seq_iss_valid && seq_iss_first_t0);
 
 endmodule
 

@@ -446,10 +446,10 @@ module fv_seq #(
   // so with no upset the vote never reports a repair
   always @* begin
     if (fv_on_vote) begin
-      assert (u_dut.ctl_a_q == u_dut.ctl_b_q);
-      assert (u_dut.ctl_a_q == u_dut.ctl_c_q);
-      assert (u_dut.u_slots.rec_a_q == u_dut.u_slots.rec_b_q);
-      assert (u_dut.u_slots.rec_a_q == u_dut.u_slots.rec_c_q);
+      assert (u_dut.seq_ctl_a_q == u_dut.seq_ctl_b_q);
+      assert (u_dut.seq_ctl_a_q == u_dut.seq_ctl_c_q);
+      assert (u_dut.u_slots.slt_rec_a_q == u_dut.u_slots.slt_rec_b_q);
+      assert (u_dut.u_slots.slt_rec_a_q == u_dut.u_slots.slt_rec_c_q);
       assert (!seq_vote_fix);
     end
   end

@@ -513,15 +513,15 @@ module tb_drain_wait #(
     // One flip in the history entry of a copy at the acceptance tap
     e = ring[(cyc-TAP_ACC+RING)%RING];
     if (e.valid && e.fault == F_HIST_FLIP) begin
-      u_chk.hist_q[TAP_ACC][HE_LIVE-1] = ~u_chk.hist_q[TAP_ACC][HE_LIVE-1];
+      u_chk.chk_hist_q[TAP_ACC][HE_LIVE-1] = ~u_chk.chk_hist_q[TAP_ACC][HE_LIVE-1];
     end
 
     // A lost copy: its history entry loses the live bit and the parity bit
     // together, so no check can see it
     e = ring[(cyc-LOSE_TAP+RING)%RING];
     if (e.valid && e.fault == F_LOSE) begin
-      u_chk.hist_q[LOSE_TAP][HE_LIVE] = ~u_chk.hist_q[LOSE_TAP][HE_LIVE];
-      u_chk.hist_q[LOSE_TAP][HE_PAR] = ~u_chk.hist_q[LOSE_TAP][HE_PAR];
+      u_chk.chk_hist_q[LOSE_TAP][HE_LIVE] = ~u_chk.chk_hist_q[LOSE_TAP][HE_LIVE];
+      u_chk.chk_hist_q[LOSE_TAP][HE_PAR] = ~u_chk.chk_hist_q[LOSE_TAP][HE_PAR];
       lose_cyc = cyc;
     end
   endtask

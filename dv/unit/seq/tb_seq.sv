@@ -1071,7 +1071,7 @@ module tb_seq;
   // before the next edge
   always @(negedge clk) begin
     if (rst_n && hflip_at == cyc) begin
-      u_chk.hist_q[hflip_tap] = u_chk.hist_q[hflip_tap] ^ hflip_mask;
+      u_chk.chk_hist_q[hflip_tap] = u_chk.chk_hist_q[hflip_tap] ^ hflip_mask;
     end
   end
 
@@ -1105,10 +1105,10 @@ module tb_seq;
 
   // Registers that are not flipped, with the reason
   function automatic string flip_skip(input string name);
-    if (name.len() > 7 && name.substr(0, 6) == "hist_q[")
+    if (name.len() > 11 && name.substr(0, 10) == "chk_hist_q[")
       return "issue history, flipped by the history phases";
     if (name == "sh_t") return "loop variable, no flop";
-    if (name == "state_fix_q") return "event register, a flip adds or loses one repair count";
+    if (name == "chk_state_fix_q") return "event register, a flip adds or loses one repair count";
     return "";
   endfunction
 
@@ -1175,34 +1175,34 @@ module tb_seq;
   function automatic int flip_reg_width(input string name);
     if (flip_scope == "slots") begin
       case (name)
-        "rec_a_q": return $bits(u_seq.u_slots.rec_a_q);
-        "rec_b_q": return $bits(u_seq.u_slots.rec_b_q);
-        "rec_c_q": return $bits(u_seq.u_slots.rec_c_q);
-        default:   return -1;
+        "slt_rec_a_q": return $bits(u_seq.u_slots.slt_rec_a_q);
+        "slt_rec_b_q": return $bits(u_seq.u_slots.slt_rec_b_q);
+        "slt_rec_c_q": return $bits(u_seq.u_slots.slt_rec_c_q);
+        default: return -1;
       endcase
     end
     case (name)
-      "ctl_a_q": return $bits(u_chk.ctl_a_q);
-      "ctl_b_q": return $bits(u_chk.ctl_b_q);
-      "ctl_c_q": return $bits(u_chk.ctl_c_q);
-      default:   return -1;
+      "chk_ctl_a_q": return $bits(u_chk.chk_ctl_a_q);
+      "chk_ctl_b_q": return $bits(u_chk.chk_ctl_b_q);
+      "chk_ctl_c_q": return $bits(u_chk.chk_ctl_c_q);
+      default: return -1;
     endcase
   endfunction
 
   task automatic flip_reg(input string name, input int b);
     if (flip_scope == "slots") begin
       case (name)
-        "rec_a_q": u_seq.u_slots.rec_a_q[b] = !u_seq.u_slots.rec_a_q[b];
-        "rec_b_q": u_seq.u_slots.rec_b_q[b] = !u_seq.u_slots.rec_b_q[b];
-        "rec_c_q": u_seq.u_slots.rec_c_q[b] = !u_seq.u_slots.rec_c_q[b];
-        default:   fail($sformatf("no flip for %s", name));
+        "slt_rec_a_q": u_seq.u_slots.slt_rec_a_q[b] = !u_seq.u_slots.slt_rec_a_q[b];
+        "slt_rec_b_q": u_seq.u_slots.slt_rec_b_q[b] = !u_seq.u_slots.slt_rec_b_q[b];
+        "slt_rec_c_q": u_seq.u_slots.slt_rec_c_q[b] = !u_seq.u_slots.slt_rec_c_q[b];
+        default: fail($sformatf("no flip for %s", name));
       endcase
     end else begin
       case (name)
-        "ctl_a_q": u_chk.ctl_a_q[b] = !u_chk.ctl_a_q[b];
-        "ctl_b_q": u_chk.ctl_b_q[b] = !u_chk.ctl_b_q[b];
-        "ctl_c_q": u_chk.ctl_c_q[b] = !u_chk.ctl_c_q[b];
-        default:   fail($sformatf("no flip for %s", name));
+        "chk_ctl_a_q": u_chk.chk_ctl_a_q[b] = !u_chk.chk_ctl_a_q[b];
+        "chk_ctl_b_q": u_chk.chk_ctl_b_q[b] = !u_chk.chk_ctl_b_q[b];
+        "chk_ctl_c_q": u_chk.chk_ctl_c_q[b] = !u_chk.chk_ctl_c_q[b];
+        default: fail($sformatf("no flip for %s", name));
       endcase
     end
   endtask
@@ -1265,20 +1265,20 @@ module tb_seq;
   // bit is flipped in one of the three control state copies
   task automatic flip_cq_bit(input int entry, input int k, input int b);
     if (b == ERM_CMD_W) begin
-      u_seq.cq_par_q[entry] = !u_seq.cq_par_q[entry];
+      u_seq.seq_cq_par_q[entry] = !u_seq.seq_cq_par_q[entry];
     end else if (cmd_key_bit(b)) begin
       automatic int pos = ctl_w - ERM_CMDQ_DEPTH * CQ_KEY_W + entry * CQ_KEY_W + cmd_key_pos(b);
-      if (u_seq.ctl_q[pos] != cmds[k][b])
+      if (u_seq.seq_ctl_q[pos] != cmds[k][b])
         fail($sformatf("cmd %0d bit %0d is not at control state bit %0d", k, b, pos));
       flip_copy = $urandom_range(2);
-      if (flip_copy == 0) u_seq.ctl_a_q[pos] = !u_seq.ctl_a_q[pos];
-      else if (flip_copy == 1) u_seq.ctl_b_q[pos] = !u_seq.ctl_b_q[pos];
-      else u_seq.ctl_c_q[pos] = !u_seq.ctl_c_q[pos];
+      if (flip_copy == 0) u_seq.seq_ctl_a_q[pos] = !u_seq.seq_ctl_a_q[pos];
+      else if (flip_copy == 1) u_seq.seq_ctl_b_q[pos] = !u_seq.seq_ctl_b_q[pos];
+      else u_seq.seq_ctl_c_q[pos] = !u_seq.seq_ctl_c_q[pos];
     end else begin
       automatic int pos = cmd_rest_pos(b);
-      if (u_seq.cq_data_q[entry][pos] != cmds[k][b])
+      if (u_seq.seq_cq_data_q[entry][pos] != cmds[k][b])
         fail($sformatf("cmd %0d bit %0d is not at queue bit %0d", k, b, pos));
-      u_seq.cq_data_q[entry][pos] = !u_seq.cq_data_q[entry][pos];
+      u_seq.seq_cq_data_q[entry][pos] = !u_seq.seq_cq_data_q[entry][pos];
     end
   endtask
 
@@ -1489,9 +1489,9 @@ module tb_seq;
     a_hold = 1'b1;
     fork
       begin
-        wait (rst_n && u_seq.cq_cnt_q == 3'd4);
+        wait (rst_n && u_seq.seq_cq_cnt_q == 3'd4);
         @(negedge clk);
-        u_seq.cq_par_q[(u_seq.cq_rd_q+2'd2)] = !u_seq.cq_par_q[(u_seq.cq_rd_q+2'd2)];
+        u_seq.seq_cq_par_q[(u_seq.seq_cq_rd_q+2'd2)] = !u_seq.seq_cq_par_q[(u_seq.seq_cq_rd_q+2'd2)];
         cmd_parflip[12] = 1'b1;
         for (int rr = 0; rr < 8; rr++) exp_poison[12][rr] = 1'b1;
         repeat (5) @(posedge clk);
@@ -1704,7 +1704,7 @@ module tb_seq;
       add_trig(8 + t * 30, $urandom_range(0, 7), 1'b0, $urandom_range(0, 7), $urandom_range(0, 5));
       if (trig[t].row >= cmd_m[trig[t].cmd]) trig[t].row = 0;
     end
-    ctl_w = $bits(u_seq.ctl_a_q);
+    ctl_w = $bits(u_seq.seq_ctl_a_q);
     want_vote = 2 * ctl_w;
     fork
       begin
@@ -1714,9 +1714,9 @@ module tb_seq;
           @(negedge clk);
           flip_bit  = n_ctl_flips % ctl_w;
           flip_copy = $urandom_range(2);
-          if (flip_copy == 0) u_seq.ctl_a_q[flip_bit] = !u_seq.ctl_a_q[flip_bit];
-          else if (flip_copy == 1) u_seq.ctl_b_q[flip_bit] = !u_seq.ctl_b_q[flip_bit];
-          else u_seq.ctl_c_q[flip_bit] = !u_seq.ctl_c_q[flip_bit];
+          if (flip_copy == 0) u_seq.seq_ctl_a_q[flip_bit] = !u_seq.seq_ctl_a_q[flip_bit];
+          else if (flip_copy == 1) u_seq.seq_ctl_b_q[flip_bit] = !u_seq.seq_ctl_b_q[flip_bit];
+          else u_seq.seq_ctl_c_q[flip_bit] = !u_seq.seq_ctl_c_q[flip_bit];
           n_ctl_flips++;
           flip_cyc = cyc;
         end
@@ -1816,7 +1816,7 @@ module tb_seq;
     add_random(180);
     port_stall_pct = 30;
     cred_delay = 40;
-    ctl_w = $bits(u_seq.ctl_a_q);
+    ctl_w = $bits(u_seq.seq_ctl_a_q);
     n_cq_flips = 0;
     n_cq_key_flips = 0;
     for (int b = 0; b < ERM_CMD_W; b++) if (cmd_key_bit(b)) n_cq_key_flips++;
@@ -1828,10 +1828,12 @@ module tb_seq;
         wait (rst_n);
         for (int b = 0; b <= ERM_CMD_W && flips_on; b++) begin
           automatic int entry;
-          do @(negedge clk); while (flips_on && !(u_seq.cq_cnt_q >= 3'd2 && cmd_sent < n_cmds - 2));
+          do
+          @(negedge clk);
+          while (flips_on && !(u_seq.seq_cq_cnt_q >= 3'd2 && cmd_sent < n_cmds - 2));
           if (!flips_on) break;
-          entry = (int'(u_seq.cq_rd_q) + 1) % ERM_CMDQ_DEPTH;
-          cq_flip_cmd = cmd_sent - int'(u_seq.cq_cnt_q) + 1;
+          entry = (int'(u_seq.seq_cq_rd_q) + 1) % ERM_CMDQ_DEPTH;
+          cq_flip_cmd = cmd_sent - int'(u_seq.seq_cq_cnt_q) + 1;
           flip_cq_bit(entry, cq_flip_cmd, b);
           if (b == ERM_CMD_W || !cmd_key_bit(b)) begin
             // The sideband carries the modes as stored, so the reference
