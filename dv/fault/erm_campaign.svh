@@ -33,6 +33,7 @@
   int                  camp_next;
   int                  camp_wrong;
   int                  camp_poisoned;
+  int                  camp_received_bad;
   int                  camp_extra;
   int                  camp_idle;
   string               camp_first_wrong;
@@ -95,7 +96,10 @@
       end else begin
         tb_result_t beat;
         beat = camp_expected[camp_next];
-        if (m_r_tdata !== beat.data || m_r_tuser[ERM_RU_META_W-1:0] !== beat.user || m_r_tlast !== beat.last) begin
+        if (!u_sink.parity_ok(m_r_tdata, m_r_tuser)) begin
+          camp_received_bad++;
+        end else if (m_r_tdata !== beat.data || m_r_tuser[ERM_RU_META_W-1:0] !== beat.user ||
+                     m_r_tlast !== beat.last) begin
           if (m_r_tuser[CAMP_POISON_BIT] === 1'b1) begin
             camp_poisoned++;
           end else begin
@@ -344,6 +348,7 @@
     camp_next = 0;
     camp_wrong = 0;
     camp_poisoned = 0;
+    camp_received_bad = 0;
     camp_extra = 0;
     camp_idle = 0;
     camp_first_wrong = "";
@@ -427,6 +432,9 @@
       else if (camp_extra != 0) detail = $sformatf("%0d extra beats. %s", camp_extra, detail);
       else if (sink_errors != 0) detail = $sformatf("%0d port protocol errors", sink_errors);
       else detail = $sformatf("%0d wrong beats, first %s", camp_wrong, detail);
+    end else if (camp_received_bad != 0) begin
+      outcome = "received";
+      detail  = $sformatf("%0d beats failed the receiver's parity check", camp_received_bad);
     end else if (camp_poisoned != 0) begin
       outcome = "poisoned";
       detail  = $sformatf("%0d beats poisoned, CNT_UNCORR %0d", camp_poisoned, uncorrected);
@@ -500,6 +508,7 @@
     // Checkers assert the fault-free behaviour of every register
     $assertoff;
     u_scoreboard.extra = 1_000_000;
+    u_sink.parity_fatal = 1'b0;
 
     camp_trial(0, "-", instrs, -1, 0, -1, 0, golden_span);
     camp_golden_issues = camp_issue_ticks.size();
@@ -542,4 +551,5 @@
     u_scoreboard.extra = 0;
     u_scoreboard.mismatches = 0;
     u_sink.errors = 0;
+    u_sink.parity_fatal = 1'b1;
   endtask

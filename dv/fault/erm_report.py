@@ -6,7 +6,7 @@ import math
 import re
 import sys
 
-OUTCOMES = ("none", "corrected", "poisoned", "silent")
+OUTCOMES = ("none", "corrected", "poisoned", "received", "silent")
 REPLAY_LIMIT = 48
 CONFIDENCE = 0.95
 TRIAL = re.compile(
@@ -144,16 +144,17 @@ def main():
 
     def row_text(name, counts, note=""):
         return (f"{name:<18} {counts['hits']:>6} {counts['none']:>9} {counts['corrected']:>9} "
-                f"{counts['poisoned']:>8} {counts['silent']:>6}  {note}")
+                f"{counts['poisoned']:>8} {counts['received']:>8} {counts['silent']:>6}  {note}")
 
-    header = f"{'':<18} {'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} {'silent':>6}"
+    header = (f"{'':<18} {'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} "
+              f"{'receiver':>8} {'silent':>6}")
     figures = {}
     print("Trials drawn uniformly over the bits of a population")
     print(header.replace(" " * 18, "population".ljust(18), 1))
     for population in ("datapath", "control"):
         counts = table.get(("population", population), dict.fromkeys(("hits",) + OUTCOMES, 0))
         print(row_text(population, counts))
-        detected = counts["corrected"] + counts["poisoned"]
+        detected = counts["corrected"] + counts["poisoned"] + counts["received"]
         altering = detected + counts["silent"]
         figures[population] = (detected, altering)
     print()

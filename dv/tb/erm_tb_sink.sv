@@ -1,13 +1,15 @@
 // Result port sink with random TREADY and AXI4-Stream master checks
 
-module erm_tb_sink (
+module erm_tb_sink
+  import erm_tb_pkg::*;
+(
     input  logic           clk,
     input  logic           rst_n,
     input  longint         cycle,
     input  logic           valid,
     output logic           ready,
     input  logic   [511:0] data,
-    input  logic   [ 80:0] user,
+    input  logic   [ERM_RUSER_W-1:0] user,
     input  logic           last
 );
 
@@ -18,9 +20,14 @@ module erm_tb_sink (
   int                  errors;
   int                  stall_cycles;
 
+  // Receiver's parity check of every beat taken. In the fault campaign a
+  // mismatch is the detection of a flip, so it counts without failing the run.
+  int                  parity_errors;
+  bit                  parity_fatal;
+
   logic                held_valid;
   logic        [511:0] held_data;
-  logic        [ 80:0] held_user;
+  logic        [ERM_RUSER_W-1:0] held_user;
   logic                held_last;
 
   initial begin
@@ -29,6 +36,8 @@ module erm_tb_sink (
     rng_state = 32'h5EED_0001;
     errors = 0;
     stall_cycles = 0;
+    parity_errors = 0;
+    parity_fatal = 1'b1;
     held_valid = 1'b0;
   end
 
@@ -44,6 +53,13 @@ module erm_tb_sink (
     return rng_state;
   endfunction
 
+  function automatic bit parity_ok(logic [511:0] beat_data, logic [ERM_RUSER_W-1:0] beat_user);
+    if (beat_user[ERM_RU_UPAR_BIT] !== ^beat_user[ERM_RU_META_W-1:0]) return 1'b0;
+    for (int i = 0; i < 64; i++)
+      if (beat_user[ERM_RU_DPAR_LSB+i] !== ^beat_data[8*i+:8]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   always begin
     @(posedge clk or negedge rst_n);
     if (!rst_n) begin
@@ -52,6 +68,15 @@ module erm_tb_sink (
     end else begin
       ready <= !hold && (next_random() % 100) >= stall_percent;
       if (valid && !ready) stall_cycles++;
+
+      // End-to-end parity
+      if (valid && ready && !parity_ok(data, user)) begin
+        parity_errors++;
+        if (parity_fatal) begin
+          $display("ERROR: cycle %0d: result beat parity mismatch, TUSER %h", cycle, user);
+          errors++;
+        end
+      end
 
       // TVALID and the beat hold until the handshake
       if (held_valid) begin
