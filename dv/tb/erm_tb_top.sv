@@ -932,6 +932,57 @@ module erm_tb_top
   `include "erm_campaign.svh"
 `endif
 
+  // Each mode runs in a process of its own, because Verilator copies every
+  // task that a process calls into one C++ function, and one function for all
+  // modes was the longest file of the build to compile
+  localparam int RUN_NONE = 0;
+  localparam int RUN_STREAM = 1;
+  localparam int RUN_PROTO = 2;
+  localparam int RUN_RATE = 3;
+  localparam int RUN_RESET = 4;
+  localparam int RUN_APB = 5;
+  localparam int RUN_FAULT = 6;
+  localparam int RUN_REVIEW = 7;
+
+  int run_code = RUN_NONE;
+  bit run_done = 1'b0;
+
+  initial begin
+    wait (run_code == RUN_STREAM || run_code == RUN_PROTO);
+    run_stream(run_code == RUN_PROTO);
+    run_done = 1'b1;
+  end
+
+  initial begin
+    wait (run_code == RUN_RATE);
+    run_rate();
+    run_done = 1'b1;
+  end
+
+  initial begin
+    wait (run_code == RUN_RESET);
+    run_reset();
+    run_done = 1'b1;
+  end
+
+  initial begin
+    wait (run_code == RUN_APB);
+    run_apb();
+    run_done = 1'b1;
+  end
+
+  initial begin
+    wait (run_code == RUN_FAULT);
+    run_fault();
+    run_done = 1'b1;
+  end
+
+  initial begin
+    wait (run_code == RUN_REVIEW);
+    run_review();
+    run_done = 1'b1;
+  end
+
   initial begin
     int status;
 
@@ -1011,13 +1062,13 @@ module erm_tb_top
       fail("vector file unusable");
     end else begin
       case (mode)
-        "stream": run_stream(1'b0);
-        "proto": run_stream(1'b1);
-        "rate": run_rate();
-        "reset": run_reset();
-        "apb": run_apb();
-        "fault": run_fault();
-        "review": run_review();
+        "stream": run_code = RUN_STREAM;
+        "proto": run_code = RUN_PROTO;
+        "rate": run_code = RUN_RATE;
+        "reset": run_code = RUN_RESET;
+        "apb": run_code = RUN_APB;
+        "fault": run_code = RUN_FAULT;
+        "review": run_code = RUN_REVIEW;
 `ifdef ERM_FAULT_CAMPAIGN
 "campaign": begin
           camp_start = 1'b1;
@@ -1026,6 +1077,7 @@ module erm_tb_top
 `endif
         default: fail({"unknown mode ", mode});
       endcase
+      if (run_code != RUN_NONE) wait (run_done);
     end
     finish_test();
   end
