@@ -128,6 +128,7 @@ module erm_drain #(
 
   localparam integer SLOT_LAST_INT = ERM_SLOTS - 1;
   localparam [ERM_SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INT[ERM_SLOT_W-1:0];
+  localparam [ERM_SLOT_W-1:0] SLOT_COUNT = ERM_SLOTS[ERM_SLOT_W-1:0];
   localparam [ERM_CRED_W-1:0] CRED_RESET = ERM_FIFO_ROWS[ERM_CRED_W-1:0];
   localparam [FIFO_CNT_W-1:0] FIFO_ONE = {{(FIFO_CNT_W - 1) {1'b0}}, 1'b1};
   localparam [3:0] ROWS_MAX = ERM_ROWS_MAX[3:0];
@@ -139,6 +140,8 @@ module erm_drain #(
   integer slot_idx;
 
   // Triplicated control state, voted values under the usual register names
+  wire [ERM_SLOT_W-1:0] drn_open_cnt;
+  wire [ERM_SLOT_W-1:0] drn_live_cnt;
   wire drn_hol_err_q;
   wire [ERM_SLOT_W-1:0] drn_hol_slot_q;
   wire [ERM_ROW_W-1:0] drn_hol_row_q;
@@ -164,7 +167,7 @@ module erm_drain #(
   wire drn_ret_poison_acc;
   wire [ERM_CRED_W-1:0] drn_cred;
 
-  localparam integer HOL_W = 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
+  localparam integer HOL_W = 2 * ERM_SLOT_W + 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
   localparam integer REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
   localparam integer CTL_W = HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 +
       ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
@@ -186,6 +189,8 @@ module erm_drain #(
   wire drn_ctl_err = |((drn_ctl_a_q ^ drn_ctl_b_q) | (drn_ctl_a_q ^ drn_ctl_c_q));
 
   assign {
+    drn_open_cnt,
+    drn_live_cnt,
     drn_hol_err_q,
     drn_hol_slot_q,
     drn_hol_row_q,
@@ -385,14 +390,25 @@ module erm_drain #(
 
   wire drn_acc_a2 = drn_match_a2 & (~drn_fail_a2 | chk_hacc_poison);
 
-  // Head-of-line wait. While the expected row is not the one the sequencer
-  // will issue next, it has been issued and must be accepted within
-  // ERM_DRN_WAIT cycles. Past that we write it as a poisoned beat in its own
-  // place and report it, and the checker restarts from the row after it.
-  // The pointer is compared without its valid bit on purpose. With every
-  // slot issued it wraps onto the oldest slot, and the drain then waits there
-  // for a row that is not issued yet, for as long as the result port stalls.
-  wire drn_exp_unissued = (seq_next_slot == drn_exp_slot_q) & (seq_next_row == drn_exp_row_q);
+  // Head-of-line wait. An expected row that has been issued must be accepted
+  // within ERM_DRN_WAIT cycles. Past that we write it as a poisoned beat in
+  // its own place and report it, and the checker restarts from the row after
+  // it. The row is not issued yet while it is the one the sequencer will issue
+  // next, except when every slot is issued. The pointer then wraps onto row 0
+  // of the oldest slot, and the drain either waits there for a lost copy of
+  // that row, or for the next command in that slot while the result port
+  // stalls.
+  //
+  // The sequencer takes an instruction's credits with its first row. The live
+  // count is the number of instructions that took credits and have not
+  // retired, so every slot is issued when it reaches ERM_SLOTS (the rows of an
+  // instruction issue back to back). The open count leaves out the ones whose
+  // last row the drain has taken, so it is zero when the drain waits for the
+  // next command.
+  wire drn_exp_at_next = (seq_next_slot == drn_exp_slot_q) & (seq_next_row == drn_exp_row_q);
+  wire drn_all_issued = drn_live_cnt == SLOT_COUNT;
+  wire drn_exp_open = drn_open_cnt != {ERM_SLOT_W{1'b0}};
+  wire drn_exp_unissued = drn_exp_at_next & ~(drn_all_issued & drn_exp_open);
   wire drn_hol_fire = ~drn_exp_unissued & ~drn_acc_a2 & (drn_wait_cnt == WAIT_LAST);
   wire [ERM_DRN_WAIT_W-1:0] drn_wait_cnt_d = (drn_exp_unissued | drn_acc_a2 | drn_hol_fire) ?
       {ERM_DRN_WAIT_W{1'b0}} : drn_wait_cnt + 1'b1;
@@ -400,9 +416,31 @@ module erm_drain #(
   wire drn_take_a2 = drn_acc_a2 | drn_hol_fire;
   wire drn_poison_a2 = chk_hacc_poison | drn_ent_err_a2 | drn_hol_fire;
   wire drn_last_a2 = drn_exp_row_q == drn_last_row_a2;
+  wire drn_ins_done_a2 = drn_take_a2 & drn_last_a2;
+
+  reg [ERM_SLOT_W-1:0] drn_open_cnt_d;
+  reg [ERM_SLOT_W-1:0] drn_live_cnt_d;
+
+  always @* begin
+    if (seq_cred_take & ~drn_ins_done_a2) begin
+      drn_open_cnt_d = drn_open_cnt + 1'b1;
+    end else if (~seq_cred_take & drn_ins_done_a2) begin
+      drn_open_cnt_d = drn_open_cnt - 1'b1;
+    end else begin
+      drn_open_cnt_d = drn_open_cnt;
+    end
+
+    if (seq_cred_take & ~drn_retire_valid) begin
+      drn_live_cnt_d = drn_live_cnt + 1'b1;
+    end else if (~seq_cred_take & drn_retire_valid) begin
+      drn_live_cnt_d = drn_live_cnt - 1'b1;
+    end else begin
+      drn_live_cnt_d = drn_live_cnt;
+    end
+  end
 
   reg [ERM_SLOT_W-1:0] drn_exp_slot_d;
-  reg [ERM_ROW_W-1:0] drn_exp_row_d;
+  reg [ ERM_ROW_W-1:0] drn_exp_row_d;
 
   always @* begin
     drn_exp_slot_d = drn_exp_slot_q;
@@ -608,6 +646,8 @@ module erm_drain #(
   wire [ERM_ROW_W-1:0] drn_hol_row_d = drn_hol_fire ? drn_exp_row_q : drn_hol_row_q;
 
   wire [CTL_W-1:0] drn_ctl_d = {
+    drn_open_cnt_d,
+    drn_live_cnt_d,
     drn_hol_fire,
     drn_hol_slot_d,
     drn_hol_row_d,

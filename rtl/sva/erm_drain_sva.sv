@@ -49,6 +49,10 @@ module erm_drain_sva #(
     input logic       drn_hol_fire,
     input logic       drn_take_a2,
     input logic       drn_exp_unissued,
+    input logic       drn_exp_at_next,
+    input logic [3:0] drn_open_cnt,
+    input logic [3:0] drn_live_cnt,
+    input logic       drn_ins_done_a2,
     input logic       drn_hol_err,
     input logic       chk_harr_valid,
     input logic       chk_harr_live,
@@ -196,6 +200,17 @@ module erm_drain_sva #(
   a_hol_reported :
   assert property (drn_hol_fire |=> drn_hol_err);
 
+  // Every instruction the drain finishes was started by a credit take, and
+  // every started one holds a slot until it retires
+  a_live_bound :
+  assert property (drn_live_cnt <= SLOTS);
+
+  a_open_live :
+  assert property (drn_open_cnt <= drn_live_cnt);
+
+  a_open_started :
+  assert property (drn_ins_done_a2 && !seq_cred_take |-> drn_open_cnt != 0);
+
   a_hol_exp_moves :
   assert property (drn_hol_fire |=> !$stable({drn_exp_slot, drn_exp_row}));
 
@@ -292,6 +307,10 @@ module erm_drain_sva #(
   c_hol_fire :
   cover property (drn_hol_fire);
 
+  // A lost row 0 of the oldest slot with the issue pointer wrapped onto it
+  c_hol_at_next :
+  cover property (drn_hol_fire && drn_exp_at_next);
+
 endmodule
 
 bind erm_drain erm_drain_sva #(
@@ -332,6 +351,10 @@ bind erm_drain erm_drain_sva #(
     .drn_hol_fire     (drn_hol_fire),
     .drn_take_a2      (drn_take_a2),
     .drn_exp_unissued (drn_exp_unissued),
+    .drn_exp_at_next  (drn_exp_at_next),
+    .drn_open_cnt     (drn_open_cnt),
+    .drn_live_cnt     (drn_live_cnt),
+    .drn_ins_done_a2  (drn_ins_done_a2),
     .drn_hol_err      (drn_hol_err),
     .chk_harr_valid   (chk_harr_valid),
     .chk_harr_live    (chk_harr_live),

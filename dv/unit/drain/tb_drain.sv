@@ -40,7 +40,7 @@ module tb_drain #(
   localparam int TAB_W = 3 * ENT_W;
   localparam int FIFO_AW = 6;
   localparam int REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
-  localparam int HOL_W = 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
+  localparam int HOL_W = 2 * ERM_SLOT_W + 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
   localparam int CTL_W = HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
       2 * FIFO_AW + FIFO_AW + 1 + 3 + ERM_CRED_W;
 

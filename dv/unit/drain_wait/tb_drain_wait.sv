@@ -58,6 +58,7 @@ module tb_drain_wait #(
   localparam int MAX_CMD = 64;
   localparam int MAX_COPY = 4;
   localparam int HANG_CYCLES = 20000;
+  localparam int STALL_CYCLES = 400;
 
   logic clk;
   logic rst_n;
@@ -628,6 +629,22 @@ module tb_drain_wait #(
   end
 
   int max_wait;
+  int wrap_wait;
+  int wrap_wait_max;
+  bit wrap_lost;
+
+  // Cycles in a row that the drain waits on the wrapped issue pointer, and
+  // whether the lost row was outstanding when the pointer wrapped
+  always @(posedge clk) begin
+    if (rst_n && u_seq.seq_is_age_q == 4'(ERM_SLOTS) && exp_slot == next_slot &&
+        exp_row == next_row) begin
+      wrap_wait++;
+      if (wrap_wait > wrap_wait_max) wrap_wait_max = wrap_wait;
+      if (lose_cyc >= 0 && timeout_beat_cyc < 0) wrap_lost = 1'b1;
+    end else begin
+      wrap_wait = 0;
+    end
+  end
 
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
@@ -687,6 +704,9 @@ module tb_drain_wait #(
     lose_cyc = -1;
     timeout_beat_cyc = -1;
     max_wait = 0;
+    wrap_wait = 0;
+    wrap_wait_max = 0;
+    wrap_lost = 1'b0;
     for (int k = 0; k < MAX_CMD; k++) begin
       for (int r = 0; r < 8; r++) begin
         want_poison[k][r] = 1'b0;
@@ -877,6 +897,42 @@ module tb_drain_wait #(
     run_phase("lost row at the end");
     expect_reg(REG_CNT_UNCORR, 32'd1, "lost row at the end: uncorrected count");
     expect_reg(REG_ERRLOG0, log0(2, 3, ERM_CHK_TIMEOUT), "lost row at the end: ERRLOG0");
+    clear_log();
+
+    // Row 0 of the oldest slot lost while every slot is issued. The issue
+    // pointer wraps onto that row, and the drain must still give it up.
+    apply_reset();
+    new_phase();
+    for (int k = 0; k < 12; k++) cmd = add_cmd(4);
+    plan_fault[0][0][0] = F_LOSE;
+    want_poison[0][0]   = 1'b1;
+    run_phase("lost row 0 with every slot issued");
+    if (!wrap_lost) fail("lost row 0: the issue pointer never wrapped onto the lost row");
+    expect_reg(REG_CNT_UNCORR, 32'd1, "lost row 0: uncorrected count");
+    expect_reg(REG_ERRLOG0, log0(0, 0, ERM_CHK_TIMEOUT), "lost row 0: ERRLOG0");
+    expect_reg(REG_ERRLOG1, {28'd0, ERM_LOG_STAGE_DRAIN}, "lost row 0: ERRLOG1");
+    if (copies[0][1] != 2) fail($sformatf("row after the lost one issued %0d times", copies[0][1]));
+    clear_log();
+
+    // Every slot issued and taken whole into the result FIFO, then a port
+    // stall of several wait limits. The drain waits on the wrapped pointer
+    // for the next command of the oldest slot and must not time out.
+    apply_reset();
+    new_phase();
+    ready_pct = 0;
+    for (int k = 0; k < 12; k++) cmd = add_cmd(6);
+    fork
+      begin
+        repeat (STALL_CYCLES) @(posedge clk);
+        ready_pct = 100;
+      end
+    join_none
+    run_phase("port stall with every slot taken");
+    if (wrap_wait_max < 2 * ERM_DRN_WAIT)
+      fail($sformatf("port stall: waited %0d cycles on the wrapped pointer", wrap_wait_max));
+    expect_reg(REG_CNT_UNCORR, 32'd0, "port stall: uncorrected count");
+    expect_reg(REG_ERRLOG0, 32'd0, "port stall: error log");
+    if (irq) fail("port stall: interrupt with nothing uncorrected");
     clear_log();
 
     if (errors == 0) $display("TEST PASSED");
