@@ -15,7 +15,7 @@ WORST_PATHS = 10
 FLOP_RE = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO_RE = re.compile(r"^fake(regfile|ram)")
 STEP_RE = re.compile(r"_(m\d|p\d|a\d)(_q)?$")
-# One copy of a voted register: ctl_a_q, rec_b_q, u_vote.vote_c_q, rst_a_meta
+# One copy of a voted register: seq_ctl_a_q, slt_rec_b_q, u_vote.vote_c_q, rst_a_meta
 COPY_RE = re.compile(r"^(.*_)([abc])(_[A-Za-z]\w*)$")
 # Parts whose RTL must hold voted registers
 VOTED_PARTS = {"ctl"}
