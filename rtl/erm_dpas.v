@@ -67,49 +67,8 @@ module erm_dpas #(
 
   wire                      rst_n_int;
 
-  // Sequencer outputs
-  wire                      seq_afill_valid;
-  wire [               3:0] seq_afill_slot;
-  wire [               7:0] seq_afill_tag;
-  wire [               3:0] seq_afill_beats;
-  wire                      seq_bfill_valid;
-  wire [               3:0] seq_bfill_slot;
-  wire [               7:0] seq_bfill_tag;
-  wire [               3:0] seq_bfill_beats;
-  wire                      seq_cfill_valid;
-  wire [               3:0] seq_cfill_slot;
-  wire [               7:0] seq_cfill_tag;
-  wire [               3:0] seq_cfill_beats;
-  wire                      seq_alloc_valid;
-  wire [               3:0] seq_alloc_slot;
-  wire [               3:0] seq_alloc_rows;
-  wire [               7:0] seq_alloc_tag;
-  wire [              79:0] seq_slot_tags;
-  wire                      seq_cred_take;
-  wire [               3:0] seq_cred_num;
-  wire                      seq_iss_valid;
-  wire [               3:0] seq_iss_slot;
-  wire [               2:0] seq_iss_row;
-  wire [               7:0] seq_iss_isn;
-  wire                      seq_iss_poison;
-  wire                      seq_iss_czero;
+  // Control part outputs
   wire [              33:0] seq_sb;
-  wire                      seq_idle;
-  wire [               3:0] seq_slots_used;
-  wire                      seq_illegal_evt;
-  wire                      seq_state_err;
-  wire                      seq_vote_fix;
-  wire                      seq_next_valid;
-  wire [               3:0] seq_next_slot;
-  wire [               2:0] seq_next_row;
-
-  // Staging outputs
-  wire                      sbuf_adone;
-  wire                      sbuf_abad;
-  wire                      sbuf_bdone;
-  wire                      sbuf_bbad;
-  wire                      sbuf_cdone;
-  wire                      sbuf_cbad;
   wire                      sbuf_bwr_valid;
   wire [               3:0] sbuf_bwr_slot;
   wire [               2:0] sbuf_bwr_beat;
@@ -119,199 +78,84 @@ module erm_dpas #(
   wire [         A_W/8-1:0] sbuf_apar_row;
   wire [           P_W-1:0] sbuf_c_row;
   wire [          PP_W-1:0] sbuf_cpar_row;
-  wire [               9:0] sbuf_pe_evt;
-  wire                      sbuf_vote_fix;
-
-  // Checker outputs
-  wire                      chk_restart_valid;
-  wire [               3:0] chk_restart_slot;
-  wire [               2:0] chk_restart_row;
-  wire                      chk_restart_poison;
-  wire                      chk_harr_valid;
-  wire                      chk_harr_live;
-  wire [               3:0] chk_harr_slot;
-  wire [               2:0] chk_harr_row;
-  wire [               7:0] chk_harr_isn;
-  wire                      chk_harr_ok;
-  wire                      chk_harr_poison;
-  wire                      chk_hacc_valid;
-  wire                      chk_hacc_live;
-  wire                      chk_hacc_poison;
-  wire [               3:0] chk_hacc_slot;
-  wire [               2:0] chk_hacc_row;
-  wire                      chk_hacc_ok;
-  wire [               9:0] chk_replayed;
-  wire                      chk_log_valid;
-  wire [               7:0] chk_log_tag;
-  wire [               3:0] chk_log_slot;
-  wire [               2:0] chk_log_row;
-  wire [               3:0] chk_log_stage;
-  wire [               3:0] chk_log_lane;
-  wire [               4:0] chk_log_type;
-  wire                      chk_log_multi;
-  wire                      chk_uncorr_evt;
-  wire                      chk_state_fix;
-
-  // Drain outputs
-  wire [               6:0] drn_cred_avail;
-  wire                      drn_rec_det;
-  wire [               3:0] drn_rec_type;
-  wire [               3:0] drn_exp_slot;
-  wire [               2:0] drn_exp_row;
-  wire                      drn_retire_valid;
-  wire [               3:0] drn_retire_slot;
-  wire                      drn_retire_poison;
-  wire [               3:0] drn_retire_flags;
-  wire                      drn_fifo_err;
-  wire [               3:0] drn_fifo_err_slot;
-  wire [               2:0] drn_fifo_err_row;
-  wire                      drn_state_err;
-  wire                      drn_hol_err;
-  wire [               3:0] drn_hol_slot;
-  wire [               2:0] drn_hol_row;
-  wire                      drn_vote_fix;
-  wire                      drn_empty;
-
-  wire                      reg_enable;
 
   // Stage chain, index s is the input of stage s
-  wire [              33:0] chain_sb           [0:STAGES];
-  wire [           A_W-1:0] chain_a            [0:STAGES];
-  wire [         A_W/8-1:0] chain_apar         [0:STAGES];
-  wire [           P_W-1:0] chain_p            [0:STAGES];
-  wire [          PP_W-1:0] chain_ppar         [0:STAGES];
-  wire [               3:0] chain_flags        [0:STAGES];
-  wire                      chain_failed       [0:STAGES];
-  wire                      chain_fpar         [0:STAGES];
+  wire [              33:0] chain_sb       [0:STAGES];
+  wire [           A_W-1:0] chain_a        [0:STAGES];
+  wire [         A_W/8-1:0] chain_apar     [0:STAGES];
+  wire [           P_W-1:0] chain_p        [0:STAGES];
+  wire [          PP_W-1:0] chain_ppar     [0:STAGES];
+  wire [               3:0] chain_flags    [0:STAGES];
+  wire                      chain_failed   [0:STAGES];
+  wire                      chain_fpar     [0:STAGES];
 
   wire [  STAGES*STEPS-1:0] stg_rec_det;
   wire [STAGES*STEPS*4-1:0] stg_rec_lane;
   wire [STAGES*STEPS*4-1:0] stg_rec_type;
 
-  // Reset release
-  erm_rst_sync u_rst_sync (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_int)
-  );
-
-  // Sequencer
-  erm_seq #(
-      .VARIANT(VARIANT)
-  ) u_seq (
-      .clk               (clk),
-      .rst_n             (rst_n_int),
-      .seq_cmd_valid     (s_cmd_valid),
-      .seq_cmd_ready     (s_cmd_ready),
-      .seq_cmd_data      (s_cmd_data),
-      .reg_enable        (reg_enable),
-      .seq_afill_valid   (seq_afill_valid),
-      .seq_afill_slot    (seq_afill_slot),
-      .seq_afill_tag     (seq_afill_tag),
-      .seq_afill_beats   (seq_afill_beats),
-      .sbuf_adone        (sbuf_adone),
-      .sbuf_abad         (sbuf_abad),
-      .seq_bfill_valid   (seq_bfill_valid),
-      .seq_bfill_slot    (seq_bfill_slot),
-      .seq_bfill_tag     (seq_bfill_tag),
-      .seq_bfill_beats   (seq_bfill_beats),
-      .sbuf_bdone        (sbuf_bdone),
-      .sbuf_bbad         (sbuf_bbad),
-      .seq_cfill_valid   (seq_cfill_valid),
-      .seq_cfill_slot    (seq_cfill_slot),
-      .seq_cfill_tag     (seq_cfill_tag),
-      .seq_cfill_beats   (seq_cfill_beats),
-      .sbuf_cdone        (sbuf_cdone),
-      .sbuf_cbad         (sbuf_cbad),
-      .seq_alloc_valid   (seq_alloc_valid),
-      .seq_alloc_slot    (seq_alloc_slot),
-      .seq_alloc_rows    (seq_alloc_rows),
-      .seq_alloc_tag     (seq_alloc_tag),
-      .seq_slot_tags     (seq_slot_tags),
-      .drn_cred_avail    (drn_cred_avail),
-      .seq_cred_take     (seq_cred_take),
-      .seq_cred_num      (seq_cred_num),
-      .seq_iss_valid     (seq_iss_valid),
-      .seq_iss_slot      (seq_iss_slot),
-      .seq_iss_row       (seq_iss_row),
-      .seq_iss_isn       (seq_iss_isn),
-      .seq_iss_poison    (seq_iss_poison),
-      .seq_iss_czero     (seq_iss_czero),
-      .seq_sb            (seq_sb),
-      .chk_restart_valid (chk_restart_valid),
-      .chk_restart_slot  (chk_restart_slot),
-      .chk_restart_row   (chk_restart_row),
-      .chk_restart_poison(chk_restart_poison),
-      .seq_next_valid    (seq_next_valid),
-      .seq_next_slot     (seq_next_slot),
-      .seq_next_row      (seq_next_row),
-      .drn_retire_valid  (drn_retire_valid),
-      .drn_retire_slot   (drn_retire_slot),
-      .seq_idle          (seq_idle),
-      .seq_slots_used    (seq_slots_used),
-      .seq_illegal_evt   (seq_illegal_evt),
-      .seq_state_err     (seq_state_err),
-      .seq_vote_fix      (seq_vote_fix)
-  );
-
-  // Operand staging
-  erm_stage_buf #(
+  // Control and staging
+  erm_ctl #(
       .VARIANT(VARIANT),
       .LANES  (LANES),
+      .STAGES (STAGES),
       .LANE_W (LANE_W),
-      .A_W    (A_W),
-      .C_W    (C_W)
-  ) u_stage_buf (
-      .clk            (clk),
-      .rst_n          (rst_n_int),
-      .s_a_tvalid     (s_a_tvalid),
-      .s_a_tready     (s_a_tready),
-      .s_a_tdata      (s_a_tdata),
-      .s_a_tlast      (s_a_tlast),
-      .s_a_tid        (s_a_tid),
-      .s_b_tvalid     (s_b_tvalid),
-      .s_b_tready     (s_b_tready),
-      .s_b_tdata      (s_b_tdata),
-      .s_b_tlast      (s_b_tlast),
-      .s_b_tid        (s_b_tid),
-      .s_c_tvalid     (s_c_tvalid),
-      .s_c_tready     (s_c_tready),
-      .s_c_tdata      (s_c_tdata),
-      .s_c_tlast      (s_c_tlast),
-      .s_c_tid        (s_c_tid),
-      .seq_afill_valid(seq_afill_valid),
-      .seq_afill_slot (seq_afill_slot),
-      .seq_afill_tag  (seq_afill_tag),
-      .seq_afill_beats(seq_afill_beats),
-      .sbuf_adone     (sbuf_adone),
-      .sbuf_abad      (sbuf_abad),
-      .seq_bfill_valid(seq_bfill_valid),
-      .seq_bfill_slot (seq_bfill_slot),
-      .seq_bfill_tag  (seq_bfill_tag),
-      .seq_bfill_beats(seq_bfill_beats),
-      .sbuf_bdone     (sbuf_bdone),
-      .sbuf_bbad      (sbuf_bbad),
-      .seq_cfill_valid(seq_cfill_valid),
-      .seq_cfill_slot (seq_cfill_slot),
-      .seq_cfill_tag  (seq_cfill_tag),
-      .seq_cfill_beats(seq_cfill_beats),
-      .sbuf_cdone     (sbuf_cdone),
-      .sbuf_cbad      (sbuf_cbad),
-      .sbuf_bwr_valid (sbuf_bwr_valid),
-      .sbuf_bwr_slot  (sbuf_bwr_slot),
-      .sbuf_bwr_beat  (sbuf_bwr_beat),
-      .sbuf_bwr_data  (sbuf_bwr_data),
-      .sbuf_bwr_par   (sbuf_bwr_par),
-      .seq_iss_valid  (seq_iss_valid),
-      .seq_iss_slot   (seq_iss_slot),
-      .seq_iss_row    (seq_iss_row),
-      .seq_iss_czero  (seq_iss_czero),
-      .sbuf_a_row     (sbuf_a_row),
-      .sbuf_apar_row  (sbuf_apar_row),
-      .sbuf_c_row     (sbuf_c_row),
-      .sbuf_cpar_row  (sbuf_cpar_row),
-      .sbuf_pe_evt    (sbuf_pe_evt),
-      .sbuf_vote_fix  (sbuf_vote_fix)
+      .STEPS  (STEPS)
+  ) u_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_valid   (s_cmd_valid),
+      .s_cmd_ready   (s_cmd_ready),
+      .s_cmd_data    (s_cmd_data),
+      .s_a_tvalid    (s_a_tvalid),
+      .s_a_tready    (s_a_tready),
+      .s_a_tdata     (s_a_tdata),
+      .s_a_tlast     (s_a_tlast),
+      .s_a_tid       (s_a_tid),
+      .s_b_tvalid    (s_b_tvalid),
+      .s_b_tready    (s_b_tready),
+      .s_b_tdata     (s_b_tdata),
+      .s_b_tlast     (s_b_tlast),
+      .s_b_tid       (s_b_tid),
+      .s_c_tvalid    (s_c_tvalid),
+      .s_c_tready    (s_c_tready),
+      .s_c_tdata     (s_c_tdata),
+      .s_c_tlast     (s_c_tlast),
+      .s_c_tid       (s_c_tid),
+      .m_r_tvalid    (m_r_tvalid),
+      .m_r_tready    (m_r_tready),
+      .m_r_tdata     (m_r_tdata),
+      .m_r_tuser     (m_r_tuser),
+      .m_r_tlast     (m_r_tlast),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .rst_n_sync    (rst_n_int),
+      .sbuf_bwr_valid(sbuf_bwr_valid),
+      .sbuf_bwr_slot (sbuf_bwr_slot),
+      .sbuf_bwr_beat (sbuf_bwr_beat),
+      .sbuf_bwr_data (sbuf_bwr_data),
+      .sbuf_bwr_par  (sbuf_bwr_par),
+      .seq_sb        (seq_sb),
+      .sbuf_a_row    (sbuf_a_row),
+      .sbuf_apar_row (sbuf_apar_row),
+      .sbuf_c_row    (sbuf_c_row),
+      .sbuf_cpar_row (sbuf_cpar_row),
+      .drn_sb_in     (chain_sb[STAGES]),
+      .drn_p_in      (chain_p[STAGES]),
+      .drn_ppar_in   (chain_ppar[STAGES]),
+      .drn_flags_in  (chain_flags[STAGES]),
+      .drn_failed_in (chain_failed[STAGES]),
+      .drn_fpar_in   (chain_fpar[STAGES]),
+      .stg_rec_det   (stg_rec_det),
+      .stg_rec_lane  (stg_rec_lane),
+      .stg_rec_type  (stg_rec_type)
   );
 
   // Stage 0 inputs
@@ -402,168 +246,5 @@ module erm_dpas #(
       );
     end
   endgenerate
-
-  // Checker
-  erm_chk #(
-      .VARIANT(VARIANT),
-      .STAGES (STAGES),
-      .STEPS  (STEPS)
-  ) u_chk (
-      .clk               (clk),
-      .rst_n             (rst_n_int),
-      .seq_iss_valid     (seq_iss_valid),
-      .seq_iss_slot      (seq_iss_slot),
-      .seq_iss_row       (seq_iss_row),
-      .seq_iss_isn       (seq_iss_isn),
-      .seq_iss_poison    (seq_iss_poison),
-      .seq_alloc_valid   (seq_alloc_valid),
-      .seq_alloc_slot    (seq_alloc_slot),
-      .seq_slot_tags     (seq_slot_tags),
-      .stg_rec_det       (stg_rec_det),
-      .stg_rec_lane      (stg_rec_lane),
-      .stg_rec_type      (stg_rec_type),
-      .drn_rec_det       (drn_rec_det),
-      .drn_rec_type      (drn_rec_type),
-      .drn_exp_slot      (drn_exp_slot),
-      .drn_exp_row       (drn_exp_row),
-      .drn_fifo_err      (drn_fifo_err),
-      .drn_fifo_err_slot (drn_fifo_err_slot),
-      .drn_fifo_err_row  (drn_fifo_err_row),
-      .drn_hol_err       (drn_hol_err),
-      .drn_hol_slot      (drn_hol_slot),
-      .drn_hol_row       (drn_hol_row),
-      .ctl_state_err     (seq_state_err | drn_state_err),
-      .seq_next_valid    (seq_next_valid),
-      .seq_next_slot     (seq_next_slot),
-      .seq_next_row      (seq_next_row),
-      .chk_restart_valid (chk_restart_valid),
-      .chk_restart_slot  (chk_restart_slot),
-      .chk_restart_row   (chk_restart_row),
-      .chk_restart_poison(chk_restart_poison),
-      .chk_harr_valid    (chk_harr_valid),
-      .chk_harr_live     (chk_harr_live),
-      .chk_harr_slot     (chk_harr_slot),
-      .chk_harr_row      (chk_harr_row),
-      .chk_harr_isn      (chk_harr_isn),
-      .chk_harr_ok       (chk_harr_ok),
-      .chk_harr_poison   (chk_harr_poison),
-      .chk_hacc_valid    (chk_hacc_valid),
-      .chk_hacc_live     (chk_hacc_live),
-      .chk_hacc_poison   (chk_hacc_poison),
-      .chk_hacc_slot     (chk_hacc_slot),
-      .chk_hacc_row      (chk_hacc_row),
-      .chk_hacc_ok       (chk_hacc_ok),
-      .chk_replayed      (chk_replayed),
-      .chk_log_valid     (chk_log_valid),
-      .chk_log_tag       (chk_log_tag),
-      .chk_log_slot      (chk_log_slot),
-      .chk_log_row       (chk_log_row),
-      .chk_log_stage     (chk_log_stage),
-      .chk_log_lane      (chk_log_lane),
-      .chk_log_type      (chk_log_type),
-      .chk_log_multi     (chk_log_multi),
-      .chk_uncorr_evt    (chk_uncorr_evt),
-      .chk_state_fix     (chk_state_fix)
-  );
-
-  // Drain
-  erm_drain #(
-      .VARIANT(VARIANT),
-      .LANES  (LANES),
-      .LANE_W (LANE_W)
-  ) u_drain (
-      .clk              (clk),
-      .rst_n            (rst_n_int),
-      .drn_sb_in        (chain_sb[STAGES]),
-      .drn_p_in         (chain_p[STAGES]),
-      .drn_ppar_in      (chain_ppar[STAGES]),
-      .drn_flags_in     (chain_flags[STAGES]),
-      .drn_failed_in    (chain_failed[STAGES]),
-      .drn_fpar_in      (chain_fpar[STAGES]),
-      .chk_harr_valid   (chk_harr_valid),
-      .chk_harr_live    (chk_harr_live),
-      .chk_harr_slot    (chk_harr_slot),
-      .chk_harr_row     (chk_harr_row),
-      .chk_harr_isn     (chk_harr_isn),
-      .chk_harr_ok      (chk_harr_ok),
-      .chk_harr_poison  (chk_harr_poison),
-      .chk_hacc_valid   (chk_hacc_valid),
-      .chk_hacc_live    (chk_hacc_live),
-      .chk_hacc_poison  (chk_hacc_poison),
-      .chk_hacc_slot    (chk_hacc_slot),
-      .chk_hacc_row     (chk_hacc_row),
-      .chk_hacc_ok      (chk_hacc_ok),
-      .seq_alloc_valid  (seq_alloc_valid),
-      .seq_alloc_slot   (seq_alloc_slot),
-      .seq_alloc_rows   (seq_alloc_rows),
-      .seq_alloc_tag    (seq_alloc_tag),
-      .drn_cred_avail   (drn_cred_avail),
-      .seq_cred_take    (seq_cred_take),
-      .seq_cred_num     (seq_cred_num),
-      .seq_next_slot    (seq_next_slot),
-      .seq_next_row     (seq_next_row),
-      .drn_rec_det      (drn_rec_det),
-      .drn_rec_type     (drn_rec_type),
-      .drn_exp_slot     (drn_exp_slot),
-      .drn_exp_row      (drn_exp_row),
-      .m_r_tvalid       (m_r_tvalid),
-      .m_r_tready       (m_r_tready),
-      .m_r_tdata        (m_r_tdata),
-      .m_r_tuser        (m_r_tuser),
-      .m_r_tlast        (m_r_tlast),
-      .drn_retire_valid (drn_retire_valid),
-      .drn_retire_slot  (drn_retire_slot),
-      .drn_retire_poison(drn_retire_poison),
-      .drn_retire_flags (drn_retire_flags),
-      .drn_fifo_err     (drn_fifo_err),
-      .drn_fifo_err_slot(drn_fifo_err_slot),
-      .drn_fifo_err_row (drn_fifo_err_row),
-      .drn_state_err    (drn_state_err),
-      .drn_hol_err      (drn_hol_err),
-      .drn_hol_slot     (drn_hol_slot),
-      .drn_hol_row      (drn_hol_row),
-      .drn_vote_fix     (drn_vote_fix),
-      .drn_empty        (drn_empty)
-  );
-
-  // Registers
-  erm_apb_regs #(
-      .VARIANT(VARIANT),
-      .LANES  (LANES),
-      .STAGES (STAGES)
-  ) u_apb_regs (
-      .clk              (clk),
-      .rst_n            (rst_n_int),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .reg_enable       (reg_enable),
-      .seq_idle         (seq_idle),
-      .seq_slots_used   (seq_slots_used),
-      .drn_empty        (drn_empty),
-      .pe_evt           (sbuf_pe_evt | {9'd0, seq_illegal_evt}),
-      .drn_retire_valid (drn_retire_valid),
-      .drn_retire_slot  (drn_retire_slot),
-      .drn_retire_poison(drn_retire_poison),
-      .drn_retire_flags (drn_retire_flags),
-      .chk_replayed     (chk_replayed),
-      .chk_log_valid    (chk_log_valid),
-      .chk_log_tag      (chk_log_tag),
-      .chk_log_slot     (chk_log_slot),
-      .chk_log_row      (chk_log_row),
-      .chk_log_stage    (chk_log_stage),
-      .chk_log_lane     (chk_log_lane),
-      .chk_log_type     (chk_log_type),
-      .chk_log_multi    (chk_log_multi),
-      .chk_uncorr_evt   (chk_uncorr_evt),
-      .ctl_vote_fix     (seq_vote_fix | drn_vote_fix | chk_state_fix | sbuf_vote_fix),
-      .irq              (irq)
-  );
 
 endmodule

@@ -26,4 +26,5 @@ rtl/erm_stage.v
 rtl/erm_chk.v
 rtl/erm_drain.v
 rtl/erm_apb_regs.v
+rtl/erm_ctl.v
 rtl/erm_dpas.v

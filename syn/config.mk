@@ -19,10 +19,10 @@ else ifeq ($(ERM_PART),dp_stage)
   # Keeps the 3B adder as its own module so that its cells can be counted
   export SYNTH_MINIMUM_KEEP_SIZE = 100
 else ifeq ($(ERM_PART),ctl)
-  export DESIGN_NAME = erm_syn_ctl
+  export DESIGN_NAME = erm_ctl
   export VERILOG_TOP_PARAMS = VARIANT 0 LANES 16
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
-  ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_ctl.v
+  ERM_WRAPPER =
   # The framing's done and bad pulses move the fill pointers in the cycle a
   # beat is taken, so the operand inputs reach the sequencer's voted state
   export ERM_STA_PORTS = s_a_t*:sbuf_adone s_a_t*:sbuf_abad s_b_t*:sbuf_bdone \
@@ -31,7 +31,7 @@ else
   $(error Unknown ERM_PART $(ERM_PART))
 endif
 
-# RTL of the build without its top, plus the part's wrapper
+# RTL of the build without its top, plus the part's wrapper if it has one
 export VERILOG_FILES = $(addprefix $(ERM_ROOT)/,$(filter-out +% %/erm_dpas.v,$(shell cat $(ERM_FILE_LIST)))) \
 	$(ERM_WRAPPER)
 export VERILOG_INCLUDE_DIRS = $(ERM_ROOT)/rtl

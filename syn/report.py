@@ -103,7 +103,7 @@ def flop_classes(netlist):
 
 def instance_path(module):
     """Instance path below the part's top. Slang names the module of every
-    instance after its path (erm_seq$erm_syn_ctl.u_seq), the top has no path."""
+    instance after its path (erm_seq$erm_ctl.u_seq), the top has no path."""
     module = module.lstrip("\\")
     if "$" not in module:
         return None

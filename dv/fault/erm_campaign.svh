@@ -116,7 +116,7 @@
   // The issue outputs are registered, so they are stable at the falling edge
   always begin
     @(negedge clk);
-    if (camp_active && rst_n && u_dpas.seq_iss_valid) camp_issue_ticks.push_back(camp_tick);
+    if (camp_active && rst_n && u_dpas.u_ctl.seq_iss_valid) camp_issue_ticks.push_back(camp_tick);
   end
 
   // Same cycle numbering as the fault tests: the check fired one cycle
@@ -125,12 +125,12 @@
     @(negedge clk);
     #1;
     if (camp_armed) begin
-      if (camp_detect_tick < 0 && (u_dpas.stg_rec_det != '0 || u_dpas.drn_rec_det))
+      if (camp_detect_tick < 0 && (u_dpas.stg_rec_det != '0 || u_dpas.u_ctl.drn_rec_det))
         camp_detect_tick = camp_tick - 1;
-      if (camp_restart_tick < 0 && u_dpas.chk_restart_valid) begin
+      if (camp_restart_tick < 0 && u_dpas.u_ctl.chk_restart_valid) begin
         camp_restart_tick = camp_tick;
-        camp_restart_row  = int'(u_dpas.chk_restart_row);
-        camp_restart_tag  = u_dpas.seq_slot_tags[8*u_dpas.chk_restart_slot+:8];
+        camp_restart_row  = int'(u_dpas.u_ctl.chk_restart_row);
+        camp_restart_tag  = u_dpas.u_ctl.seq_slot_tags[8*u_dpas.u_ctl.chk_restart_slot+:8];
       end
       if (camp_restart_tick >= 0 && camp_replay_tick < 0 && m_r_tvalid && m_r_tready &&
           m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W] == camp_restart_tag &&

@@ -87,17 +87,17 @@ def live_window(path, build):
         return start, start + m_lat + 5
 
     # History entry d holds the row issued d cycles ago
-    history = re.match(r"^u_chk\.hist_q\[(\d+)\]$", path)
+    history = re.match(r"^u_ctl\.u_chk\.hist_q\[(\d+)\]$", path)
     if history:
         return int(history.group(1)), int(history.group(1)) + 1
 
-    if re.match(r"^u_stage_buf\.(u_a_ram\.ram_q|sbuf_a_row_q)$", base):
+    if re.match(r"^u_ctl\.u_stage_buf\.(u_a_ram\.ram_q|sbuf_a_row_q)$", base):
         return 0, 3
-    if re.match(r"^u_stage_buf\.(u_c_ram\.ram_q|sbuf_c_\w+)$", base):
+    if re.match(r"^u_ctl\.u_stage_buf\.(u_c_ram\.ram_q|sbuf_c_\w+)$", base):
         return 0, m_lat + 3
-    if re.match(r"^u_drain\.drn_out_", base):
+    if re.match(r"^u_ctl\.u_drain\.drn_out_", base):
         return arrival + 1, arrival + 4
-    if re.match(r"^u_drain\.drn_(sb_dly|p_a|ppar_a|flags_a|fpar_a)", base):
+    if re.match(r"^u_ctl\.u_drain\.drn_(sb_dly|p_a|ppar_a|flags_a|fpar_a)", base):
         return arrival - 2, arrival + 3
     return None
 

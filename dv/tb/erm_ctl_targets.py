@@ -12,18 +12,18 @@ import sys
 # Entries of the drain table are numbered by slot.
 SLOT_CLASS = "drain_table"
 CLASSES = [
-    ("slot_records", [r"^u_seq\.([\w.]*\.)?(rec|cq)_\w+"]),
-    ("drain_table", [r"^u_drain\.([\w.]*\.)?drn_(slot_)?tab\w*"]),
+    ("slot_records", [r"^u_ctl\.u_seq\.([\w.]*\.)?(rec|cq)_\w+"]),
+    ("drain_table", [r"^u_ctl\.u_drain\.([\w.]*\.)?drn_(slot_)?tab\w*"]),
     (
         "b_route",
         [
-            r"^u_stage_buf\.([\w.]*\.)?\w*bwr\w*$(?<!data_q)(?<!par_q)",
-            r"^u_stage_buf\.u_b_port\.(?![\w.]*skid_(out_)?data)[\w.]+",
+            r"^u_ctl\.u_stage_buf\.([\w.]*\.)?\w*bwr\w*$(?<!data_q)(?<!par_q)",
+            r"^u_ctl\.u_stage_buf\.u_b_port\.(?![\w.]*skid_(out_)?data)[\w.]+",
         ],
     ),
-    ("framing", [r"^u_stage_buf\.u_[abc]_port\.(?![\w.]*skid_(out_)?data)[\w.]+"]),
-    ("rst_sync", [r"^u_rst_sync\.[\w.]+"]),
-    ("checker", [r"^u_chk\.[\w.]+"]),
+    ("framing", [r"^u_ctl\.u_stage_buf\.u_[abc]_port\.(?![\w.]*skid_(out_)?data)[\w.]+"]),
+    ("rst_sync", [r"^u_ctl\.u_rst_sync\.[\w.]+"]),
+    ("checker", [r"^u_ctl\.u_chk\.[\w.]+"]),
     ("stage_failed", [r"^g_stage\[\d+\]\.u_stage\.stg_(fail|pass)_m_q\[\d+\]$"]),
     ("stage_records", [r"^g_stage\[\d+\]\.u_stage\.stg_rec_det_q$"]),
 ]

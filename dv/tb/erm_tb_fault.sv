@@ -316,11 +316,11 @@ module erm_tb_fault
     int index;
     @(negedge clk);
     index = int'(tick % longint'(LOG_DEPTH));
-    if (erm_tb_top.u_dpas.chk_restart_valid) last_restart = tick;
-    log_valid[index] = rst_n && erm_tb_top.u_dpas.seq_iss_valid;
-    log_slot[index]  = erm_tb_top.u_dpas.seq_iss_slot;
-    log_row[index]   = erm_tb_top.u_dpas.seq_iss_row;
-    log_tag[index]   = erm_tb_top.u_dpas.seq_slot_tags[8*erm_tb_top.u_dpas.seq_iss_slot+:8];
+    if (erm_tb_top.u_dpas.u_ctl.chk_restart_valid) last_restart = tick;
+    log_valid[index] = rst_n && erm_tb_top.u_dpas.u_ctl.seq_iss_valid;
+    log_slot[index]  = erm_tb_top.u_dpas.u_ctl.seq_iss_slot;
+    log_row[index]   = erm_tb_top.u_dpas.u_ctl.seq_iss_row;
+    log_tag[index]   = erm_tb_top.u_dpas.u_ctl.seq_slot_tags[8*erm_tb_top.u_dpas.u_ctl.seq_iss_slot+:8];
   end
 
   // Row copy issued a given number of periods before the current one
@@ -514,17 +514,17 @@ module erm_tb_fault
       index = req.parity ? A_W + req.slice * A_SLICE_W / 8 + req.bit_index :
           req.slice * A_SLICE_W + req.bit_index;
       if (req_op == OP_FLIP)
-        erm_tb_top.u_dpas.u_stage_buf.u_a_ram.ram_mem[req.pos][index] =
-            ~erm_tb_top.u_dpas.u_stage_buf.u_a_ram.ram_mem[req.pos][index];
-      served_value = erm_tb_top.u_dpas.u_stage_buf.u_a_ram.ram_mem[req.pos][index];
+        erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_a_ram.ram_mem[req.pos][index] =
+            ~erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_a_ram.ram_mem[req.pos][index];
+      served_value = erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_a_ram.ram_mem[req.pos][index];
       served++;
     end else if (req.kind == K_HOLD_C) begin
       index = req.parity ? LANES * LANE_W + req.lane * LANE_PAR_W + req.bit_index :
           req.lane * LANE_W + req.bit_index;
       if (req_op == OP_FLIP)
-        erm_tb_top.u_dpas.u_stage_buf.u_c_ram.ram_mem[req.pos][index] =
-            ~erm_tb_top.u_dpas.u_stage_buf.u_c_ram.ram_mem[req.pos][index];
-      served_value = erm_tb_top.u_dpas.u_stage_buf.u_c_ram.ram_mem[req.pos][index];
+        erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_c_ram.ram_mem[req.pos][index] =
+            ~erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_c_ram.ram_mem[req.pos][index];
+      served_value = erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_c_ram.ram_mem[req.pos][index];
       served++;
     end
   end
@@ -774,7 +774,7 @@ module erm_tb_fault
     for (int wait_period = 0; wait_period < DETECT_LIMIT; wait_period++) begin
       @(negedge clk);
       #1;
-      if (erm_tb_top.u_dpas.stg_rec_det != '0 || erm_tb_top.u_dpas.drn_rec_det) begin
+      if (erm_tb_top.u_dpas.stg_rec_det != '0 || erm_tb_top.u_dpas.u_ctl.drn_rec_det) begin
         fired = tick - 1;
         return;
       end
@@ -786,14 +786,14 @@ module erm_tb_fault
   task automatic wait_restart(flip_t flip, output longint restart_at);
     restart_at = -1;
     for (int wait_period = 0; wait_period < 8; wait_period++) begin
-      if (erm_tb_top.u_dpas.chk_restart_valid) begin
+      if (erm_tb_top.u_dpas.u_ctl.chk_restart_valid) begin
         restart_at = tick;
-        if (int'(erm_tb_top.u_dpas.chk_restart_slot) != flip.slot ||
-            int'(erm_tb_top.u_dpas.chk_restart_row) != flip.row)
+        if (int'(erm_tb_top.u_dpas.u_ctl.chk_restart_slot) != flip.slot ||
+            int'(erm_tb_top.u_dpas.u_ctl.chk_restart_row) != flip.row)
           fail($sformatf(
                "restart at slot %0d row %0d: %s",
-               erm_tb_top.u_dpas.chk_restart_slot,
-               erm_tb_top.u_dpas.chk_restart_row,
+               erm_tb_top.u_dpas.u_ctl.chk_restart_slot,
+               erm_tb_top.u_dpas.u_ctl.chk_restart_row,
                describe(
                    flip
                )
@@ -1013,12 +1013,12 @@ module erm_tb_fault
       #1;
       case (kind)
         K_HOLD_A: begin
-          written = erm_tb_top.u_dpas.u_stage_buf.sbuf_a_write;
-          address = int'(erm_tb_top.u_dpas.u_stage_buf.sbuf_a_waddr);
+          written = erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_write;
+          address = int'(erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_waddr);
         end
         K_HOLD_C: begin
-          written = erm_tb_top.u_dpas.u_stage_buf.sbuf_c_write;
-          address = int'(erm_tb_top.u_dpas.u_stage_buf.sbuf_c_waddr);
+          written = erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_write;
+          address = int'(erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_waddr);
         end
         default: begin
           // A DP beat b fills stages 2b and 2b+1
@@ -1031,7 +1031,7 @@ module erm_tb_fault
       flip.pos = address;
       flip.slot = address / 8;
       flip.row = (kind == K_STORE) ? 0 : address % 8;
-      flip.tag = erm_tb_top.u_dpas.seq_slot_tags[8*flip.slot+:8];
+      flip.tag = erm_tb_top.u_dpas.u_ctl.seq_slot_tags[8*flip.slot+:8];
       flip.issued = -1;
       flip.when = tick + 1;
       if (!poison_fits(flip)) continue;
@@ -1081,7 +1081,7 @@ module erm_tb_fault
         if (implied >= flip.issued && implied <= flip.issued + longint'(RECORD_SLACK)) match = 1'b1;
       end
     end
-    if (erm_tb_top.u_dpas.drn_rec_det) begin
+    if (erm_tb_top.u_dpas.u_ctl.drn_rec_det) begin
       implied = fired - longint'(ARRIVAL);
       seen = {seen, $sformatf(" drain (issue offset %0d)", implied - flip.issued)};
       if (implied >= flip.issued && implied <= flip.issued + longint'(RECORD_SLACK)) match = 1'b1;
@@ -1109,7 +1109,7 @@ module erm_tb_fault
       string seen;
       @(negedge clk);
       #1;
-      if (erm_tb_top.u_dpas.stg_rec_det != '0 || erm_tb_top.u_dpas.drn_rec_det) begin
+      if (erm_tb_top.u_dpas.stg_rec_det != '0 || erm_tb_top.u_dpas.u_ctl.drn_rec_det) begin
         if (record_of_flip(flip, tick - 1, seen)) begin
           detected = 1'b1;
           fired = tick - 1;

@@ -54,10 +54,10 @@ end
 always @(posedge clk) begin
   if (rst_n && m_r_tvalid && m_r_tready) review_handshake_edge = cycle;
   if (rst_n && s_cmd_valid && s_cmd_ready) review_cmd_edges.push_back(cycle);
-  if (rst_n && u_dpas.chk_restart_valid) begin
+  if (rst_n && u_dpas.u_ctl.chk_restart_valid) begin
     review_restarts++;
-    review_restart_slot = u_dpas.chk_restart_slot;
-    review_restart_row  = u_dpas.chk_restart_row;
+    review_restart_slot = u_dpas.u_ctl.chk_restart_slot;
+    review_restart_row  = u_dpas.u_ctl.chk_restart_row;
   end
 end
 
@@ -65,8 +65,8 @@ end
 always @(negedge clk) begin
   int index;
   index = int'(u_fault.tick % longint'(REVIEW_LOG_DEPTH));
-  review_poison_log[index] = rst_n && u_dpas.seq_iss_valid && u_dpas.seq_iss_poison;
-  if (u_dpas.stg_rec_det != '0 || u_dpas.drn_rec_det) review_last_record = u_fault.tick - 1;
+  review_poison_log[index] = rst_n && u_dpas.u_ctl.seq_iss_valid && u_dpas.u_ctl.seq_iss_poison;
+  if (u_dpas.stg_rec_det != '0 || u_dpas.u_ctl.drn_rec_det) review_last_record = u_fault.tick - 1;
 end
 
 for (genvar stage_g = 0; stage_g < STAGES; stage_g++) begin : g_review_stage
@@ -136,7 +136,7 @@ function automatic string review_target_name(review_target_t target);
 endfunction
 
 function automatic logic [ERM_TAG_W-1:0] review_slot_tag(int slot);
-  return u_dpas.seq_slot_tags[ERM_TAG_W*slot+:ERM_TAG_W];
+  return u_dpas.u_ctl.seq_slot_tags[ERM_TAG_W*slot+:ERM_TAG_W];
 endfunction
 
 // Expected beat of a row still to leave, -1 when none
@@ -279,11 +279,11 @@ task automatic review_update_delay(input string what, input bit retire, output i
   logic [31:0] previous;
   longint handshake;
   delay = -1;
-  previous = retire ? u_dpas.u_apb_regs.reg_cnt_retired_q : u_dpas.u_apb_regs.reg_cnt_uncorr_q;
+  previous = retire ? u_dpas.u_ctl.u_apb_regs.reg_cnt_retired_q : u_dpas.u_ctl.u_apb_regs.reg_cnt_uncorr_q;
   review_step_beat();
   handshake = review_handshake_edge;
   for (int waited = 0; waited < 16; waited++) begin
-    if ((retire ? u_dpas.u_apb_regs.reg_cnt_retired_q : u_dpas.u_apb_regs.reg_cnt_uncorr_q) !==
+    if ((retire ? u_dpas.u_ctl.u_apb_regs.reg_cnt_retired_q : u_dpas.u_ctl.u_apb_regs.reg_cnt_uncorr_q) !==
           previous) begin
       delay = int'(cycle - handshake);
       $display("%s updates %0d edges after the handshake", what, delay);
@@ -330,7 +330,7 @@ endtask
 // Result FIFO entry holding the expected beat, -1 when it is not there
 function automatic int review_fifo_entry(int beat_index);
   for (int address = 0; address < ERM_FIFO_ROWS; address++)
-  if (u_dpas.u_drain.u_fifo_ram.ram_mem[address][REVIEW_FIFO_DATA_W-1:0] ===
+  if (u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][REVIEW_FIFO_DATA_W-1:0] ===
           u_scoreboard.expected[beat_index].data[REVIEW_FIFO_DATA_W-1:0])
     return address;
   return -1;
@@ -377,7 +377,7 @@ task automatic review_fifo_flip(int depth, output int index);
   end
   bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
   $assertoff;
-  u_dpas.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
+  u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
   review_poison_beat(index);
 endtask
 
@@ -386,17 +386,17 @@ task automatic review_step_watch(output longint handshake, output longint log_ed
                                  output longint count_edge);
   logic [ 1:0] log_before;
   logic [31:0] count_before;
-  log_before = {u_dpas.u_apb_regs.reg_log_overflow_q, u_dpas.u_apb_regs.reg_log_valid_q};
-  count_before = u_dpas.u_apb_regs.reg_cnt_uncorr_q;
+  log_before = {u_dpas.u_ctl.u_apb_regs.reg_log_overflow_q, u_dpas.u_ctl.u_apb_regs.reg_log_valid_q};
+  count_before = u_dpas.u_ctl.u_apb_regs.reg_cnt_uncorr_q;
   log_edge = -1;
   count_edge = -1;
   review_step_beat();
   handshake = review_handshake_edge;
   for (int waited = 0; waited < 8; waited++) begin
-    if (log_edge < 0 && {u_dpas.u_apb_regs.reg_log_overflow_q,
-                           u_dpas.u_apb_regs.reg_log_valid_q} !== log_before)
+    if (log_edge < 0 && {u_dpas.u_ctl.u_apb_regs.reg_log_overflow_q,
+                           u_dpas.u_ctl.u_apb_regs.reg_log_valid_q} !== log_before)
       log_edge = cycle;
-    if (count_edge < 0 && u_dpas.u_apb_regs.reg_cnt_uncorr_q !== count_before) count_edge = cycle;
+    if (count_edge < 0 && u_dpas.u_ctl.u_apb_regs.reg_cnt_uncorr_q !== count_before) count_edge = cycle;
     @(posedge clk);
     #1;
   end
@@ -584,9 +584,9 @@ task automatic review_regs();
   // rest of the instructions retired
   @(negedge clk);
   $assertoff;
-  u_dpas.u_apb_regs.reg_cnt_retired_q = 32'hFFFF_FFFE;
-  u_dpas.u_apb_regs.reg_cnt_corr_q = 32'hFFFF_FFFE;
-  u_dpas.u_apb_regs.reg_cnt_uncorr_q = 32'hFFFF_FFFE;
+  u_dpas.u_ctl.u_apb_regs.reg_cnt_retired_q = 32'hFFFF_FFFE;
+  u_dpas.u_ctl.u_apb_regs.reg_cnt_corr_q = 32'hFFFF_FFFE;
+  u_dpas.u_ctl.u_apb_regs.reg_cnt_uncorr_q = 32'hFFFF_FFFE;
   repeat (4) @(posedge clk);
   $asserton;
   for (int event_index = 0; event_index < 2; event_index++) begin
@@ -620,9 +620,9 @@ task automatic review_first_record(output longint fired, output int position, ou
   for (int wait_period = 0; wait_period < 100; wait_period++) begin
     @(negedge clk);
     #1;
-    if (u_dpas.stg_rec_det != '0 || u_dpas.drn_rec_det) begin
+    if (u_dpas.stg_rec_det != '0 || u_dpas.u_ctl.drn_rec_det) begin
       fired = u_fault.tick - 1;
-      drain = u_dpas.drn_rec_det;
+      drain = u_dpas.u_ctl.drn_rec_det;
       for (int index = 0; index < $bits(u_dpas.stg_rec_det); index++)
       if (u_dpas.stg_rec_det[index] && position < 0) position = index;
       return;
@@ -648,14 +648,14 @@ endtask
 task automatic review_restart(int slot, int row, output bit seen);
   seen = 1'b0;
   for (int wait_period = 0; wait_period < 8; wait_period++) begin
-    if (u_dpas.chk_restart_valid) begin
+    if (u_dpas.u_ctl.chk_restart_valid) begin
       seen = 1'b1;
-      if (slot >= 0 && (int'(u_dpas.chk_restart_slot) != slot ||
-                          int'(u_dpas.chk_restart_row) != row))
+      if (slot >= 0 && (int'(u_dpas.u_ctl.chk_restart_slot) != slot ||
+                          int'(u_dpas.u_ctl.chk_restart_row) != row))
         fail($sformatf(
              "restart at slot %0d row %0d, hit row slot %0d row %0d",
-             u_dpas.chk_restart_slot,
-             u_dpas.chk_restart_row,
+             u_dpas.u_ctl.chk_restart_slot,
+             u_dpas.u_ctl.chk_restart_row,
              slot,
              row
              ));
@@ -1034,8 +1034,8 @@ task automatic review_slot_poison();
       review_replayed(hit_tag, hit_row, fired, latency);
       for (int waited = 0; waited < 2 * ERM_HIST_DEPTH; waited++) begin
         @(negedge clk);
-        if (u_dpas.seq_iss_valid && u_dpas.seq_iss_poison) begin
-          index = review_instr_of(review_slot_tag(int'(u_dpas.seq_iss_slot)));
+        if (u_dpas.u_ctl.seq_iss_valid && u_dpas.u_ctl.seq_iss_poison) begin
+          index = review_instr_of(review_slot_tag(int'(u_dpas.u_ctl.seq_iss_slot)));
           if (index >= 0 && vectors.instr[index].cmd[7]) illegal_seen = 1'b1;
           else if (index >= 0) misframed_seen = 1'b1;
         end
@@ -1102,7 +1102,7 @@ task automatic review_fifo();
     end
     bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
     $assertoff;
-    u_dpas.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
+    u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
 
     // Its beat leaves poisoned, and rows 1 to 3 raised no flag themselves
     u_scoreboard.expected[first].data = '0;
@@ -1150,12 +1150,12 @@ task automatic review_ctl_flip(int unit, int copy, int bit_index);
   case ({
     unit[0], copy[1:0]
   })
-    3'b000:  u_dpas.u_seq.ctl_a_q[bit_index] ^= 1'b1;
-    3'b001:  u_dpas.u_seq.ctl_b_q[bit_index] ^= 1'b1;
-    3'b010:  u_dpas.u_seq.ctl_c_q[bit_index] ^= 1'b1;
-    3'b100:  u_dpas.u_drain.drn_ctl_a_q[bit_index] ^= 1'b1;
-    3'b101:  u_dpas.u_drain.drn_ctl_b_q[bit_index] ^= 1'b1;
-    default: u_dpas.u_drain.drn_ctl_c_q[bit_index] ^= 1'b1;
+    3'b000:  u_dpas.u_ctl.u_seq.ctl_a_q[bit_index] ^= 1'b1;
+    3'b001:  u_dpas.u_ctl.u_seq.ctl_b_q[bit_index] ^= 1'b1;
+    3'b010:  u_dpas.u_ctl.u_seq.ctl_c_q[bit_index] ^= 1'b1;
+    3'b100:  u_dpas.u_ctl.u_drain.drn_ctl_a_q[bit_index] ^= 1'b1;
+    3'b101:  u_dpas.u_ctl.u_drain.drn_ctl_b_q[bit_index] ^= 1'b1;
+    default: u_dpas.u_ctl.u_drain.drn_ctl_c_q[bit_index] ^= 1'b1;
   endcase
 endtask
 
@@ -1171,7 +1171,7 @@ task automatic review_ctl_state();
     expect_instrs(0, count);
   end
   hold_all(1'b0);
-  width = '{$bits(u_dpas.u_seq.ctl_a_q), $bits(u_dpas.u_drain.drn_ctl_a_q)};
+  width = '{$bits(u_dpas.u_ctl.u_seq.ctl_a_q), $bits(u_dpas.u_ctl.u_drain.drn_ctl_a_q)};
   $display("voted control state: sequencer %0d bits, drain %0d bits", width[0], width[1]);
 
   flips = 0;
@@ -1246,7 +1246,7 @@ typedef enum int {
 // Slot whose record the flip should hit: the one issuing, or one or two
 // after it, which are waiting for operands or issue
 function automatic int review_ctl_slot(int turn);
-  return (int'(u_dpas.seq_iss_slot) + turn % 3) % ERM_SLOTS;
+  return (int'(u_dpas.u_ctl.seq_iss_slot) + turn % 3) % ERM_SLOTS;
 endfunction
 
 // Waits for a cycle in which the class holds live state, and picks the bit
@@ -1264,7 +1264,7 @@ task automatic review_ctl_aim(int class_index, int target, int turn, output bit 
     case (class_name)
       // Per-slot vectors are assumed packed slot by slot
       "slot_records": begin
-        if (u_dpas.seq_iss_valid && u_dpas.seq_iss_row == 0) begin
+        if (u_dpas.u_ctl.seq_iss_valid && u_dpas.u_ctl.seq_iss_row == 0) begin
           found = 1'b1;
           slot  = review_ctl_slot(turn);
           if (CTL_WIDTH[target] % ERM_SLOTS == 0) begin
@@ -1273,7 +1273,7 @@ task automatic review_ctl_aim(int class_index, int target, int turn, output bit 
           end
         end
       end
-      "drain_table": found = u_dpas.seq_iss_valid && CTL_SLOT[target] == int'(u_dpas.seq_iss_slot);
+      "drain_table": found = u_dpas.u_ctl.seq_iss_valid && CTL_SLOT[target] == int'(u_dpas.u_ctl.seq_iss_slot);
       "b_route":     found = (s_b_tvalid && s_b_tready) == turn[0];
       "framing": begin
         case (CTL_PORT[target])
@@ -1282,7 +1282,7 @@ task automatic review_ctl_aim(int class_index, int target, int turn, output bit 
           default: found = u_feed_c.in_packet;
         endcase
       end
-      "checker":     found = u_dpas.seq_iss_valid;
+      "checker":     found = u_dpas.u_ctl.seq_iss_valid;
       // A live row at the flipped step, or at the record tap of bit j
       "stage_failed", "stage_records": begin
         int           live_slot;

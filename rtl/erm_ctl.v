@@ -1,6 +1,8 @@
-// Synthesis part: sequencer, staging, checker, drain and registers of the
-// top, with the stage array cut out at its chain ends
-module erm_syn_ctl #(
+// Control and staging of the array: reset synchronizer, sequencer, operand
+// staging, checker, drain and registers. The stage array sits outside and is
+// joined at its chain ends, so the control part can be synthesized and laid
+// out on its own from the same RTL as the top.
+module erm_ctl #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
     parameter integer STAGES = 8,
@@ -53,12 +55,14 @@ module erm_syn_ctl #(
     input  wire [11:0] paddr,
     input  wire [31:0] pwdata,
     input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
     output wire [31:0] prdata,
     output wire        pready,
     output wire        pslverr,
 
     output wire irq,
+
+    // Synchronized reset of the stage array
+    output wire rst_n_sync,
 
     // Held B write to every stage
     output wire         sbuf_bwr_valid,
@@ -74,7 +78,7 @@ module erm_syn_ctl #(
     output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
-    // Stage 7 outputs
+    // Last stage outputs
     input wire [              33:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
@@ -90,9 +94,7 @@ module erm_syn_ctl #(
 
   `include "erm_dpas_defs.vh"
 
-  localparam integer P_W = LANES * LANE_W;
-  localparam integer PP_W = P_W / 8;
-
+  wire        rst_n_int;
 
   // Sequencer outputs
   wire        seq_afill_valid;
@@ -191,12 +193,21 @@ module erm_syn_ctl #(
 
   wire        reg_enable;
 
+  // Reset release
+  erm_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(rst_n_int)
+  );
+
+  assign rst_n_sync = rst_n_int;
+
   // Sequencer
   erm_seq #(
       .VARIANT(VARIANT)
   ) u_seq (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_int),
       .seq_cmd_valid     (s_cmd_valid),
       .seq_cmd_ready     (s_cmd_ready),
       .seq_cmd_data      (s_cmd_data),
@@ -259,7 +270,7 @@ module erm_syn_ctl #(
       .C_W    (C_W)
   ) u_stage_buf (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_int),
       .s_a_tvalid     (s_a_tvalid),
       .s_a_tready     (s_a_tready),
       .s_a_tdata      (s_a_tdata),
@@ -317,7 +328,7 @@ module erm_syn_ctl #(
       .STEPS  (STEPS)
   ) u_chk (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_int),
       .seq_iss_valid     (seq_iss_valid),
       .seq_iss_slot      (seq_iss_slot),
       .seq_iss_row       (seq_iss_row),
@@ -380,7 +391,7 @@ module erm_syn_ctl #(
       .LANE_W (LANE_W)
   ) u_drain (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_int),
       .drn_sb_in        (drn_sb_in),
       .drn_p_in         (drn_p_in),
       .drn_ppar_in      (drn_ppar_in),
@@ -440,7 +451,7 @@ module erm_syn_ctl #(
       .STAGES (STAGES)
   ) u_apb_regs (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_int),
       .psel             (psel),
       .penable          (penable),
       .pwrite           (pwrite),
