@@ -46,6 +46,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/tb/top.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
 

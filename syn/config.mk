@@ -6,22 +6,27 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = erm_$(ERM_PART)
 
 ifeq ($(ERM_PART),lp_stage)
+  ERM_LANES ?= 4
   export DESIGN_NAME = erm_syn_stage
-  export VERILOG_TOP_PARAMS = VARIANT 0 LANES 4
+  export VERILOG_TOP_PARAMS = VARIANT 0 LANES $(ERM_LANES)
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
   ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_stage.v
 else ifeq ($(ERM_PART),dp_stage)
+  ERM_LANES ?= 1
   export DESIGN_NAME = erm_syn_stage
-  export VERILOG_TOP_PARAMS = VARIANT 1 LANES 1
+  export VERILOG_TOP_PARAMS = VARIANT 1 LANES $(ERM_LANES)
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
   ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_stage.v
   export ERM_STA_THROUGH = u_triple
   # Keeps the 3B adder as its own module so that its cells can be counted
   export SYNTH_MINIMUM_KEEP_SIZE = 100
 else ifeq ($(ERM_PART),ctl)
+  # The layout part is the LP build, the DP one is synthesized for the gate-level test
+  ERM_VARIANT ?= 0
+  ERM_LANES ?= 16
   export DESIGN_NAME = erm_ctl
-  export VERILOG_TOP_PARAMS = VARIANT 0 LANES 16
-  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
+  export VERILOG_TOP_PARAMS = VARIANT $(ERM_VARIANT) LANES $(ERM_LANES)
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_$(if $(filter 1,$(ERM_VARIANT)),dp,lp).f
   ERM_WRAPPER =
   # The framing's done and bad pulses move the fill pointers in the cycle a
   # beat is taken, so the operand inputs reach the sequencer's voted state
@@ -56,3 +61,17 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement of the layout runs
+export CORE_UTILIZATION ?= 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export TNS_END_PERCENT = 100
+
+# The DP stage part is at the memory limit of a 24 GB machine, so its
+# placement is neither routability- nor timing-driven
+ifeq ($(ERM_PART),dp_stage)
+  export GPL_ROUTABILITY_DRIVEN ?= 0
+  export GPL_TIMING_DRIVEN ?= 0
+endif

@@ -6,11 +6,17 @@ set out_min 0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Port delays are counted from the clock pin of a register of the part, so
+# that they move with the clock tree. The registers on the other side of a
+# port sit on the same tree, and an ideal reference would take the whole
+# insertion delay out of every port's hold margin.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
 
 # The reset net is not buffered before placement, so only data pins are
 # timed here. Recovery and removal are checked after the reset tree is built.

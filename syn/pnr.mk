@@ -1,0 +1,90 @@
+# Layout of the synthesis parts through the OpenROAD flow (ASAP7)
+PNR_PARTS := ctl dp_stage lp_stage
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+
+# Top of each part, and the lane count a stage part is laid out at. A stage
+# part past about 60,000 cells does not fit the 24 GB of the build machine.
+PNR_TOP_ctl := erm_ctl
+PNR_TOP_dp_stage := erm_syn_stage
+PNR_TOP_lp_stage := erm_syn_stage
+PNR_LANES_dp_stage := 1
+PNR_LANES_lp_stage := 1
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/$* ERM_PART=$* \
+	NUM_CORES=$(PNR_CORES) $(if $(PNR_LANES_$*),ERM_LANES=$(PNR_LANES_$*))
+
+.PHONY: pnr
+
+# One part at a time, because two at once do not fit in memory
+pnr:
+	@status=0; for part in $(or $(ERM_PART),$(PNR_PARTS)); do \
+		$(MAKE) --no-print-directory pnr-$$part || status=1; \
+	done; exit $$status
+
+# Yosys abc hangs with a long TMPDIR
+pnr-%:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+		(echo "pnr: FLOW_HOME does not name an OpenROAD flow"; exit 1)
+	@test -n "$(PNR_TOP_$*)" || (echo "pnr: unknown part $*"; exit 1)
+	@mkdir -p $(PNR_DIR)/$*
+	TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+		(tail -30 $(PNR_DIR)/$*/flow.log; exit 1)
+	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr.tcl RUN_LOG_NAME_STEM=erm_pnr \
+		> $(PNR_DIR)/$*/erm_pnr.log 2>&1
+	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$* $* $(PNR_TOP_$*)
+
+# Gate-level checks of the control part netlist
+GATE_DIR := $(abspath $(BUILD))/gate
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+GATE_ICARUS_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
+	$(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATE_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk ERM_PART=ctl NUM_CORES=$(PNR_CORES)
+GATE_NETLIST = $(1)/results/asap7/erm_ctl/base/1_2_yosys.v
+
+.PHONY: gate-reset gate-ctl gate-check-flow
+
+gate-check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+		(echo "gate: FLOW_HOME does not name an OpenROAD flow"; exit 1)
+
+# The layout part (LP, 16 lanes) from an unknown state through reset in
+# Icarus, with the platform's cell models
+gate-reset: gate-check-flow
+	@mkdir -p $(GATE_DIR)/reset
+	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_lp synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
+		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
+	iverilog -g2005 -s tb_gate_reset -o $(GATE_DIR)/reset/tb_gate_reset dv/gate/tb_gate_reset.v \
+		$(call GATE_NETLIST,$(GATE_DIR)/ctl_lp) $(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) \
+		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -30 $(GATE_DIR)/reset/build.log; exit 1)
+	cd $(GATE_DIR)/reset && vvp -n tb_gate_reset > run.log 2>&1; status=$$?; tail -5 run.log; \
+		[ $$status -eq 0 ] && [ "$$(tail -1 run.log)" = "TEST PASSED" ]
+
+# The DP build's netlist beside its RTL in the DP top-level testbench. The
+# platform's cell models are UDP tables, which Verilator does not read, so
+# the cells are modelled from their Liberty functions by Yosys.
+GATE_TOP := $(GATE_DIR)/top_dp
+GATE_TEST ?= dp_directed
+
+gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
+	@mkdir -p $(GATE_TOP)/run
+	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
+		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
+	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(GATE_DIR)/ctl_dp) \
+		> $(GATE_TOP)/erm_ctl_netlist.v
+	grep -q '^module erm_ctl_netlist(' $(GATE_TOP)/erm_ctl_netlist.v
+	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); \
+		write_verilog -noattr $(GATE_TOP)/asap7_cells.v'
+	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
+		dv/gate/erm_gate_lockstep.sv $(GATE_TOP)/erm_ctl_netlist.v $(GATE_TOP)/asap7_cells.v \
+		$(wildcard syn/models/*.v) --top-module erm_tb_top $(DP_PARAMS) \
+		-Mdir $(GATE_TOP)/obj -o erm_tb_top > $(GATE_TOP)/build.log 2>&1 \
+		|| (tail -40 $(GATE_TOP)/build.log; exit 1)
+	@cd $(GATE_TOP)/run && ../obj/erm_tb_top $(RUN_FLAGS) \
+		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec) $(TOP_ARGS_$(GATE_TEST)) \
+		> run.log 2>&1; status=$$?; \
+		grep -v '^- ' run.log | tail -5; $(SVA_VERDICT); \
+		[ $$status -eq 0 ] && [ "$$(grep -v '^- ' run.log | tail -1)" = "TEST PASSED" ]
