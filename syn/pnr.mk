@@ -52,13 +52,14 @@ gate-check-flow:
 		(echo "gate: FLOW_HOME does not name an OpenROAD flow"; exit 1)
 
 # The layout part (LP, 16 lanes) from an unknown state through reset in
-# Icarus, with the platform's cell models
+# Icarus, with the platform's cell models. The netlist is the one of make
+# synth-ctl.
 gate-reset: gate-check-flow
 	@mkdir -p $(GATE_DIR)/reset
-	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_lp synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
+	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
 		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
 	iverilog -g2005 -s tb_gate_reset -o $(GATE_DIR)/reset/tb_gate_reset dv/gate/tb_gate_reset.v \
-		$(call GATE_NETLIST,$(GATE_DIR)/ctl_lp) $(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) \
+		$(call GATE_NETLIST,$(abspath $(BUILD))/synth/ctl) $(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) \
 		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -30 $(GATE_DIR)/reset/build.log; exit 1)
 	cd $(GATE_DIR)/reset && vvp -n tb_gate_reset > run.log 2>&1; status=$$?; tail -5 run.log; \
 		[ $$status -eq 0 ] && [ "$$(tail -1 run.log)" = "TEST PASSED" ]
