@@ -62,7 +62,7 @@ gate-reset: gate-check-flow
 		$(call GATE_NETLIST,$(abspath $(BUILD))/synth/ctl) $(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) \
 		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -30 $(GATE_DIR)/reset/build.log; exit 1)
 	cd $(GATE_DIR)/reset && vvp -n tb_gate_reset > run.log 2>&1; status=$$?; tail -5 run.log; \
-		[ $$status -eq 0 ] && [ "$$(tail -1 run.log)" = "TEST PASSED" ]
+		[ $$status -eq 0 ] && [ "$$(grep -v 'finish called' run.log | tail -1)" = "TEST PASSED" ]
 
 # The DP build's netlist beside its RTL in the DP top-level testbench. The
 # platform's cell models are UDP tables, which Verilator does not read, so
