@@ -137,8 +137,8 @@ Sequencer
 
 Commands enter a 4-entry queue. Each entry is split in two. The key of the
 command (``tag``, ``rep`` and ``c_zero``) is held with the voted control state
-described below, and the other 52 bits are held in ``cq_data_q`` with one
-parity bit in ``cq_par_q``. The head is decoded and allocated the next slot
+described below, and the other 52 bits are held in ``seq_cq_data_q`` with one
+parity bit in ``seq_cq_par_q``. The head is decoded and allocated the next slot
 when one is free. Slots are allocated and retired in order, so they form a
 circular queue of ten and the age order of two slots follows from the head
 pointer. At allocation the slot records the modes, M, tag, C = 0, and a slot
@@ -198,9 +198,9 @@ one. The checker uses it after a history parity error (see the checker
 section). The drain compares the pointer alone, without ``seq_next_valid``,
 for its bounded wait (see the drain section).
 
-The sequencer's control registers are kept in three copies (``ctl_a_q``,
-``ctl_b_q``, ``ctl_c_q``), and so are the slot records (``rec_a_q``,
-``rec_b_q``, ``rec_c_q`` in ``erm_seq_slots``). In every cycle the copies are
+The sequencer's control registers are kept in three copies (``seq_ctl_a_q``,
+``seq_ctl_b_q``, ``seq_ctl_c_q``), and so are the slot records (``slt_rec_a_q``,
+``slt_rec_b_q``, ``slt_rec_c_q`` in ``erm_seq_slots``). In every cycle the copies are
 voted bit by bit, the next state is computed from the vote and all three
 copies load it, so a flip in one copy is outvoted at once and overwritten at
 the next edge. A cycle in which the copies of either group disagree raises
@@ -225,7 +225,7 @@ parallel with the vote of the issue pointer that selects the record, and needs
 no parity prediction for the counters. The ``keep`` attribute on the register
 blocks stops synthesis from merging the copies. The records take 750 flops for
 ten slots of 25 bits, against 290 with parity. The queue keys take 144 flops
-for four entries of 12 bits, against 48 unprotected in ``cq_data_q``.
+for four entries of 12 bits, against 48 unprotected in ``seq_cq_data_q``.
 
 .. list-table:: Sequencer control state
    :header-rows: 1
@@ -249,7 +249,7 @@ for four entries of 12 bits, against 48 unprotected in ``cq_data_q``.
    * - Slot records (modes, M, tag, C = 0, poison, operand done and credit
        bits)
      - Three copies
-   * - Command queue entries, other bits (``cq_data_q``, ``cq_par_q``)
+   * - Command queue entries, other bits (``seq_cq_data_q``, ``seq_cq_par_q``)
      - Parity, the slot is poisoned
    * - Modes of the issued row, sideband registers
      - Sideband parity at stage 0
@@ -1319,7 +1319,7 @@ then only clears the history. No row is restarted and the slot keeps its
 replay, so an error in an idle gap neither waits for operands that have not
 arrived nor costs the instruction its one replay. The cycle counts as a repair
 on ``chk_state_fix``. The same test is made again in the cycle of the pending
-restart (``pend_idle``), because the drain may have accepted its last issued
+restart (``chk_pend_idle``), because the drain may have accepted its last issued
 row in the cycle of the error. Without it, such an error restarted at a row
 that was not yet issued, or in a slot not yet allocated, which cost the slot
 its replay and waited for operands.
@@ -1339,7 +1339,7 @@ instruction where it is found and reaches the checker on ``ctl_state_err``,
 which logs it as check type 15 at stage 9 with slot, row and tag zero.
 
 The checker's own registers outside the history are voted in three copies
-(``ctl_a_q``, ``ctl_b_q``, ``ctl_c_q`` of ``erm_chk``) in the same way as the
+(``chk_ctl_a_q``, ``chk_ctl_b_q``, ``chk_ctl_c_q`` of ``erm_chk``) in the same way as the
 sequencer's. A lost or invented restart would hang the drain on a killed row
 or rewind the sequencer to a wrong row, so the restart register needs the
 vote. The replayed bits and the log registers are cheap to add to it, and a
@@ -1376,7 +1376,7 @@ later restarts at ``drn_exp_*``, which has already moved past the given-up
 row, or only clears the history when that row is the sequencer's next one. The
 timeout is logged as type 16 with the slot, row and tag of the given-up row
 (``drn_hol_slot``, ``drn_hol_row``), and a poisoned restart that follows it is
-logged as type 16 too. The voted bit ``pend_hol_q`` remembers which of the
+logged as type 16 too. The voted bit ``chk_pend_hol_q`` remembers which of the
 two started the pending restart.
 
 When several uncorrected events meet in one cycle the checker logs the first
@@ -1847,7 +1847,7 @@ The residue checks set the worst paths of both stage parts:
   with 37 levels.
 * ``ctl``: an A port TID bit through the tag compare of the framing, the done
   pulse and the slot records' fill pointer pick into the sequencer's voted
-  control state (``ctl_a_q[99]``), 1,342 ps with 18 levels including the
+  control state (``seq_ctl_a_q[99]``), 1,342 ps with 18 levels including the
   500 ps input delay. This is the operand port path described below. The worst
   path through the block is ``paddr`` through the APB read multiplexer to
   ``prdata``, 872 ps. Between registers the worst is the sequencer's voted
@@ -1872,8 +1872,8 @@ synthesis run.
 The count takes the RTL that synthesis started from (the flow's canonical
 ``1_1_yosys_canonicalize.rtlil``), runs ``proc`` on it and lists every register
 with its width. A voted register is found by its name: three registers in the
-same instance named ``X_a_Y``, ``X_b_Y`` and ``X_c_Y`` (``ctl_a_q``,
-``rec_b_q``, ``vote_c_q``). For each of them the report then looks in the mapped
+same instance named ``X_a_Y``, ``X_b_Y`` and ``X_c_Y`` (``seq_ctl_a_q``,
+``slt_rec_b_q``, ``vote_c_q``). For each of them the report then looks in the mapped
 netlist (``1_2_yosys.v``) for a flop of every bit index of every copy, by its
 full instance path. The part fails if one flop is missing from any copy, and
 ``ctl`` also fails if no voted register is found at all. A bit that synthesis
@@ -1952,37 +1952,37 @@ register.
      - 1,117
      - 1,342
      - 18
-     - ``u_seq.ctl_a_q[99]``
+     - ``u_seq.seq_ctl_a_q[99]``
      - 134
    * - ``sbuf_abad``
      - 1,508
      - 956
      - 13
-     - ``u_seq.u_slots.rec_a_q[120]``
+     - ``u_seq.u_slots.slt_rec_a_q[120]``
      - 144
    * - ``sbuf_bdone``
      - 1,160
      - 1,300
      - 17
-     - ``u_seq.ctl_a_q[86]``
+     - ``u_seq.seq_ctl_a_q[86]``
      - 115
    * - ``sbuf_bbad``
      - 1,550
      - 913
      - 10
-     - ``u_seq.u_slots.rec_a_q[245]``
+     - ``u_seq.u_slots.slt_rec_a_q[245]``
      - 134
    * - ``sbuf_cdone``
      - 1,143
      - 1,316
      - 18
-     - ``u_seq.ctl_a_q[69]``
+     - ``u_seq.seq_ctl_a_q[69]``
      - 132
    * - ``sbuf_cbad``
      - 1,510
      - 954
      - 12
-     - ``u_seq.u_slots.rec_a_q[120]``
+     - ``u_seq.u_slots.slt_rec_a_q[120]``
      - 139
 
 The A done path is the worst path of the whole part. It starts at a TID bit,

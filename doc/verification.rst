@@ -667,9 +667,9 @@ into register classes. Every register must match exactly one pattern and every
 pattern of the build must match a register, or the tool fails. A class is
 ``checked`` when a check of the interface document's tables covers it, and
 ``gap`` otherwise, with the reason. Changing that one word moves the class.
-The voted registers of the sequencer (``ctl_*_q`` and the slot records
-``u_slots.rec_*_q``), the drain (``drn_ctl_*_q``) and the checker
-(``u_chk.ctl_*_q``) form the checked classes ``seq_voted``, ``drain_voted``
+The voted registers of the sequencer (``seq_ctl_*_q`` and the slot records
+``u_slots.slt_rec_*_q``), the drain (``drn_ctl_*_q``) and the checker
+(``u_chk.chk_ctl_*_q``) form the checked classes ``seq_voted``, ``drain_voted``
 and ``chk_voted``. A flip there is repaired in place and counted in
 ``CNT_CORR``, so it must end as no effect, which the trial line shows with its
 ``CNT_CORR``. The operand staging's voted copies (``u_vote.vote_*_q`` of each
@@ -830,7 +830,7 @@ result-altering flips drawn uniformly over the datapath bits were detected,
 9 silent trials are in the result port register, and every checked class ended
 with no silent trial. The control population had 19 result-altering flips,
 all detected. The worst replay took 44 cycles over 979 corrected trials,
-after a flip of the sequencer's issue sideband (``u_seq.sb_q``). Both full
+after a flip of the sequencer's issue sideband (``u_seq.seq_sb_t2``). Both full
 runs were first made before the drain's bounded wait stopped using
 ``seq_next_valid``. The DP run was repeated after that change with the same
 counts, and the LP run was not repeated.
@@ -1148,7 +1148,7 @@ zero A row, so their C passes through unrounded. The script asks the model for
 each row's own flags and keeps only instructions where row 0 has some and
 rows 1 to 3 have none.
 
-The voted registers are named ``ctl_a_q`` to ``ctl_c_q`` in the sequencer and
+The voted registers are named ``seq_ctl_a_q`` to ``seq_ctl_c_q`` in the sequencer and
 ``drn_ctl_a_q`` to ``drn_ctl_c_q`` in the drain. Their flips are compiled only
 with ``+define+ERM_TB_VOTED_CTL`` in ``dv/tb/files.f``, and without it
 ``review_ctl_state`` fails at once. We sweep every bit because the field
@@ -1300,8 +1300,8 @@ raised.
 
 Since the tag, ``rep`` and ``c_zero`` of a queued command moved into the
 sequencer's voted control state, the ``slot_records`` class flips only the
-other command bits and the parity (``cq_data_q``, ``cq_par_q``). The key bits
-are flipped at the top only as random bits of ``ctl_a_q`` to ``ctl_c_q`` in
+other command bits and the parity (``seq_cq_data_q``, ``seq_cq_par_q``). The key bits
+are flipped at the top only as random bits of ``seq_ctl_a_q`` to ``seq_ctl_c_q`` in
 ``review_ctl_state``. The sequencer unit test (phase ``cmdflip``) flips each of
 the 64 command bits and the parity once in a queued command.
 
