@@ -95,10 +95,12 @@ module erm_align_lp (
   wire [TOP_W-1:0] aln_part_top_p0 = aln_part_zero_p0 ? {TOP_W{1'b0}}
       : {2'd0, aln_part_denorm_p0 ? 8'd1 : aln_part_exp_p0} + PART_TOP_OFS;
 
-  // Largest field top, by pairwise compares so that the select is one level deep
+  // Largest field top, by pairwise compares so that the select is one level deep.
+  // Each pair is compared once, and the lower term wins a tie.
   wire [TERMS*TOP_W-1:0] aln_tops_p0;
   wire [TERMS-1:0] aln_top_sel_p0;
   wire [TOP_W-1:0] aln_top_pick_p0[0:TERMS];
+  wire [TERMS*TERMS-1:0] aln_above_p0;
 
   generate
     for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_prod_top
@@ -116,10 +118,13 @@ module erm_align_lp (
       wire [TERMS-1:0] aln_wins_p0;
       for (other = 0; other < TERMS; other = other + 1) begin : g_cmp
         if (other < term) begin : g_lower
-          assign aln_wins_p0[other] = aln_mine_p0 > aln_tops_p0[TOP_W*other+:TOP_W];
+          assign aln_above_p0[TERMS*term+other] = aln_mine_p0 > aln_tops_p0[TOP_W*other+:TOP_W];
+          assign aln_wins_p0[other] = aln_above_p0[TERMS*term+other];
         end else if (other > term) begin : g_upper
-          assign aln_wins_p0[other] = aln_mine_p0 >= aln_tops_p0[TOP_W*other+:TOP_W];
+          assign aln_above_p0[TERMS*term+other] = 1'b0;
+          assign aln_wins_p0[other] = ~aln_above_p0[TERMS*other+term];
         end else begin : g_self
+          assign aln_above_p0[TERMS*term+other] = 1'b0;
           assign aln_wins_p0[other] = 1'b1;
         end
       end
