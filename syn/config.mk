@@ -27,6 +27,25 @@ else ifeq ($(ERM_PART),ctl)
   # beat is taken, so the operand inputs reach the sequencer's voted state
   export ERM_STA_PORTS = s_a_t*:sbuf_adone s_a_t*:sbuf_abad s_b_t*:sbuf_bdone \
     s_b_t*:sbuf_bbad s_c_t*:sbuf_cdone s_c_t*:sbuf_cbad
+else ifeq ($(ERM_PART),cell_lp)
+  export DESIGN_NAME = erm_cell_lp
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
+else ifeq ($(ERM_PART),cell_dp)
+  export DESIGN_NAME = erm_cell_dp
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
+else ifeq ($(ERM_PART),lp_top)
+  # Full-size tops keep the lane cell as a black box, timed by its model
+  export DESIGN_NAME = erm_dpas
+  export VERILOG_TOP_PARAMS = VARIANT 0 LANES 16
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
+  ERM_WRAPPER = $(ERM_ROOT)/rtl/erm_dpas.v
+  export SYNTH_BLACKBOXES = erm_cell_lp
+else ifeq ($(ERM_PART),dp_top)
+  export DESIGN_NAME = erm_dpas
+  export VERILOG_TOP_PARAMS = VARIANT 1 LANES 4
+  ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
+  ERM_WRAPPER = $(ERM_ROOT)/rtl/erm_dpas.v
+  export SYNTH_BLACKBOXES = erm_cell_dp
 else
   $(error Unknown ERM_PART $(ERM_PART))
 endif

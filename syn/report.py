@@ -7,18 +7,24 @@ import sys
 from collections import Counter, defaultdict
 from pathlib import Path
 
-# Cells per lane cell planned by the architecture
-PLAN_CELLS = {"lp_stage": 8000, "dp_stage": 15000}
-LANES = {"lp_stage": 4, "dp_stage": 1}
+# Cells per lane cell planned by the architecture, and lanes per part
+PLAN_CELLS = {"lp": 8000, "dp": 15000}
+CELL_PARTS = {"cell_lp": 1, "cell_dp": 1, "lp_stage": 4, "dp_stage": 1}
 WORST_PATHS = 10
 
 FLOP_RE = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO_RE = re.compile(r"^fake(regfile|ram)")
-STEP_RE = re.compile(r"_(m\d|p\d|a\d)(_q)?$")
+# Lane cells that the full-size tops hold as timing models, by top part
+MODEL_CELLS = {"lp_top": ("cell_lp", "erm_cell_lp"), "dp_top": ("cell_dp", "erm_cell_dp")}
 # One copy of a voted register: ctl_a_q, rec_b_q, u_vote.vote_c_q, rst_a_meta
 COPY_RE = re.compile(r"^(.*_)([abc])(_[A-Za-z]\w*)$")
 # Parts whose RTL must hold voted registers
-VOTED_PARTS = {"ctl"}
+VOTED_PARTS = {"ctl", "lp_top", "dp_top"}
+# Lane cell units by the first instance below the cell; residue trees by module
+UNITS = {"u_mul": "multiplier", "u_triple": "multiplier", "u_unpack": "unpack",
+         "u_unpack_a": "unpack", "u_unpack_b": "unpack", "u_align": "alignment",
+         "u_add": "adder", "u_norm": "normalize", "u_round": "rounding", "": "cell side data"}
+RESIDUE_MODULES = {"erm_mod3", "erm_mod3_prefix_dp"}
 
 
 class ReportError(Exception):
@@ -41,10 +47,10 @@ def parse_stat(path):
     for line in path.read_text().splitlines():
         header = re.match(r"^=== (.+) ===$", line)
         if header:
+            # A module holding only submodules has no cell line
             module = None if header.group(1) == "design hierarchy" else header.group(1)
+            modules[module] = {"cells": 0, "types": Counter()}
             in_cells = False
-            if module is not None:
-                modules[module] = {"cells": None, "types": Counter()}
             continue
         if module is None:
             continue
@@ -61,12 +67,10 @@ def parse_stat(path):
                 in_cells = False
             elif kind is None and not re.match(r"^\s+\d+\s+\S+\s+\S+", line):
                 raise ReportError(f"{path}: cannot parse '{line.strip()}'")
+    modules.pop(None, None)
     if not modules:
         raise ReportError(f"{path}: no module statistics")
     for name, data in modules.items():
-        if data["cells"] is None:
-            # A module holding only submodules has no cell line
-            data["cells"] = 0
         # Submodule instances are listed after the cell types, drop them
         for kind in list(data["types"]):
             if kind in modules:
@@ -78,27 +82,6 @@ def parse_stat(path):
 
 def base_name(module):
     return module.split("$")[0]
-
-
-def flop_classes(netlist):
-    """Flop counts per (module, register name) from the mapped netlist."""
-    if not netlist.is_file():
-        raise ReportError(f"missing {netlist}")
-    classes = Counter()
-    module = None
-    for line in netlist.read_text().splitlines():
-        start = re.match(r"^module\s+(\\\S+|\w+)", line)
-        if start:
-            module = base_name(start.group(1).lstrip("\\"))
-            continue
-        cell = re.match(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\($", line)
-        if cell and FLOP_RE.match(cell.group(1)):
-            name = cell.group(2).lstrip("\\")
-            name = re.sub(r"\$.*$", "", name)
-            name = re.sub(r"\[\d+\]$", "", name)
-            name = name.split(".")[-1]
-            classes[(module, name)] += 1
-    return classes
 
 
 def instance_path(module):
@@ -115,14 +98,18 @@ def full_name(path, name):
     return f"{path}.{name}" if path else name
 
 
-def flop_bits(netlist):
-    """Bit indices of every register in the mapped netlist, by full path."""
+def netlist_flops(netlist):
+    """Flop counts per (module, register name), and the bit indices of every
+    register by full path, from the mapped netlist."""
+    if not netlist.is_file():
+        raise ReportError(f"missing {netlist}")
+    classes = Counter()
     bits = defaultdict(set)
-    path = None
     tops = set()
     for line in netlist.read_text().splitlines():
         start = re.match(r"^module\s+(\\\S+|\w+)", line)
         if start:
+            module = base_name(start.group(1).lstrip("\\"))
             path = instance_path(start.group(1))
             if path is None:
                 tops.add(start.group(1))
@@ -130,13 +117,16 @@ def flop_bits(netlist):
             continue
         cell = re.match(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\($", line)
         if cell and FLOP_RE.match(cell.group(1)):
-            name = re.sub(r"\$_[A-Z0-9_]+_$", "", cell.group(2).lstrip("\\"))
+            name = cell.group(2).lstrip("\\")
+            leaf = re.sub(r"\[\d+\]$", "", re.sub(r"\$.*$", "", name)).split(".")[-1]
+            classes[(module, leaf)] += 1
+            name = re.sub(r"\$_[A-Z0-9_]+_$", "", name)
             index = re.match(r"^(.*)\[(\d+)\]$", name)
             register, bit = (index.group(1), int(index.group(2))) if index else (name, 0)
             bits[full_name(path, register)].add(bit)
     if len(tops) != 1:
         raise ReportError(f"{netlist}: {len(tops)} modules not named after an instance")
-    return bits
+    return classes, bits
 
 
 def rtl_registers(path):
@@ -208,9 +198,34 @@ def check_copies(part, registers, bits):
     for key, width, counts in rows:
         print(f"{short(key, 52):<52} {width:>5} " + " ".join(f"{n:>5}" for n in counts))
     if merged:
-        more = f"; and {len(merged) - 4} more" if len(merged) > 4 else ""
         raise ReportError(f"{part}: voted copies merged or removed ({len(merged)}): " +
-                          "; ".join(merged[:4]) + more)
+                          "; ".join(merged[:4]) + ("; and more" if len(merged) > 4 else ""))
+
+
+def cell_units(part, modules):
+    """Cells and flops of the lane cell per unit, averaged over the lanes."""
+    units = defaultdict(lambda: [0, 0])
+    for name, data in modules.items():
+        path = instance_path(name) or ""
+        if not part.startswith("cell_") and "u_cell" not in path.split("."):
+            unit = "stage and held B"
+        elif base_name(name) in RESIDUE_MODULES:
+            unit = "residue trees"
+        else:
+            top = path.split("u_cell", 1)[-1].lstrip(".").split(".", 1)[0]
+            if top not in UNITS:
+                raise ReportError(f"{part}: no unit for instance {path}")
+            unit = UNITS[top]
+        units[unit][0] += data["cells"]
+        units[unit][1] += sum(n for k, n in data["types"].items() if FLOP_RE.match(k))
+    lanes = CELL_PARTS[part]
+    units["total"] = [sum(entry[i] for entry in units.values()) for i in (0, 1)]
+    print(f"{'lane cell unit, per lane':<28} {'cells':>8} {'flops':>7} {'logic':>8}")
+    for unit, (cells, flops) in sorted(units.items(), key=lambda item: -item[1][0]):
+        print(f"{unit:<28} {cells / lanes:>8.0f} {flops / lanes:>7.0f} "
+              f"{(cells - flops) / lanes:>8.0f}")
+    cell = units["total"][0] - units.get("stage and held B", [0])[0]
+    print(f"lane cell {cell / lanes:.0f} cells, plan {PLAN_CELLS[part[-2:]]}")
 
 
 def parse_sta(path):
@@ -257,28 +272,13 @@ def parse_paths(path, text):
         slack = re.search(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$", block, re.M)
         if not (end and arrival and slack):
             raise ReportError(f"{path}: cannot parse the path from {start}")
-        levels = 0
-        buffers = 0
-        for row in block.splitlines():
-            cell = re.search(r"/\S+ \((\S+)\)$", row)
-            if cell and re.match(r"^\s+\d+\s", row):
-                kind = cell.group(1)
-                if FLOP_RE.match(kind) or MACRO_RE.match(kind):
-                    continue
-                levels += 1
-                if kind.startswith("BUF") or kind.startswith("INV"):
-                    buffers += 1
-        paths.append(
-            {
-                "start": start,
-                "end": end.group(1),
-                "arrival": float(arrival.group(1)),
-                "slack": float(slack.group(1)),
-                "levels": levels,
-                "buffers": buffers,
-            }
-        )
-    if len(paths) == 0:
+        kinds = [cell.group(1) for row in block.splitlines() if re.match(r"^\s+\d+\s", row)
+                 and (cell := re.search(r"/\S+ \((\S+)\)$", row))]
+        kinds = [kind for kind in kinds if not (FLOP_RE.match(kind) or MACRO_RE.match(kind))]
+        paths.append({"start": start, "end": end.group(1), "arrival": float(arrival.group(1)),
+                      "slack": float(slack.group(1)), "levels": len(kinds),
+                      "buffers": sum(kind.startswith(("BUF", "INV")) for kind in kinds)})
+    if not paths:
         raise ReportError(f"{path}: no timing paths")
     return paths
 
@@ -287,11 +287,16 @@ def short(name, width=58):
     return name if len(name) <= width else "..." + name[-(width - 3):]
 
 
+def describe(entry, width):
+    return (f"slack {entry['slack']:.1f}, arrival {entry['arrival']:.1f}, {entry['levels']} "
+            f"levels, {short(entry['start'], width)} -> {short(entry['end'], 60)}")
+
+
 def report_part(synth_dir, part):
     reports, results = part_dirs(synth_dir, part)
     modules = parse_stat(reports / "synth_stat.txt")
     worst, tns, failing, paths, through = parse_sta(reports / "erm_sta.rpt")
-    classes = flop_classes(results / "1_2_yosys.v")
+    classes, bits = netlist_flops(results / "1_2_yosys.v")
 
     per_module = defaultdict(lambda: [0, 0, 0])
     types = Counter()
@@ -304,31 +309,32 @@ def report_part(synth_dir, part):
     cells = sum(data["cells"] for data in modules.values())
     flops = sum(n for k, n in types.items() if FLOP_RE.match(k))
     macros = sum(n for k, n in types.items() if MACRO_RE.match(k))
-    flop_total = sum(classes.values())
-    if flop_total != flops:
-        raise ReportError(f"{part}: {flop_total} flops in the netlist, {flops} in the stat")
+    if sum(classes.values()) != flops:
+        raise ReportError(f"{part}: {sum(classes.values())} flops in the netlist, "
+                          f"{flops} in the stat")
 
     print(f"== {part}: {cells} cells, {flops} flops, {macros} macros, "
           f"worst slack {worst:.1f} ps, TNS {tns:.1f} ps, {failing} failing endpoints")
+    if part in MODEL_CELLS:
+        cell_part, cell_name = MODEL_CELLS[part]
+        count = types[cell_name]
+        if count == 0:
+            raise ReportError(f"{part}: no {cell_name} timing model in the netlist")
+        cell_modules = parse_stat(part_dirs(synth_dir, cell_part)[0] / "synth_stat.txt")
+        cell_cells = sum(data["cells"] for data in cell_modules.values())
+        print(f"{count} instances of {cell_name} timed by its model; with {cell_cells} cells "
+              f"each from {cell_part}: {cells - count + count * cell_cells} cells")
     print(f"{'module':<24} {'inst':>4} {'cells':>8} {'flops':>7}")
-    for name, (count, module_cells, module_flops) in sorted(
-            per_module.items(), key=lambda item: -item[1][1]):
+    for name, (count, module_cells, module_flops) in sorted(per_module.items(),
+                                                            key=lambda item: -item[1][1]):
         print(f"{name:<24} {count:>4} {module_cells:>8} {module_flops:>7}")
 
-    steps = Counter()
-    for (module, name), count in classes.items():
-        step = STEP_RE.search(name)
-        steps[step.group(1) if step else "other"] += count
-    print("flops per step: " + ", ".join(f"{k} {v}" for k, v in sorted(steps.items())))
     print(f"{'largest register groups (module, register)':<62} {'flops':>6}")
     for (module, name), count in classes.most_common(12):
         print(f"{short(module + ' ' + name, 62):<62} {count:>6}")
 
-    if part in PLAN_CELLS:
-        lanes = LANES[part]
-        per_lane = cells / lanes
-        print(f"per lane: {per_lane:.0f} cells including the stage and held B share, "
-              f"plan {PLAN_CELLS[part]}")
+    if part in CELL_PARTS:
+        cell_units(part, modules)
 
     print(f"{'worst paths':<4} {'slack':>7} {'arrival':>8} {'lvl':>4} {'buf':>4}  start -> end")
     for entry in paths[:WORST_PATHS]:
@@ -337,24 +343,17 @@ def report_part(synth_dir, part):
     hold_failing = []
     for delay, ports, net, entry in through.pop("ports"):
         check = "setup" if delay == "max" else "hold"
-        print(f"{ports} through {net}, {check}: slack {entry['slack']:.1f}, arrival "
-              f"{entry['arrival']:.1f}, {entry['levels']} levels, "
-              f"{short(entry['start'], 30)} -> {short(entry['end'], 50)}")
+        print(f"{ports} through {net}, {check}: {describe(entry, 30)}")
         if delay == "min" and entry["slack"] < 0:
             hold_failing.append(f"{ports} through {net}")
     for entry in through.pop("reg2reg")[1]:
-        print(f"register to register: slack {entry['slack']:.1f}, arrival "
-              f"{entry['arrival']:.1f}, {entry['levels']} levels, "
-              f"{short(entry['start'], 60)} -> {short(entry['end'], 60)}")
+        print(f"register to register: {describe(entry, 60)}")
     for name, (count, (entry, *_)) in sorted(through.items()):
-        print(f"worst path through {name} ({count} cells): slack {entry['slack']:.1f}, "
-              f"arrival {entry['arrival']:.1f}, {entry['levels']} levels, "
-              f"{short(entry['start'], 40)} -> {short(entry['end'], 60)}")
+        print(f"worst path through {name} ({count} cells): {describe(entry, 40)}")
     if len(paths) < WORST_PATHS:
         raise ReportError(f"{part}: {len(paths)} paths reported, expected {WORST_PATHS}")
 
-    check_copies(part, rtl_registers(synth_dir / part / "rtl_flops.json"),
-                 flop_bits(results / "1_2_yosys.v"))
+    check_copies(part, rtl_registers(synth_dir / part / "rtl_flops.json"), bits)
     if hold_failing:
         raise ReportError(f"{part}: hold fails from " + ", ".join(hold_failing))
     print()

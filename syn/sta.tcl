@@ -1,8 +1,19 @@
-# Pre-placement timing of one synthesized part, run through the flow's run target
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
-
-set report [file join $::env(REPORTS_DIR) erm_sta.rpt]
+# Pre-placement timing of one synthesized part, run through the flow's run
+# target, or by OpenSTA alone on a netlist that holds lane cell timing models
+if { [info exists ::env(ERM_STA_NETLIST)] } {
+  define_corners WC
+  foreach lib $::env(ERM_STA_LIBS) {
+    read_liberty -corner WC $lib
+  }
+  read_verilog $::env(ERM_STA_NETLIST)
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SDC_FILE)
+  set report $::env(ERM_STA_REPORT)
+} else {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_synth.odb 1_synth.sdc
+  set report [file join $::env(REPORTS_DIR) erm_sta.rpt]
+}
 
 proc erm_mark { file text } {
   set channel [open $file a]
@@ -68,3 +79,10 @@ check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay \
   -no_clock >> $report
 erm_mark $report "check_setup end"
 puts "erm_sta: wrote $report"
+
+# Lane cell timing model for the full-size tops, at the slow corner
+if { [info exists ::env(ERM_TIMING_MODEL)] } {
+  write_timing_model -scene WC -library_name $::env(DESIGN_NAME)_model \
+    -cell_name $::env(DESIGN_NAME) $::env(ERM_TIMING_MODEL)
+  puts "erm_sta: wrote $::env(ERM_TIMING_MODEL)"
+}

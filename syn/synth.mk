@@ -1,10 +1,16 @@
-# Synthesis and pre-placement timing of the layout parts (OpenROAD flow, ASAP7)
-SYN_PARTS := lp_stage dp_stage ctl
+# Synthesis and pre-placement timing of the lane cells, the layout parts and
+# the full-size tops (OpenROAD flow, ASAP7). The cells come first, because
+# the tops read their timing models.
+SYN_CELLS := cell_lp cell_dp
+SYN_TOPS := lp_top dp_top
+SYN_PARTS := $(SYN_CELLS) lp_stage dp_stage ctl $(SYN_TOPS)
 SYN_DIR := $(abspath $(BUILD))/synth
 SYN_CORES ?= 3
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR)/$* ERM_PART=$* \
 	NUM_CORES=$(SYN_CORES)
+syn_model = $(SYN_DIR)/$(1)/erm_$(1)_model.lib
+syn_results = $(SYN_DIR)/$(1)/results/asap7/erm_$(1)/base
 
 # Flops of the RTL that synthesis started from, for the count of the voted copies
 syn_rtl_flops = read_rtlil $(1)/$(2)/results/asap7/erm_$(2)/base/1_1_yosys_canonicalize.rtlil; \
@@ -24,7 +30,32 @@ synth-%:
 		if [ -f $$netlist ] && [ -n "$$(find syn/config.mk syn/erm_syn.sdc -newer $$netlist)" ]; then \
 		$(SYN_FLOW) clean_synth; fi
 	TMPDIR=/tmp $(SYN_FLOW) synth
-	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=erm_sta
+	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=erm_sta \
+		$(if $(filter $*,$(SYN_CELLS)),ERM_TIMING_MODEL=$(call syn_model,$*))
+	@rm -f $(SYN_DIR)/$*/rtl_flops.json
+	TMPDIR=/tmp $(YOSYS) -q -p '$(call syn_rtl_flops,$(SYN_DIR),$*)'
+	$(PYTHON) syn/report.py $(SYN_DIR) $*
+
+# A full-size top is synthesized with its lane cell as a black box, which
+# leaves no layout view for the flow's database, so OpenSTA times the netlist
+# with the cell's timing model in place of the cell
+syn_top_cell = $(patsubst %_top,cell_%,$(1))
+
+$(addprefix synth-,$(SYN_TOPS)): synth-%:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+		(echo "synth: FLOW_HOME does not name an OpenROAD flow"; exit 1)
+	@test -f $(call syn_model,$(call syn_top_cell,$*)) || \
+		(echo "synth-$*: no timing model, run synth-$(call syn_top_cell,$*) first"; exit 1)
+	@netlist=$(call syn_results,$*)/1_2_yosys.v; \
+		if [ -f $$netlist ] && [ -n "$$(find syn/config.mk syn/erm_syn.sdc -newer $$netlist)" ]; then \
+		$(SYN_FLOW) clean_synth; fi
+	TMPDIR=/tmp $(SYN_FLOW) $(call syn_results,$*)/1_2_yosys.v
+	@rm -f $(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt
+	ERM_STA_NETLIST=$(call syn_results,$*)/1_2_yosys.v ERM_STA_REPORT=$(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt \
+		ERM_STA_LIBS="$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') \
+		$(call syn_model,$(call syn_top_cell,$*))" DESIGN_NAME=erm_dpas SDC_FILE=$(CURDIR)/syn/erm_syn.sdc \
+		/usr/bin/time -v sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*/sta.log 2>&1 \
+		|| (tail -20 $(SYN_DIR)/$*/sta.log; exit 1)
 	@rm -f $(SYN_DIR)/$*/rtl_flops.json
 	TMPDIR=/tmp $(YOSYS) -q -p '$(call syn_rtl_flops,$(SYN_DIR),$*)'
 	$(PYTHON) syn/report.py $(SYN_DIR) $*
