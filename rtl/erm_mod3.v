@@ -21,10 +21,10 @@ module erm_mod3 #(
     input integer in_width;
     input integer levels;
     integer width;
-    integer level;
+    integer pass;
     begin
       width = in_width;
-      for (level = 0; level < levels; level = level + 1) begin
+      for (pass = 0; pass < levels; pass = pass + 1) begin
         width = 4 * ((width + CHUNK_W - 1) / CHUNK_W);
       end
       level_width = width;
@@ -59,7 +59,7 @@ module erm_mod3 #(
 
       if (level == 0) begin : g_input
         assign mod3_bits = mod3_in;
-      end else begin : g_level
+      end else begin : g_compress
         localparam integer PREV_W = level_width(WIDTH, level - 1);
         localparam integer CHUNKS = IN_W / 4;
         wire [CHUNKS*CHUNK_W-1:0] mod3_prev = {
