@@ -40,15 +40,12 @@ else ifeq ($(ERM_PART),lp_top)
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
   ERM_WRAPPER = $(ERM_ROOT)/rtl/erm_dpas.v
   export SYNTH_BLACKBOXES = erm_cell_lp
-  # The keep threshold needs a cost for every black box, and a kept module has none
-  export SYNTH_KEEP_MODULES = erm_cell_lp
 else ifeq ($(ERM_PART),dp_top)
   export DESIGN_NAME = erm_dpas
   export VERILOG_TOP_PARAMS = VARIANT 1 LANES 4
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
   ERM_WRAPPER = $(ERM_ROOT)/rtl/erm_dpas.v
   export SYNTH_BLACKBOXES = erm_cell_dp
-  export SYNTH_KEEP_MODULES = erm_cell_dp
 else
   $(error Unknown ERM_PART $(ERM_PART))
 endif
