@@ -106,23 +106,34 @@ FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
 formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain formal-seq
 
+# Every task of the run must end in PASS, a cover task fails on an unreached cover
+FORMAL_PASS = for status in $(1)/status; do \
+	grep -q '^PASS' $$status || { echo "$$status: $$(cat $$status)"; exit 1; }; done
+
 formal-mul-%:
 	@mkdir -p $(BUILD)/formal
+	rm -rf $(abspath $(BUILD))/formal/$*_*
 	cd dv/formal/mul && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/$*_*)
 
-# Radix-8 encoder and rows of the DP multiplier, combinational proofs of depth 1
-FORMAL_MUL8 := booth8_enc booth8_pp
+# DP multiplier: radix-8 encoder and rows, the two compressor trees, the
+# carry-save pair at reduced width, and the registers at full width
+FORMAL_MUL8 := booth8_enc booth8_pp csa_dp pair_dp mul_dp
 
 formal-mul8: $(addprefix formal-mul8-,$(FORMAL_MUL8))
 
 formal-mul8-%:
 	@mkdir -p $(BUILD)/formal
+	rm -rf $(abspath $(BUILD))/formal/$*_*
 	cd dv/formal/mul8 && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/$*_*)
 
 # Operand port with its framing and register slice, unbounded (PDR)
 formal-port:
 	@mkdir -p $(BUILD)/formal
+	rm -rf $(abspath $(BUILD))/formal/port_*
 	cd dv/formal/port && sby -f --prefix $(abspath $(BUILD))/formal/port port.sby
+	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/port_*)
 
 # Drain and sequencer, bounded. The small tasks read a copy of the shared
 # definitions with three slots and a four-row FIFO, built here, so that a full
@@ -148,9 +159,11 @@ formal-drain-% formal-seq-%: export FV_SMALL_DEFS := $(FORMAL_SMALL_DEFS)
 
 formal-drain-%: $(FORMAL_SMALL_DEFS)
 	cd dv/formal/drain && sby -f -d $(abspath $(BUILD))/formal/drain_$* drain.sby $*
+	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/drain_$*)
 
 formal-seq-%: $(FORMAL_SMALL_DEFS)
 	cd dv/formal/seq && sby -f -d $(abspath $(BUILD))/formal/seq_$* seq.sby $*
+	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/seq_$*)
 
 clean:
 	rm -rf $(BUILD)

@@ -7,7 +7,7 @@ module fv_csa_tree #(
     input wire [ROWS_IN*WIDTH-1:0] fv_rows_in
 );
 
-  localparam integer SUM_W = WIDTH + 4;
+  localparam integer SUM_W = WIDTH + 5;
 
   wire [ROWS_OUT*WIDTH-1:0] fv_rows_out;
 
