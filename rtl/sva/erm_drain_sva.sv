@@ -106,6 +106,60 @@ module erm_drain_sva #(
     end
   end
 
+  // Sequencer and checker side, as the drain proof assumes them. Slots are
+  // allocated in order while one is free, credits are taken only for rows
+  // still outstanding, and the expected row is presented only for an
+  // instruction allocated and not yet taken, whose credits were taken.
+  logic [3:0] sva_alloc_slot;
+  logic [7:0] sva_ins_alloc;
+  logic [7:0] sva_ins_taken;
+  logic [7:0] sva_ins_out;
+  logic [7:0] sva_cred_out;
+  logic [3:0] sva_slot_rows[SLOTS];
+
+  wire sva_hacc_match = chk_hacc_valid && chk_hacc_live && chk_hacc_ok &&
+      chk_hacc_slot == drn_exp_slot && chk_hacc_row == drn_exp_row;
+  wire sva_take_last = {1'b0, drn_exp_row} == sva_slot_rows[drn_exp_slot] - 4'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_alloc_slot <= 4'd0;
+      sva_ins_alloc <= 8'd0;
+      sva_ins_taken <= 8'd0;
+      sva_ins_out <= 8'd0;
+      sva_cred_out <= 8'd0;
+      for (int i = 0; i < SLOTS; i++) sva_slot_rows[i] <= 4'd1;
+    end else begin
+      if (seq_alloc_valid) begin
+        sva_alloc_slot <= (sva_alloc_slot == SLOTS - 4'd1) ? 4'd0 : sva_alloc_slot + 4'd1;
+        sva_ins_alloc <= sva_ins_alloc + 8'd1;
+        sva_slot_rows[seq_alloc_slot] <= seq_alloc_rows;
+      end
+      if (drn_take_a2 && sva_take_last) sva_ins_taken <= sva_ins_taken + 8'd1;
+      if (drn_retire_valid) sva_ins_out <= sva_ins_out + 8'd1;
+      sva_cred_out <= sva_cred_out + (seq_cred_take ? 8'(seq_cred_num) : 8'd0) - 8'(drn_take_a2);
+    end
+  end
+
+  a_alloc_order :
+  assert property (seq_alloc_valid |->
+      seq_alloc_slot == sva_alloc_slot && sva_ins_alloc - sva_ins_out < 8'(SLOTS));
+
+  a_cred_take_legal :
+  assert property (seq_cred_take |-> seq_cred_num != 4'd0 && seq_cred_num <= ROWS_MAX);
+
+  a_hacc_allocated :
+  assert property (sva_hacc_match |-> sva_ins_alloc != sva_ins_taken && sva_cred_out != 8'd0);
+
+  c_alloc_last_free :
+  cover property (seq_alloc_valid && sva_ins_alloc - sva_ins_out == 8'(SLOTS) - 8'd1);
+
+  c_cred_take_all :
+  cover property (seq_cred_take && 7'(seq_cred_num) == drn_cred_avail);
+
+  c_hacc_last_credit :
+  cover property (sva_hacc_match && sva_cred_out == 8'd1 && drn_acc_a2);
+
   // Result port handshake
   a_r_hold :
   assert property (m_r_tvalid && !m_r_tready |=> m_r_tvalid);

@@ -14,13 +14,29 @@ module erm_mul_lp_sva (
     input wire [95:0] mul_s_p0,
     input wire [95:0] mul_c_p0,
     input wire [ 7:0] mul_res_p0,
-    input wire [ 3:0] mul_res_err_p0
+    input wire [ 3:0] mul_res_err_p0,
+
+    // Slice internals, slice 0 in the low bits
+    input wire [ 23:0] mul_neg_m0,
+    input wire [ 23:0] mul_one_m0,
+    input wire [ 23:0] mul_two_m0,
+    input wire [699:0] mul_rows_m0,
+    input wire [399:0] mul_cut_m0,
+    input wire [399:0] mul_cut_m1,
+    input wire [199:0] mul_pair_m1,
+    input wire [ 99:0] mul_s_wide_p0,
+    input wire [ 99:0] mul_c_wide_p0
 );
 
   localparam integer SLICES = 4;
   localparam integer SLICE_W = 12;
   localparam integer PROD_W = 2 * SLICE_W;
   localparam integer RES_W = 2;
+  localparam integer DIGITS = SLICE_W / 2;
+  localparam integer ROWS = DIGITS + 1;
+  localparam integer ROW_W = PROD_W + 1;
+  localparam integer CUT_ROWS = 4;
+  localparam integer WIDE_W = PROD_W + 8;
 
   // Shift-and-add product, kept apart from the Booth datapath
   function automatic [PROD_W-1:0] sva_product;
@@ -53,6 +69,44 @@ module erm_mul_lp_sva (
       sva_mod3 = remainder[RES_W-1:0];
     end
   endfunction
+
+  // Value of the radix-4 digits, the row sum, and x and y sign-extended
+  function automatic [WIDE_W-1:0] sva_digits;
+    input [DIGITS-1:0] neg;
+    input [DIGITS-1:0] one;
+    input [DIGITS-1:0] two;
+    integer index;
+    reg [WIDE_W-1:0] digit;
+    begin
+      sva_digits = {WIDE_W{1'b0}};
+      for (index = 0; index < DIGITS; index = index + 1) begin
+        digit = two[index] ? WIDE_W'(2) : WIDE_W'(one[index]);
+        if (neg[index]) digit = -digit;
+        sva_digits = sva_digits + (digit << (2 * index));
+      end
+    end
+  endfunction
+
+  function automatic [WIDE_W-1:0] sva_row_sum;
+    input [ROWS*ROW_W-1:0] rows;
+    input integer count;
+    integer index;
+    begin
+      sva_row_sum = {WIDE_W{1'b0}};
+      for (index = 0; index < count; index = index + 1) begin
+        sva_row_sum = sva_row_sum + WIDE_W'(rows[index*ROW_W+:ROW_W]);
+      end
+    end
+  endfunction
+
+  function automatic [WIDE_W-1:0] sva_signed;
+    input [SLICE_W-1:0] value;
+    begin
+      sva_signed = {{(WIDE_W - SLICE_W) {value[SLICE_W-1]}}, value};
+    end
+  endfunction
+
+  localparam [WIDE_W-1:0] OFFSET = WIDE_W'(1) << PROD_W;
 
   a_en_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mul_en_m0, mul_en_m1}));
@@ -107,6 +161,56 @@ module erm_mul_lp_sva (
       wire [ SLICE_W-1:0] sva_y_m0 = mul_y_m0[slice*SLICE_W+:SLICE_W];
       wire [   RES_W-1:0] sva_res_p0 = mul_res_p0[slice*RES_W+:RES_W];
       wire [   RES_W-1:0] sva_res_expect_p0 = sva_mod3(sva_prod_p0[slice*PROD_W+:PROD_W]);
+
+      wire [DIGITS-1:0] sva_neg_m0 = mul_neg_m0[slice*DIGITS+:DIGITS];
+      wire [DIGITS-1:0] sva_one_m0 = mul_one_m0[slice*DIGITS+:DIGITS];
+      wire [DIGITS-1:0] sva_two_m0 = mul_two_m0[slice*DIGITS+:DIGITS];
+      wire [WIDE_W-1:0] sva_rows_sum_m0 = sva_row_sum(mul_rows_m0[slice*ROWS*ROW_W+:ROWS*ROW_W], ROWS);
+      wire [WIDE_W-1:0] sva_cut_sum_m0 = sva_row_sum(
+          {{((ROWS - CUT_ROWS) * ROW_W) {1'b0}}, mul_cut_m0[slice*CUT_ROWS*ROW_W+:CUT_ROWS*ROW_W]},
+          CUT_ROWS
+      );
+      wire [WIDE_W-1:0] sva_cut_sum_m1 = sva_row_sum(
+          {{((ROWS - CUT_ROWS) * ROW_W) {1'b0}}, mul_cut_m1[slice*CUT_ROWS*ROW_W+:CUT_ROWS*ROW_W]},
+          CUT_ROWS
+      );
+      wire [WIDE_W-1:0] sva_pair_sum_m1 = WIDE_W'(mul_pair_m1[slice*2*ROW_W+:ROW_W])
+          + WIDE_W'(mul_pair_m1[slice*2*ROW_W+ROW_W+:ROW_W]);
+      wire [WIDE_W-1:0] sva_pair_sum_p0 = WIDE_W'(mul_s_wide_p0[slice*ROW_W+:ROW_W])
+          + WIDE_W'(mul_c_wide_p0[slice*ROW_W+:ROW_W]);
+      wire [WIDE_W-1:0] sva_digits_m0 = sva_digits(sva_neg_m0, sva_one_m0, sva_two_m0);
+
+      // Booth digits recombine to x, and one and two never both select.
+      // The row proof takes the second as given.
+      a_digits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sva_digits_m0 == sva_signed(sva_x_m0) && (sva_one_m0 & sva_two_m0) == '0);
+
+      // Rows sum to x * y + 2^24 exactly, and the trees keep that sum
+      a_rows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sva_rows_sum_m0 == sva_signed(sva_x_m0) * sva_signed(sva_y_m0) + OFFSET);
+
+      a_cut :
+      assert property (@(posedge clk) disable iff (!rst_n) sva_cut_sum_m0 == sva_rows_sum_m0);
+
+      a_pair :
+      assert property (@(posedge clk) disable iff (!rst_n) sva_loaded_m1[slice] |->
+          sva_pair_sum_m1 == sva_cut_sum_m1);
+
+      // The 25-bit pair holds the offset as well
+      wire [PROD_W-1:0] sva_prod_slice_p0 = sva_prod_p0[slice*PROD_W+:PROD_W];
+      wire [WIDE_W-1:0] sva_pair_expect_p0 = {
+        {(WIDE_W - PROD_W) {sva_prod_slice_p0[PROD_W-1]}}, sva_prod_slice_p0
+      } + OFFSET;
+
+      a_pair_offset :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mul_en_m0[slice] ##1 mul_en_m1[slice] |=> sva_pair_sum_p0 == sva_pair_expect_p0);
+
+      c_negative_zero :
+      cover property (@(posedge clk) disable iff (!rst_n) mul_en_m0[slice] && (sva_neg_m0 & ~(
+          sva_one_m0 | sva_two_m0)) != '0 && sva_y_m0 != '0);
 
       // Product two cycles after M0
       a_product :
@@ -172,5 +276,59 @@ bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
     .mul_s_p0      (mul_s_p0),
     .mul_c_p0      (mul_c_p0),
     .mul_res_p0    (mul_res_p0),
-    .mul_res_err_p0(mul_res_err_p0)
+    .mul_res_err_p0(mul_res_err_p0),
+    .mul_neg_m0    ({
+      g_slice[3].u_slice.slice_neg_m0,
+      g_slice[2].u_slice.slice_neg_m0,
+      g_slice[1].u_slice.slice_neg_m0,
+      g_slice[0].u_slice.slice_neg_m0
+    }),
+    .mul_one_m0    ({
+      g_slice[3].u_slice.slice_one_m0,
+      g_slice[2].u_slice.slice_one_m0,
+      g_slice[1].u_slice.slice_one_m0,
+      g_slice[0].u_slice.slice_one_m0
+    }),
+    .mul_two_m0    ({
+      g_slice[3].u_slice.slice_two_m0,
+      g_slice[2].u_slice.slice_two_m0,
+      g_slice[1].u_slice.slice_two_m0,
+      g_slice[0].u_slice.slice_two_m0
+    }),
+    .mul_rows_m0   ({
+      g_slice[3].u_slice.slice_rows_m0,
+      g_slice[2].u_slice.slice_rows_m0,
+      g_slice[1].u_slice.slice_rows_m0,
+      g_slice[0].u_slice.slice_rows_m0
+    }),
+    .mul_cut_m0    ({
+      g_slice[3].u_slice.slice_cut_m0,
+      g_slice[2].u_slice.slice_cut_m0,
+      g_slice[1].u_slice.slice_cut_m0,
+      g_slice[0].u_slice.slice_cut_m0
+    }),
+    .mul_cut_m1    ({
+      g_slice[3].u_slice.slice_cut_m1,
+      g_slice[2].u_slice.slice_cut_m1,
+      g_slice[1].u_slice.slice_cut_m1,
+      g_slice[0].u_slice.slice_cut_m1
+    }),
+    .mul_pair_m1   ({
+      g_slice[3].u_slice.slice_pair_m1,
+      g_slice[2].u_slice.slice_pair_m1,
+      g_slice[1].u_slice.slice_pair_m1,
+      g_slice[0].u_slice.slice_pair_m1
+    }),
+    .mul_s_wide_p0 ({
+      g_slice[3].mul_s_slice_p0,
+      g_slice[2].mul_s_slice_p0,
+      g_slice[1].mul_s_slice_p0,
+      g_slice[0].mul_s_slice_p0
+    }),
+    .mul_c_wide_p0 ({
+      g_slice[3].mul_c_slice_p0,
+      g_slice[2].mul_c_slice_p0,
+      g_slice[1].mul_c_slice_p0,
+      g_slice[0].mul_c_slice_p0
+    })
 );

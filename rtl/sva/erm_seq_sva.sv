@@ -31,6 +31,7 @@ module erm_seq_sva (
     input logic [3:0] seq_alloc_rows,
     input logic [7:0] seq_alloc_tag,
 
+    input logic [6:0] drn_cred_avail,
     input logic       seq_cred_take,
     input logic [3:0] seq_cred_num,
 
@@ -187,6 +188,34 @@ module erm_seq_sva (
   a_retire_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       drn_retire_valid |-> drn_retire_slot == sl_head_q && sl_use_q[sl_head_q]);
+
+  // Drain side, as the sequencer proof assumes it. Credits never exceed the
+  // result FIFO, and a slot retires only once every row has issued.
+  logic [3:0] sva_issued[NSLOT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NSLOT; i++) sva_issued[i] <= 4'd0;
+    end else begin
+      if (seq_alloc_valid) sva_issued[seq_alloc_slot] <= 4'd0;
+      if (seq_iss_valid) sva_issued[seq_iss_slot] <= {1'b0, seq_iss_row} + 4'd1;
+    end
+  end
+
+  a_cred_avail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drn_cred_avail <= 7'(ERM_FIFO_ROWS));
+
+  a_retire_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_retire_valid |-> sva_issued[drn_retire_slot] == sva_rows[drn_retire_slot]);
+
+  c_cred_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drn_cred_avail == 7'(ERM_FIFO_ROWS) ##1 seq_cred_take);
+
+  c_retire_realloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drn_retire_valid ##1 seq_alloc_valid && seq_slots_used == 4'(NSLOT));
 
   // Fill pointers hold their slot until the operand is done
   logic [3:0] afill_last;
