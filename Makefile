@@ -48,6 +48,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include syn/synth.mk
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
+-include dv/formal/sym/sym.mk
 
 # Lint of both shipped builds
 lint: lint-verilator lint-slang

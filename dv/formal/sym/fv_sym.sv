@@ -1,0 +1,327 @@
+// Two copies of the LP block at reduced size, copy 2 given the operands of
+// copy 1 with two lane columns (MODE 0) or two rows (MODE 1) exchanged
+module fv_sym #(
+    parameter integer MODE   = 0,
+    parameter integer LANES  = 2,
+    parameter integer STAGES = 1,
+    // Exchanged lanes and rows
+    parameter integer LANE1  = 0,
+    parameter integer LANE2  = 1,
+    parameter integer ROW1   = 0,
+    parameter integer ROW2   = 1,
+    // Operand bits inside the reduced array, not to be overridden
+    parameter integer A_USED = STAGES * 32,
+    parameter integer B_USED = LANES * 32,
+    parameter integer C_USED = LANES * 32
+) (
+    input wire clk,
+
+    // Handshake timing, the same for both copies
+    input wire fv_cmd_valid,
+    input wire fv_a_valid,
+    input wire fv_b_valid,
+    input wire fv_c_valid,
+    input wire fv_r_ready,
+
+    // Operand values, held from the first cycle
+    input wire [              63:0] fv_cmd_in,
+    input wire [      8*A_USED-1:0] fv_a_in,
+    input wire [STAGES*B_USED-1:0] fv_b_in,
+    input wire [      8*C_USED-1:0] fv_c_in
+);
+
+  `include "erm_dpas_defs.vh"
+
+  localparam integer MODE_COLUMN = 0;
+  localparam integer MODE_ROW = 1;
+  localparam integer LANE_W = 32;
+  localparam integer A_W = ERM_A_W_LP;
+  localparam integer B_W = ERM_B_W;
+  localparam integer C_W = ERM_C_W_LP;
+
+  // Reset in the first cycle only
+  reg fv_first = 1'b1;
+
+  always @(posedge clk) begin
+    fv_first <= 1'b0;
+  end
+
+  wire rst_n = !fv_first;
+
+  // Constants, loaded in the first cycle
+  reg [63:0] fv_cmd;
+  reg [8*A_USED-1:0] fv_a;
+  reg [STAGES*B_USED-1:0] fv_b;
+  reg [8*C_USED-1:0] fv_c;
+
+  always @(posedge clk) begin
+    if (fv_first) begin
+      fv_cmd <= fv_cmd_in;
+      fv_a <= fv_a_in;
+      fv_b <= fv_b_in;
+      fv_c <= fv_c_in;
+    end
+  end
+
+  wire [2:0] fv_rep = fv_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
+  wire [7:0] fv_tag = fv_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+
+  // The exchange is fixed, so that the two copies stay alike bit for bit and
+  // the solver can merge them
+  wire [3:0] fv_lane1 = LANE1;
+  wire [3:0] fv_lane2 = LANE2;
+  wire [2:0] fv_row1 = ROW1;
+  wire [2:0] fv_row2 = ROW2;
+
+  // Rows inside the instruction
+  always @* begin
+    if (!fv_first && MODE == MODE_ROW) begin
+      assume (fv_row1 <= fv_rep && fv_row2 <= fv_rep);
+    end
+  end
+
+  // Copy 1 outputs
+  wire one_cmd_ready;
+  wire one_a_ready;
+  wire one_b_ready;
+  wire one_c_ready;
+  wire one_r_valid;
+  wire [511:0] one_r_data;
+  wire [15:0] one_r_user;
+  wire one_r_last;
+
+  // Copy 2 outputs
+  wire two_cmd_ready;
+  wire two_a_ready;
+  wire two_b_ready;
+  wire two_c_ready;
+  wire two_r_valid;
+  wire [511:0] two_r_data;
+  wire [15:0] two_r_user;
+  wire two_r_last;
+
+  // One command, then none
+  reg fv_cmd_taken;
+  wire cmd_valid = fv_cmd_valid & ~fv_cmd_taken;
+
+  always @(posedge clk) begin
+    if (fv_first) fv_cmd_taken <= 1'b0;
+    else if (cmd_valid && one_cmd_ready) fv_cmd_taken <= 1'b1;
+  end
+
+  // Operand beats counted on copy 1, each packet framed by its beat count
+  // and tagged with the command's tag
+  reg [2:0] fv_a_beat;
+  reg [2:0] fv_b_beat;
+  reg [2:0] fv_c_beat;
+
+  wire a_last = fv_a_beat == fv_rep;
+  wire b_last = fv_b_beat == 3'd7;
+  wire c_last = fv_c_beat == fv_rep;
+
+  always @(posedge clk) begin
+    if (fv_first) begin
+      fv_a_beat <= 3'd0;
+      fv_b_beat <= 3'd0;
+      fv_c_beat <= 3'd0;
+    end else begin
+      if (fv_a_valid && one_a_ready) fv_a_beat <= a_last ? 3'd0 : fv_a_beat + 3'd1;
+      if (fv_b_valid && one_b_ready) fv_b_beat <= b_last ? 3'd0 : fv_b_beat + 3'd1;
+      if (fv_c_valid && one_c_ready) fv_c_beat <= c_last ? 3'd0 : fv_c_beat + 3'd1;
+    end
+  end
+
+  // Copy 2 reads A and C rows through the row exchange
+  function [2:0] fv_row_map;
+    input [2:0] row;
+    begin
+      if (MODE == MODE_ROW && row == fv_row1) fv_row_map = fv_row2;
+      else if (MODE == MODE_ROW && row == fv_row2) fv_row_map = fv_row1;
+      else fv_row_map = row;
+    end
+  endfunction
+
+  // Operand bits outside the reduced array are zero, B beats past the last
+  // stage as well
+  wire [A_W-1:0] one_a_data = {{(A_W - A_USED) {1'b0}}, fv_a[fv_a_beat*A_USED+:A_USED]};
+  wire [A_W-1:0] two_a_data = {
+    {(A_W - A_USED) {1'b0}}, fv_a[fv_row_map(fv_a_beat)*A_USED+:A_USED]
+  };
+  reg [B_USED-1:0] one_b_used;
+
+  integer stage;
+  always @* begin
+    one_b_used = {B_USED{1'b0}};
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin
+      if (fv_b_beat == stage) one_b_used = fv_b[stage*B_USED+:B_USED];
+    end
+  end
+
+  wire [B_W-1:0] one_b_data = {{(B_W - B_USED) {1'b0}}, one_b_used};
+  wire [C_W-1:0] one_c_data = {{(C_W - C_USED) {1'b0}}, fv_c[fv_c_beat*C_USED+:C_USED]};
+  wire [C_W-1:0] two_c_row = {{(C_W - C_USED) {1'b0}}, fv_c[fv_row_map(fv_c_beat)*C_USED+:C_USED]};
+
+  // and B and C lanes through the lane exchange
+  wire [B_W-1:0] b_swapped;
+  wire [C_W-1:0] c_swapped;
+
+  sym_lane_swap #(
+      .WIDTH (B_W),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_b_swap (
+      .swap_in   (one_b_data),
+      .swap_lane1(fv_lane1),
+      .swap_lane2(fv_lane2),
+      .swap_out  (b_swapped)
+  );
+
+  sym_lane_swap #(
+      .WIDTH (C_W),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_c_swap (
+      .swap_in   (one_c_data),
+      .swap_lane1(fv_lane1),
+      .swap_lane2(fv_lane2),
+      .swap_out  (c_swapped)
+  );
+
+  wire [B_W-1:0] two_b_data = (MODE == MODE_COLUMN) ? b_swapped : one_b_data;
+  wire [C_W-1:0] two_c_data = (MODE == MODE_COLUMN) ? c_swapped : two_c_row;
+
+  // Copies
+  erm_dpas #(
+      .VARIANT(ERM_VARIANT_LP),
+      .LANES  (LANES),
+      .STAGES (STAGES)
+  ) u_one (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_cmd_valid(cmd_valid),
+      .s_cmd_ready(one_cmd_ready),
+      .s_cmd_data (fv_cmd),
+      .s_a_tvalid (fv_a_valid),
+      .s_a_tready (one_a_ready),
+      .s_a_tdata  (one_a_data),
+      .s_a_tlast  (a_last),
+      .s_a_tid    (fv_tag),
+      .s_b_tvalid (fv_b_valid),
+      .s_b_tready (one_b_ready),
+      .s_b_tdata  (one_b_data),
+      .s_b_tlast  (b_last),
+      .s_b_tid    (fv_tag),
+      .s_c_tvalid (fv_c_valid),
+      .s_c_tready (one_c_ready),
+      .s_c_tdata  (one_c_data),
+      .s_c_tlast  (c_last),
+      .s_c_tid    (fv_tag),
+      .m_r_tvalid (one_r_valid),
+      .m_r_tready (fv_r_ready),
+      .m_r_tdata  (one_r_data),
+      .m_r_tuser  (one_r_user),
+      .m_r_tlast  (one_r_last),
+      .psel       (1'b0),
+      .penable    (1'b0),
+      .pwrite     (1'b0),
+      .paddr      (12'd0),
+      .pwdata     (32'd0),
+      .pstrb      (4'd0),
+      .pprot      (3'd0),
+      .prdata     (),
+      .pready     (),
+      .pslverr    (),
+      .irq        ()
+  );
+
+  erm_dpas #(
+      .VARIANT(ERM_VARIANT_LP),
+      .LANES  (LANES),
+      .STAGES (STAGES)
+  ) u_two (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_cmd_valid(cmd_valid),
+      .s_cmd_ready(two_cmd_ready),
+      .s_cmd_data (fv_cmd),
+      .s_a_tvalid (fv_a_valid),
+      .s_a_tready (two_a_ready),
+      .s_a_tdata  (two_a_data),
+      .s_a_tlast  (a_last),
+      .s_a_tid    (fv_tag),
+      .s_b_tvalid (fv_b_valid),
+      .s_b_tready (two_b_ready),
+      .s_b_tdata  (two_b_data),
+      .s_b_tlast  (b_last),
+      .s_b_tid    (fv_tag),
+      .s_c_tvalid (fv_c_valid),
+      .s_c_tready (two_c_ready),
+      .s_c_tdata  (two_c_data),
+      .s_c_tlast  (c_last),
+      .s_c_tid    (fv_tag),
+      .m_r_tvalid (two_r_valid),
+      .m_r_tready (fv_r_ready),
+      .m_r_tdata  (two_r_data),
+      .m_r_tuser  (two_r_user),
+      .m_r_tlast  (two_r_last),
+      .psel       (1'b0),
+      .penable    (1'b0),
+      .pwrite     (1'b0),
+      .paddr      (12'd0),
+      .pwdata     (32'd0),
+      .pstrb      (4'd0),
+      .pprot      (3'd0),
+      .prdata     (),
+      .pready     (),
+      .pslverr    (),
+      .irq        ()
+  );
+
+  sym_check #(
+      .MODE  (MODE),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
+  ) u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sym_lane1    (fv_lane1),
+      .sym_lane2    (fv_lane2),
+      .sym_row1     (fv_row1),
+      .sym_row2     (fv_row2),
+      .one_cmd_ready(one_cmd_ready),
+      .two_cmd_ready(two_cmd_ready),
+      .one_op_ready ({one_c_ready, one_b_ready, one_a_ready}),
+      .two_op_ready ({two_c_ready, two_b_ready, two_a_ready}),
+      .r_tready     (fv_r_ready),
+      .one_r_tvalid (one_r_valid),
+      .one_r_tdata  (one_r_data),
+      .one_r_tuser  (one_r_user),
+      .one_r_tlast  (one_r_last),
+      .two_r_tvalid (two_r_valid),
+      .two_r_tdata  (two_r_data),
+      .two_r_tuser  (two_r_user),
+      .two_r_tlast  (two_r_last)
+  );
+
+  // Last result beat of the instruction
+  wire r_last_take = one_r_valid && fv_r_ready && one_r_last;
+  wire c_zero = fv_cmd[ERM_CMD_CZERO_BIT];
+  wire legal = (fv_cmd & ERM_CMD_RSVD_MASK) == 64'd0 &&
+      fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] <= ERM_FMT_INT8;
+  wire poison = one_r_user[ERM_RU_POISON_BIT];
+
+  always @(posedge clk) begin
+    if (!fv_first) begin
+      cover (r_last_take);
+      cover (r_last_take && legal && !poison && !c_zero && fv_rep == 3'd7);
+      if (MODE == MODE_COLUMN) begin
+        cover (r_last_take && legal && !poison && !c_zero && fv_lane1 != fv_lane2 &&
+               one_r_data[2*LANE_W-1:0] != two_r_data[2*LANE_W-1:0]);
+      end else begin
+        cover (r_last_take && legal && !poison && !c_zero && fv_row1 != fv_row2 &&
+               fv_row2 == fv_rep && one_r_data != two_r_data);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,49 @@
+# Lane and row symmetry of two LP copies with two lanes and one stage, from
+# reset through one instruction. The depth covers the last result beat of an
+# eight-row instruction with no stall.
+[tasks]
+column_prove column prove
+row_prove row prove
+column_cover column cover
+row_cover row cover
+
+[options]
+prove: mode bmc
+cover: mode cover
+depth 36
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+[script]
+column: read_slang -I . -G MODE=0 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+row: read_slang -I . -G MODE=1 -G ROW1=1 -G ROW2=3 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+prep -top fv_sym
+# Registers and RAM rows without reset start at zero in both copies, which
+# keeps the copies alike bit for bit. Out-of-range RAM reads return zero.
+memory_map
+opt_clean
+setundef -init -zero
+
+[files]
+../../../rtl/erm_ram_1r1w.v
+../../../rtl/erm_rst_sync.v
+../../../rtl/erm_stage_buf_vote.v
+../../../rtl/erm_skid.v
+../../../rtl/erm_seq_slots.v
+../../../rtl/erm_seq.v
+../../../rtl/erm_stage_buf_frame.v
+../../../rtl/erm_stage_buf_port.v
+../../../rtl/erm_stage_buf.v
+../../../rtl/erm_bhold.v
+../../../rtl/erm_stage.v
+../../../rtl/erm_chk.v
+../../../rtl/erm_drain.v
+../../../rtl/erm_apb_regs.v
+../../../rtl/erm_dpas.v
+erm_cell_lp_abs.sv
+sym_lane_swap.sv
+sym_check.sv
+fv_sym.sv
+erm_dpas_defs.vh ${FV_SYM_DEFS}
