@@ -142,10 +142,16 @@ module fv_sym #(
   endfunction
 
   // Operand bits outside the reduced array are zero, B beats past the last
-  // stage as well
-  wire [A_W-1:0] one_a_data = {{(A_W - A_USED) {1'b0}}, fv_a[fv_a_beat*A_USED+:A_USED]};
+  // stage as well. Inside it only bit 0 of every byte is free, which names
+  // every byte of every lane and row apart while keeping the solver's work
+  // small.
+  localparam [A_USED-1:0] A_FREE = {(A_USED / 8) {8'h01}};
+  localparam [B_USED-1:0] B_FREE = {(B_USED / 8) {8'h01}};
+  localparam [C_USED-1:0] C_FREE = {(C_USED / 8) {8'h01}};
+
+  wire [A_W-1:0] one_a_data = {{(A_W - A_USED) {1'b0}}, fv_a[fv_a_beat*A_USED+:A_USED] & A_FREE};
   wire [A_W-1:0] two_a_data = {
-    {(A_W - A_USED) {1'b0}}, fv_a[fv_row_map(fv_a_beat)*A_USED+:A_USED]
+    {(A_W - A_USED) {1'b0}}, fv_a[fv_row_map(fv_a_beat)*A_USED+:A_USED] & A_FREE
   };
   reg [B_USED-1:0] one_b_used;
 
@@ -153,13 +159,13 @@ module fv_sym #(
   always @* begin
     one_b_used = {B_USED{1'b0}};
     for (stage = 0; stage < STAGES; stage = stage + 1) begin
-      if (fv_b_beat == stage) one_b_used = fv_b[stage*B_USED+:B_USED];
+      if (fv_b_beat == stage) one_b_used = fv_b[stage*B_USED+:B_USED] & B_FREE;
     end
   end
 
   wire [B_W-1:0] one_b_data = {{(B_W - B_USED) {1'b0}}, one_b_used};
-  wire [C_W-1:0] one_c_data = {{(C_W - C_USED) {1'b0}}, fv_c[fv_c_beat*C_USED+:C_USED]};
-  wire [C_W-1:0] two_c_row = {{(C_W - C_USED) {1'b0}}, fv_c[fv_row_map(fv_c_beat)*C_USED+:C_USED]};
+  wire [C_W-1:0] one_c_data = {{(C_W - C_USED) {1'b0}}, fv_c[fv_c_beat*C_USED+:C_USED] & C_FREE};
+  wire [C_W-1:0] two_c_row = {{(C_W - C_USED) {1'b0}}, fv_c[fv_row_map(fv_c_beat)*C_USED+:C_USED] & C_FREE};
 
   // and B and C lanes through the lane exchange
   wire [B_W-1:0] b_swapped;

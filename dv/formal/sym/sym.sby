@@ -10,7 +10,8 @@ row_cover row cover
 [options]
 prove: mode bmc
 cover: mode cover
-depth 36
+depth 38
+timeout 1200
 
 [engines]
 prove: abc bmc3
