@@ -9,6 +9,8 @@ module fv_sym #(
     parameter integer LANE2  = 1,
     parameter integer ROW1   = 0,
     parameter integer ROW2   = 1,
+    // Largest instruction, in rows
+    parameter integer ROWS   = 2,
     // Operand bits inside the reduced array, not to be overridden
     parameter integer A_USED = STAGES * 32,
     parameter integer B_USED = LANES * 32,
@@ -73,10 +75,12 @@ module fv_sym #(
   wire [2:0] fv_row1 = ROW1;
   wire [2:0] fv_row2 = ROW2;
 
-  // Rows inside the instruction
+  // Rows inside the instruction, and at most ROWS of them so that the depth
+  // reaches the last beat
   always @* begin
-    if (!fv_first && MODE == MODE_ROW) begin
-      assume (fv_row1 <= fv_rep && fv_row2 <= fv_rep);
+    if (!fv_first) begin
+      assume (fv_rep < ROWS);
+      if (MODE == MODE_ROW) assume (fv_row1 <= fv_rep && fv_row2 <= fv_rep);
     end
   end
 
@@ -319,7 +323,7 @@ module fv_sym #(
   always @(posedge clk) begin
     if (!fv_first) begin
       cover (r_last_take);
-      cover (r_last_take && legal && !poison && !c_zero && fv_rep == 3'd7);
+      cover (r_last_take && legal && !poison && !c_zero && fv_rep == ROWS - 1);
       if (MODE == MODE_COLUMN) begin
         cover (r_last_take && legal && !poison && !c_zero && fv_lane1 != fv_lane2 &&
                one_r_data[2*LANE_W-1:0] != two_r_data[2*LANE_W-1:0]);

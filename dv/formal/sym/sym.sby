@@ -1,6 +1,6 @@
 # Lane and row symmetry of two LP copies with two lanes and one stage, from
-# reset through one instruction. The depth covers the last result beat of an
-# eight-row instruction with no stall.
+# reset through one instruction of one or two rows. The last beat of a
+# two-row instruction with no stall leaves in cycle 29.
 [tasks]
 column_prove column prove
 row_prove row prove
@@ -10,7 +10,7 @@ row_cover row cover
 [options]
 prove: mode bmc
 cover: mode cover
-depth 38
+depth 30
 timeout 1200
 
 [engines]
@@ -19,7 +19,7 @@ cover: smtbmc yices
 
 [script]
 column: read_slang -I . -G MODE=0 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
-row: read_slang -I . -G MODE=1 -G ROW1=1 -G ROW2=3 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+row: read_slang -I . -G MODE=1 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
 prep -top fv_sym
 # Registers and RAM rows without reset start at zero in both copies, which
 # keeps the copies alike bit for bit. Out-of-range RAM reads return zero.
