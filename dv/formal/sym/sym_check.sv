@@ -39,10 +39,13 @@ module sym_check #(
   localparam integer DATA_W = LANES * LANE_W;
   localparam integer FLAGS_LSB = ERM_RU_FLAGS_LSB;
 
-  // The comparison below knows only the 16-bit TUSER
-  initial begin
-    if (ERM_RUSER_W != ERM_RU_META_W) $error("sym_check: TUSER layout not handled");
-  end
+  // The comparison below knows only the 16-bit TUSER, so a wider one stops
+  // the build
+  generate
+    if (ERM_RUSER_W != ERM_RU_META_W) begin : g_ruser_check
+      $error("sym_check: TUSER layout not handled");
+    end
+  endgenerate
 
   // Result fields
   wire [ERM_FLAG_W-1:0] one_flags = one_r_tuser[FLAGS_LSB+:ERM_FLAG_W];
