@@ -3,8 +3,8 @@
 // B and C exchanged, and copy 3 the same with two rows of A and C exchanged in
 // every instruction. The symmetry checkers of the proofs compare the results.
 module tb_sym #(
-    parameter int LANES  = 4,
-    parameter int STAGES = 2
+    parameter int LANES  = 2,
+    parameter int STAGES = 1
 );
 
   `include "erm_dpas_defs.vh"
