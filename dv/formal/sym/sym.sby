@@ -22,7 +22,7 @@ column: read_slang -I . -G MODE=0 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1
 row: read_slang -I . -G MODE=1 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
 prep -top fv_sym
 # Registers and RAM rows without reset start at zero in both copies, which
-# keeps the copies alike bit for bit. Out-of-range RAM reads return zero.
+# keeps the copies alike bit for bit
 memory_map
 opt_clean
 setundef -init -zero
