@@ -1,3 +1,4 @@
++incdir+dv/unit
 -f dv/unit/cell_lp/cell.f
 rtl/sva/erm_cell_lp_sva.sv
 dv/unit/cell_lp/tb_cell_lp.sv

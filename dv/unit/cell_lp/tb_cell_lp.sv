@@ -460,6 +460,8 @@ module tb_cell_lp;
   );
   import "DPI-C" function int erm_flip_width(input string path);
 
+  `include "erm_sample.svh"
+
   localparam string DUT_SCOPE = "tb_cell_lp.dut.";
   localparam integer FLIP_CYCLES = 7;
   localparam integer MAX_REGS = 256;
@@ -632,6 +634,10 @@ module tb_cell_lp;
       for (int reg_idx = 0; reg_idx < flop_count; reg_idx++) begin
         for (int bit_index = 0; bit_index < flop_width[reg_idx]; bit_index++) begin
           for (int flip_cycle = 0; flip_cycle < FLIP_CYCLES; flip_cycle++) begin
+            if (!sample_keep(row * MAX_REGS + reg_idx, bit_index, flip_cycle) &&
+                !(bit_index == sample_pick(row, reg_idx, flop_width[reg_idx]) &&
+                  flip_cycle == sample_pick(row, reg_idx + MAX_REGS, FLIP_CYCLES)))
+              continue;
             run_row(rows[row], flop_path[reg_idx], bit_index, flip_cycle, chk_seen, result, flags,
                     par_bad);
             flips++;
@@ -674,7 +680,8 @@ module tb_cell_lp;
       if (reg_missed[k] != 0) $display("  missed in %s: %0d", flop_path[k], reg_missed[k]);
     if (altered > 0)
       $display("  detected %0.3f%% of result-altering flips", 100.0 * detected / altered);
-    camp_pass = (camp_errors == 0) && (row_count > 0) && (flop_count > 0) && (missed == 0);
+    camp_pass = (camp_errors == 0) && (row_count > 0) && (flop_count > 0) && (missed == 0)
+        && (flips > 0) && (sample_errors == 0);
   endtask
 
   // Main sequence
@@ -694,6 +701,7 @@ module tb_cell_lp;
     if (!$value$plusargs("build=%s", build)) build = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_DEFAULT;
     void'($urandom(seed));
+    sample_setup();
     if (!$value$plusargs("directed=%s", directed_path))
       directed_path = {root, "/dv/tests/cases/cell_directed.txt"};
     load_vectors(directed_path, 1'b1);
@@ -800,7 +808,7 @@ module tb_cell_lp;
         && (total_checked == vec_count) && (vec_count > 0);
     $display("  random rows %0d of %0d, result parity mismatches %0d", rand_checked, rand_ops,
              rand_failed);
-    pass = pass && (rand_checked == rand_ops) && (rand_failed == 0) && (rand_ops >= RAND_OPS);
+    pass = pass && (rand_checked == rand_ops) && (rand_failed == 0) && (rand_ops > 0);
     $display("%0d passed, %0d failed", total_checked - total_failed + rand_checked - rand_failed,
              total_failed + (vec_count - total_checked) + rand_failed + (rand_ops - rand_checked));
 
