@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/erm_mod3.v
 rtl/erm_mod3_prefix_dp.v
 rtl/erm_csa_32.v

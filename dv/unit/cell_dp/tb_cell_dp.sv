@@ -18,6 +18,8 @@ module tb_cell_dp;
   localparam integer FLIP_OPS = 7;
   localparam integer OUT_STEP = 7;
 
+  `include "erm_sample.svh"
+
   localparam integer PHASE_VEC = 0;
   localparam integer PHASE_SILENT = 1;
   localparam integer PHASE_DRAIN = 2;
@@ -603,6 +605,9 @@ module tb_cell_dp;
       waiver = waiver_of(flop_path[f]);
       for (int b = 0; b < width; b++) begin
         for (int k = 0; k < FLIP_OPS; k++) begin
+          if (!sample_keep(f, b, k) &&
+              !(b == sample_pick(f, 0, width) && k == sample_pick(f, 1, FLIP_OPS)))
+            continue;
           run_op(op_idx[k], flop_path[f], b, step, chk, r, rpar, flags);
           flips++;
           if (chk != 16'd0) caught++;
@@ -635,7 +640,7 @@ module tb_cell_dp;
              altered - downstream - waived - missed, downstream);
     $display("  waived %0d, missed %0d; neither altered nor caught %0d", waived, missed, masked);
     $display("  caught by the adder with its top bits set: %0d", flip_top_caught);
-    if (missed != 0) flip_errors++;
+    if (missed != 0 || flips == 0) flip_errors++;
 
     // The small-product operations must wrap the frame sum at least once
     if (flip_top_caught == 0) begin
@@ -664,6 +669,8 @@ module tb_cell_dp;
     if (!$value$plusargs("silent=%d", silent_count)) silent_count = SILENT_COUNT;
     flips_on = !$test$plusargs("noflip");
     void'($urandom(seed));
+    sample_setup();
+    flip_errors += sample_errors;
 
     // Vectors come from SoftFloat through the generator, regenerated on every
     // run unless a file is given
