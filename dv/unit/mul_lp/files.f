@@ -1,3 +1,4 @@
++incdir+dv/unit
 -f dv/unit/mul_lp/rtl.f
 --vpi
 dv/unit/mul_lp/tb_mul_lp.vlt

@@ -12,6 +12,8 @@ module tb_mul_lp;
   localparam longint WATCHDOG_CYCLES = 64'd6000000;
   localparam longint MAX_REPORTS = 20;
 
+  `include "erm_sample.svh"
+
   bit clk;
   bit rst_n;
 
@@ -254,6 +256,7 @@ module tb_mul_lp;
   longint detected_unchanged;
   longint escapes;
   longint undetected_flops;
+  longint skipped_flops;
 
   // Flop bits come from a Yosys netlist of the RTL, so a new register is
   // picked up without touching this list
@@ -385,9 +388,14 @@ module tb_mul_lp;
     detected_unchanged = 0;
     escapes = 0;
     undetected_flops = 0;
+    skipped_flops = 0;
     for (int flop = 0; flop < flop_count; flop++) begin
       int best;
       best = 0;
+      if (!sample_keep(flop, 0, 3) && flop_bit[flop] != 0) begin
+        skipped_flops++;
+        continue;
+      end
       for (int timing = 0; timing < FAULT_TIMINGS; timing++) begin
         int caught;
         caught = 0;
@@ -408,8 +416,13 @@ module tb_mul_lp;
     idle(2);
     if (escapes != 0 || undetected_flops != 0) errors++;
     $display(
-        "fault injection: %0d flop bits, %0d flips, %0d detected (%0d with the product unchanged), %0d escapes, %0d flop bits undetected",
-        flop_count, injections, detections, detected_unchanged, escapes, undetected_flops);
+        "fault injection: %0d flop bits (%0d not sampled), %0d flips, %0d detected (%0d with the product unchanged), %0d escapes, %0d flop bits undetected",
+        flop_count, skipped_flops, injections, detections, detected_unchanged, escapes,
+        undetected_flops);
+    if (injections == 0) begin
+      errors++;
+      $display("ERROR no flip injected");
+    end
   endtask
 
   localparam int EDGE_COUNT = 16;
@@ -441,6 +454,8 @@ module tb_mul_lp;
     logic [SLICES-1:0] valid_m1;
     longint booth_missing;
     longint random_first;
+    longint random_min;
+    longint exhaustive_pairs;
 
     mul_en_m0 = '0;
     mul_en_m1 = '0;
@@ -461,6 +476,9 @@ module tb_mul_lp;
     residue_checks = 0;
     fault_phase = 1'b0;
     errors = 0;
+    sample_setup();
+    if (!$value$plusargs("products=%d", random_min)) random_min = RANDOM_PRODUCTS_MIN;
+    exhaustive_pairs = 0;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -503,6 +521,8 @@ module tb_mul_lp;
 
     // Exhaustive, slice k takes pair 4n + k
     for (int n = 0; n < (1 << (2 * SLICE_W - 2)); n++) begin
+      if (!sample_keep(n, 1, 0)) continue;
+      exhaustive_pairs += SLICES;
       for (int k = 0; k < SLICES; k++) begin
         logic [2*SLICE_W-1:0] pair;
         pair = (2 * SLICE_W)'($unsigned(4 * n + k));
@@ -512,11 +532,12 @@ module tb_mul_lp;
       stream(x_word, y_word);
     end
     flush();
-    $display("exhaustive done, %0d products", products);
+    $display("exhaustive done, %0d products, %0d of %0d pairs", products, exhaustive_pairs,
+             64'd1 << (2 * SLICE_W));
 
     // Independent random enables per slice and step
     random_first = products;
-    for (int n = 0; n < RANDOM_CYCLES; n++) begin
+    for (longint n = 0; n < RANDOM_CYCLES * random_min / RANDOM_PRODUCTS_MIN; n++) begin
       longint unsigned draw;
       draw  = rng_next();
       en_m0 = SLICES'(draw >> 40) | SLICES'(draw >> 44);
@@ -529,7 +550,7 @@ module tb_mul_lp;
     // Row streams with bubbles, 16-bit rows hold slices 2 and 3
     valid_m0 = '0;
     valid_m1 = '0;
-    for (int n = 0; n < STREAM_CYCLES; n++) begin
+    for (longint n = 0; n < STREAM_CYCLES * random_min / RANDOM_PRODUCTS_MIN; n++) begin
       longint unsigned draw;
       draw = rng_next();
       valid_m1 = valid_m0;
@@ -555,7 +576,8 @@ module tb_mul_lp;
       errors++;
       $display("ERROR %0d Booth digit cases never loaded", booth_missing);
     end
-    if (products - random_first < RANDOM_PRODUCTS_MIN || holds < 1000) begin
+    if (random_min <= 0 || products - random_first < random_min ||
+        holds < 1000 * random_min / RANDOM_PRODUCTS_MIN) begin
       errors++;
       $display("ERROR too few checks, %0d random products, %0d holds", products - random_first,
                holds);
@@ -564,6 +586,7 @@ module tb_mul_lp;
     $display(
         "cycles %0d, products %0d (random %0d), checks %0d, holds %0d, residue checks %0d, errors %0d",
         cycles, products, products - random_first, checks, holds, residue_checks, errors);
+    errors += sample_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
