@@ -1,3 +1,4 @@
++incdir+dv/unit
 -f dv/unit/mul_dp/rtl.f
 --vpi
 --public-flat-rw

@@ -15,6 +15,8 @@ module tb_mul_dp;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
+  `include "erm_sample.svh"
+
   import "DPI-C" function int erm_flip_width(input string path);
   import "DPI-C" function int erm_flip_peek(
     input string path,
@@ -159,6 +161,7 @@ module tb_mul_dp;
   longint holds;
   longint errors;
   longint last_id;
+  longint random_products;
   bit checking;
 
   always @(posedge clk) cycles <= cycles + 1;
@@ -240,7 +243,7 @@ module tb_mul_dp;
     int mode;
     stream_m1 = 1'b0;
     stream_m2 = 1'b0;
-    while (products < RANDOM_PRODUCTS) begin
+    while (products < random_products) begin
       mode = int'(rng_next() % 4);
       for (int n = 0; n < SEGMENT_CYCLES; n++) begin
         draw = rng_next();
@@ -584,7 +587,10 @@ module tb_mul_dp;
       detected_before = fault_detected + fault_checker_only;
       for (int bit_index = 0; bit_index < reg_widths[index]; bit_index++) begin
         for (int set = 0; set < FAULT_SETS; set++) begin
-          fault_run(index, set_x[set], set_y[set], bit_index, set, escapes);
+          if (sample_keep(index, bit_index, set) ||
+              (bit_index == sample_pick(index, 0, reg_widths[index]) &&
+               set == sample_pick(index, 1, FAULT_SETS)))
+            fault_run(index, set_x[set], set_y[set], bit_index, set, escapes);
         end
       end
       $display("fault %-14s %4d bits, %5d flips, %5d detected, %4d escapes", reg_names[index],
@@ -599,6 +605,8 @@ module tb_mul_dp;
 
     if (!$value$plusargs("root=%s", root)) root = "../../..";
     if (!$value$plusargs("build=%s", build)) build = ".";
+    if (!$value$plusargs("products=%d", random_products)) random_products = RANDOM_PRODUCTS;
+    sample_setup();
 
     mul_en_m0 = 1'b0;
     mul_en_m1 = 1'b0;
@@ -636,7 +644,9 @@ module tb_mul_dp;
     checking = 1'b0;
     $display("random: %0d products, %0d checks, %0d holds, %0d cycles", products, checks, holds,
              cycles);
-    if (products < RANDOM_PRODUCTS || holds < MIN_HOLDS) begin
+    // The hold floor scales with the product count
+    if (random_products <= 0 || products < random_products ||
+        holds < MIN_HOLDS * random_products / RANDOM_PRODUCTS) begin
       errors++;
       $display("ERROR too few checks, %0d products, %0d holds", products, holds);
     end
@@ -650,6 +660,11 @@ module tb_mul_dp;
     $display("fault: %0d detected with the product intact, %0d escapes, %0d unexplained",
              fault_checker_only, fault_escapes, fault_unexplained);
 
+    if (fault_flips == 0) begin
+      errors++;
+      $display("ERROR fault: no flip run");
+    end
+    errors += sample_errors;
     $display("cycles %0d, errors %0d", cycles, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
