@@ -44,6 +44,7 @@ $(VENV)/.done: dv/model/requirements.txt
 
 -include dv/model/model.mk
 -include dv/tb/top.mk
+-include dv/unit/unit.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
 -include dv/fault/faults.mk

@@ -1,0 +1,30 @@
+# Unit test sweep sizes: sampled in make test, in full in make soak
+#
+# +sample is the kept share of every flip sweep of a testbench in per mille,
+# drawn with +sample_seed. The counts are random rows or products. A unit not
+# listed here runs its sweeps in full in make test too.
+SAMPLE_SEED ?= 1
+
+# A unit is a folder with a file list, so this file and the shared sampling
+# include are not taken for units
+UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
+
+UNIT_ARGS_cell_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +count=50000 +rand_ops=100000
+UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silent=100000
+UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
+UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
+
+# Full sweeps, the same runs as the testbench defaults
+SOAK_ARGS_cell_lp := +sample=1000 +count=100000 +rand_ops=1000000
+SOAK_ARGS_cell_dp := +sample=1000 +count=200000 +silent=850000
+SOAK_ARGS_mul_lp := +sample=1000 +products=1000000
+SOAK_ARGS_mul_dp := +sample=1000 +products=1000000
+
+SOAK_UNITS := $(patsubst SOAK_ARGS_%,%,$(filter SOAK_ARGS_%,$(.VARIABLES)))
+
+.PHONY: soak
+
+soak: $(addprefix soak-,$(SOAK_UNITS))
+
+soak-%: venv
+	$(MAKE) --no-print-directory unit-$* UNIT_ARGS_$*='$(SOAK_ARGS_$*)'
