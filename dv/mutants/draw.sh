@@ -41,11 +41,11 @@ matching() {
 draw() {
   [ -n "$1" ] || return 0
   # shellcheck disable=SC2086
-  "$py" dv/mutants/mutate.py candidates $1 | matching |
+  "$py" dv/mutants/operators.py candidates $1 | matching |
     shuf -n "$count" --random-source=<(yes "$seed")
 }
 
 {
   draw "$control"
   draw "$datapath"
-} | "$py" dv/mutants/mutate.py pick --seed "$seed"
+} | "$py" dv/mutants/operators.py pick --seed "$seed"

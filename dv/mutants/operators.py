@@ -1,14 +1,10 @@
 #!/usr/bin/env python3
-"""Mutation campaign: candidate lines, fault operators, and mutant runs on copies."""
+"""Candidate lines and fault operators for the mutant draw of dv/mutants/draw.sh."""
 
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import re
-import shlex
-import shutil
-import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -51,8 +47,6 @@ UNIT_OF = {
     "rtl/erm_cell_dp.v": ("datapath", "cell_dp"),
     "rtl/erm_mod3_prefix_dp.v": ("datapath", "cell_dp"),
 }
-
-MAX_WAIVERS = 2
 
 COLUMNS = ["id", "file", "line", "test", "operator", "old", "new", "status", "reason"]
 
@@ -538,232 +532,6 @@ def cmd_pick(args):
     write_table(header, rows)
 
 
-# Mutant runs
-
-def locate(row, lines):
-    """Line index of the row's old text, at its line number or the nearest copy."""
-    want = int(row["line"]) - 1
-    if 0 <= want < len(lines) and lines[want] == row["old"]:
-        return want
-    hits = [k for k, text in enumerate(lines) if text == row["old"]]
-    if not hits:
-        return None
-    return min(hits, key=lambda k: abs(k - want))
-
-
-def copy_tree(dest, source=ROOT):
-    if os.path.exists(dest):
-        shutil.rmtree(dest)
-    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
-    for sub in ("rtl", "dv"):
-        shutil.copytree(os.path.join(source, sub), os.path.join(dest, sub), ignore=ignore)
-
-
-def apply_row(row, dest, source=ROOT):
-    copy_tree(dest, source)
-    target = os.path.join(dest, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    where = locate(row, lines)
-    if where is None:
-        return None
-    lines[where] = row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
-    return where + 1
-
-
-def verdict(text, status):
-    lines = [l for l in text.split("\n") if l.strip()]
-    if any(l.strip() == "TEST FAILED" for l in lines):
-        return "killed", "TEST FAILED"
-    for l in lines:
-        if re.search(r"%(Error|Fatal)", l) and re.search(r"Assertion failed|\$fatal|\$error", l):
-            return "killed", l.strip()[:120]
-    verdicts = [l.strip() for l in lines if l.strip() in ("TEST PASSED", "TEST FAILED")]
-    if verdicts and verdicts[-1] == "TEST PASSED" and status == 0:
-        return "survived", "TEST PASSED"
-    if any(re.search(r"%(Error|Fatal)", l) for l in lines):
-        return "killed", [l for l in lines if re.search(r"%(Error|Fatal)", l)][0].strip()[:120]
-    return "crash", f"exit {status} without a verdict"
-
-
-def run_one(job, opts):
-    work = os.path.join(opts.build, job["id"])
-    root = os.path.join(work, "root")
-    if job["base"]:
-        copy_tree(root, opts.snapshot)
-        where = "-"
-    else:
-        where = apply_row(job, root, opts.snapshot)
-        if where is None:
-            return "gone", "line not found"
-    test = job["test"]
-    obj = os.path.join(work, "obj")
-    run_dir = os.path.join(work, "run")
-    os.makedirs(run_dir, exist_ok=True)
-    build_cmd = (
-        [opts.verilator]
-        + shlex.split(opts.vflags)
-        + ["-f", f"dv/unit/{test}/files.f", "--top-module", f"tb_{test}",
-           "-Mdir", obj, "-o", f"tb_{test}"]
-    )
-    with open(os.path.join(work, "build.log"), "w") as log:
-        try:
-            done = subprocess.run(build_cmd, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=opts.build_timeout)
-        except subprocess.TimeoutExpired:
-            return "timeout", f"build not done in {opts.build_timeout} s"
-    if done.returncode != 0:
-        return "no-build", f"build failed at line {where}"
-    env = dict(os.environ, PY=opts.python, ROOT=root)
-    run_cmd = (
-        [os.path.join(obj, f"tb_{test}")]
-        + shlex.split(opts.run_flags)
-        + [f"+root={root}", f"+build={run_dir}"]
-        + shlex.split(os.environ.get(f"UNIT_ARGS_{test}", ""))
-    )
-    try:
-        done = subprocess.run(run_cmd, cwd=run_dir, env=env, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, timeout=opts.run_timeout)
-        text = done.stdout.decode(errors="replace")
-        status = done.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b"").decode(errors="replace")
-        status = None
-    with open(os.path.join(run_dir, "run.log"), "w") as log:
-        log.write(text)
-    if status is None:
-        return "timeout", f"no verdict in {opts.run_timeout} s"
-    result, detail = verdict(text, status)
-    if not opts.keep:
-        shutil.rmtree(obj, ignore_errors=True)
-    return result, detail
-
-
-def run_jobs(jobs, opts):
-    results = {}
-    width = max(len(j["id"]) for j in jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {pool.submit(run_one, job, opts): job for job in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            job = futures[future]
-            try:
-                result, detail = future.result()
-            except Exception as error:  # noqa: BLE001
-                result, detail = "crash", f"harness error: {error}"
-            results[job["id"]] = (result, detail)
-            if job["base"]:
-                shown = "passes" if result == "survived" else f"FAILS ({detail})"
-                print(f"{job['id']:<{width}} unchanged copy of unit-{job['test']} {shown}",
-                      flush=True)
-            else:
-                print(f"{job['id']:<{width}} {job['test']:<10} {result:<9} "
-                      f"{job['file']}:{job['line']} {job['operator']} ({detail})", flush=True)
-    return results
-
-
-def cmd_run(args):
-    if not args.vflags:
-        sys.exit("mutate: no Verilator flags, run through make mutants")
-    args.build = os.path.abspath(args.build)
-    os.makedirs(args.build, exist_ok=True)
-    header, rows = read_table()
-    selected = [r for r in rows if r["status"] != "no-build"]
-    if args.ids:
-        selected = [r for r in selected if r["id"] in args.ids]
-
-    # One snapshot of the tree for every job, so that an edit during the run
-    # cannot give the unchanged copy and a mutant different sources
-    args.snapshot = os.path.join(args.build, "snapshot")
-    copy_tree(args.snapshot)
-
-    # Every test in use also runs on an unchanged copy, which must pass for a
-    # kill to mean anything
-    tests = sorted({r["test"] for r in selected})
-    jobs = [{"id": f"base_{t}", "test": t, "base": True} for t in tests]
-    if args.base_only:
-        selected = []
-    jobs += [dict(r, base=False) for r in selected]
-    results = run_jobs(jobs, args)
-
-    failures = []
-    for test in tests:
-        if results[f"base_{test}"][0] != "survived":
-            failures.append(f"unit-{test} fails on the unchanged copy")
-    killed = survived = 0
-    waivers = sum(1 for r in rows if r["status"] == "survived" and r["reason"])
-    for row in selected:
-        result = results[row["id"]][0]
-        if result == "killed":
-            killed += 1
-        elif result in ("survived", "timeout", "crash"):
-            survived += 1
-        if row["status"] == "killed" and result != "killed":
-            failures.append(f"{row['id']} was killed and is now {result}")
-        if result in ("no-build", "gone", "timeout", "crash"):
-            failures.append(f"{row['id']} {result}")
-        if args.record and result in ("killed", "survived", "no-build"):
-            row["status"] = result
-    if args.record:
-        write_table(header, rows)
-
-    # A waiver that rests on an equivalence proof is proved again
-    for row in rows:
-        script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
-        if row["status"] == "survived" and row["reason"] and os.path.exists(script) \
-                and not args.base_only and (not args.ids or row["id"] in args.ids):
-            passed, detail = prove(row, args)
-            print(f"{row['id']} waived, {detail}", flush=True)
-            if not passed:
-                failures.append(f"{row['id']} waiver not proved")
-    if waivers > MAX_WAIVERS:
-        failures.append(f"{waivers} waivers, at most {MAX_WAIVERS} are allowed")
-    if survived > waivers:
-        failures.append(f"{survived} survived with {waivers} waived")
-    for line in failures:
-        print(f"mutants: {line}")
-    print(f"mutants: {killed} killed, {survived} survived")
-    sys.exit(1 if failures else 0)
-
-
-def prove(row, opts):
-    """Run the row's eqy proof on an unchanged and a mutated copy of rtl/."""
-    script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
-    work = os.path.join(opts.build, f"eqy_{row['id']}")
-    if apply_row(row, os.path.join(work, "copy"), opts.snapshot) is None:
-        return False, "line not found"
-    sides = (
-        ("gold", os.path.join(opts.snapshot, "rtl")),
-        ("gate", os.path.join(work, "copy", "rtl")),
-    )
-    for side, source in sides:
-        shutil.rmtree(os.path.join(work, side), ignore_errors=True)
-        shutil.copytree(source, os.path.join(work, side))
-    try:
-        done = subprocess.run(["eqy", "-f", "-d", "eqy", script], cwd=work,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=opts.run_timeout)
-    except subprocess.TimeoutExpired:
-        return False, f"eqy timed out after {opts.run_timeout} s"
-    text = done.stdout.decode(errors="replace")
-    with open(os.path.join(work, "eqy.log"), "w") as log:
-        log.write(text)
-    passed = done.returncode == 0 and "DONE (PASS" in text
-    return passed, "eqy proves it equivalent" if passed else "eqy does not prove it equivalent"
-
-
-def cmd_apply(args):
-    _, rows = read_table()
-    row = [r for r in rows if r["id"] == args.id]
-    if not row:
-        sys.exit(f"mutate: no row {args.id}")
-    where = apply_row(row[0], os.path.abspath(args.dest))
-    if where is None:
-        sys.exit(f"mutate: line of {args.id} is gone")
-    print(f"{args.id}: {row[0]['file']}:{where} mutated in {args.dest}")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="cmd", required=True)
@@ -775,26 +543,6 @@ def main():
     p = sub.add_parser("pick", help="add drawn file:line entries from stdin to the table")
     p.add_argument("--seed", required=True)
     p.set_defaults(func=cmd_pick)
-
-    p = sub.add_parser("apply", help="copy rtl/ and dv/ to DEST and apply one row")
-    p.add_argument("id")
-    p.add_argument("dest")
-    p.set_defaults(func=cmd_apply)
-
-    p = sub.add_parser("run", help="build and run mutants against their unit tests")
-    p.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    p.add_argument("--jobs", type=int, default=4)
-    p.add_argument("--record", action="store_true", help="write the results to the table")
-    p.add_argument("--keep", action="store_true", help="keep the simulation binaries")
-    p.add_argument("--base-only", action="store_true", help="run only the unchanged copies")
-    p.add_argument("--verilator", default="verilator")
-    p.add_argument("--vflags", default=os.environ.get("MUT_VFLAGS", ""))
-    p.add_argument("--run-flags", default=os.environ.get("MUT_RUN_FLAGS", "+verilator+rand+reset+2"))
-    p.add_argument("--python", default=os.environ.get("MUT_PY", sys.executable))
-    p.add_argument("--build-timeout", type=int, default=900)
-    p.add_argument("--run-timeout", type=int, default=600)
-    p.add_argument("ids", nargs="*")
-    p.set_defaults(func=cmd_run)
 
     args = parser.parse_args()
     args.func(args)

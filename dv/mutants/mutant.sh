@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# One row of the mutation table, or base_TEST for an unchanged copy, built and
+# run against its unit test. Writes ID TEST RESULT DETAIL to BUILD/ID/result.
+# Needs MUT_BUILD (with snapshot/ in it), MUT_VFLAGS, MUT_RUN_FLAGS, PY and the
+# UNIT_ARGS_<test> of the Makefile.
+set -u
+id=$1
+table=${MUT_TABLE:-dv/mutants/mutants.tsv}
+work=$MUT_BUILD/$id
+rm -rf "$work"
+mkdir -p "$work/run"
+cp -r "$MUT_BUILD/snapshot/rtl" "$MUT_BUILD/snapshot/dv" "$work/"
+
+finish() {
+  echo "$id $test $1 ${2:-}" > "$work/result"
+  [ -n "${MUT_KEEP:-}" ] || rm -rf "$work/obj"
+  exit 0
+}
+
+# The fault goes on the row's line, or on the nearest line with the same text
+test=${id#base_}
+if [ "$test" = "$id" ]; then
+  IFS=$'\t' read -r _ file line test _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [ -n "${test:-}" ] || { test=none; finish gone "no row $id"; }
+  OLD=$old NEW=$new awk '
+    NR == FNR { if ($0 == ENVIRON["OLD"] && (best == "" || (NR - want)^2 < (best - want)^2)) best = NR; next }
+    FNR == best { print ENVIRON["NEW"]; next }
+    { print }
+    END { if (best == "") exit 3 }
+  ' want="$line" "$work/$file" "$work/$file" > "$work/mutated" || finish gone "line not found"
+  mv "$work/mutated" "$work/$file"
+fi
+
+cd "$work" || finish crash "no work folder"
+# shellcheck disable=SC2086
+timeout 900 verilator $MUT_VFLAGS -f "dv/unit/$test/files.f" --top-module "tb_$test" \
+  -Mdir obj -o "tb_$test" > build.log 2>&1
+case $? in
+  0) ;;
+  124) finish timeout "build not done in 900 s" ;;
+  *) finish no-build "build failed" ;;
+esac
+
+args=UNIT_ARGS_$test
+cd run || finish crash "no run folder"
+# shellcheck disable=SC2086
+PY=$PY ROOT=$work timeout 600 "../obj/tb_$test" $MUT_RUN_FLAGS "+root=$work" "+build=$work/run" \
+  ${!args:-} > run.log 2>&1
+status=$?
+[ $status -eq 124 ] && finish timeout "no verdict in 600 s"
+
+# A failed check, the watchdog or a failed assertion kills. A pass needs the
+# last verdict line and a clean exit, anything else is a crash.
+error=$(grep -m1 -E '%(Error|Fatal)' run.log | cut -c1-120)
+if grep -qE '^\s*TEST FAILED\s*$' run.log; then
+  finish killed "TEST FAILED"
+elif grep -E '%(Error|Fatal)' run.log | grep -qE 'Assertion failed|\$fatal|\$error'; then
+  finish killed "$(grep -E '%(Error|Fatal)' run.log | grep -m1 -E 'Assertion failed|\$fatal|\$error' | cut -c1-120)"
+elif [ "$(grep -E '^\s*TEST (PASSED|FAILED)\s*$' run.log | tail -1 | tr -d ' ')" = TESTPASSED ] &&
+  [ $status -eq 0 ]; then
+  finish survived "TEST PASSED"
+elif [ -n "$error" ]; then
+  finish killed "$error"
+fi
+finish crash "exit $status without a verdict"
