@@ -1,19 +1,20 @@
 #!/usr/bin/env bash
 # One row of the mutation table, or base_TEST for an unchanged copy, built and
 # run against its unit test. Writes ID TEST RESULT DETAIL to BUILD/ID/result.
-# Needs MUT_BUILD (with snapshot/ in it), MUT_VFLAGS, MUT_RUN_FLAGS, PY and the
-# UNIT_ARGS_<test> of the Makefile.
+# Needs MUT_BUILD (with snapshot/ in it), MUT_VFLAGS, MUT_MAKEFLAGS,
+# MUT_RUN_FLAGS, the two time-outs, PY and the UNIT_ARGS_<test> of the Makefile.
 set -u
 id=$1
 table=${MUT_TABLE:-dv/mutants/mutants.tsv}
 work=$MUT_BUILD/$id
 rm -rf "$work"
 mkdir -p "$work/run"
-cp -r "$MUT_BUILD/snapshot/rtl" "$MUT_BUILD/snapshot/dv" "$work/"
+cp -rp "$MUT_BUILD/snapshot/rtl" "$MUT_BUILD/snapshot/dv" "$work/"
 
 finish() {
   echo "$id $test $1 ${2:-}" > "$work/result"
-  [ -n "${MUT_KEEP:-}" ] || rm -rf "$work/obj"
+  # The unchanged builds are kept for the mutants of their test
+  [ -n "${MUT_KEEP:-}" ] || [ "$id" = "base_$test" ] || rm -rf "$work/obj"
   exit 0
 }
 
@@ -33,21 +34,48 @@ fi
 
 cd "$work" || finish crash "no work folder"
 # shellcheck disable=SC2086
-timeout 900 verilator $MUT_VFLAGS -f "dv/unit/$test/files.f" --top-module "tb_$test" \
-  -Mdir obj -o "tb_$test" > build.log 2>&1
-case $? in
+timeout "$MUT_BUILD_TIMEOUT" verilator $MUT_VFLAGS -f "dv/unit/$test/files.f" \
+  --top-module "tb_$test" -Mdir obj -o "tb_$test" > build.log 2>&1
+status=$?
+
+# A generated file with the same text as in the unchanged build takes that
+# file's date, and the unchanged build's objects are copied in, so make
+# compiles only the files the fault changed. Any changed header rebuilds all,
+# because the precompiled header does not track the headers it holds.
+base=$MUT_BUILD/base_$test/obj
+same_headers=1
+for header in obj/*.h; do
+  cmp -s "$header" "$base/${header#obj/}" || same_headers=
+done
+if [ $status -eq 0 ] && [ "$id" != "base_$test" ] && [ -d "$base" ] && [ -n "$same_headers" ]; then
+  for generated in obj/*; do
+    name=${generated#obj/}
+    if [ -f "$base/$name" ] && cmp -s "$generated" "$base/$name"; then
+      touch -r "$base/$name" "$generated"
+    fi
+  done
+  for built in "$base"/*.o "$base"/*.d "$base"/*.gch; do
+    [ -e "$built" ] && cp -p "$built" obj/
+  done
+fi
+if [ $status -eq 0 ]; then
+  # shellcheck disable=SC2086
+  timeout "$MUT_BUILD_TIMEOUT" make -C obj -f "Vtb_$test.mk" $MUT_MAKEFLAGS >> build.log 2>&1
+  status=$?
+fi
+case $status in
   0) ;;
-  124) finish timeout "build not done in 900 s" ;;
+  124) finish timeout "build not done in $MUT_BUILD_TIMEOUT s" ;;
   *) finish no-build "build failed" ;;
 esac
 
 args=UNIT_ARGS_$test
 cd run || finish crash "no run folder"
 # shellcheck disable=SC2086
-PY=$PY ROOT=$work timeout 600 "../obj/tb_$test" $MUT_RUN_FLAGS "+root=$work" "+build=$work/run" \
+PY=$PY ROOT=$work timeout "$MUT_RUN_TIMEOUT" "../obj/tb_$test" $MUT_RUN_FLAGS "+root=$work" "+build=$work/run" \
   ${!args:-} > run.log 2>&1
 status=$?
-[ $status -eq 124 ] && finish timeout "no verdict in 600 s"
+[ $status -eq 124 ] && finish timeout "no verdict in $MUT_RUN_TIMEOUT s"
 
 # A failed check, the watchdog or a failed assertion kills. A pass needs the
 # last verdict line and a clean exit, anything else is a crash.

@@ -2,13 +2,20 @@
 MUT_JOBS ?= $(shell nproc)
 MUT_BUILD = $(abspath $(BUILD)/mutants)
 
-# Flags of unit-% with one build job and no C++ optimisation per mutant. The
+# Flags of unit-% with one job and no C++ optimisation per mutant, and make
+# run apart from Verilator so that a mutant can reuse the unchanged build. The
 # sampled runs are short, so many cheap builds side by side finish first.
-MUT_VFLAGS = $(subst -O1,-O0,$(subst -j $(JOBS),-j 1,$(VFLAGS))) \
-	-MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+MUT_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -O1,-O0,$(subst -j $(JOBS),-j 1, \
+	$(filter-out -MAKEFLAGS OPT_FAST=%,$(VFLAGS)))))
+MUT_MAKEFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Wall-clock guards against a hung build or run on a loaded machine, never a kill
+MUT_BUILD_TIMEOUT ?= 3600
+MUT_RUN_TIMEOUT ?= 1800
 
 MUT_ENV = MUT_BUILD='$(MUT_BUILD)' MUT_JOBS=$(MUT_JOBS) MUT_VFLAGS='$(MUT_VFLAGS)' \
-	MUT_RUN_FLAGS='$(RUN_FLAGS)' PY='$(PY)' \
+	MUT_MAKEFLAGS='$(MUT_MAKEFLAGS)' MUT_BUILD_TIMEOUT=$(MUT_BUILD_TIMEOUT) \
+	MUT_RUN_TIMEOUT=$(MUT_RUN_TIMEOUT) MUT_RUN_FLAGS='$(RUN_FLAGS)' PY='$(PY)' \
 	$(foreach t,$(UNIT_TESTS),UNIT_ARGS_$(t)='$(UNIT_ARGS_$(t))')
 
 .PHONY: mutants mutants-record

@@ -30,12 +30,14 @@ tests=$(for id in "${ids[@]}"; do field "$id" 4; done | sort -u)
 rm -rf "$build"
 mkdir -p "$build/snapshot"
 cp -r rtl dv "$build/snapshot/"
+find "$build/snapshot" -name __pycache__ -prune -exec rm -rf {} +
 export MUT_BUILD=$build MUT_TABLE=$table
 
 # Every test in use also runs on an unchanged copy, which must pass for a
-# kill to mean anything
-for t in $tests; do echo "base_$t"; done | cat - <(printf '%s\n' "${ids[@]}") |
-  xargs -P "$jobs" -I{} sh -c 'dv/mutants/mutant.sh {} && cat "$MUT_BUILD/{}/result"'
+# kill to mean anything. Its build is done first, as the mutants reuse it.
+run() { xargs -P "$jobs" -I{} sh -c 'dv/mutants/mutant.sh {} && cat "$MUT_BUILD/{}/result"'; }
+for t in $tests; do echo "base_$t"; done | run
+printf '%s\n' "${ids[@]}" | run
 
 failures=()
 for t in $tests; do
