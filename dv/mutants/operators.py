@@ -53,7 +53,8 @@ COLUMNS = ["id", "file", "line", "test", "operator", "old", "new", "status", "re
 HEADER = """\
 # Deliberate test bugs for the mutation campaign. Never apply them to rtl/.
 # Each row is one planted one-line fault. It is applied to a copy of rtl/ and
-# dv/ in the build folder and run against the unit test in the test column.
+# dv/ in the build folder and run against the unit test in the test column,
+# with the sampled sweeps of make test (UNIT_ARGS in dv/unit/unit.mk).
 # Lines were drawn by dv/mutants/draw.sh with shuf and a fixed seed, 15 from
 # the control files and 15 from the datapath files. Not drawn: erm_stage.v and
 # erm_dpas.v (reached only by the top-level tests) and the erm_ram_1r1w.v and

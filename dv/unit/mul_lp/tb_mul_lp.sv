@@ -519,7 +519,7 @@ module tb_mul_lp;
     flush();
     $display("Booth patterns done, %0d products", products);
 
-    // Exhaustive, slice k takes pair 4n + k
+    // Exhaustive, slice k takes pair 4n + k, or a share of the n under +sample
     for (int n = 0; n < (1 << (2 * SLICE_W - 2)); n++) begin
       if (!sample_keep(n, 1, 0)) continue;
       exhaustive_pairs += SLICES;
