@@ -8,13 +8,26 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
+# Jobs of make test and make ci: one per core, and no more than one per 3 GB
+# of memory, because the LP top-level build alone needs about 8 GB
+MEMORY_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+TEST_JOBS ?= $(shell echo $$(( $(JOBS) < $(MEMORY_GB) / 3 ? $(JOBS) : $(MEMORY_GB) / 3 )))
+
 LP_FILES := rtl/erm_dpas_lp.f
 DP_FILES := rtl/erm_dpas_dp.f
 DP_PARAMS := -GVARIANT=1 -GLANES=4
 
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl -j $(JOBS) \
-	-CFLAGS -O1 -MAKEFLAGS OPT_FAST=-O1
+VFLAGS_MODEL := --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl -CFLAGS -O1
+VFLAGS := --binary $(VFLAGS_MODEL) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
+
+# Test binaries are verilated first and their C++ is then compiled by a make
+# of our own, so that the compiler jobs take their slots from this make's jobs.
+# Usage: $(call VBUILD,folder,binary,flags)
+VBUILD = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o $(2) \
+		> $(1)/build.log 2>&1 \
+	&& $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk >> $(1)/build.log 2>&1 \
+	|| (tail -40 $(1)/build.log; exit 1)
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Verilator aborts on a failing assertion before the testbench can report, so
@@ -24,17 +37,30 @@ SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
 	sed -E 's/.*%Error: ([^ ]+): Assertion failed in ([^:]+):.*/TEST FAILED: assertion \2 at \1/'; \
 	exit 1; fi
 
-UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
+RESULTS := $(BUILD)/results
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal formal-mul8 formal-port formal-drain \
-	formal-seq venv clean
+.PHONY: all ci lint lint-verilator lint-slang test test-results elab formal formal-mul8 \
+	formal-port formal-drain formal-seq venv clean
 
-# Lint, elaboration and the proofs run beside the tests, because each is a
-# long single-threaded tool run; the mutants follow on their own
+# The whole check is one make graph, so that lint, elaboration, the proofs and
+# the mutants run beside the builds and tests. The two top-level builds are
+# named first because they are the longest chain. Coverage is read from the
+# test runs afterwards, and the test summary comes last.
 all: ci
-ci:
-	$(MAKE) --no-print-directory -j3 -O test lint elab formal
-	$(MAKE) --no-print-directory mutants
+ci: venv
+	@rm -rf $(RESULTS); status=0; \
+	$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) CI_ORDER=1 $(TOP_BIN) $(TOP_BIN_DP) \
+		mutants test-results lint elab formal || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	$(TEST_SUMMARY) || status=1; exit $$status
+
+# The front ends of lint and elaboration read the whole LP build and need 4 to
+# 7 GB each, so in make ci they wait for the top-level builds to keep the peak
+# within 24 GB
+ifeq ($(CI_ORDER),1)
+lint-verilator lint-slang elab: | $(TOP_BIN) $(TOP_BIN_DP)
+endif
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
@@ -76,30 +102,62 @@ elab:
 		$(YOSYS) -q -l $(BUILD)/elab/dp.log -c syn/elab.tcl
 
 # Unit testbench: dv/unit/NAME/files.f with top module tb_NAME
-unit-%: venv
-	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-		-Mdir $(BUILD)/unit/$*/obj -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
-		|| (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
-	cd $(BUILD)/unit/$* && PY=$(PY) ROOT=$(CURDIR) \
-		./obj/tb_$* $(RUN_FLAGS) +root=$(CURDIR) +build=$(abspath $(BUILD)/unit/$*) \
-		$(UNIT_ARGS_$*) > run.log 2>&1; status=$$?; tail -5 run.log; $(SVA_VERDICT); \
-		grep -q '^TEST PASSED' run.log && [ $$status -eq 0 ]
+UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/fault/erm_flip.cpp)
 
-# Every test; failures listed in dv/known_failures.txt are reported but do not fail the target
+define UNIT_RULES
+$(BUILD)/unit/$(1)/obj/tb_$(1): $(UNIT_SOURCES) $(wildcard dv/unit/$(1)/*) \
+		$(filter %.vlt,$(COV_VFLAGS_UNIT))
+	@mkdir -p $(BUILD)/unit/$(1)
+	+$(call VBUILD,$(BUILD)/unit/$(1),tb_$(1),$(COV_VFLAGS_UNIT) -f dv/unit/$(1)/files.f \
+		--top-module tb_$(1))
+
+unit-$(1): $(BUILD)/unit/$(1)/obj/tb_$(1) venv
+	cd $(BUILD)/unit/$(1) && PY=$(PY) ROOT=$(CURDIR) \
+		./obj/tb_$(1) $(RUN_FLAGS) $(COV_RUN_FLAGS) +root=$(CURDIR) \
+		+build=$(abspath $(BUILD)/unit/$(1)) $$(UNIT_ARGS_$(1)) > run.log 2>&1; \
+		status=$$$$?; tail -5 run.log; $(SVA_VERDICT); \
+		grep -q '^TEST PASSED' run.log && [ $$$$status -eq 0 ]
+
+TEST_NEEDS_unit-$(1) := $(BUILD)/unit/$(1)/obj/tb_$(1) venv
+endef
+
+$(foreach unit,$(UNIT_TESTS),$(eval $(call UNIT_RULES,$(unit))))
+
+# Every test. Each one runs in a make of its own once this make has built its
+# binary and inputs, so its log and verdict are kept whatever the others do.
+# Failures listed in dv/known_failures.txt are reported but do not fail the
+# target.
+TESTS := model-check $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-run-,$(TOP_TESTS))
+TEST_NEEDS_model-check := venv
+
+define RESULT_RULE
+$(RESULTS)/$(1).status: $(TEST_NEEDS_$(1))
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory $(1) > $(RESULTS)/$(1).log 2>&1; \
+		status=$$$$?; echo $$$$status > $$@; \
+		if [ $$$$status -eq 0 ]; then echo "PASS $(1)"; \
+		else tail -15 $(RESULTS)/$(1).log; echo "FAIL $(1)"; fi
+endef
+
+$(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))
+
+test-results: $(foreach test,$(TESTS),$(RESULTS)/$(test).status)
+
+# A test without a verdict could not be built
+define TEST_SUMMARY
+pass=0; fail=0; unexpected=0; \
+for t in $(TESTS); do \
+	if [ "$$(cat $(RESULTS)/$$t.status 2>/dev/null)" = 0 ]; then pass=$$((pass + 1)); continue; fi; \
+	fail=$$((fail + 1)); [ -f $(RESULTS)/$$t.status ] || echo "not run: $$t"; \
+	if grep -qx "$$t" dv/known_failures.txt; then echo "known failure: $$t"; \
+	else echo "unexpected failure: $$t"; unexpected=$$((unexpected + 1)); fi; \
+done; \
+echo "test: $$pass passed, $$fail failed"; [ $$unexpected -eq 0 ]
+endef
+
 test: venv
-	@mkdir -p $(BUILD)/results; rm -f $(BUILD)/results/*
-	@for t in model-check $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-run-,$(TOP_TESTS)); do \
-		echo "=== $$t"; \
-		if $(MAKE) --no-print-directory $$t > $(BUILD)/results/$$t.log 2>&1; then \
-			echo "PASS $$t" | tee -a $(BUILD)/results/summary; \
-		else tail -15 $(BUILD)/results/$$t.log; echo "FAIL $$t" | tee -a $(BUILD)/results/summary; fi; \
-	done
-	@pass=$$(grep -c '^PASS' $(BUILD)/results/summary); fail=$$(grep -c '^FAIL' $(BUILD)/results/summary); \
-	unexpected=0; for t in $$(sed -n 's/^FAIL //p' $(BUILD)/results/summary); do \
-		if grep -qx "$$t" dv/known_failures.txt; then echo "known failure: $$t"; \
-		else echo "unexpected failure: $$t"; unexpected=$$((unexpected+1)); fi; done; \
-	echo "test: $$pass passed, $$fail failed"; [ $$unexpected -eq 0 ]
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) test-results; $(TEST_SUMMARY)
 
 # Multiplier proofs in steps at reduced widths
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice

@@ -81,8 +81,10 @@ define FAULT_RUN
 endef
 
 define FAULT_RUN_RULES
-top-run-faults_short_$(1): $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targets \
-		$(BUILD)/vectors/$(FAULT_VEC_$(1)).vec
+TEST_NEEDS_top-run-faults_short_$(1) := $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targets \
+	$(BUILD)/vectors/$(FAULT_VEC_$(1)).vec
+
+top-run-faults_short_$(1): $$(TEST_NEEDS_top-run-faults_short_$(1))
 	$(call FAULT_RUN,$(1),short,$(FAULT_SHORT_TRIALS),$(FAULT_SHORT_SEED),--ci)
 
 fault-full-$(1): $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targets $(BUILD)/vectors/$(FAULT_VEC_$(1)).vec

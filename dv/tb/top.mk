@@ -194,33 +194,32 @@ top-build: top-build-lp top-build-dp
 top-build-lp: $(TOP_BIN)
 top-build-dp: $(TOP_BIN_DP)
 
-$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh
+$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
+		$(filter %.vlt,$(COV_VFLAGS_TOP_LP))
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) $(TOP_FLIP_FLAGS) \
-		$(addprefix -f ,$(TOP_FILE_LISTS)) \
-		--top-module erm_tb_top \
-		-Mdir $(TOP_DIR)/obj -o erm_tb_top > $(TOP_DIR)/build.log 2>&1 \
-		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
+	+$(call VBUILD,$(TOP_DIR),erm_tb_top,$(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) \
+		$(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top)
 
 # The testbench top takes the build parameters and passes them down
-$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) dv/fault/erm_campaign.svh
+$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) dv/fault/erm_campaign.svh \
+		$(filter %.vlt,$(COV_VFLAGS_TOP_DP))
 	@mkdir -p $(TOP_DIR_DP)
-	$(VERILATOR) $(VFLAGS) $(TOP_CELL_FLAGS_DP) $(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) \
-		$(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
-		--top-module erm_tb_top \
-		$(DP_PARAMS) -Mdir $(TOP_DIR_DP)/obj -o erm_tb_top > $(TOP_DIR_DP)/build.log 2>&1 \
-		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
+	+$(call VBUILD,$(TOP_DIR_DP),erm_tb_top,$(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
+		$(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
+		--top-module erm_tb_top $(DP_PARAMS))
 
 # Passes only when the run exits cleanly and its last testbench line is
 # TEST PASSED (Verilator adds its own $finish line after it)
 define TOP_RUN_RULE
 top-run-$(1): $(TOP_BIN_$(1)) $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
 	@mkdir -p $(TOP_RUN_$(1))
-	@cd $(TOP_RUN_$(1)) && ../obj/erm_tb_top $(RUN_FLAGS) \
+	@cd $(TOP_RUN_$(1)) && ../obj/erm_tb_top $(RUN_FLAGS) $(COV_RUN_FLAGS) \
 		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(1)).vec) $(TOP_ARGS_$(1)) \
 		> run.log 2>&1; status=$$$$?; \
 		grep -v '^- ' run.log | tail -5; $(SVA_VERDICT); \
 		[ $$$$status -eq 0 ] && [ "$$$$(grep -v '^- ' run.log | tail -1)" = "TEST PASSED" ]
+
+TEST_NEEDS_top-run-$(1) := $(TOP_BIN_$(1)) $(BUILD)/vectors/$(TOP_VEC_$(1)).vec
 endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call TOP_RUN_RULE,$(test))))
