@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Greedy ranking of coverage runs by the RTL points each adds, merged by source location."""
+"""Greedy ranking of the test runs by the RTL points each adds, merged by source location."""
 
 import argparse
 import sys
@@ -23,13 +23,10 @@ def main():
         if not data.is_file():
             print(f"FAIL: {data} is missing")
             return 1
-        hits[folder] = {
-            point.key() for point in read_points(data) if point.file in rtl and point.count > 0
-        }
+        hits[folder] = {key for key, point in read_points(data).items()
+                        if point.file in rtl and point.count > 0}
 
-    covered = set()
-    for folder in args.keep:
-        covered |= hits[folder]
+    covered = set().union(*(hits[folder] for folder in args.keep))
     print(f"{len(covered):6} points from the kept runs")
 
     # Take the run that adds most until none adds anything
@@ -41,9 +38,7 @@ def main():
             break
         covered |= hits[best]
         left.remove(best)
-        seconds = Path(best) / "seconds"
-        time = seconds.read_text().strip() if seconds.is_file() else "?"
-        print(f"{added:6} added by {best} ({time} s)")
+        print(f"{added:6} added by {best}")
     for folder in left:
         print(f"     0 added by {folder}")
     print(f"{len(covered):6} points in all")

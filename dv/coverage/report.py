@@ -1,403 +1,325 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL files, with exclusions and the testbench cover points."""
+"""Line, branch and cover point report of the coverage data left by make test."""
 
 import argparse
+import copy
 import re
+import subprocess
 import sys
 from collections import defaultdict
 from pathlib import Path
 
 LIMIT = 90.0
+GROUPS = ("unit", "lp", "dp")
 BRANCH_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
-KNOWN_ARMS = BRANCH_ARMS | {"block"}
+SECTIONS = ("Runs", "Files", "Uncovered points", "Exclusions", "Cover points", "Assertion covers")
 
 
 class Point:
     def __init__(self, fields, count):
         self.file = fields.get("f", "")
         self.line = int(fields.get("l", "0"))
-        self.column = fields.get("n", "")
         self.kind = fields.get("t", "")
         self.arm = fields.get("o", "")
-        self.span = parse_span(fields.get("S", ""))
-        if not self.span and self.kind == "line":
+        self.key = (self.file, self.line, fields.get("n", ""), self.kind, self.arm)
+        self.span = set()
+        for part in filter(None, fields.get("S", "").split(",")):
+            low, _, high = part.partition("-")
+            self.span.update(range(int(low), int(high or low) + 1))
+        if self.kind == "line" and not self.span:
             self.span = {self.line}
         self.count = count
 
-    def key(self):
-        return (self.file, self.line, self.column, self.kind, self.arm)
-
-
-def parse_span(text):
-    lines = set()
-    for part in text.split(","):
-        if not part:
-            continue
-        low, _, high = part.partition("-")
-        lines.update(range(int(low), int(high or low) + 1))
-    return lines
-
 
 def read_points(path):
-    """Merged points, one per source location and arm, summed over instances."""
+    """Points of one data file, summed over instances."""
     points = {}
-    with open(path, encoding="utf-8", errors="replace") as data:
-        for number, raw in enumerate(data, 1):
-            raw = raw.rstrip("\n")
-            if not raw or raw.startswith("#"):
-                continue
-            match = re.fullmatch(r"C '(.*)' (\d+)", raw)
-            if not match:
-                raise ValueError(f"{path}:{number}: unparsed line")
-            fields = {}
-            for item in match.group(1).split("\x01"):
-                if item:
-                    name, _, value = item.partition("\x02")
-                    fields[name] = value
-            point = Point(fields, int(match.group(2)))
-            if point.key() in points:
-                points[point.key()].count += point.count
-            else:
-                points[point.key()] = point
-    return list(points.values())
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if not raw or raw.startswith("#"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+        if not match:
+            raise ValueError(f"{path}:{number}: unparsed line")
+        fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
+        point = Point(fields, int(match.group(2)))
+        if point.key in points:
+            points[point.key].count += point.count
+        else:
+            points[point.key] = point
+    return points
 
 
-def is_branch(point):
-    return point.arm in BRANCH_ARMS
-
-
-def function_body(text, name):
-    """Lines from a function's header to its endfunction, numbered from 1."""
-    header = re.compile(rf"^\s*function\b.*\b{re.escape(name)}\s*[;(]")
-    for start, line in enumerate(text, 1):
-        if header.search(line):
-            for end in range(start, len(text) + 1):
-                if re.match(r"\s*endfunction\b", text[end - 1]):
-                    return range(start, end + 1)
-    return range(0)
+def merge(tool, files, out):
+    """One group's data files merged by verilator_coverage."""
+    done = subprocess.run([tool, "--write", str(out)] + [str(name) for name in files],
+                          capture_output=True, text=True)
+    if done.returncode != 0 or not out.is_file():
+        raise ValueError(f"{tool} --write {out.name} failed: {done.stderr.strip()[:200]}")
+    return read_points(out)
 
 
 class Exclusion:
     def __init__(self, origin, file, where, reason):
-        self.origin = origin
-        self.file = file
-        self.reason = reason
-        self.arm = None
-        self.pattern = None
-        self.lines = None
-        self.matched = 0
-        self.hit = 0
-
-        self.function = None
+        self.origin, self.file, self.reason = origin, file, reason
         where, _, arm = where.partition(" arm=")
         self.arm = arm.strip() or None
-        where = where.strip()
-        if where.startswith("/") and where.endswith("/") and len(where) > 2:
-            self.pattern = re.compile(where[1:-1])
-        elif where.startswith("function "):
-            self.function = where.split()[1]
-        else:
-            low, _, high = where.partition("-")
-            self.lines = range(int(low), int(high or low) + 1)
+        self.where = where.strip()
+        self.matched = self.hit = 0
 
-    def applies(self, point, source):
-        if point.file != self.file:
-            return False
-        if self.arm and point.arm != self.arm:
-            return False
-        if self.lines is not None:
-            return point.line in self.lines
-        text = source.get(point.file, [])
-        if self.function:
-            return point.line in function_body(text, self.function)
-        return 0 < point.line <= len(text) and bool(self.pattern.search(text[point.line - 1]))
+    def lines(self, text):
+        if self.where.startswith("function "):
+            name = re.escape(self.where.split()[1])
+            start = next((n for n, line in enumerate(text, 1)
+                          if re.search(rf"^\s*function\b.*\b{name}\s*[;(]", line)), None)
+            if start is None:
+                return set()
+            end = next(n for n in range(start, len(text) + 1)
+                       if re.match(r"\s*endfunction\b", text[n - 1]))
+            return set(range(start, end + 1))
+        if self.where.startswith("/") and self.where.endswith("/"):
+            pattern = re.compile(self.where[1:-1])
+            return {n for n, line in enumerate(text, 1) if pattern.search(line)}
+        low, _, high = self.where.partition("-")
+        return set(range(int(low), int(high or low) + 1))
 
-
-def read_exclusions(path, problems):
-    exclusions = []
-    for number, raw in enumerate(Path(path).read_text(encoding="utf-8").splitlines(), 1):
-        text = raw.strip()
-        if not text or text.startswith("#"):
-            continue
-        parts = [part.strip() for part in text.split("|")]
-        origin = f"{path}:{number}"
-        if len(parts) != 3 or not all(parts):
-            problems.append(f"{origin}: needs file | lines, /pattern/ or function name | reason")
-            continue
-        try:
-            exclusions.append(Exclusion(origin, *parts))
-        except (ValueError, re.error) as error:
-            problems.append(f"{origin}: {error}")
-    return exclusions
+    def applies(self, point, text):
+        return (point.file == self.file and (not self.arm or point.arm == self.arm)
+                and point.line in self.lines(text))
 
 
-def read_cover_shapes(path, problems):
-    """Each shape is a cover line with N for every count and * for a word, and the names of the counts."""
-    shapes = []
-    for number, raw in enumerate(Path(path).read_text(encoding="utf-8").splitlines(), 1):
-        text = raw.strip()
-        if not text or text.startswith("#"):
-            continue
-        level, _, rest = text.partition(" ")
-        shape, _, names = rest.partition(" = ")
-        names = [name.strip() for name in names.split(",")]
-        regex = re.escape(shape.strip()).replace(r"\*", r"\w+").replace("N", r"(\d+)")
-        if level not in ("required", "counted") or regex.count(r"(\d+)") != len(names):
-            problems.append(f"{path}:{number}: shape and names do not agree")
-            continue
-        shapes.append((re.compile(regex), names, level == "required"))
-    return shapes
-
-
-def run_verdict(kind, run):
-    """Pass or the reason for a failure, by the rules of unit-% and top-run-%."""
-    status_file = run / "status"
-    log_file = run / "run.log"
-    if not status_file.is_file() or not log_file.is_file():
-        return "not run"
-    status = status_file.read_text().strip()
-    log = log_file.read_text(errors="replace").splitlines()
-    if any("Assertion failed in" in line for line in log):
-        return "assertion failed"
-    if status != "0":
-        return f"exit status {status}"
-    if kind == "unit":
-        passed = any(line.startswith("TEST PASSED") for line in log)
-    else:
-        lines = [line for line in log if not line.startswith("- ")]
-        passed = bool(lines) and lines[-1] == "TEST PASSED"
-    if not passed:
-        return "no TEST PASSED line"
-    data = run / "coverage.dat"
-    if not data.is_file() or data.stat().st_size == 0:
-        return "no coverage data"
-    return "pass"
-
-
-def build_figures(folder):
-    """Wall time in seconds and peak memory in kB of the largest process, from time -v."""
-    text = (folder / "build.time").read_text(errors="replace")
-    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
-    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
-    status = re.search(r"Exit status: (\d+)", text)
-    if not wall or not memory or not status:
-        raise ValueError(f"{folder}/build.time: no wall time, peak memory or exit status")
-    seconds = 0.0
-    for part in wall.group(1).split(":"):
-        seconds = seconds * 60 + float(part)
-    return seconds, int(memory.group(1)), int(status.group(1))
-
-
-def percent(covered, total):
-    return 100.0 * covered / total if total else 100.0
-
-
-def shown(covered, total):
-    return f"{percent(covered, total):.1f}" if total else "-"
+def table_lines(path, fields):
+    """Lines of a rule file without comments, split at |, with their origin."""
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        if raw.strip() and not raw.lstrip().startswith("#"):
+            parts = [part.strip() for part in raw.split("|")]
+            yield f"{path}:{number}", parts if len(parts) == fields and all(parts) else None
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--merged", required=True)
+    parser.add_argument("--runs", nargs="+", required=True, help="group:folder, group unit, lp or dp")
+    parser.add_argument("--rtl", nargs="+", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
-    parser.add_argument("--rtl", nargs="+", required=True)
-    parser.add_argument("--unit-runs", nargs="*", default=[])
-    parser.add_argument("--top-runs", nargs="*", default=[], help="build:folder")
-    parser.add_argument("--builds", nargs="*", default=[], help="folders with a build.time")
-    parser.add_argument("--elapsed", nargs=2, metavar=("START", "END"))
-    parser.add_argument("--holes", type=int, default=12, help="uncovered points listed per file")
-    parser.add_argument("--out")
+    parser.add_argument("--known-failures", required=True)
+    parser.add_argument("--lp-top-off", required=True, help=".vlt that leaves files out of the LP top")
+    parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--dir", required=True, help="folder for the merged data")
+    parser.add_argument("--holes", type=int, default=12)
     args = parser.parse_args()
 
-    output = []
+    output, problems, shown = [], [], defaultdict(int)
+    section = [None]
 
-    def say(text=""):
+    def say(text="", row=True):
         output.append(text)
         print(text)
+        if row and section[0]:
+            shown[section[0]] += 1
 
-    problems = []
+    def head(name):
+        section[0] = None
+        say()
+        say(name)
+        section[0] = name
 
-    # Runs
-    say("Runs")
-    runs = [("unit", "unit", Path(folder)) for folder in args.unit_runs]
-    for item in args.top_runs:
-        build, _, folder = item.partition(":")
-        runs.append(("top", build, Path(folder)))
-    for kind, build, run in runs:
-        verdict = run_verdict(kind, run)
-        say(f"  {verdict:20} {kind} {build:4} {run.name}")
-        if verdict != "pass":
-            problems.append(f"run {run.name}: {verdict}")
+    # Runs and their data files
+    head("Runs")
+    known = {line.strip() for line in Path(args.known_failures).read_text().splitlines()
+             if line.strip() and not line.startswith("#")}
+    runs = defaultdict(list)
+    for item in args.runs:
+        group, _, folder = item.partition(":")
+        if group not in GROUPS:
+            problems.append(f"run {item}: unknown group")
+            continue
+        runs[group].append(Path(folder))
+    data = defaultdict(list)
+    for group in GROUPS:
+        missing = []
+        for run in runs[group]:
+            name = ("unit-" if group == "unit" else "top-run-") + run.name
+            if (run / "coverage.dat").is_file():
+                data[group].append(run / "coverage.dat")
+            elif name in known:
+                say(f"  {name}: known failure without coverage data")
+            else:
+                missing.append(name)
+        say(f"  {group:5} {len(data[group]):3} of {len(runs[group]):3} runs with coverage data")
+        problems += [f"{name}: no coverage data" for name in missing]
 
-    # Coverage points and exclusions
-    if not Path(args.merged).is_file():
-        problems.append(f"{args.merged} is missing")
-        points = []
-    else:
+    points = {}
+    Path(args.dir).mkdir(parents=True, exist_ok=True)
+    for group in GROUPS:
         try:
-            points = read_points(args.merged)
+            points[group] = merge(args.tool, data[group], Path(args.dir) / f"{group}.dat") \
+                if data[group] else {}
         except ValueError as error:
             problems.append(str(error))
-            points = []
-    rtl = sorted(args.rtl)
-    source = {name: Path(name).read_text(errors="replace").splitlines() for name in rtl}
-    exclusions = read_exclusions(args.exclusions, problems)
-    for exclusion in exclusions:
-        if exclusion.file not in source:
-            problems.append(f"{exclusion.origin}: {exclusion.file} is not an RTL file")
+            points[group] = {}
+        if not points[group]:
+            problems.append(f"no coverage data from the {group} runs")
 
-    # Files compiled into some run, from Verilator's dependency list of each binary
-    compiled = set()
-    for kind, build, run in runs:
-        obj = run / "obj" if kind == "unit" else run.parent / "obj"
-        for depend in obj.glob("*__ver.d"):
-            compiled.update(depend.read_text().split())
+    # Design points by location, summed over the groups
+    source = {name: Path(name).read_text(errors="replace").splitlines() for name in sorted(args.rtl)}
+    merged, counted_by, asserts = {}, defaultdict(set), defaultdict(dict)
+    for group in GROUPS:
+        for point in points[group].values():
+            if point.kind == "user":
+                asserts[(Path(point.file).name, point.arm)][group] = point.count
+                continue
+            if point.file not in source:
+                continue
+            if point.kind not in ("line", "branch") or point.arm not in BRANCH_ARMS | {"block"}:
+                problems.append(f"{point.file}:{point.line}: unknown point {point.kind} {point.arm}")
+                continue
+            counted_by[point.file].add(group)
+            if point.key in merged:
+                merged[point.key].count += point.count
+            else:
+                merged[point.key] = copy.copy(point)
 
-    kept = defaultdict(list)
-    excluded = defaultdict(int)
-    for point in points:
-        if point.file not in source:
-            continue
-        if point.kind not in ("line", "branch") or point.arm not in KNOWN_ARMS:
-            problems.append(f"{point.file}:{point.line}: unknown point {point.kind} {point.arm}")
-            continue
-        rule = next((item for item in exclusions if item.applies(point, source)), None)
+    exclusions = []
+    for origin, parts in table_lines(args.exclusions, 3):
+        if parts is None or parts[0] not in source:
+            problems.append(f"{origin}: needs an RTL file | region | reason")
+        else:
+            exclusions.append(Exclusion(origin, *parts))
+    kept, excluded = defaultdict(list), defaultdict(int)
+    for point in merged.values():
+        rule = next((rule for rule in exclusions if rule.applies(point, source[point.file])), None)
         if rule:
             rule.matched += 1
             rule.hit += point.count > 0
             excluded[point.file] += 1
         else:
             kept[point.file].append(point)
-    for exclusion in exclusions:
-        if exclusion.matched == 0:
-            problems.append(f"{exclusion.origin}: matches no coverage point")
 
-    # Per-file table
-    say()
-    say(f"{'File':28} {'Lines':>11} {'%':>6} {'Branches':>11} {'%':>6} {'Excl':>5}")
-    totals = [0, 0, 0, 0]
+    # Files built into some run, from Verilator's dependency lists
+    compiled = set()
+    for group in GROUPS:
+        for run in runs[group]:
+            for depend in (run / "obj" if group == "unit" else run.parent / "obj").glob("*__ver.d"):
+                compiled.update(depend.read_text().split())
+    lp_off = set(re.findall(r'coverage_off\s+-file\s+"([^"]+)"', Path(args.lp_top_off).read_text()))
+
+    # Per-file figures
+    head("Files")
+    say(f"  {'File':26} {'Lines':>9} {'%':>5} {'Branches':>9} {'%':>5} {'Excl':>4}  Counted by")
     holes = {}
-    for name in rtl:
-        if name not in kept and name not in excluded:
+    for name in source:
+        groups = " ".join(group for group in GROUPS if group in counted_by[name])
+        if name in lp_off and "lp" in runs and runs["lp"]:
+            groups += " (LP top uninstrumented)"
+        if name not in kept and not excluded[name]:
             if name in compiled:
-                say(f"{name:28} {'no coverage points':>18}")
+                say(f"  {name[4:]:26} {'no coverage points':>22}")
             else:
+                say(f"  {name[4:]:26} {'not compiled':>22}")
                 problems.append(f"{name}: not compiled into any run")
-                say(f"{name:28} {'no data':>11}")
             continue
-        line_hit = defaultdict(bool)
+        lines = defaultdict(bool)
         for point in kept[name]:
             for line in point.span:
-                line_hit[line] |= point.count > 0
-        branches = [point for point in kept[name] if is_branch(point)]
-        figures = (
-            sum(line_hit.values()),
-            len(line_hit),
-            sum(point.count > 0 for point in branches),
-            len(branches),
-        )
-        totals = [total + figure for total, figure in zip(totals, figures)]
-        line_percent = percent(figures[0], figures[1])
-        branch_percent = percent(figures[2], figures[3])
-        say(
-            f"{name:28} {figures[0]:>5}/{figures[1]:<5} {shown(figures[0], figures[1]):>6} "
-            f"{figures[2]:>5}/{figures[3]:<5} {shown(figures[2], figures[3]):>6} {excluded[name]:>5}"
-        )
-        if line_percent < LIMIT or branch_percent < LIMIT:
-            holes[name] = sorted(
-                (point for point in kept[name] if point.count == 0), key=lambda point: point.line
-            )
-    line_total = percent(totals[0], totals[1])
-    branch_total = percent(totals[2], totals[3])
-    say(
-        f"{'Total':28} {totals[0]:>5}/{totals[1]:<5} {line_total:6.1f} "
-        f"{totals[2]:>5}/{totals[3]:<5} {branch_total:6.1f} {sum(excluded.values()):>5}"
-    )
-    if line_total < LIMIT:
-        problems.append(f"line coverage {line_total:.1f}% is below {LIMIT:.0f}%")
-    if branch_total < LIMIT:
-        problems.append(f"branch coverage {branch_total:.1f}% is below {LIMIT:.0f}%")
+                lines[line] |= point.count > 0
+        branches = [point for point in kept[name] if point.kind == "branch"]
+        figures = []
+        for hit, total in ((sum(lines.values()), len(lines)),
+                           (sum(point.count > 0 for point in branches), len(branches))):
+            value = 100.0 * hit / total if total else 100.0
+            figures.append(f"{f'{hit}/{total}':>9} {f'{value:.1f}' if total else '-':>5}")
+            if value < LIMIT:
+                problems.append(f"{name}: {hit} of {total} {'lines' if len(figures) == 1 else 'branches'}"
+                                f" ({value:.1f}%) is below {LIMIT:.0f}%")
+        say(f"  {name[4:]:26} {figures[0]} {figures[1]} {excluded[name]:>4}  {groups}")
+        holes[name] = sorted((point for point in kept[name] if point.count == 0),
+                             key=lambda point: point.line)
 
-    # Exclusions
-    say()
-    say("Exclusions (points matched, of them hit)")
-    for exclusion in exclusions:
-        say(f"  {exclusion.origin}: {exclusion.matched}, {exclusion.hit}: {exclusion.reason}")
-
-    # Holes
-    say()
-    say(f"Files under {LIMIT:.0f}%, uncovered points")
+    head("Uncovered points")
     for name, missed in holes.items():
-        say(f"  {name}: {len(missed)} points")
-        for point in missed[: args.holes]:
-            text = source[name][point.line - 1].strip() if point.line <= len(source[name]) else ""
-            say(f"    {point.line:5} {point.arm:10} {text[:80]}")
+        for point in missed[:args.holes]:
+            say(f"  {name}:{point.line} {point.arm:9} {source[name][point.line - 1].strip()[:60]}")
         if len(missed) > args.holes:
-            say(f"    ... {len(missed) - args.holes} more")
+            say(f"  {name}: {len(missed) - args.holes} more")
+    if not any(holes.values()):
+        say("  none")
 
-    # Cover points of the top-level runs, per build
-    say()
-    say("Cover points (top-level runs, per build)")
-    shapes = read_cover_shapes(args.cover_points, problems)
-    builds = sorted({build for kind, build, run in runs if kind == "top"})
-    if not builds:
-        problems.append("no top-level run, so no cover point was counted")
-    counts = {build: defaultdict(int) for build in builds}
-    required = []
-    for regex, names, needed in shapes:
-        for name in names:
-            if needed and name not in required:
-                required.append(name)
-    for kind, build, run in runs:
-        log_file = run / "run.log"
-        if kind != "top" or not log_file.is_file():
-            continue
-        for line in log_file.read_text(errors="replace").splitlines():
-            if not line.startswith("cover:"):
+    head("Exclusions (points, of them hit)")
+    section[0] = "Exclusions"
+    for rule in exclusions:
+        say(f"  {rule.origin}: {rule.matched}, {rule.hit}: {rule.reason}")
+        if rule.matched == 0 or rule.hit:
+            problems.append(f"{rule.origin}: matches {rule.matched} points, of them {rule.hit} hit")
+
+    # Cover lines of the top-level testbench, summed per build
+    shapes, waived = [], {}
+    for origin, parts in table_lines(args.cover_points, 2):
+        shape = parts[0].split() if parts else []
+        if parts and shape[0] == "cover:":
+            names = [name.strip() for name in parts[1].split(",")]
+            pattern = re.escape(parts[0]).replace(r"\*", r"\w+").replace("N", r"(\d+)")
+            if pattern.count(r"(\d+)") == len(names):
+                shapes.append((re.compile(pattern), names))
                 continue
-            for regex, names, needed in shapes:
-                match = regex.fullmatch(line.strip())
-                if match:
-                    for name, value in zip(names, match.groups()):
-                        counts[build][name] += int(value)
-                    break
-            else:
-                problems.append(f"{run.name}: unparsed cover line: {line.strip()}")
-    names = required + sorted({name for build in builds for name in counts[build]} - set(required))
-    say(f"  {'Cover point':46}" + "".join(f"{build:>10}" for build in builds))
-    for name in names:
-        mark = "" if name in required else " (counted only)"
-        say(f"  {name + mark:46}" + "".join(f"{counts[build][name]:>10}" for build in builds))
-        for build in builds:
-            if name in required and counts[build][name] == 0:
-                problems.append(f"cover point {name} not hit in the {build} build")
-
-    # Builds
-    if args.builds:
-        say()
-        say(f"{'Build':36} {'Minutes':>8} {'Peak GiB':>8}")
-    for folder in map(Path, args.builds):
-        try:
-            seconds, memory, status = build_figures(folder)
-        except (OSError, ValueError) as error:
-            problems.append(f"build {folder}: {error}")
+        elif parts and shape[0] == "zero" and len(shape) >= 3:
+            waived[(" ".join(shape[2:]), shape[1])] = parts[1]
             continue
-        say(f"{str(folder):36} {seconds / 60:8.1f} {memory / 1024 / 1024:8.2f}")
-        if status != 0:
-            problems.append(f"build {folder}: exit status {status}")
+        problems.append(f"{origin}: needs 'cover: SHAPE | names' or 'zero BUILD NAME | reason'")
+    counts = {group: defaultdict(int) for group in ("lp", "dp")}
+    for group in counts:
+        for run in runs[group]:
+            log = run / "run.log"
+            for line in log.read_text(errors="replace").splitlines() if log.is_file() else []:
+                if not line.startswith("cover:"):
+                    continue
+                match = next((found for pattern, names in shapes
+                              for found in [pattern.fullmatch(line.strip())] if found), None)
+                if not match:
+                    problems.append(f"{run.name}: unparsed cover line: {line.strip()}")
+                    continue
+                names = next(names for pattern, names in shapes if pattern is match.re)
+                for name, value in zip(names, match.groups()):
+                    counts[group][name] += int(value)
 
-    if args.elapsed:
-        start, end = (int(Path(name).read_text()) for name in args.elapsed)
-        say()
-        say(f"Build and run time: {(end - start) / 60:.1f} minutes")
+    head("Cover points")
+    say(f"  {'Testbench count':48} {'LP':>8} {'DP':>8}")
+    for name in (name for pattern, names in shapes for name in names):
+        notes = []
+        for group in counts:
+            reason = waived.get((name, group))
+            if counts[group][name] == 0 and reason:
+                notes.append(f"{group.upper()} zero: {reason}")
+            elif counts[group][name] == 0:
+                problems.append(f"cover point {name} not hit in the {group.upper()} build")
+        say(f"  {name:48} {counts['lp'][name]:>8} {counts['dp'][name]:>8}  {'; '.join(notes)}")
+    for name, group in waived:
+        if counts[group][name]:
+            problems.append(f"cover point {name} is waived in the {group.upper()} build but was hit")
+
+    head("Assertion covers")
+    say(f"  {'Checker':22} {'Covers':>6} {'Hit':>4}  Fewest hits, per build (unit, LP, DP)")
+    checkers = defaultdict(list)
+    for (checker, name), hits in sorted(asserts.items()):
+        checkers[Path(checker).stem].append((name, hits))
+    for checker, covers in checkers.items():
+        fewest = [min((hits[g] for name, hits in covers if g in hits), default=None) for g in GROUPS]
+        hit = sum(any(hits.values()) for name, hits in covers)
+        say(f"  {checker:22} {len(covers):>6} {hit:>4}  " + ", ".join("-" if f is None else str(f) for f in fewest))
+        for name, hits in covers:
+            reason = waived.get((f"{checker} {name}", "any"))
+            if not any(hits.values()):
+                say(f"    {name} never hit" + (f": {reason}" if reason else ""))
+                if not reason:
+                    problems.append(f"assertion cover {checker} {name} never hit")
+            elif reason:
+                problems.append(f"assertion cover {checker} {name} is waived but was hit")
 
     say()
+    problems += [f"report section {name} is empty" for name in SECTIONS if not shown[name]]
     for problem in problems:
-        say(f"FAIL: {problem}")
-    say("COVERAGE FAILED" if problems else "COVERAGE PASSED")
-    if args.out:
-        Path(args.out).write_text("\n".join(output) + "\n")
+        say(f"FAIL: {problem}", row=False)
+    say("COVERAGE FAILED" if problems else "COVERAGE PASSED", row=False)
+    (Path(args.dir) / "report.txt").write_text("\n".join(output) + "\n")
     return 1 if problems else 0
 
 
