@@ -29,7 +29,7 @@ coverage: venv
 		--known-failures dv/known_failures.txt --lp-top-off dv/coverage/coverage_top_lp.vlt; \
 	status=$$?; \
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 \
-		$$(ls $(COV_DIR)/*.dat 2>/dev/null) > /dev/null; \
+		$$(ls $(COV_DIR)/*.dat 2>/dev/null) > /dev/null || status=1; \
 	exit $$status
 
 # Top-level runs ranked by the points each adds to the unit runs, to trim the test list

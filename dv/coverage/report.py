@@ -3,6 +3,7 @@
 
 import argparse
 import copy
+import os
 import re
 import subprocess
 import sys
@@ -139,7 +140,12 @@ def main():
         missing = []
         for run in runs[group]:
             name = ("unit-" if group == "unit" else "top-run-") + run.name
-            if (run / "coverage.dat").is_file():
+            obj = run / "obj" if group == "unit" else run.parent / "obj"
+            built = max((binary.stat().st_mtime for binary in obj.glob("*tb_*")
+                         if binary.is_file() and os.access(binary, os.X_OK)), default=0)
+            if (run / "coverage.dat").is_file() and (run / "coverage.dat").stat().st_mtime < built:
+                problems.append(f"{name}: coverage data older than its binary")
+            elif (run / "coverage.dat").is_file():
                 data[group].append(run / "coverage.dat")
             elif name in known:
                 say(f"  {name}: known failure without coverage data")
