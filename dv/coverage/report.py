@@ -74,8 +74,8 @@ class Exclusion:
                           if re.search(rf"^\s*function\b.*\b{name}\s*[;(]", line)), None)
             if start is None:
                 return set()
-            end = next(n for n in range(start, len(text) + 1)
-                       if re.match(r"\s*endfunction\b", text[n - 1]))
+            end = next((n for n in range(start, len(text) + 1)
+                        if re.match(r"\s*endfunction\b", text[n - 1])), start)
             return set(range(start, end + 1))
         if self.where.startswith("/") and self.where.endswith("/"):
             pattern = re.compile(self.where[1:-1])
@@ -83,9 +83,9 @@ class Exclusion:
         low, _, high = self.where.partition("-")
         return set(range(int(low), int(high or low) + 1))
 
-    def applies(self, point, text):
+    def applies(self, point):
         return (point.file == self.file and (not self.arm or point.arm == self.arm)
-                and point.line in self.lines(text))
+                and point.line in self.region)
 
 
 def table_lines(path, fields):
@@ -190,10 +190,15 @@ def main():
         if parts is None or parts[0] not in source:
             problems.append(f"{origin}: needs an RTL file | region | reason")
         else:
-            exclusions.append(Exclusion(origin, *parts))
+            rule = Exclusion(origin, *parts)
+            try:
+                rule.region = rule.lines(source[rule.file])
+                exclusions.append(rule)
+            except (ValueError, re.error) as error:
+                problems.append(f"{origin}: {error}")
     kept, excluded = defaultdict(list), defaultdict(int)
     for point in merged.values():
-        rule = next((rule for rule in exclusions if rule.applies(point, source[point.file])), None)
+        rule = next((rule for rule in exclusions if rule.applies(point)), None)
         if rule:
             rule.matched += 1
             rule.hit += point.count > 0
