@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and
-read only the requirements and the plan. Each row is a case they worked through
-that broke the plan, with its severity, what was changed, and the test or run
-that covers it. Rows marked "not yet covered" name the test that is planned and
-are also in the known-issues list of the README.
+Each row is a case that broke the plan, with its severity, what was changed,
+and the test, run or proof that covers it. A proof is named by its task in the
+verification document, "Ermine-DPAS verification", section "Formal proofs".
+Rows whose test has not been run on the current RTL say so, and are also in the
+known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +48,7 @@ are also in the known-issues list of the README.
      - Drain unit test (failed rows dropped). ``fault_transient`` flips cell
        results and the flags path of live rows. ``review_stage7`` flips the
        step controls of stage 7's last step, so each flip is first seen at the
-       last check, and every row comes back exact within 42 cycles.
+       last check, and every row must come back exact within 48 cycles.
    * - 4
      - Acting only on the oldest failing row let a younger failing row leave as
        good data.
@@ -77,21 +77,23 @@ are also in the known-issues list of the README.
        C = 0 command could still shift later instructions, so operand packets
        now carry the command's tag in TID, and a packet with another tag is
        dropped as a stray.
-     - Top-level test ``proto_errors`` and the staging unit test.
+     - Top-level test ``proto_errors`` and the staging unit test. Proof
+       ``port`` (done, long, short and stray events, beats of another tag
+       never written).
    * - 7
      - The replay budget left out steps and missed 48 cycles at L = 5.
      - High
      - L = 4 in both cells, the preload is sent with the restart row, and the
        budget counts every step (42 cycles for LP).
-     - ``fault_transient`` measures every replay, 42 cycles for each of 24
-       faults in the LP build. ``dp_fault_transient`` measures 43 cycles at
-       worst over 23 faults in the DP build.
+     - ``fault_transient`` and ``dp_fault_transient`` measure every replay
+       against 48 cycles, and ``make faults`` reports the worst replay of each
+       build.
    * - 8
      - Eight slots could not hold 97% of peak in the DP build.
      - High
      - Ten slots, hold RAMs of 80 rows.
-     - Top-level tests ``rate`` (99.35% of peak) and ``dp_rate`` (99.34%),
-       each over 1,000 back-to-back repeat-8 instructions.
+     - Top-level tests ``rate`` and ``dp_rate``, each over 1,000
+       back-to-back repeat-8 instructions against 97% of peak.
    * - 9
      - A flip in a hold RAM cannot be corrected by replay, which rereads it.
      - Medium
@@ -104,21 +106,21 @@ are also in the known-issues list of the README.
      - The LP held B store exceeded the 4,096-bit macro threshold.
      - Low
      - Two half-lane flop arrays of 2,880 bits per stage.
-     - ``make synth`` maps the LP stage part with no macro, 7,925 flops at
-       4 lanes.
+     - ``make synth-lp_stage`` reports the macros of the LP stage part, which
+       must be none.
    * - 11
      - A DP stage wrapper at 4 lanes was over the cell limit for one layout.
      - Medium
-     - Lay out the LP stage wrapper at 4 lanes, the DP stage wrapper at 1 lane
-       and the control-and-staging part, from one config and SDC.
-     - ``make pnr``: not yet run.
+     - Lay out the control part ``erm_ctl`` at full size and the LP and DP
+       stage parts at one lane each, from one configuration and SDC.
+     - ``make pnr``. No part has been routed yet.
    * - 12
      - The result port register sits after the last check.
      - Low
-     - None. About 530 bits stay a known gap.
-     - ``make faults`` prints the register's share of the misses. It held
-       every silent trial of both full runs (9 of 3,000 LP, 13 of 3,000 DP),
-       and it was the one miss of each build's uniform draws.
+     - None in the block, because the port is driven from flops and a beat
+       stays one cycle in the register. Row 32 closes the gap at the
+       receiver.
+     - ``make faults`` prints the register's share of the misses.
    * - 13
      - A replay cleared the poison of a misframed or illegal instruction, whose
        reissued rows then left as good data.
@@ -146,8 +148,8 @@ are also in the known-issues list of the README.
        check point's fixed delay, so the restart goes to the damaged row
        itself, and later records of the killed copy are ignored.
      - Sequencer unit test (records at chosen taps) and ``fault_transient``
-       (sideband flips restart at the hit row and end corrected within 42
-       cycles).
+       (sideband flips restart at the hit row and must end corrected within
+       48 cycles).
    * - 16
      - Command fields had no protection between the command port and issue, so
        a flip in a waiting command's modes was silent.
@@ -166,7 +168,8 @@ are also in the known-issues list of the README.
        not logged.
      - Sequencer and drain unit tests flip every voted bit. ``review_ctl_state``
        flips one copy of every bit at the top in mid-traffic, with every beat
-       exact.
+       exact. Proofs ``seq`` ``small_vote`` and ``drain`` ``small_port`` (the
+       copies agree without an upset).
    * - 18
      - The flags of a beat poisoned at the result FIFO read had already been
        ORed into the TUSER flags of later beats of its instruction.
@@ -180,7 +183,8 @@ are also in the known-issues list of the README.
        and the residue check misses it.
      - High
      - Parity over the multiplier's M1 and M2 registers beside the residue.
-     - ``unit-mul_dp`` flips every multiplier register bit with no escape.
+     - ``unit-mul_dp`` flips every multiplier register bit and fails on an
+       escape. Proof ``mul_dp`` (parity checks silent without an upset).
    * - 20
      - A flip in the drain's slot table (the last row or tag of a slot) hung
        the result port on a row that was never issued, or put TLAST early and
@@ -204,6 +208,7 @@ are also in the known-issues list of the README.
        sequencer's control state. A repair is counted as corrected.
      - Sequencer unit test (every slot record bit flipped).
        ``review_slot_records`` and ``dp_review_slot_records`` at the top.
+       Proof ``seq`` ``small_vote``.
    * - 22
      - After an issue history parity error the replayed row left 52 cycles
        after the detection. In an idle gap the restart named a row that had
@@ -214,8 +219,8 @@ are also in the known-issues list of the README.
        copy is in flight, so the history is only cleared. Otherwise the
        restart is registered one cycle later, after the drain has moved on.
        The checker's own state is voted.
-     - Sequencer unit test (history error at every cycle of a sweep, worst
-       replay 42 cycles).
+     - Sequencer unit test (phase ``histsweep``, a history error at every
+       cycle of a sweep, replay against 48 cycles).
    * - 23
      - With ``CTRL.enable`` cleared, each operand port took one beat of the
        first instruction that had not been accepted, because the register
@@ -225,7 +230,7 @@ are also in the known-issues list of the README.
        only while the fill pointer names an accepted instruction that still
        needs beats. The slice behind the framing only delays the write.
      - Staging unit test. ``review_enable`` and ``dp_review_enable`` at the
-       top.
+       top. Proof ``port`` (ready only with a valid pointer and run).
    * - 24
      - A flip in the B beat routing or an operand port's framing state wrote
        a good beat to the wrong bank slice or ended a packet early, with no
@@ -234,7 +239,8 @@ are also in the known-issues list of the README.
      - The framing state, the routing registers and the slice's write bit
        and address are kept in three voted copies.
      - Staging unit test (every control bit flipped). ``review_b_route``,
-       ``review_framing`` and their DP twins at the top.
+       ``review_framing`` and their DP twins at the top. Proof ``port`` (no
+       vote error without an upset).
    * - 25
      - One upset flop in the reset synchronizer reset the block in the middle
        of traffic.
@@ -274,6 +280,8 @@ are also in the known-issues list of the README.
      - Sequencer unit test (phase ``cmdflip``, every command bit and the
        parity bit) and the sequencer checker's key assertions.
        ``review_slot_records`` and ``dp_review_slot_records`` at the top.
+       Proof ``seq`` ``small_own`` (the command's rows and tag reach its
+       slot).
    * - 29
      - A row that arrived failed after its record was lost beside an earlier
        fault, or a row copy that no check could see after two upsets, left
@@ -284,12 +292,11 @@ are also in the known-issues list of the README.
        not accepted within 88 cycles (the history depth plus the replay limit)
        leaves poisoned in its own place, is logged as type 16 and counted as
        uncorrected, and the rows after it are restarted in order. The wait
-       counts only while the sequencer's issue pointer does not name the
-       expected row, compared without its valid bit, so a long result port
-       stall with every slot issued never counts.
-     - ``unit-drain_wait`` (lost records and lost rows, worst single-fault
-       wait 79 cycles against 88) and ``unit-drain``. ``review_regs`` stalls
-       the result port with every slot issued.
+       counts only while the expected row has been issued (row 33 gives the
+       case of every slot issued).
+     - ``unit-drain_wait`` (lost records and lost rows, single faults within
+       88 cycles) and ``unit-drain``. ``review_regs`` stalls the result port
+       with every slot issued.
    * - 30
      - After an issue history error the drain could accept the last issued
        row in the same cycle, and the delayed restart then named the row the
@@ -307,5 +314,46 @@ are also in the known-issues list of the README.
      - Low
      - The three sign positions of the sum must be zero at P2, so the flip is
        an adder residue error (type 8) at the adder.
-     - ``unit-cell_dp`` (two small-product operations, 323 flips caught by the
-       sign positions).
+     - ``unit-cell_dp``, which fails unless a flip of its two small-product
+       operations is caught by the sign positions.
+   * - 32
+     - The result port register sits after the last check of the block (row
+       12), so a flip there left with its beat as good data.
+     - Medium
+     - Every beat carries its parity in TUSER. The data byte parity is the one
+       stage 7 made, carried through the FIFO and the output register and
+       never made again, and ``upar`` is made in the cycle of the drain's last
+       check so that it covers the poison bit. The receiver must treat a beat
+       whose parity does not match as poisoned. TLAST and the retire slot
+       stay unprotected.
+     - The result sink checks the parity of every beat in every top-level
+       test. The fault campaign counts a flip seen only by that check as
+       "received" and detected (``make faults``). Neither has been run on the
+       widened TUSER yet.
+   * - 33
+     - With all ten slots issued the issue pointer wraps onto row 0 of the
+       oldest slot, so the drain took a lost copy of that row for a row not yet
+       issued and waited for it without a bound.
+     - Medium
+     - The drain keeps two voted counts fed by the credit take: instructions
+       started and not retired, and instructions started and not taken whole.
+       With every slot started and one still open, the expected row counts as
+       issued and the wait runs. With every instruction taken whole the drain
+       waits for the next command, and the wait does not count.
+     - ``unit-drain_wait``, phases "lost row 0 with every slot issued" (given
+       up after 88 cycles, logged as type 16, the rows after it reissued) and
+       "port stall with every slot taken" (no timeout in a long port stall).
+       The drain proofs (depth 12) do not reach the timeout.
+   * - 34
+     - The control part for synthesis and layout was a wrapper that repeated
+       the top's wiring, so a change to the top could leave the laid-out part
+       different from the block, and the wrapper lacked the reset
+       synchronizer.
+     - Medium
+     - The control part is the RTL module ``erm_ctl``, instantiated by
+       ``erm_dpas`` as ``u_ctl`` beside the stage array, and used directly by
+       the ``ctl`` synthesis and layout part.
+     - Every test of ``erm_dpas`` runs ``erm_ctl``. ``make gate-reset``
+       resets its netlist from an unknown state, and ``make gate-ctl`` runs
+       the DP netlist beside the RTL in ``dp_directed``. No top-level test and
+       not ``make gate-ctl`` has been run on the split RTL yet.
