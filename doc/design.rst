@@ -527,50 +527,37 @@ LP residue checks
 
 A mod-3 residue travels with every product and sum of the LP cell, and every
 other register of the cell carries a parity bit. We check a register in the
-step after it is written. The check reads the register and a small predicted
-residue or parity register, and its result goes combinationally into
-``cell_chk_<step>``, so no step is added. A residue is the mathematical residue
-0, 1 or 2 of the value the bits stand for, and 2^k is 1 modulo 3 for even k and
-2 for odd k.
+step after it is written, against a small predicted residue or parity register,
+and the result goes combinationally into ``cell_chk_<step>``, so no step is
+added. 2^k is 1 modulo 3 for even k and 2 for odd k.
 
-Products. The residue is registered into P1 beside the resolved 24-bit product
-P, and P1 checks r(P) = r(product) + P[23], because the sign bit of the
-pattern weighs 2^24 more than it should.
+* Products (P1). r(P) = r(product) + P[23] for the resolved 24-bit product P,
+  because the sign bit of the pattern weighs 2^24 more than it should.
+* Alignment (P2). The window w = kept * 2^s + dropped gives
+  r(kept) = (r(w) - r(dropped)) * 2^s, plus 1 when the sticky OR sets bit 0. A
+  negative term is the one's complement over 52 bits, which negates the
+  residue because 2^52 - 1 is a multiple of 3.
+* Adder (P3). The sum of r(term) - term[51] + carry over the five terms
+  (``add_sum_res_p3``) must equal the residue of the magnitude, negated for a
+  negative float sum.
+* Rounding (P3). The residue of the bits below the fraction field follows from
+  the magnitude's residue through a mask of the shift distance, reduced once
+  for each of the left shift, the right shift and INT8 so that the check does
+  not wait for ``add_below_p3``. A NaN result has residue 1 below the sign bit,
+  and an infinity, overflow, zero or flushed result has residue 0 (type 9).
 
-Alignment. The window w = kept * 2^s + dropped, and the prediction is
-r(kept) = (r(w) - r(dropped)) * 2^s, since 2^s is its own inverse modulo 3.
-The sticky OR adds 1 when a bit was lost and bit 0 of the kept part is clear. A
-negative term is the one's complement over 52 bits, which negates the residue
-because 2^52 - 1 is a multiple of 3. For example, a window 1011_0110 (182,
-residue 2) shifted right by 3 keeps 1_0110 (22) and drops 110 (6, residue 0).
-The prediction is (2 - 0) * 2 = 4, that is 1, the residue of 22. The lost bits
-set bit 0, so the term is 23 and its predicted residue is 2.
+For example, a window 1011_0110 (182, residue 2) shifted right by 3 keeps
+1_0110 (22) and drops 110 (6, residue 0). The prediction is (2 - 0) * 2 = 4,
+that is 1, the residue of 22. The lost bits set bit 0, so the term is 23 and
+its predicted residue is 2.
 
-Adder. Read as a signed 52-bit value, a term loses 2^52 (1 modulo 3) for its
-sign bit, and its +1 carry adds one. P2 sums r(term) - term[51] + carry over
-the five terms into ``add_sum_res_p3``, and P3 compares it with the residue of
-the registered magnitude, negated for a negative float sum. The INT8 magnitude
-holds the 51-bit pattern, which adds 2^51 (2 modulo 3) when the sum is
-negative.
-
-Rounding. The bits that reach the 23-bit fraction field are selected by a mask
-from the shift distance, and the residue of the others follows from the
-magnitude's residue. The masked magnitude is reduced three times (left shift,
-right shift, INT8) and ``add_below_p3`` picks one, so the check does not wait
-for the select. The packed result adds two times the residue of the exponent
-and the rounding increment. A NaN result has residue 1 below the sign bit, and
-an infinity, overflow, zero or flushed result has residue 0. P3 compares this
-with the 31 bits below the sign before the result register (type 9).
-
-Parity. Exponents, field tops, shift amounts, signs, sticky and special-value
-bits are held under one parity bit per register group and checked in the next
-step with the type of the unit that owns the register. The sign, zero flag,
-leading-zero count, normal flag and left shift that P2 writes are kept twice
-and compared instead, to avoid an XOR tree behind the leading-zero count. Note
-that parity covers the register and not the logic that computed it. The
-result register is covered by its byte parity, which the next stage or the
-drain checks. No cell step follows the flags register, so its parity is folded
-into byte parity 0 of the result.
+Exponents, field tops, shift amounts, signs, sticky and special-value bits are
+held under one parity bit per register group. The sign, zero flag, leading-zero
+count, normal flag and left shift that P2 writes are kept twice and compared
+instead, to avoid an XOR tree behind the leading-zero count. Note that parity
+covers the register and not the logic that computed it. No cell step follows
+the flags register, so its parity is folded into byte parity 0 of the result,
+which the next stage or the drain checks.
 
 DP arithmetic
 -------------
@@ -642,47 +629,34 @@ DP residue checks
 ~~~~~~~~~~~~~~~~~
 
 Each unit predicts the residue of the value it registers from the residue it
-was given and a few bits on the side, and the next step compares the
-prediction with the residue of the register.
+was given and a few bits on the side, and the next step compares it with the
+residue of the register.
 
-Alignment (checked in P1). The addend frame is 164 bits, and for a shift
-distance d it holds floor(sig * 2^(111 - d)) with the sticky bit ORed into
-bit 0. A mask of d marks the lost significand bits and its edge the kept LSB::
+* Alignment (P1). The 164-bit addend frame holds floor(sig * 2^(111 - d)) for
+  shift distance d with the sticky bit ORed into bit 0, so
+  r(addend) = (r(sig) - r(lost)) * 2^(d - 111), plus 1 when the sticky bit sets
+  a clear kept LSB. ``erm_mod3_prefix_dp`` forms the residue of every low part
+  of the significand while d is computed, and the mask edge selects one. For
+  example, sig = 5 at d = 112 loses bit 0 and keeps 2, and (2 - 1) * 2 + 1 = 0
+  matches the frame value 3.
+* Adder (P2). The magnitude is 8P + A, 8P - A or A - 8P, so the prediction is
+  2 r(P) + r(A), 2 r(P) - r(A) or r(A) - 2 r(P). The check also fails when any
+  of the three top bits of the 168-bit magnitude is set, because a flip that
+  clears a pair bit above a small product wraps the sum by 2^168, which keeps
+  the residue.
+* Normalize (P3). A left shift gives r(mag) * 2^s, and a right shift keeps
+  (mag - lost) / 2^s with the lost bits of ``nrm_lost_p3``. The right shift
+  saturates at 255 places. It only happens when the frame reference comes from
+  the product and the partial is zero, and such a product lies below the
+  binary64 round bit, so the saturated shift gives the same result, sticky bit
+  and residue as the full distance.
+* Round (P3). The significand is compared in three pieces split at frame bits
+  112 and 141 (the binary64 and binary32 rounding positions), and the packed
+  word adds w times the exponent field less the hidden bit plus the increment,
+  with w = 1 for binary64 and 2 for binary32. A quiet NaN has residue 0
+  (binary64) or 1 (binary32), an infinity 1 or 0, and a zero 0.
 
-    r(addend) = (r(sig) - r(lost)) * 2^(d - 111) + (1 if sticky and the kept LSB is 0)
-
-For example, sig = 5 at d = 112 loses bit 0 and keeps 2, and
-(2 - 1) * 2 + 1 = 0 matches the frame value 3. ``erm_mod3_prefix_dp`` forms
-the residue of every low part of the significand while the distance is still
-being computed, and the mask edge selects one. A partial read as zero forces
-the prediction to zero.
-
-Adder (checked in P2). The magnitude is 8P + A, 8P - A or A - 8P, so the
-prediction is 2 r(P) + r(A), 2 r(P) - r(A) or r(A) - 2 r(P), because the
-complement over the 168-bit frame and the carry-in cancel. The check also fails
-when any of the three top bits of the magnitude is set. A flip in the
-registered pair that clears a bit above a small product makes the sum wrap by
-2^168, which keeps the residue, and the top bits then show it at the adder
-rather than a step later.
-
-Normalize (checked in P3). A left shift by s never drops a one, so the
-prediction is r(mag) * 2^s. A right shift keeps (mag - lost) / 2^s, and the
-lost bits come from the mask that forms ``nrm_lost_p3``. The right shift
-saturates at 255 places. It only happens when the frame reference comes from
-the product and the partial is zero, and such a product lies below the binary64
-round bit, so the saturated shift gives the same result, sticky bit and residue
-as the full distance.
-
-Round (checked in P3). The significand register is compared with its carried
-residue in three pieces, split at frame bits 112 and 141, the binary64 and
-binary32 rounding positions. The packed word adds w times the exponent field
-less the hidden bit, plus the round increment, where w is 1 for binary64 and 2
-for binary32. The special results replace the prediction with a constant: a
-quiet NaN has residue 0 (binary64) or 1 (binary32), an infinity 1 or 0, and a
-zero 0.
-
-The side registers carry parity made from the values a step writes and compared
-in the next step. The sum sign is a single flop kept twice, once inverted
+The side registers carry parity, and the sum sign is kept twice, once inverted
 (``add_sign_inv_p2``), so that synthesis cannot merge the copies. Every check
 is masked with the valid bit of its step. The result register and its byte
 parity, with the flags parity folded into byte 0, are checked as the partial

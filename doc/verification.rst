@@ -23,35 +23,26 @@ Running the tests
 
 ``make test`` runs every test as one make graph. The test binaries are
 verilated first and their C++ is compiled by a make of our own (``VBUILD`` in
-the Makefile), so the compiler jobs take their slots from the job server of
-``make test``. Every test has a result target ``build/results/<test>.status``
-that depends on the test's binary and inputs (``TEST_NEEDS_<test>``) and runs
-the test in a make of its own once they are built. The output goes to
-``build/results/<test>.log``, the exit status to the ``.status`` file, and a
-``PASS`` or ``FAIL`` line to the console. No test builds its own binary, so the
-LP and DP top-level binaries are built exactly once. A test whose binary failed
-to build has no ``.status`` file and is counted as failed ("not run"). Tests
-listed in ``dv/known_failures.txt`` are reported but do not fail the target.
-The summary ends with the line ``test: N passed, N failed``.
-
-The job count is ``TEST_JOBS``, the smaller of ``JOBS`` (the core count) and
-one job per 3 GB of memory, because the LP flop list and the LP Verilator step
-are the largest single jobs. The count of one job per 3 GB is an estimate from
-the peaks of single steps, not a measured peak of ``make ci``.
+the Makefile), so the compiler jobs take their slots from the job server. Each
+test has a result target ``build/results/<test>.status``, which depends on the
+test's binary and inputs (``TEST_NEEDS_<test>``) and runs the test in a make of
+its own, with its output in ``build/results/<test>.log`` and a ``PASS`` or
+``FAIL`` line on the console. No test builds its own binary, so each top-level
+binary is built once. A test whose binary failed to build has no ``.status``
+file and is counted as failed ("not run"). Tests listed in
+``dv/known_failures.txt`` are reported but do not fail the target, and the
+summary ends with ``test: N passed, N failed``. The job count ``TEST_JOBS`` is
+the smaller of ``JOBS`` and one job per 3 GB of memory, an estimate from the
+peaks of the LP flop list and the LP Verilator step.
 
 ``make ci`` runs, in one graph with ``-k``, the two top-level binaries (named
 first, because they are the longest chain), the mutants, the tests, lint,
-elaboration and the proofs, then ``make coverage``, then the test summary. It
-fails if any of them fails. In ``make ci`` lint and elaboration wait for the
-top-level builds, because their front ends read the whole LP build. The mutants
-run as one job of the graph but start ``MUT_JOBS`` builds of their own outside
-the job server. ``.ci/run`` installs the compiler and the tools that ``make
-ci`` calls, fails if an EDA tool is missing from the PATH (Verilator and
-``verilator_coverage``, slang, Yosys and yosys-abc, SymbiYosys, eqy,
-yices-smt2, bitwuzla) and calls ``make ci``.
-
-``make soak`` runs the four unit tests with sampled sweeps in full (see "Unit
-tests").
+elaboration and the proofs, then ``make coverage``, then the test summary, and
+fails if any of them fails. Lint and elaboration wait for the top-level builds
+there, because their front ends read the whole LP build. The mutants run as one
+job of the graph but start ``MUT_JOBS`` builds outside the job server.
+``.ci/run`` installs the compiler and tools, fails if an EDA tool that ``make
+ci`` calls is missing from the PATH, and calls ``make ci``.
 
 ==============================  ==========================================================
 Target                          Runs
@@ -188,57 +179,48 @@ run exits with status 0 and its last testbench line is ``TEST PASSED``.
 Top-level tests
 ---------------
 
-Every LP test has a DP twin on binary64 and binary32 vectors, named with the
-prefix ``dp_``. The DP fault tests replay their vectors six times (cell tests
+Every LP test except ``review_fifo`` has a DP twin on binary64 and binary32
+vectors, named with the prefix ``dp_``. The DP fault tests replay their vectors six times (cell tests
 twelve), because ``dp_random`` has fewer rows.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test (LP)
-     - Mode, vectors, stalls
-     - Checks
-   * - ``bf16_directed``
-     - ``stream``, ``bf16_directed``, 10%
-     - Directed cases of ``dv/tests/cases/bf16_directed.txt``: infinity times
-       zero, cancellation, denormals with both flush modes, overflow, NaNs and
-       the sign of zero. The DP twin ``dp_directed`` runs
-       ``dv/tests/cases/dp_directed.txt``, which adds the overflow and
-       underflow thresholds of both formats, binary32 with junk in the high
-       halves, and products far below the denormal range with a zero partial
-       (``dp_far_below_grid``).
-   * - ``bf16_random``
-     - ``stream``, ``bf16_random``, 10%
-     - Random BF16 instructions of 1 to 8 rows, some with C = 0
-   * - ``fmt_random``
-     - ``stream``, ``fmt_random``, 10%
-     - Random instructions over BF16, FP16, E4M3, E5M2 and INT8 with random
-       modes
-   * - ``bf16_stall``
-     - ``stream``, ``bf16_stall``, 30%
-     - Heavy back-pressure on every port at once
-   * - ``proto_errors``
-     - ``proto``, ``proto_errors``, 10%
-     - Illegal commands, short and long packets on every port, strays with a
-       wrong TID, C packets sent with ``c_zero`` commands
-   * - ``reset_mid``
-     - ``reset``, ``reset_traffic``, 10%
-     - Two resets in the middle of traffic, then the resend
-   * - ``apb``
-     - ``apb``, first 6 instructions of ``bf16_directed``
-     - Registers, unmapped accesses, interrupt, counters, ``CTRL.enable``
-   * - ``rate``
-     - ``rate``, ``rate``, none
-     - MAC rate of 1,000 back-to-back repeat-8 BF16 instructions
-   * - ``fault_transient``, ``fault_double``, ``fault_hold``
-     - ``fault``, ``bf16_random`` four times, result port ready
-     - See "Fault tests"
-   * - ``fault_cell``, ``fault_cell_double``
-     - ``fault``, ``fmt_random`` eight times, result port ready
-     - See "Fault tests"
-   * - ``review_*``
-     - ``review``, ``bf16_random`` or ``review_fifo``
-     - See "Review tests"
+=================  =======================================  =======================================
+Test (LP)          Mode, vectors, stalls                    Checks
+=================  =======================================  =======================================
+``bf16_directed``  ``stream``, ``bf16_directed``, 10%       Directed cases of
+                                                            ``dv/tests/cases/bf16_directed.txt``:
+                                                            infinity times zero, cancellation,
+                                                            denormals with both flush modes,
+                                                            overflow, NaNs and the sign of zero.
+                                                            The DP twin ``dp_directed`` runs
+                                                            ``dv/tests/cases/dp_directed.txt``,
+                                                            which adds the overflow and underflow
+                                                            thresholds of both formats, binary32
+                                                            with junk in the high halves, and
+                                                            products far below the denormal range
+                                                            with a zero partial
+                                                            (``dp_far_below_grid``).
+``bf16_random``    ``stream``, ``bf16_random``, 10%         Random BF16 instructions of 1 to 8
+                                                            rows, some with C = 0
+``fmt_random``     ``stream``, ``fmt_random``, 10%          Random instructions over BF16, FP16,
+                                                            E4M3, E5M2 and INT8 with random modes
+``bf16_stall``     ``stream``, ``bf16_stall``, 30%          Heavy back-pressure on every port at
+                                                            once
+``proto_errors``   ``proto``, ``proto_errors``, 10%         Illegal commands, short and long
+                                                            packets on every port, strays with a
+                                                            wrong TID, C packets sent with
+                                                            ``c_zero`` commands
+``reset_mid``      ``reset``, ``reset_traffic``, 10%        Two resets in the middle of traffic,
+                                                            then the resend
+``apb``            ``apb``, first 6 instructions of         Registers, unmapped accesses,
+                   ``bf16_directed``                        interrupt, counters, ``CTRL.enable``
+``rate``           ``rate``, ``rate``, none                 MAC rate of 1,000 back-to-back repeat-8
+                                                            BF16 instructions
+``fault_*``        ``fault``, ``bf16_random`` four times    See "Fault tests"
+                   (cell tests ``fmt_random`` eight
+                   times), result port ready
+``review_*``       ``review``, ``bf16_random`` or           See "Review tests"
+                   ``review_fifo``
+=================  =======================================  =======================================
 
 Random DP operands are drawn per instruction from one of three exponent
 windows, so that a chain of eight FMAs stays interesting. Most instructions
@@ -632,49 +614,41 @@ The campaign measures how many single-bit flips in the registers are caught
 before writeback. It runs in the normal top-level binary of each build with
 ``+mode=campaign``, from ``dv/fault/erm_campaign.svh``.
 
-Targets. ``dv/fault/erm_flops.py`` elaborates the build with Yosys
-(``read_slang``, ``proc``, ``flatten``) and lists every flop and memory word
-with paths as Verilator names them (for example
-``g_stage[3].u_stage.g_lp.g_lane[5].u_cell.u_round.rnd_r_out`` or
-``u_ctl.u_drain.drn_out_data``). ``dv/fault/erm_targets.py`` sorts that list
-with ``dv/fault/erm_classes.txt`` into the datapath and control populations and
-into register classes. Every register must match exactly one pattern and every
-pattern of the build must match a register. A class is ``checked`` when a
-check of the interface document's tables covers it, and ``gap`` otherwise, with
-the reason. The result port register (``drn_out_*``) is the class
-``output_register``, a ``gap`` of the block because it follows the last check.
-Voted registers form checked classes (``seq_voted``, ``drain_voted``,
-``chk_voted``, ``staging_control``, ``reset``), in which a flip must end as no
-effect. ``u_ctl.u_chk.sh_t``, a variable local to a clocked block, is in
-``block_local`` and never flipped.
+``dv/fault/erm_flops.py`` lists every flop and memory word of the build with
+Yosys (``read_slang``, ``proc``, ``flatten``), with paths as Verilator names
+them (for example ``u_ctl.u_drain.drn_out_data``). ``dv/fault/erm_targets.py``
+sorts the list with ``dv/fault/erm_classes.txt`` into the datapath and control
+populations and into register classes. Every register must match exactly one
+pattern and every pattern of the build must match a register. A class is
+``checked`` when a check of the interface document covers it, and ``gap``
+otherwise, with the reason. The result port register (``drn_out_*``) is the
+class ``output_register``, a gap of the block. In the voted classes
+(``seq_voted``, ``drain_voted``, ``chk_voted``, ``staging_control``,
+``reset``) a flip must end as no effect. ``u_ctl.u_chk.sh_t``, a variable
+local to a clocked block, is in ``block_local`` and never flipped.
+``dv/fault/erm_flip_targets.py`` writes the flip task into the build folder,
+one arm per register, and a path missing from the design fails the build. The
+arms are split into groups of 256, each in a process of its own, because
+Verilator copies a task into its caller. A flip is read back one time unit
+later, and a bit that kept its value fails the trial.
 
-Flips. ``dv/fault/erm_flip_targets.py`` writes ``erm_flip_targets.svh`` into
-the build folder, a case over the target index whose arm inverts
-``u_dpas.<path>[bit]`` with a nonblocking assignment, with functions giving
-each target's width and path. A path missing from the design fails the build,
-and the campaign compares its list with these functions when it loads it. The
-arms are split into groups of 256, each in a process of its own started by an
-event, because Verilator copies a task into its caller. The flip is read back
-one time unit later, and a bit that kept its value fails the trial.
+Each datapath register has a window of the cycles, counted from t0, in which a
+row is in it (stage s starts at t0 + 2 + 4s, a cell register named for a step
+holds the row in that step, history entry d holds the row issued d cycles ago,
+the drain follows the arrival at t0 + 34 + M_LAT), widened by one cycle on each
+side. Hold RAMs, held B stores, banks, port slices and the result FIFO are
+storage and have no window.
 
-Windows. Each datapath register has the cycles, counted from t0, in which a row
-is in it: stage s starts at t0 + 2 + 4s, a cell register named for a step holds
-the row in that step, history entry d holds the row issued d cycles ago, and
-the drain registers follow the arrival at t0 + 34 + M_LAT. Every window is
-widened by one cycle on each side. Hold RAMs, held B stores, banks, port slices
-and the result FIFO are storage and have no window.
-
-Trials. A trial resets the block, plays the first six instructions of the
-build's random vectors (``fmt_random`` for LP, ``dp_random`` for DP) with 10%
-operand stalls and the result port always ready, and flips one bit. The
-control population is drawn in 20% of the trials. Three trials in four draw the
-bit uniformly over the bits of the population, and only these count in the
-population figures. Every fourth trial draws a register class first
-(``+classevery=4``). A register with a window is flipped while a row copy
-issued by the fault-free trial is in it, and storage and control registers at a
-cycle drawn over the workload. Trial 0 runs without a flip and must be exact.
-Every beat is compared with the fault-free beat, the sink checks its parity,
-and ``CNT_CORR`` and ``CNT_UNCORR`` are read afterwards.
+A trial resets the block, plays the first six instructions of ``fmt_random``
+(LP) or ``dp_random`` (DP) with 10% operand stalls and the result port always
+ready, and flips one bit. The control population is drawn in 20% of the trials.
+Three trials in four draw the bit uniformly over the bits of the population,
+and only these count in the population figures. Every fourth trial draws a
+register class first (``+classevery=4``). A register with a window is flipped
+while a row copy is in it, and other registers at a cycle drawn over the
+workload. Trial 0 runs without a flip and must be exact. Every beat is compared
+with the fault-free beat, the sink checks its parity, and ``CNT_CORR`` and
+``CNT_UNCORR`` are read afterwards.
 
 ==============  ================================================================
 Outcome         Rule
@@ -730,83 +704,46 @@ in PASS. A prove task that is undecided fails, and a cover task fails on any
 unreached cover, which the Makefile checks in each task's ``status`` file.
 Depth is in cycles. The bounded proofs hold from reset up to their depth only.
 
-.. list-table::
-   :header-rows: 1
+==============  ==========================================  =========  ===========  ===================  ===========
+Proof           Module and size                             Depth      Engine       Abstracted           Assumptions
+==============  ==========================================  =========  ===========  ===================  ===========
+``booth_enc``   ``erm_booth_enc``, 5, 6, 8, 12 bits         1          smtbmc       Nothing              None
+                                                                       bitwuzla
+``booth_pp``    ``erm_booth_pp``, 5, 6, 8 bits              1          smtbmc       Digits free          A1
+                                                                       bitwuzla
+``csa_tree``    ``erm_csa_tree``, LP row counts, 13 to 25   1          smtbmc       Rows free            None
+                bits                                                   bitwuzla
+``mul_slice``   ``erm_mul_slice``, 6 and 8 bits             5, cover   smtbmc       Residue left out at  None
+                                                            6          bitwuzla     8 bits
+``booth8_enc``  ``erm_booth8_enc``, 5, 6, 8, 12, 53 bits    1          smtbmc       Nothing              None
+                                                                       bitwuzla
+``booth8_pp``   ``erm_booth8_pp``, 5, 6, 8 bits             1          smtbmc       Digits free          A2, A3
+                                                                       bitwuzla
+``csa_dp``      M2 tree (``erm_csa_tree``, 106 bits, 4 to   1          smtbmc       Rows free            None
+                2 rows) and a counter row (``erm_csa_32``)             bitwuzla
+                at full width, M1 tree (19 to 4 rows) at
+                2 and 3 bits
+``pair_dp``     Encoder, rows, both trees, wrap and mod-3   1          smtbmc       Registers of         A3
+                checks, 6 bits                                         bitwuzla     ``erm_mul_dp`` left
+                                                                                    out, glue repeated
+``mul_dp``      ``erm_mul_dp``, 53 bits                     2, cover   smtbmc       The rows' product    None
+                                                            5          bitwuzla
+``port``        ``erm_stage_buf_port`` with framing, slice  Unbounded  abc pdr      Sequencer and        A4 to A6
+                and votes, 16-bit beats                     cover 12                source
+``drain``       ``erm_drain``, 1 lane of 8 bits, 3 slots    9 to 12    abc bmc3     Sequencer and        A4, A7 to
+                and 4 FIFO rows (small) or 10 and 64                                checker, ISN 0,      A11
+                (full)                                                              parity from data
+``seq``         ``erm_seq`` with ``erm_seq_slots``, 3       10 to 24   abc bmc3     Drain, staging,      A4, A12,
+                slots (small) or 10 (full)                                          checker, no restart  A13
+``sym``         Two copies of ``erm_dpas``, LP, 2 lanes,    30         abc bmc3,    Lane cell replaced   S1 to S6
+                1 stage, 3 slots, 8-row FIFO, 24-row hold              covers       by a fixed function
+                RAMs                                                   smtbmc
+                                                                       yices
+==============  ==========================================  =========  ===========  ===================  ===========
 
-   * - Proof (target)
-     - Module and size
-     - Depth, engine
-     - Abstracted
-     - Assumptions
-   * - ``booth_enc`` (``formal-mul-booth_enc``)
-     - ``erm_booth_enc``, 5, 6, 8, 12 bits
-     - 1, smtbmc bitwuzla
-     - Nothing
-     - None
-   * - ``booth_pp``
-     - ``erm_booth_pp``, 5, 6, 8 bits
-     - 1, smtbmc bitwuzla
-     - Digits are free, not the encoder's
-     - A1
-   * - ``csa_tree``
-     - ``erm_csa_tree``, LP row counts, 13 to 25 bits
-     - 1, smtbmc bitwuzla
-     - Rows are free
-     - None
-   * - ``mul_slice``
-     - ``erm_mul_slice``, 6 and 8 bits
-     - 5 (cover 6), smtbmc bitwuzla
-     - Residue left out at 8 bits
-     - None
-   * - ``booth8_enc`` (``formal-mul8-booth8_enc``)
-     - ``erm_booth8_enc``, 5, 6, 8, 12, 53 bits
-     - 1, smtbmc bitwuzla
-     - Nothing
-     - None
-   * - ``booth8_pp``
-     - ``erm_booth8_pp``, 5, 6, 8 bits
-     - 1, smtbmc bitwuzla
-     - Digits are free
-     - A2, A3
-   * - ``csa_dp``
-     - M2 tree (``erm_csa_tree``, 106 bits, 4 to 2 rows) and one counter row
-       (``erm_csa_32``, 106 bits) at full width, the M1 tree (19 to 4 rows) at
-       2 and 3 bits
-     - 1, smtbmc bitwuzla
-     - Rows are free
-     - None
-   * - ``pair_dp``
-     - Encoder, rows, both trees, wrap and mod-3 checks, 6 bits
-     - 1, smtbmc bitwuzla
-     - Registers of ``erm_mul_dp`` left out, its glue repeated
-     - A3
-   * - ``mul_dp``
-     - ``erm_mul_dp``, 53 bits
-     - 2 (cover 5), smtbmc bitwuzla
-     - The rows' product
-     - None
-   * - ``port`` (``formal-port``)
-     - ``erm_stage_buf_port`` with framing, slice and votes, 16-bit beats
-     - Unbounded (cover 12), abc pdr
-     - Sequencer and source
-     - A4, A5, A6
-   * - ``drain`` (``formal-drain``)
-     - ``erm_drain``, 1 lane of 8 bits, 3 slots and 4 FIFO rows (small) or 10
-       and 64 (full)
-     - 9 to 12, abc bmc3
-     - Sequencer and checker, ISN held at 0, parity built from data
-     - A4, A7 to A11
-   * - ``seq`` (``formal-seq``)
-     - ``erm_seq`` with ``erm_seq_slots``, 3 slots (small) or 10 (full)
-     - 10 to 24, abc bmc3
-     - Drain, staging and checker, no restart
-     - A4, A12, A13
-   * - ``sym`` (``formal-sym``)
-     - Two copies of ``erm_dpas``, LP, 2 lanes, 1 stage, 3 slots, 8-row FIFO,
-       24-row hold RAMs
-     - 30, abc bmc3 (covers smtbmc yices)
-     - Lane cell replaced by a fixed function
-     - S1 to S6
+The targets are ``make formal-mul-<proof>`` for the four LP multiplier proofs,
+``make formal-mul8-<proof>`` for the five DP ones, and ``make formal-port``,
+``make formal-drain``, ``make formal-seq`` and ``make formal-sym``.
 
 The DP multiplier's width is a localparam, so ``erm_mul_dp`` cannot be
 elaborated at a reduced width and is proved in steps. ``booth8_enc`` and
@@ -880,64 +817,41 @@ that the other units keep it. A1 to A3 constrain combinational units without a
 clock, so they are asserted in the checker of the clocked module that contains
 them.
 
-.. list-table::
-   :header-rows: 1
-
-   * - 
-     - Assumption
-     - Asserted
-     - Covered (task, checker)
-   * - A1
-     - A digit never selects both one and two
-     - ``erm_mul_lp_sva.a_digits``
-     - ``booth_pp`` covers, ``c_negative_zero``
-   * - A2
-     - A digit selects at most one of 1, 2, 3 and 4 times y
-     - ``erm_mul_dp_sva.a_digits_m1``, ``a_digits_m0``
-     - ``booth8_pp`` covers, ``c_three_row``, ``c_negative_zero``
-   * - A3
-     - The triple input is 3y
-     - ``erm_mul_dp_sva.a_y3_triple``
-     - ``pair_dp`` cover, ``c_three_row``
-   * - A4
-     - Reset is asserted in the first cycle only
-     - Not asserted. It sets the start of the proof, and every test resets at
-       its start.
-     - Every cover task starts from it
-   * - A5
-     - A valid fill pointer has 1 to 8 beats
-     - ``erm_stage_buf_sva.a_a_fill_legal`` and its B and C twins
-     - ``port`` cover, ``c_a_exact``
-   * - A6
-     - The fill pointer does not move while a packet is open
-     - ``erm_stage_buf_sva.a_a_fill_held`` and twins, which hold from any beat
-       taken until done
-     - ``port`` cover, ``c_a_done_back_to_back``
-   * - A7
-     - Allocation in slot order, into a free slot
-     - ``erm_drain_sva.a_alloc_order``
-     - ``small_cover``, ``c_alloc_last_free``
-   * - A8
-     - An allocation has 1 to 8 rows
-     - ``erm_drain_sva.a_alloc_legal``
-     - ``small_cover``, ``c_back_to_back``
-   * - A9
-     - A credit take is 1 to 8 rows and no more than available
-     - ``erm_drain_sva.a_cred_take_legal``, ``a_cred_take_covered``
-     - ``small_cover``, ``c_cred_take_all``
-   * - A10, A11
-     - The expected row is presented only for an instruction allocated, not
-       yet taken, and with credits outstanding
-     - ``erm_drain_sva.a_hacc_allocated``
-     - ``small_cover``, ``c_hacc_last_credit``
-   * - A12
-     - Returned credits never exceed the 64 FIFO rows
-     - ``erm_seq_sva.a_cred_avail_bound``
-     - ``small_cover``, ``c_cred_full``
-   * - A13
-     - The drain retires only the oldest slot, once all its rows have issued
-     - ``erm_seq_sva.a_retire_oldest``, ``a_retire_issued``
-     - ``small_cover``, ``c_retire_realloc``
+========  ============================  ====================================  ============================
+          Assumption                    Asserted                              Covered (task, checker)
+========  ============================  ====================================  ============================
+A1        A digit never selects both    ``erm_mul_lp_sva.a_digits``           ``booth_pp`` covers,
+          one and two                                                         ``c_negative_zero``
+A2        A digit selects at most one   ``erm_mul_dp_sva.a_digits_m1``,       ``booth8_pp`` covers,
+          of 1, 2, 3 and 4 times y      ``a_digits_m0``                       ``c_three_row``,
+                                                                              ``c_negative_zero``
+A3        The triple input is 3y        ``erm_mul_dp_sva.a_y3_triple``        ``pair_dp`` cover,
+                                                                              ``c_three_row``
+A4        Reset is asserted in the      Not asserted. It sets the start of    Every cover task starts from
+          first cycle only              the proof, and every test resets at   it
+                                        its start.
+A5        A valid fill pointer has 1    ``erm_stage_buf_sva.a_a_fill_legal``  ``port`` cover,
+          to 8 beats                    and its B and C twins                 ``c_a_exact``
+A6        The fill pointer does not     ``erm_stage_buf_sva.a_a_fill_held``   ``port`` cover,
+          move while a packet is open   and twins, which hold from any beat   ``c_a_done_back_to_back``
+                                        taken until done
+A7        Allocation in slot order,     ``erm_drain_sva.a_alloc_order``       ``small_cover``,
+          into a free slot                                                    ``c_alloc_last_free``
+A8        An allocation has 1 to 8      ``erm_drain_sva.a_alloc_legal``       ``small_cover``,
+          rows                                                                ``c_back_to_back``
+A9        A credit take is 1 to 8 rows  ``erm_drain_sva.a_cred_take_legal``,  ``small_cover``,
+          and no more than available    ``a_cred_take_covered``               ``c_cred_take_all``
+A10, A11  The expected row is           ``erm_drain_sva.a_hacc_allocated``    ``small_cover``,
+          presented only for an                                               ``c_hacc_last_credit``
+          instruction allocated, not
+          yet taken, and with credits
+          outstanding
+A12       Returned credits never        ``erm_seq_sva.a_cred_avail_bound``    ``small_cover``,
+          exceed the 64 FIFO rows                                             ``c_cred_full``
+A13       The drain retires only the    ``erm_seq_sva.a_retire_oldest``,      ``small_cover``,
+          oldest slot, once all its     ``a_retire_issued``                   ``c_retire_realloc``
+          rows have issued
+========  ============================  ====================================  ============================
 
 Some scope limits are not input rules and have no assertion. The drain proof
 holds the ISN at zero and builds the arrival parity from the data with single
@@ -1096,23 +1010,20 @@ Operator                      Fault
 
 ``make mutants`` runs ``dv/mutants/mutate.sh``, which copies the tree once,
 builds and runs an unchanged copy of each unit test in use, then every row,
-``MUT_JOBS`` at a time (the core count by default). ``dv/mutants/mutant.sh``
-does one row. It puts the row's new text on its line (or the nearest line with
-the old text) in a copy, builds, runs the unit test with the same sampled
-arguments as ``make test``, and gives the verdict. Each mutant builds with
-``-O0``, one build job, and make run after Verilator. A generated C++ file with
-the same text as in the unchanged build takes that file's date, and the
-unchanged build's objects are copied in, so only the files the fault changed
-are compiled, and a changed header rebuilds everything. The build and run
-time-outs are ``MUT_BUILD_TIMEOUT`` and ``MUT_RUN_TIMEOUT``.
+``MUT_JOBS`` at a time. ``dv/mutants/mutant.sh`` does one row. It puts the
+row's new text on its line (or the nearest line with the old text) in a copy,
+builds at ``-O0`` with one job, runs the unit test with the sampled arguments
+of ``make test``, and gives the verdict. Generated C++ files that match the
+unchanged build keep its date and objects, so only the files the fault changed
+are compiled. The time-outs are ``MUT_BUILD_TIMEOUT`` and ``MUT_RUN_TIMEOUT``.
 
-A mutant is killed when its test prints ``TEST FAILED`` (a failed check or the
-watchdog) or an assertion fails. A build error, a time-out or a crash is no
-kill. The target fails when a killed row is no longer killed, a row does not
-build or its line is gone, the unchanged copy fails, or more mutants survive
-than are waived. At most two rows may be waived, each with a reason in the
-table. A waiver with an ``.eqy`` file is proved again on every run. ``make
-mutants-record`` also writes the status column.
+A mutant is killed when its test prints ``TEST FAILED`` or an assertion fails.
+A build error, a time-out or a crash is no kill. The target fails when a killed
+row is no longer killed, a row does not build or its line is gone, the
+unchanged copy fails, or more mutants survive than are waived. At most two rows
+may be waived, each with a reason in the table, and a waiver with an ``.eqy``
+file is proved again on every run. ``make mutants-record`` also writes the
+status column.
 
 Two rows survive and are waived. In m18 (``csa_depth + 2`` in
 ``erm_csa_tree.v``) a level that starts with the output row count has no 3:2
@@ -1155,19 +1066,21 @@ The following was not run on the merged RTL, or not to the end:
   ``TESTS`` cut down to ``unit-apb_regs unit-drain unit-seq``. No top-level test
   has run since the control part was split out of ``erm_dpas`` and since the
   result TUSER was widened, and ``make elab`` has not passed on the split RTL.
-* ``make formal`` as a whole. The ``port``, ``drain`` and ``seq`` proofs and
-  the 8-bit ``mul_slice`` task did not finish in the last run, and the new
-  multiplier tasks were run one by one.
+* ``make formal`` as a whole. Its last run had not reached the ``port``,
+  ``drain`` and ``seq`` proofs, nor finished the 8-bit ``mul_slice`` task and
+  the ``booth8_pp`` covers, and the new DP multiplier tasks were run one by
+  one.
 * ``make formal-sym`` and ``make unit-sym`` on the merged RTL (see
   "Symmetry"). No planted bug was run against the symmetry checker.
 * ``make coverage``. The LP and DP top-level coverage builds have not
   completed, so it has never passed, and the review tests' counts have not been
   counted with this report.
-* ``make mutants``. Only the apb_regs rows and the unchanged copies of
-  apb_regs, cell_lp and cell_dp were run with the new scripts.
-* ``make soak``. The sampled sweeps were not compared with the full ones on a
-  broken check, so it is not known whether the sampled ``unit-cell_lp`` can
-  see every check that the full sweep sees.
+* ``make mutants``. Only m11, m12, m14, m15 and m36 and the unchanged copies
+  of apb_regs, cell_lp and cell_dp were run with the two scripts.
+* ``make soak``. A copy with the LP rounding check (``rnd_chk_p3``) tied low
+  passed the sampled ``unit-cell_lp``, and the full sweep was not run on it, so
+  it is not known whether ``unit-cell_lp`` sees that check at all. The same
+  experiment for ``cell_dp``, ``mul_lp`` and ``mul_dp`` was not run.
 * ``make gate-ctl``, ``make pnr`` (no part routed), ``make faults`` and
   ``make faults-short`` with the receiver's parity check, and ``make synth``
   (``synth-dp_top`` stops in Yosys on the missing cost of the black-box cell,
