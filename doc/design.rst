@@ -1070,11 +1070,11 @@ False path from ``rst_n``                The reset net is not buffered before
 
 Every other input and output has both delays, so ``check_setup`` in
 ``syn/sta.tcl`` finds no unconstrained endpoint, and the report fails if it
-does. Before placement the clock is ideal and there are no wire loads. In the
-layout the port delays are counted from the clock pin of a register of the part
+does. The port delays are counted from the clock pin of a register of the part
 (``-reference_pin``), because the registers on the other side of every port are
-on the same clock tree, and an ideal reference would take the whole insertion
-delay out of the hold margin of every input.
+on the same clock tree, and after clock tree synthesis an ideal reference would
+take the whole insertion delay out of the hold margin of every input. Before
+placement the clock is ideal and there are no wire loads.
 
 In ``ctl`` the synchronized reset ``rst_n_sync`` reaches every reset pin of the
 part unbuffered before placement, so its recovery paths fail the

@@ -125,9 +125,9 @@ known-issues list of the README.
      - A replay cleared the poison of a misframed or illegal instruction, whose
        reissued rows then left as good data.
      - High
-     - The slot keeps a poison bit under parity, set by framing and command
-       errors and cleared only when the slot is freed. Every issued copy takes
-       it.
+     - The slot keeps a poison bit in its record (voted since row 21), set by
+       framing and command errors and cleared only when the slot is freed.
+       Every issued copy takes it.
      - Sequencer unit test, which checks the poison of every issued copy,
        replays included. ``review_slot_poison`` replays across a misframed and
        an illegal instruction at the top, and their rows stay poisoned.
@@ -154,9 +154,10 @@ known-issues list of the README.
      - Command fields had no protection between the command port and issue, so
        a flip in a waiting command's modes was silent.
      - High
-     - Parity over the command from acceptance through the queue and slot
-       record, checked at every use. A mismatch poisons the instruction.
-     - Sequencer unit test (forced flip of a stored command bit).
+     - Parity over the queued command bits, checked when the command is
+       decoded. A mismatch poisons the instruction. The key of the command
+       and the slot record are voted instead (rows 21 and 28).
+     - Sequencer unit test (phases ``cmdparity`` and ``cmdflip``).
    * - 17
      - A flip in the sequencer's issue pointer, slot tail or credit count, or
        in the drain's expected row, hung the result port or reordered rows,
