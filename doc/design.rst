@@ -213,21 +213,12 @@ stops synthesis from merging the copies.
 
    * - Registers
      - Protection
-   * - Command queue keys (``tag``, ``rep``, ``c_zero``), pointers and count
-     - Three copies
-   * - Slot head, tail, count and in-use bits
-     - Three copies
-   * - Operand fill pointers (valid, slot, tag, beats)
-     - Three copies
-   * - Allocation notice (``seq_alloc_*``)
-     - Three copies
-   * - Issue pointer (slot, row, open, age), spacing counter, bank bit, ISN
-       counter
-     - Three copies
-   * - Issue outputs (``seq_iss_*``), credit request (``seq_cred_*``)
-     - Three copies
-   * - Slot records (modes, M, tag, C = 0, poison, operand done and credit
-       bits)
+   * - Command queue keys (``tag``, ``rep``, ``c_zero``), pointers and
+       count, slot head, tail, count and in-use bits, operand fill pointers,
+       allocation notice (``seq_alloc_*``), issue pointer, spacing counter,
+       bank bit, ISN counter, issue outputs (``seq_iss_*``), credit request
+       (``seq_cred_*``), slot records (modes, M, tag, C = 0, poison, operand
+       done and credit bits)
      - Three copies
    * - Other command bits (``seq_cq_data_q``, ``seq_cq_par_q``)
      - Parity, the slot is poisoned
@@ -290,12 +281,9 @@ cannot see.
 
    * - Registers
      - Protection
-   * - Framing state and beat count of each port (``u_frame.u_vote``)
-     - Three copies
-   * - Write bit, slot and beat of each slice (``u_skid.u_vote``), which for B
-       is the held B write
-     - Three copies
-   * - Read pipeline (``u_rd_vote``) and out-of-reset flag (``u_run_vote``)
+   * - Framing state and beat count of each port (``u_frame.u_vote``),
+       write bit, slot and beat of each slice (``u_skid.u_vote``), read
+       pipeline (``u_rd_vote``), out-of-reset flag (``u_run_vote``)
      - Three copies
    * - Slice data and parity, A and C rows read from the RAMs
      - Byte parity, checked at stage 0 (types 1, 2 and 4)
@@ -843,14 +831,10 @@ slot table error on an accepted row.
    * - Registers
      - Protection
    * - Expected slot and row, flags accumulator, arrival record, valid and
-       failed bits of A1 and A2
-     - Three copies
-   * - FIFO pointers, count, read and output valid, credit count, retire poison
-       accumulator
-     - Three copies
-   * - Wait counter, ``drn_live_cnt``, ``drn_open_cnt``, timeout report
-     - Three copies
-   * - FIFO error report, ``drn_state_err``
+       failed bits of A1 and A2, FIFO pointers, count, read and output valid,
+       credit count, retire poison accumulator, wait counter,
+       ``drn_live_cnt``, ``drn_open_cnt``, timeout report, FIFO error report,
+       ``drn_state_err``
      - Three copies
    * - Slot table (``drn_slot_tab``)
      - Three copies with parity each, the beats leave poisoned
