@@ -91,7 +91,7 @@ module fv_sym #(
   wire one_c_ready;
   wire one_r_valid;
   wire [511:0] one_r_data;
-  wire [15:0] one_r_user;
+  wire [80:0] one_r_user;
   wire one_r_last;
 
   // Copy 2 outputs
@@ -101,7 +101,7 @@ module fv_sym #(
   wire two_c_ready;
   wire two_r_valid;
   wire [511:0] two_r_data;
-  wire [15:0] two_r_user;
+  wire [80:0] two_r_user;
   wire two_r_last;
 
   // One command, then none

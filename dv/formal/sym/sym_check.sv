@@ -24,11 +24,11 @@ module sym_check #(
     input wire         r_tready,
     input wire         one_r_tvalid,
     input wire [511:0] one_r_tdata,
-    input wire [ 15:0] one_r_tuser,
+    input wire [ 80:0] one_r_tuser,
     input wire         one_r_tlast,
     input wire         two_r_tvalid,
     input wire [511:0] two_r_tdata,
-    input wire [ 15:0] two_r_tuser,
+    input wire [ 80:0] two_r_tuser,
     input wire         two_r_tlast
 );
 
@@ -39,10 +39,9 @@ module sym_check #(
   localparam integer DATA_W = LANES * LANE_W;
   localparam integer FLAGS_LSB = ERM_RU_FLAGS_LSB;
 
-  // The comparison below knows only the 16-bit TUSER, so a wider one stops
-  // the build
+  // The ports know the 81-bit TUSER layout, so another one stops the build
   generate
-    if (ERM_RUSER_W != ERM_RU_META_W) begin : g_ruser_check
+    if (ERM_RUSER_W != 81 || ERM_RU_DPAR_LSB + ERM_R_W / 8 != ERM_RUSER_W) begin : g_ruser_check
       $error("sym_check: TUSER layout not handled");
     end
   endgenerate
@@ -50,8 +49,10 @@ module sym_check #(
   // Result fields
   wire [ERM_FLAG_W-1:0] one_flags = one_r_tuser[FLAGS_LSB+:ERM_FLAG_W];
   wire [ERM_FLAG_W-1:0] two_flags = two_r_tuser[FLAGS_LSB+:ERM_FLAG_W];
-  wire [ERM_RUSER_W-1:0] flag_mask = {{(ERM_RUSER_W - FLAGS_LSB - ERM_FLAG_W) {1'b1}},
+  wire [ERM_RU_META_W-1:0] flag_mask = {{(ERM_RU_META_W - FLAGS_LSB - ERM_FLAG_W) {1'b1}},
       {ERM_FLAG_W{1'b0}}, {FLAGS_LSB{1'b1}}};
+  wire [ERM_RU_META_W-1:0] one_meta = one_r_tuser[ERM_RU_META_W-1:0];
+  wire [ERM_RU_META_W-1:0] two_meta = two_r_tuser[ERM_RU_META_W-1:0];
   wire r_take = one_r_tvalid & r_tready;
 
   // Checks start in the first cycle after reset
@@ -70,7 +71,26 @@ module sym_check #(
   assert property (@(posedge clk) !live || one_r_tvalid == two_r_tvalid);
   assert property (@(posedge clk) !live || !one_r_tvalid ||
                    (one_r_tlast == two_r_tlast &&
-                    (one_r_tuser & flag_mask) == (two_r_tuser & flag_mask)));
+                    (one_meta & flag_mask) == (two_meta & flag_mask)));
+
+  // Each copy's beat parity matches its own data and metadata, so the parity
+  // bits follow the exchange of the data
+  wire [ERM_R_W/8-1:0] one_dpar;
+  wire [ERM_R_W/8-1:0] two_dpar;
+
+  genvar byte_index;
+  generate
+    for (byte_index = 0; byte_index < ERM_R_W / 8; byte_index = byte_index + 1) begin : g_dpar
+      assign one_dpar[byte_index] = ^one_r_tdata[8*byte_index+:8];
+      assign two_dpar[byte_index] = ^two_r_tdata[8*byte_index+:8];
+    end
+  endgenerate
+
+  assert property (@(posedge clk) !live || !one_r_tvalid ||
+                   (one_r_tuser[ERM_RU_DPAR_LSB+:ERM_R_W/8] == one_dpar &&
+                    two_r_tuser[ERM_RU_DPAR_LSB+:ERM_R_W/8] == two_dpar &&
+                    one_r_tuser[ERM_RU_UPAR_BIT] == ^one_meta &&
+                    two_r_tuser[ERM_RU_UPAR_BIT] == ^two_meta));
 
   generate
     if (MODE == MODE_COLUMN) begin : g_column

@@ -190,15 +190,15 @@ module tb_sym #(
   // Results
   logic one_r_valid;
   logic [511:0] one_r_data;
-  logic [15:0] one_r_user;
+  logic [80:0] one_r_user;
   logic one_r_last;
   logic two_r_valid;
   logic [511:0] two_r_data;
-  logic [15:0] two_r_user;
+  logic [80:0] two_r_user;
   logic two_r_last;
   logic three_r_valid;
   logic [511:0] three_r_data;
-  logic [15:0] three_r_user;
+  logic [80:0] three_r_user;
   logic three_r_last;
 
   // Row pair of the instruction now draining
