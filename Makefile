@@ -52,7 +52,11 @@ ci: venv
 	@rm -rf $(RESULTS); status=0; \
 	$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) CI_ORDER=1 $(TOP_BIN) $(TOP_BIN_DP) \
 		mutants test-results lint elab formal || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory coverage; \
+	coverage=$$(cat $(BUILD)/coverage/status 2>/dev/null || echo 2); \
+	if [ "$$coverage" = 1 ] && grep -qx coverage dv/known_failures.txt; then \
+		echo "known failure: coverage target missed"; \
+	elif [ "$$coverage" != 0 ]; then status=1; fi; \
 	$(TEST_SUMMARY) || status=1; exit $$status
 
 # The front ends of lint and elaboration read the whole LP build and need 4 to

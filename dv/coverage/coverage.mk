@@ -21,7 +21,8 @@ COV_RUNS = $(addprefix unit:,$(COV_UNIT_RUNS)) \
 .PHONY: coverage coverage-rank
 
 # Merge and report the data that make test left in its run folders. The annotated sources
-# are written even when the report fails, to show the holes.
+# are written even when the report fails, to show the holes. The status file holds 0, 1
+# for a target missed, or 2 for a report that could not be made whole.
 coverage: venv
 	rm -rf $(COV_DIR)
 	$(PY) dv/coverage/report.py --dir $(COV_DIR) --runs $(COV_RUNS) --rtl $(wildcard rtl/*.v) \
@@ -29,8 +30,8 @@ coverage: venv
 		--known-failures dv/known_failures.txt --lp-top-off dv/coverage/coverage_top_lp.vlt; \
 	status=$$?; \
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 \
-		$$(ls $(COV_DIR)/*.dat 2>/dev/null) > /dev/null || status=1; \
-	exit $$status
+		$$(ls $(COV_DIR)/*.dat 2>/dev/null) > /dev/null || status=2; \
+	echo $$status > $(COV_DIR)/status; exit $$status
 
 # Top-level runs ranked by the points each adds to the unit runs, to trim the test list
 coverage-rank: venv

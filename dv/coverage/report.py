@@ -109,7 +109,7 @@ def main():
     parser.add_argument("--holes", type=int, default=12)
     args = parser.parse_args()
 
-    output, problems, shown = [], [], defaultdict(int)
+    output, problems, misses, shown = [], [], [], defaultdict(int)
     section = [None]
 
     def say(text="", row=True):
@@ -240,7 +240,7 @@ def main():
             value = 100.0 * hit / total if total else 100.0
             figures.append(f"{f'{hit}/{total}':>9} {f'{value:.1f}' if total else '-':>5}")
             if value < LIMIT:
-                problems.append(f"{name}: {hit} of {total} {'lines' if len(figures) == 1 else 'branches'}"
+                misses.append(f"{name}: {hit} of {total} {'lines' if len(figures) == 1 else 'branches'}"
                                 f" ({value:.1f}%) is below {LIMIT:.0f}%")
         say(f"  {name[4:]:26} {figures[0]} {figures[1]} {excluded[name]:>4}  {groups}")
         holes[name] = sorted((point for point in kept[name] if point.count == 0),
@@ -301,7 +301,7 @@ def main():
             if counts[group][name] == 0 and reason:
                 notes.append(f"{group.upper()} zero: {reason}")
             elif counts[group][name] == 0:
-                problems.append(f"cover point {name} not hit in the {group.upper()} build")
+                misses.append(f"cover point {name} not hit in the {group.upper()} build")
         say(f"  {name:48} {counts['lp'][name]:>8} {counts['dp'][name]:>8}  {'; '.join(notes)}")
     for name, group in waived:
         if counts[group][name]:
@@ -321,17 +321,21 @@ def main():
             if not any(hits.values()):
                 say(f"    {name} never hit" + (f": {reason}" if reason else ""))
                 if not reason:
-                    problems.append(f"assertion cover {checker} {name} never hit")
+                    misses.append(f"assertion cover {checker} {name} never hit")
             elif reason:
                 problems.append(f"assertion cover {checker} {name} is waived but was hit")
 
     say()
     problems += [f"report section {name} is empty" for name in SECTIONS if not shown[name]]
+    # A target missed is exit 1, a report that could not be made whole is exit 2
     for problem in problems:
         say(f"FAIL: {problem}", row=False)
-    say("COVERAGE FAILED" if problems else "COVERAGE PASSED", row=False)
+    for miss in misses:
+        say(f"MISS: {miss}", row=False)
+    say("COVERAGE FAILED" if problems else "COVERAGE TARGET MISSED" if misses else "COVERAGE PASSED",
+        row=False)
     (Path(args.dir) / "report.txt").write_text("\n".join(output) + "\n")
-    return 1 if problems else 0
+    return 2 if problems else 1 if misses else 0
 
 
 if __name__ == "__main__":
