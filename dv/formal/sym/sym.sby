@@ -18,8 +18,8 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-column: read_slang -I . -G MODE=0 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
-row: read_slang -I . -G MODE=1 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+column: read_slang -I . -G MODE=0 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+row: read_slang -I . -G MODE=1 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
 prep -top fv_sym
 # Registers and RAM rows without reset start at zero in both copies, which
 # keeps the copies alike bit for bit
@@ -42,6 +42,7 @@ setundef -init -zero
 ../../../rtl/erm_chk.v
 ../../../rtl/erm_drain.v
 ../../../rtl/erm_apb_regs.v
+../../../rtl/erm_ctl.v
 ../../../rtl/erm_dpas.v
 erm_cell_lp_abs.sv
 sym_lane_swap.sv
