@@ -887,6 +887,8 @@ Ready outputs and ``m_r_tvalid``         Equal in every cycle
 TLAST, TUSER poison, row and tag         Equal on every beat
 Data                                     Copy 2 is copy 1 with the two lanes (or rows r1
                                          and r2) exchanged
+Beat parity                              Each copy's ``dpar`` and ``upar`` match its own
+                                         data and TUSER bits 15:0
 TUSER flags                              Equal on beats before r1 and from r2 on (r1 < r2).
                                          On beats r1 to r2-1 copy 2 holds every flag copy 1
                                          had on beat r1-1 and no flag copy 1 lacks on beat
@@ -924,12 +926,7 @@ assertions on three copies with their real cells (``LANES`` = 2, ``STAGES`` =
 random row pair of every instruction exchanged, over 300 random instructions of
 every LP format with random stalls.
 
-``sym_check`` knows only TUSER bits 15:0 and stops the build when
-``ERM_RUSER_W`` differs from them. With the 81-bit TUSER of the merged RTL,
-``make formal-sym`` and ``make unit-sym`` therefore stop at elaboration until
-the checker exchanges ``dpar`` with the data lanes and compares ``upar`` with
-the flags. The file list of ``dv/formal/sym/sym.sby`` also lacks
-``rtl/erm_ctl.v``.
+``sym_check`` knows the 81-bit TUSER layout and stops the build on any other.
 
 Coverage
 --------
@@ -958,20 +955,30 @@ location are added over instances and builds. Note that a continuous
 assignment without ``?:`` has no point, so plain datapath logic is not measured
 here.
 
-The report fails when:
+The report tells a missed target (``COVERAGE TARGET MISSED``, exit status 1)
+from a report that cannot be made whole (``COVERAGE FAILED``, exit status 2),
+and ``make coverage`` writes the status to ``$(BUILD)/coverage/status``. The
+target is missed when:
+
+* any RTL file with points is under 90% of its lines or of its branches,
+* a testbench cover count is zero in a build without a ``zero`` line giving the
+  reason,
+* a ``cover property`` was hit by no run of any group and has no reason.
+
+The report cannot be made whole when:
 
 * a run of ``make test`` left no ``coverage.dat`` (a known failure is only
   reported), or its data is older than the run's binary,
 * a line of a data file or a ``cover:`` line cannot be parsed, or a point has a
   kind or arm the report does not know,
 * an RTL file was compiled into no run,
-* any RTL file with points is under 90% of its lines or of its branches,
 * an exclusion of ``dv/coverage/exclusions.txt`` names no RTL file, matches no
   point, or one of its points was hit,
-* a testbench cover count is zero in a build without a ``zero`` line giving the
-  reason, or a waived count was hit,
-* a ``cover property`` was hit by no run of any group and has no reason,
-* a report section is empty.
+* a waived count or a waived ``cover property`` was hit,
+* a report section is empty, or the annotation fails.
+
+``make ci`` fails on both, except that a missed target counts as a known
+failure when ``coverage`` is listed in ``dv/known_failures.txt``.
 
 An exclusion is ``file | region | reason``, with the region a line range, a
 ``/pattern/`` or ``function NAME``, and ``arm=else`` limits it to one arm. We
@@ -1070,8 +1077,9 @@ The following was not run on the merged RTL, or not to the end:
   ``drain`` and ``seq`` proofs, nor finished the 8-bit ``mul_slice`` task and
   the ``booth8_pp`` covers, and the new DP multiplier tasks were run one by
   one.
-* ``make formal-sym`` and ``make unit-sym`` on the merged RTL (see
-  "Symmetry"). No planted bug was run against the symmetry checker.
+* ``make formal-sym`` and ``make unit-sym`` since the control part was split
+  out and the checker learned the 81-bit TUSER. No planted bug was run against
+  the symmetry checker.
 * ``make coverage``. The LP and DP top-level coverage builds have not
   completed, so it has never passed, and the review tests' counts have not been
   counted with this report.
