@@ -59,12 +59,6 @@ ci: venv
 	elif [ "$$coverage" != 0 ]; then status=1; fi; \
 	$(TEST_SUMMARY) || status=1; exit $$status
 
-# The front ends of lint and elaboration read the whole LP build and need 4 to
-# 7 GB each, so in make ci they wait for the top-level builds to keep the peak
-# within 24 GB
-ifeq ($(CI_ORDER),1)
-lint-verilator lint-slang elab: | $(TOP_BIN) $(TOP_BIN_DP)
-endif
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
@@ -81,6 +75,15 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
+
+# The front ends of lint and elaboration read the whole LP build and need 4 to
+# 7 GB each, so in make ci they wait for the top-level builds to keep the peak
+# within 24 GB. The mutants start their own builds outside this make's job
+# slots, so they wait for the LP flop list, the first step of the longest chain.
+ifeq ($(CI_ORDER),1)
+lint-verilator lint-slang elab: | $(TOP_BIN) $(TOP_BIN_DP)
+mutants: | $(BUILD)/fault/lp.flops
+endif
 
 # Lint of both shipped builds
 lint: lint-verilator lint-slang
