@@ -54,14 +54,12 @@ module erm_mod3_prefix_dp #(
         assign pre_out[1:0] = 2'd0;
       end else if (idx == 1) begin : g_first
         assign pre_out[3:2] = {1'b0, pre_in[0]};
-      end else begin : g_digits
+      end else if (idx % 2 == 0) begin : g_even
+        assign pre_out[2*idx+:2] = g_level[LEVELS].pre_sum[3*(idx/2-1)+1+:2];
+      end else begin : g_odd
+        // The lone bit weighs 1 modulo 3, which rotates the one-hot residue
         wire [2:0] pre_hot = g_level[LEVELS].pre_sum[3*(idx/2-1)+:3];
-        if (idx % 2 == 0) begin : g_even
-          assign pre_out[2*idx+:2] = pre_hot[2:1];
-        end else begin : g_odd
-          wire [2:0] pre_bit_hot = pre_in[idx-1] ? {pre_hot[1:0], pre_hot[2]} : pre_hot;
-          assign pre_out[2*idx+:2] = pre_bit_hot[2:1];
-        end
+        assign pre_out[2*idx+:2] = pre_in[idx-1] ? pre_hot[1:0] : pre_hot[2:1];
       end
     end
   endgenerate
