@@ -122,12 +122,107 @@ current RTL unless the row says otherwise.
 
 | Target | Result |
 |---|---|
-RESULTS_TABLE
+| `.ci/run` (`make ci`) | 65 minutes (3,904 s) on a clean clone with an empty HOME on this 8-core machine, against a limit of 45 (see Known issues). That run failed on two unused bits in the DP Verilator lint and on the coverage target, both handled since and not measured again |
+| `make test` | 67 tests, all passing: the model's self-checks, 10 unit testbenches with sampled sweeps, 54 top-level tests over both builds (28 LP, 26 DP) and the two short fault campaigns. Every result beat of every top-level test is compared with the model and passes the receiver's parity check. No test is on `dv/known_failures.txt` |
+| `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% (LP, 8,000 rows in 8,051 cycles) and 99.35% (DP, 8,000 rows in 8,052 cycles) of peak over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
+| `make test` (`top-run-bf16_stall`, `top-run-dp_stall`) | Every result correct with 30% random stall on every port at once |
+| `make test` (`top-run-fault_transient`, `top-run-dp_fault_transient`) | Single-bit flips in live rows (A skew, sideband, B bank, cell result, flags path) all corrected, worst replay latency 42 cycles (LP, 24 flips) and 43 cycles (DP, 23 flips) against a limit of 48 |
+| `make test` (`top-run-fault_cell`, `top-run-dp_fault_cell`) | Flips of multiplier, aligner, adder and rounder registers of live rows: every one that changed a result corrected with no wrong beat, worst replay latency 42 cycles (LP, 44 flips) and 43 cycles (DP, 50 flips) |
+| `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
+| `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says, in both builds |
+| `make test` (`top-run-faults_short_lp`, `top-run-faults_short_dp`) | 300 trials per build at seed 101. DP: 59 of 59 result-altering datapath flips and 3 of 3 control flips detected, the 6 flips of the result port register all caught by the receiver's parity check, worst replay 43 cycles. LP: 78 of 78 and 2 of 2, 2 of the 3 output register flips caught by the receiver and one without effect, worst replay 42 cycles. No silent flip in either build |
+| `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled: LP 18,971 flips of the cell's 1,376 register bits, 1,088 of 1,088 result-altering flips detected; DP 50,471 rows against softfloatpy, no flip missed |
+| `make test` (`unit-mul_lp`, `unit-mul_dp`) | Sampled: 965,486 LP products and 228 detected of 456 flips with no escape; 1,582 of 1,582 product-changing DP flips detected |
+| `make test` (`unit-seq`, `unit-drain`, `unit-drain_wait`, `unit-stage_buf`) | Every slot record, checker, queued command and drain slot table bit flipped in traffic and repaired or poisoned and logged; a lost row 0 of the oldest slot with every slot issued given up after the wait limit |
+| `make test` (`unit-sym`) | Three copies of the LP block (2 lanes, 1 stage) over 300 random instructions of every format: 1,381 beats, 1,308 changed by a lane exchange and 424 by a row exchange, each equal to its exchanged twin |
+| `make formal` | 68 tasks pass, the longest in 264 s: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies to depth 30 |
+| `make mutants` | 38 planted faults: 36 killed, m18 proved equivalent by eqy, m47 waived |
+| `make elab` | No latch, loop, undriven or multiply driven net in either build |
+| `make lint` | Verilator `-Wall` and slang clean on both builds. The DP Verilator half was rerun alone after two unused bits of the DP prefix residues were removed |
+| `make synth-cell_lp` | Measured before two clean-ups of the residue modules that leave their logic unchanged: LP lane cell 24,350 cells (30,358 before the residue trees were rebuilt), 1,169 flops, worst slack 442 ps at the slow corner against 2.5 ns |
+| `make synth-cell_dp` | DP lane cell 38,109 cells (47,732 before), 1,816 flops, worst slack 268 ps |
+| `make coverage` | From the runs of `make test`, both builds: 100% of lines and branches in every RTL file with coverage points (the LP top level leaves the lane cell files to the unit runs), where every exclusion is a constant function that runs only at elaboration. Every testbench cover point is hit except two anomaly counts that must stay at zero. 8 checker covers are never hit (see Known issues) |
 
 ## Known issues
 
 Each line is an open item with its reason. A release has every feature and no
-known data corruption or hang, so the items marked as blocking keep this block
-from a release.
+known data corruption or hang, so the missing layouts, the incomplete
+full-size synthesis and the two-upset corruption below keep this block from a
+release.
 
-KNOWN_ISSUES
+- `make ci` missed its time. On a clean clone with an empty HOME, `.ci/run`
+  took 65 minutes on this 8-core machine, against the 45 it must meet
+  and the 30 it aims at. The longest chain is the LP top-level binary: the
+  Yosys flop list of the whole LP build (about 7.5 GB, 10 minutes) that the
+  campaign's flip task is generated from, the Verilator step (single
+  threaded, over 10 minutes) and the compile of about 1,400 C++ files. In the
+  measured run the ordering rules of `make ci` were not in force, so the
+  mutants, lint and elaboration ran beside the top-level builds. They now wait
+  for the LP flop list and the top-level builds, and that order has not been
+  measured. The LP build is not split (hierarchical verilation of the cell
+  would hide the cell registers that the fault tests flip by name).
+- `make coverage` misses its target on 8 checker covers that no run hits, so
+  it is on `dv/known_failures.txt`. Six of them (`c_failed_dropped`,
+  `c_vote_fix`, `c_btag`, `c_flgpar`, `c_sbpar_bubble`,
+  `c_record_high_lane`) are reached only under a flip, and the fault tests
+  switch every checker off around a flip. `c_restart_unissued` and
+  `c_retire_realloc` of the sequencer need a test of their own.
+- The proofs are bounded except the operand port's. The symmetry proof runs
+  one LP instruction of at most two rows on two lanes and one stage to depth
+  30, with the lane cell replaced by the same abstract function in both
+  copies, only bit 0 of every operand byte free and state without reset
+  starting at zero, so it is not a DP proof and does not see a leak of
+  never-written contents. The DP multiplier's M1 tree is proved at 2 and 3
+  bits and the composed carry-save pair at 6 bits. Some proved properties have
+  no simulation twin yet: the port's reference framing, the drain's beat data
+  and tag through the FIFO and its exact credit sum, the sequencer's issue
+  progress bound, and the absence of vote repairs without an upset.
+- No part has been routed. The control part was tried twice: the first run
+  stopped in clock tree synthesis on hold repair (port delays were then taken
+  from an ideal clock), and the second, with the delays referenced to a
+  register clock pin, placed 40,976 cells with 24 macros at 37% utilization
+  with no setup violation after clock tree synthesis, and stopped in global
+  routing with 101 overflows (`make pnr ERM_PART=ctl`, on the RTL before the
+  result parity and the renames). The DP stage at 1 lane and the LP stage at
+  1 lane have not been tried, and the LP stage at 4 lanes (132,885 cells in
+  `make synth-lp_stage` before the area pass) does not fit the 24 GB
+  machine. `syn/pnr_check.py` has been run only against a placed database.
+- `make synth` does not complete. The full-size tops (`synth-lp_top`,
+  `synth-dp_top`) stop in Yosys, which needs a cost for the black-box lane
+  cell; `synth-ctl` fails its own report, because the synchronized reset inside
+  the part reaches 3,246 reset pins unbuffered before placement; and
+  `synth-lp_stage` and `synth-dp_stage` were not rerun on this RTL.
+- An LP lane cell is 24,350 cells (`make synth-cell_lp`) against the
+  architecture's 8,000, and a DP cell 38,109 (`make synth-cell_dp`) against
+  15,000. The byte-format multiplier slices are still 12 bits wide.
+- The gate-level checks have not run on this RTL. `make gate-reset` passed on
+  the control part's netlist before the result parity and the renames, and
+  `make gate-ctl` has never run. Out of reset, `m_r_tuser` and `m_r_tlast`
+  stay unknown while `m_r_tvalid` is low, because the output register has no
+  reset.
+- TLAST and the retire slot in the drain's output register have no parity, so
+  a flip of TLAST while a beat is on the port is seen only by a receiver that
+  checks TLAST against the row field and its own count. The campaign's
+  receiver model does not.
+- `make faults` (the 3,000-trial campaigns) has not been rerun since the
+  result parity and the receiver check; the short campaigns in `make test`
+  have.
+- Two upsets in voted copies of the drain's expected row can repeat beats, and
+  three upsets in one slot table entry can give a wrong beat count. These are
+  beyond the single-upset model, but they are data corruption, so they block a
+  release.
+- The mutation table has no drawn line in `erm_stage.v`, `erm_ctl.v`, the DP
+  multiplier or the DP adder. Mutant m47 is waived: its saturating shift is
+  reached, but only where the result cannot change, which is argued and not
+  proved. Cell rows build at `-O0`, which makes the cell test runs about six
+  times slower than at `-O1`.
+- The campaigns flip registers only, with the result port always ready, so the
+  result FIFO's parity is not measured by them, and combinational faults are
+  in no campaign. The fault tests switch every bound checker off around a
+  flip, because Verilator's `$assertoff` acts on the whole model.
+- The DP cell's 3B multiple is formed in the cell at M0 for every row instead
+  of at bank load, because bank load would need the format and flush mode at
+  preload.
+- The design and verification documents are about 1,100 lines each, and the
+  mutation draw (`dv/mutants/operators.py`), the coverage report and the
+  synthesis report are each several hundred lines of Python.
