@@ -1067,30 +1067,24 @@ for this build.
 Not run and not yet tested
 --------------------------
 
-The following was not run on the merged RTL, or not to the end:
+``make ci`` ran once on a clean clone, before its late changes: the
+ordering rules of ``make ci``, the removal of two unused bits of the DP prefix
+residues, the coverage exclusions of the residue tree's constant functions,
+and reason texts in the campaign's class file and the mutation table. In that run every test of ``make test`` passed, all 68 proof tasks
+passed, the mutants gave 36 killed of 38 with m18 proved and m47 waived, and
+elaboration passed, while the DP half of ``make lint`` and ``make coverage``
+failed on what those changes address. The following was not run on the final
+RTL, or not to the end:
 
-* ``make ci`` and the whole ``make test``. ``make test`` was run with
-  ``TESTS`` cut down to ``unit-apb_regs unit-drain unit-seq``. No top-level test
-  has run since the control part was split out of ``erm_dpas`` and since the
-  result TUSER was widened, and ``make elab`` has not passed on the split RTL.
-* ``make formal`` as a whole. Its last run had not reached the ``port``,
-  ``drain`` and ``seq`` proofs, nor finished the 8-bit ``mul_slice`` task and
-  the ``booth8_pp`` covers, and the new DP multiplier tasks were run one by
-  one.
-* ``make formal-sym`` and ``make unit-sym`` since the control part was split
-  out and the checker learned the 81-bit TUSER. No planted bug was run against
-  the symmetry checker.
-* ``make coverage``. The LP and DP top-level coverage builds have not
-  completed, so it has never passed, and the review tests' counts have not been
-  counted with this report.
-* ``make mutants``. Only m11, m12, m14, m15 and m36 and the unchanged copies
-  of apb_regs, cell_lp and cell_dp were run with the two scripts.
+* ``make ci`` after those changes. The DP Verilator lint and
+  ``make coverage`` on the data of that run were repeated alone.
+* A planted bug against the symmetry checker.
 * ``make soak``. A copy with the LP rounding check (``rnd_chk_p3``) tied low
   passed the sampled ``unit-cell_lp``, and the full sweep was not run on it, so
   it is not known whether ``unit-cell_lp`` sees that check at all. The same
   experiment for ``cell_dp``, ``mul_lp`` and ``mul_dp`` was not run.
-* ``make gate-ctl``, ``make pnr`` (no part routed), ``make faults`` and
-  ``make faults-short`` with the receiver's parity check, and ``make synth``
+* ``make gate-ctl``, ``make pnr`` (no part routed), ``make faults`` with the
+  receiver's parity check, and ``make synth``
   (``synth-dp_top`` stops in Yosys on the missing cost of the black-box cell,
   ``synth-lp_top`` was not run, and ``synth-ctl`` fails its own report on the
   unbuffered synchronized reset).

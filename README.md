@@ -204,6 +204,11 @@ release.
   a flip of TLAST while a beat is on the port is seen only by a receiver that
   checks TLAST against the row field and its own count. The campaign's
   receiver model does not.
+- The sampled `unit-cell_lp` of `make test` passed on a copy with the LP
+  rounding check (`rnd_chk_p3`) tied low, and the full sweep of `make soak`
+  was not run on that copy, so it is not known whether the cell test sees
+  that check at all. The same probe was not run for the other cell and
+  multiplier tests.
 - `make faults` (the 3,000-trial campaigns) has not been rerun since the
   result parity and the receiver check; the short campaigns in `make test`
   have.
