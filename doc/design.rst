@@ -808,8 +808,12 @@ beat zeroed by a failed check gets zero data parity.
 ``upar`` is generated from the metadata that enters the output register, in the
 cycle of the drain's last check of the beat (the FIFO read check or the bypass
 check), and is kept in ``drn_out_upar``. It must cover the poison bit that this
-check sets, which is why it cannot be made earlier. TLAST, the retire slot and
-the last-beat bit of the output register are covered by no parity.
+check sets, which is why it cannot be made earlier. It also covers TLAST, so a
+flipped TLAST cannot misframe an instruction at the writeback unseen. The
+retire valid and retire slot that ride beside the output register free the
+oldest slot in the sequencer when the TLAST beat is taken. They are three voted
+copies, because a wrong retire frees a slot early, frees the wrong one, or
+never frees it, and the receiver cannot see that.
 
 The output register is still after the last check of the block. It drives the
 port straight from flops so that the receiver has the whole cycle, and with the
@@ -843,8 +847,10 @@ slot table error on an accepted row.
    * - Data, parity and flags of A1 and A2
      - Byte and flags parity, checked at the FIFO write and read
    * - Output register (``drn_out_*``)
-     - Result parity in TUSER, checked by the receiver. TLAST, the retire slot
-       and the last-beat bit are unprotected.
+     - Result parity in TUSER over data, metadata and TLAST, checked by the
+       receiver
+   * - Retire valid and retire slot of the output register
+     - Three copies
    * - ``drn_vote_fix_q``
      - None. A flip adds or loses one corrected count and changes no beat.
 
@@ -898,11 +904,8 @@ port.
 ``ERM_DRN_WAIT`` is 88 cycles, the history depth plus the replay budget. With
 one fault the longest wait is a replay from the last check point or a history
 error at the acceptance tap, both about two trips from issue to acceptance. A
-timeout with an unknown cause does not repair everything. A double flip of the
-drain's expected row can repeat beats of the instruction before the restart
-realigns the sequencer and the drain, and three flips in one slot table entry
-can still give an instruction the wrong number of beats. In both cases the
-block goes on.
+timeout with an unknown cause does not repair everything. The cases beyond one
+upset are listed in the interface document, section "Fault model".
 
 Budgets
 -------

@@ -60,6 +60,10 @@ a command, operand beat or APB access presented in that cycle is accepted
 normally. The execution unit must resend every instruction whose last result
 beat it had not received before the reset.
 
+Out of reset ``m_r_tuser`` and ``m_r_tlast`` are zero until the first result
+beat. ``m_r_tdata`` is not reset and has no meaning while ``m_r_tvalid`` is
+low.
+
 Ports
 -----
 
@@ -248,7 +252,7 @@ Result TUSER
      - The command's tag
    * - 16
      - ``upar``
-     - Even parity over bits 15:0
+     - Even parity over bits 15:0 and ``m_r_tlast``
    * - 80:17
      - ``dpar``
      - Even parity of each data byte, bit 17 + i over ``m_r_tdata[8i+7:8i]``
@@ -263,8 +267,9 @@ The parity bits let the writeback check every beat end to end. The data byte
 parity is the parity that the last stage generated when it packed the row, carried
 through the result FIFO and the output register and never generated again.
 ``upar`` is generated in the cycle of the drain's last check of the beat, from
-the metadata that the beat leaves with, so it covers the poison bit that this
-check may set. A beat whose parity does not match must be treated as poisoned
+the metadata and TLAST that the beat leaves with, so it covers the poison bit
+that this check may set. A flip of ``m_r_tlast`` in the output register
+therefore shows as a parity error at the receiver. A beat whose parity does not match must be treated as poisoned
 by the receiver. A poisoned
 beat has zero data, so its data parity bits are zero too. In the DP build the
 upper 256 data bits are zero and so are their parity bits.
@@ -355,13 +360,50 @@ does a cycle in which a voted control register was repaired.
    * - Slot table of the drain
      - Three copies with parity each
      - Remaining rows of the instruction poisoned, logged as type 15
-   * - Result port register
+   * - Result port register (data, TUSER, TLAST)
      - Byte parity and ``upar`` in TUSER
      - Detected by the receiver's check of the beat, not by the block
+   * - Retire valid and retire slot beside the result port register
+     - Three copies, voted
+     - Corrected in place, counted in ``CNT_CORR``, not logged
    * - A row copy that no check can see, after two upsets (for example the
        live and parity bits of one issue history entry)
      - Drain wait limit
      - Poisoned, logged as type 16
+
+Fault model
+~~~~~~~~~~~
+
+The protection is built for one upset at a time. One flop changes state in a
+cycle, and the block has recovered from it (a replay has ended, or a voted
+register has been rewritten from its vote at the next edge) before the next
+one. Under this model every result beat is exact, poisoned and logged, or
+flagged to the receiver by its own parity, and the block never stops. The
+following lie beyond the model. The block goes on in every case, but the
+outcome is not guaranteed.
+
+.. list-table:: Beyond the single-upset model
+   :header-rows: 1
+
+   * - Upsets
+     - Outcome
+   * - The same bit of two copies of a voted register in one cycle
+     - The two copies outvote the good one. The wrong value is taken as
+       repaired and is not detected. A double flip of the drain's expected
+       row, for example, can repeat beats of an instruction before a restart
+       realigns the sequencer and the drain.
+   * - Three copies of one entry of the drain's slot table
+     - The instruction can leave with a wrong number of beats.
+   * - The live and parity bits of one issue history entry, or any pair that
+       hides a row copy from every check
+     - The drain's wait limit gives the row up as a poisoned beat (type 16)
+       and the block goes on.
+   * - A second upset in a row that is being replayed
+     - The row is poisoned and logged. This is the designed outcome, not a
+       gap.
+   * - Combinational logic (a glitch latched into a register)
+     - Seen as the register flip it causes. The residue and parity checks
+       of the datapath cover it, and the fault campaigns flip registers only.
 
 A replayed row's beat leaves within 48 cycles of the cycle the check fired,
 provided the result port is ready.
