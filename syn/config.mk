@@ -32,6 +32,12 @@ else ifeq ($(ERM_PART),ctl)
   # beat is taken, so the operand inputs reach the sequencer's voted state
   export ERM_STA_PORTS = s_a_t*:sbuf_adone s_a_t*:sbuf_abad s_b_t*:sbuf_bdone \
     s_b_t*:sbuf_bbad s_c_t*:sbuf_cdone s_c_t*:sbuf_cbad
+  # About 4,600 port bits. At 35% the die edge held six pins a micron on one
+  # layer a side and global routing overflowed at the edges, so the pins
+  # take two layers a side and the die is larger.
+  export CORE_UTILIZATION = 25
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
 else ifeq ($(ERM_PART),cell_lp)
   export DESIGN_NAME = erm_cell_lp
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
