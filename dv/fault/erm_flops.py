@@ -11,6 +11,11 @@ import tempfile
 
 SLICE = re.compile(r"^(.*)\[(\d+):(\d+)\]$")
 
+# Modules instantiated many times with the same parameters. Each one is read
+# once on its own and its flops are copied to every instance, because reading
+# the 128 LP cells in place took ten minutes and 7.5 GB.
+SEPARATE = ("erm_cell_lp", "erm_cell_dp")
+
 
 def fail(text):
     print(f"erm_flops.py: {text}", file=sys.stderr)
@@ -35,19 +40,24 @@ def read_file_list(path, sources, includes):
                 sources.append(line)
 
 
-def run_yosys(sources, includes, top, params, json_path, yosys):
+def run_yosys(sources, includes, top, params, blackboxes, json_path, yosys):
     include_args = " ".join(f"-I {folder}" for folder in includes)
     param_args = " ".join(f"-G {param}" for param in params)
+    blackbox_args = " ".join(f"--blackboxed-module {name}" for name in blackboxes)
     script = (
-        f"read_slang {include_args} --top {top} {param_args} {' '.join(sources)}; "
-        f"hierarchy -top {top}; proc; flatten; memory_collect; "
-        f"select t:$*dff* t:$mem_v2 w:*; write_json -selected {json_path}"
+        f"read_slang --keep-hierarchy {blackbox_args} {include_args} --top {top} {param_args} "
+        f"{' '.join(sources)}; hierarchy -top {top}; proc; memory_collect; "
+        f"select t:$*dff* t:$mem_v2 t:$* %n; write_json -selected {json_path}"
     )
     env = dict(os.environ, TMPDIR="/tmp")
     result = subprocess.run([yosys, "-q", "-p", script], env=env, capture_output=True, text=True)
     if result.returncode != 0:
         sys.stderr.write(result.stdout[-4000:] + result.stderr[-4000:])
         fail(f"yosys exited with {result.returncode}")
+    if not os.path.isfile(json_path):
+        fail("yosys wrote no netlist")
+    with open(json_path) as handle:
+        return json.load(handle)["modules"]
 
 
 def public(name):
@@ -67,11 +77,8 @@ def register_name(cell_name, cell, bit_wires):
     return max(sorted(votes), key=lambda wire: votes[wire])
 
 
-def collect(design, top):
-    module = design["modules"].get(top)
-    if module is None:
-        fail(f"top module {top} missing from the Yosys netlist")
-
+def local_flops(module_name, module):
+    """Registers, memories and instances of one module, named within it."""
     wire_width = {}
     bit_wires = {}
     for name, net in module["netnames"].items():
@@ -84,7 +91,7 @@ def collect(design, top):
 
     registers = {}
     memories = []
-    unnamed = []
+    instances = []
     for cell_name, cell in module["cells"].items():
         kind = cell["type"]
         if kind == "$mem_v2":
@@ -95,12 +102,14 @@ def collect(design, top):
             offset = int(parameters["OFFSET"], 2)
             memories.append((memid, offset, size, width))
             continue
-        if not kind.startswith("$") or "dff" not in kind:
+        if not kind.startswith("$"):
+            instances.append((cell_name, kind, cell.get("parameters", {})))
+            continue
+        if "dff" not in kind:
             continue
         name = register_name(cell_name, cell, bit_wires)
         if name is None:
-            unnamed.append(cell_name)
-            continue
+            fail(f"flop {cell_name} of {module_name} drives no named wire")
         width = len(cell["connections"]["Q"])
 
         # Slices driven from separate processes are one packed register
@@ -110,10 +119,64 @@ def collect(design, top):
         if name in wire_width:
             width = wire_width[name]
         registers[name] = width
+    return registers, memories, instances
 
-    if unnamed:
-        fail(f"{len(unnamed)} flops drive no named wire, first {unnamed[0]}")
-    return registers, memories
+
+class Design:
+    def __init__(self, sources, includes, yosys, folder):
+        self.sources = sources
+        self.includes = includes
+        self.yosys = yosys
+        self.folder = folder
+        self.separate = {}
+
+    def read(self, top, params, blackboxes):
+        json_path = os.path.join(self.folder, f"{top}.json")
+        modules = run_yosys(self.sources, self.includes, top, params, blackboxes, json_path,
+                            self.yosys)
+        os.remove(json_path)
+        if top not in modules:
+            fail(f"top module {top} missing from the Yosys netlist")
+        tables = {}
+        for name, module in modules.items():
+            if module.get("attributes", {}).get("blackbox"):
+                continue
+            tables[name] = local_flops(name, module)
+        return tables
+
+    def separate_tables(self, kind, parameters):
+        """Tables of a separate module, read once at its defaults.
+
+        Yosys lists the localparams of a black-box instance as its parameters,
+        so they cannot be passed back. Every instance must show the same set,
+        which holds while no instance overrides a parameter.
+        """
+        if kind not in self.separate:
+            self.separate[kind] = (parameters, self.read(kind, [], []))
+        first, tables = self.separate[kind]
+        if parameters != first:
+            fail(f"instances of {kind} differ in their parameters")
+        return tables
+
+    def expand(self, tables, module_name, prefix, registers, memories, depth=0):
+        if depth > 64:
+            fail(f"instance tree deeper than 64 at {prefix}")
+        if module_name not in tables:
+            fail(f"module {module_name} missing from the Yosys netlist")
+        local_registers, local_memories, instances = tables[module_name]
+        for name, width in local_registers.items():
+            registers[prefix + name] = width
+        for memid, offset, size, width in local_memories:
+            memories.append((prefix + memid, offset, size, width))
+        for instance, kind, parameters in instances:
+            path = f"{prefix}{instance}."
+            if kind in tables:
+                self.expand(tables, kind, path, registers, memories, depth + 1)
+            elif kind in SEPARATE:
+                cell_tables = self.separate_tables(kind, parameters)
+                self.expand(cell_tables, kind, path, registers, memories, depth + 1)
+            else:
+                fail(f"instance {path[:-1]} of {kind} has no netlist")
 
 
 def sort_key(name):
@@ -127,7 +190,6 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--out", required=True)
     parser.add_argument("--yosys", default="yosys")
-    parser.add_argument("--json", help="keep the Yosys netlist here")
     args = parser.parse_args()
 
     sources = []
@@ -140,16 +202,14 @@ def main():
         if not re.match(r"^\w+=\S+$", param):
             fail(f"parameter {param} is not NAME=VALUE")
 
+    registers = {}
+    memories = []
     with tempfile.TemporaryDirectory(dir="/tmp") as folder:
-        json_path = args.json or os.path.join(folder, "flops.json")
-        run_yosys(sources, list(dict.fromkeys(includes)), args.top, args.param, json_path,
-                  args.yosys)
-        if not os.path.isfile(json_path):
-            fail("yosys wrote no netlist")
-        with open(json_path) as handle:
-            design = json.load(handle)
+        design = Design(sources, list(dict.fromkeys(includes)), args.yosys, folder)
+        blackboxes = [name for name in SEPARATE if name != args.top]
+        tables = design.read(args.top, args.param, blackboxes)
+        design.expand(tables, args.top, "", registers, memories)
 
-    registers, memories = collect(design, args.top)
     lines = [f"{name} {registers[name]} flop" for name in sorted(registers, key=sort_key)]
     for memid, offset, size, width in sorted(memories):
         lines += [f"{memid}[{index}] {width} mem" for index in range(offset, offset + size)]
