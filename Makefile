@@ -18,16 +18,21 @@ DP_FILES := rtl/erm_dpas_dp.f
 DP_PARAMS := -GVARIANT=1 -GLANES=4
 
 VFLAGS_MODEL := --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl -CFLAGS -O1
-VFLAGS := --binary $(VFLAGS_MODEL) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
+	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl
+VFLAGS := --binary $(VFLAGS_MODEL) -CFLAGS -O1 -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
 
 # Test binaries are verilated first and their C++ is then compiled by a make
 # of our own, so that the compiler jobs take their slots from this make's jobs.
+# The code that runs once (construction, initial blocks, coverage tables) is
+# compiled without optimization, because it is a third of the C++ and the
+# optimizer gains nothing there.
 # Usage: $(call VBUILD,folder,binary,flags)
-VBUILD = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o $(2) \
-		> $(1)/build.log 2>&1 \
-	&& $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk >> $(1)/build.log 2>&1 \
-	|| (tail -40 $(1)/build.log; exit 1)
+VMAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATE = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o $(2) \
+		> $(1)/build.log 2>&1
+VCOMPILE = $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk $(VMAKEFLAGS) >> $(1)/build.log 2>&1
+VBUILD = $(VERILATE) && $(VCOMPILE) || (tail -40 $(1)/build.log; exit 1)
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Verilator aborts on a failing assertion before the testbench can report, so

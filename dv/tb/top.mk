@@ -194,19 +194,31 @@ top-build: top-build-lp top-build-dp
 top-build-lp: $(TOP_BIN)
 top-build-dp: $(TOP_BIN_DP)
 
-$(TOP_BIN): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
+# Each binary is verilated in a rule of its own, so that the steps that only
+# wait for the memory of the Verilator step can start before the C++ compile
+TOP_MODEL := $(TOP_DIR)/obj/Verm_tb_top.mk
+TOP_MODEL_DP := $(TOP_DIR_DP)/obj/Verm_tb_top.mk
+
+$(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
 		$(filter %.vlt,$(COV_VFLAGS_TOP_LP))
 	@mkdir -p $(TOP_DIR)
-	+$(call VBUILD,$(TOP_DIR),erm_tb_top,$(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) \
-		$(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top)
+	$(call VERILATE,$(TOP_DIR),erm_tb_top,$(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) \
+		$(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top) \
+		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
 # The testbench top takes the build parameters and passes them down
-$(TOP_BIN_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) dv/fault/erm_campaign.svh \
-		$(filter %.vlt,$(COV_VFLAGS_TOP_DP))
+$(TOP_MODEL_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) \
+		dv/fault/erm_campaign.svh $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
 	@mkdir -p $(TOP_DIR_DP)
-	+$(call VBUILD,$(TOP_DIR_DP),erm_tb_top,$(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
+	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
 		$(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
-		--top-module erm_tb_top $(DP_PARAMS))
+		--top-module erm_tb_top $(DP_PARAMS)) || (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
+
+$(TOP_BIN): $(TOP_MODEL)
+	+$(call VCOMPILE,$(TOP_DIR),erm_tb_top) || (tail -40 $(TOP_DIR)/build.log; exit 1)
+
+$(TOP_BIN_DP): $(TOP_MODEL_DP)
+	+$(call VCOMPILE,$(TOP_DIR_DP),erm_tb_top) || (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
 
 # Passes only when the run exits cleanly and its last testbench line is
 # TEST PASSED (Verilator adds its own $finish line after it)
