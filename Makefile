@@ -45,25 +45,29 @@ SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 RESULTS := $(BUILD)/results
 
-.PHONY: all ci lint lint-verilator lint-slang test test-results elab formal formal-mul8 \
-	formal-port formal-drain formal-seq venv clean
+.PHONY: all ci ci-coverage lint lint-verilator lint-slang test test-results elab formal \
+	formal-mul8 formal-port formal-drain formal-seq venv clean
 
 # The whole check is one make graph, so that lint, elaboration, the proofs and
 # the mutants run beside the builds and tests. The two top-level builds are
-# named first because they are the longest chain. Coverage is read from the
-# test runs afterwards, and the test summary comes last.
+# named first because they are the longest chain. Coverage is read as soon as
+# the test runs are done, and the test summary comes last. When a test binary
+# fails to build, coverage is read after the graph instead.
 all: ci
 ci: venv
-	@rm -rf $(RESULTS); status=0; \
+	@rm -rf $(RESULTS) $(COV_DIR); status=0; \
 	$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) CI_ORDER=1 $(TOP_BIN) $(TOP_BIN_DP) \
-		mutants test-results lint elab formal || status=1; \
-	$(MAKE) --no-print-directory coverage; \
-	coverage=$$(cat $(BUILD)/coverage/status 2>/dev/null || echo 2); \
+		test-results ci-coverage mutants lint elab formal || status=1; \
+	[ -f $(COV_DIR)/status ] || $(MAKE) --no-print-directory coverage; \
+	coverage=$$(cat $(COV_DIR)/status 2>/dev/null || echo 2); \
 	if [ "$$coverage" = 1 ] && grep -qx coverage dv/known_failures.txt; then \
 		echo "known failure: coverage target missed"; \
 	elif [ "$$coverage" != 0 ]; then status=1; fi; \
 	$(TEST_SUMMARY) || status=1; exit $$status
 
+# Its verdict is taken from the status file by make ci
+ci-coverage: test-results
+	-@$(MAKE) --no-print-directory coverage
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
@@ -81,13 +85,16 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
 
-# The front ends of lint and elaboration read the whole LP build and need 4 to
-# 7 GB each, so in make ci they wait for the top-level builds to keep the peak
-# within 24 GB. The mutants start their own builds outside this make's job
-# slots, so they wait for the LP flop list, the first step of the longest chain.
+# Order of make ci. The Verilator lint and the elaboration read the whole LP
+# build in a few GB each, so they wait for the Verilator steps of both
+# top-level builds and run beside the C++ compile. The proofs and the mutants
+# only fill the cores around the LP build, which is the longest chain, so make
+# runs their recipes through nice. A target-specific shell is inherited by
+# every prerequisite, the sby runs and the mutant builds included.
 ifeq ($(CI_ORDER),1)
-lint-verilator lint-slang elab: | $(TOP_BIN) $(TOP_BIN_DP)
-mutants: | $(BUILD)/fault/lp.flops
+lint-verilator elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
+formal mutants: SHELL := /usr/bin/nice
+formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif
 
 # Lint of both shipped builds
