@@ -55,9 +55,10 @@ RESULTS := $(BUILD)/results
 # fails to build, coverage is read after the graph instead.
 all: ci
 ci: venv
-	@rm -rf $(RESULTS) $(COV_DIR); status=0; \
+	@rm -rf $(RESULTS) $(COV_DIR); status=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) CI_ORDER=1 $(TOP_BIN) $(TOP_BIN_DP) \
 		test-results ci-coverage mutants lint elab formal || status=1; \
+	echo "make ci: graph done after $$(($$(date +%s) - start)) s"; \
 	[ -f $(COV_DIR)/status ] || $(MAKE) --no-print-directory coverage; \
 	coverage=$$(cat $(COV_DIR)/status 2>/dev/null || echo 2); \
 	if [ "$$coverage" = 1 ] && grep -qx coverage dv/known_failures.txt; then \
@@ -155,10 +156,11 @@ TEST_NEEDS_model-check := venv
 define RESULT_RULE
 $(RESULTS)/$(1).status: $(TEST_NEEDS_$(1))
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory $(1) > $(RESULTS)/$(1).log 2>&1; \
-		status=$$$$?; echo $$$$status > $$@; \
-		if [ $$$$status -eq 0 ]; then echo "PASS $(1)"; \
-		else tail -15 $(RESULTS)/$(1).log; echo "FAIL $(1)"; fi
+	@start=$$$$(date +%s); \
+		$(MAKE) --no-print-directory $(1) > $(RESULTS)/$(1).log 2>&1; \
+		status=$$$$?; echo $$$$status > $$@; took="$$$$(($$$$(date +%s) - start)) s"; \
+		if [ $$$$status -eq 0 ]; then echo "PASS $(1) ($$$$took)"; \
+		else tail -15 $(RESULTS)/$(1).log; echo "FAIL $(1) ($$$$took)"; fi
 endef
 
 $(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))

@@ -23,24 +23,43 @@ Running the tests
 
 ``make test`` runs every test as one make graph. The test binaries are
 verilated first and their C++ is compiled by a make of our own (``VBUILD`` in
-the Makefile), so the compiler jobs take their slots from the job server. Each
-test has a result target ``build/results/<test>.status``, which depends on the
+the Makefile), so the compiler jobs take their slots from the job server. The
+code that runs once (constructors, initial blocks, coverage tables, the
+``__Slow`` files) is compiled at ``-O0`` and the rest at ``-O1``. Each test
+has a result target ``build/results/<test>.status``, which depends on the
 test's binary and inputs (``TEST_NEEDS_<test>``) and runs the test in a make of
 its own, with its output in ``build/results/<test>.log`` and a ``PASS`` or
-``FAIL`` line on the console. No test builds its own binary, so each top-level
-binary is built once. A test whose binary failed to build has no ``.status``
-file and is counted as failed ("not run"). Tests listed in
+``FAIL`` line with the run time on the console. No test builds its own binary,
+so each top-level binary is built once. A test whose binary failed to build has
+no ``.status`` file and is counted as failed ("not run"). Tests listed in
 ``dv/known_failures.txt`` are reported but do not fail the target, and the
 summary ends with ``test: N passed, N failed``. The job count ``TEST_JOBS`` is
-the smaller of ``JOBS`` and one job per 3 GB of memory, an estimate from the
-peaks of the LP flop list and the LP Verilator step.
+the smaller of ``JOBS`` and one job per 3 GB of memory, because the LP
+Verilator step alone takes about 7.5 GB.
 
-``make ci`` runs, in one graph with ``-k``, the two top-level binaries (named
-first, because they are the longest chain), the mutants, the tests, lint,
-elaboration and the proofs, then ``make coverage``, then the test summary, and
-fails if any of them fails. Lint and elaboration wait for the top-level builds
-there, because their front ends read the whole LP build. The mutants run as one
-job of the graph but start ``MUT_JOBS`` builds outside the job server.
+``make ci`` runs, in one graph with ``-k``, the two top-level binaries, the
+tests, lint, elaboration, the proofs and the mutants. Coverage is read as soon
+as the test runs are done, the test summary comes last, and ``make ci`` fails
+if any of them fails. The longest chain is the LP top-level binary: its flop
+list, from which the campaign's flip task is generated, the Verilator step,
+which runs on one core, the C++ compile of about 1,400 files and then the LP
+test runs. Everything else is placed around that chain.
+
+- The flop list is made from the hierarchy. ``dv/fault/erm_flops.py`` reads
+  the lane cell once on its own and the rest of the block with the cell as a
+  black box, and expands the instance tree itself. The LP list then takes
+  about a minute and 2.7 GB instead of a flattened read of all 128 cells.
+- Each top-level binary has a rule for its Verilator step
+  (``build/top/obj/Verm_tb_top.mk``) and one for its C++ compile, and each
+  step writes its time to the build's ``build.log``.
+- ``lint-verilator`` and ``elab`` read the whole LP build, so they wait for
+  both Verilator steps and run beside the C++ compile. Slang lint needs
+  little memory and runs at any time.
+- The proofs and the mutants only fill the cores, so their recipes run
+  through ``nice -n 10`` and give way to the builds and tests. The mutants
+  run as one job of the graph but start ``MUT_JOBS`` builds outside the job
+  server.
+
 ``.ci/run`` installs the compiler and tools, fails if an EDA tool that ``make
 ci`` calls is missing from the PATH, and calls ``make ci``.
 
