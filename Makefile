@@ -87,13 +87,16 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/formal/sym/sym.mk
 
 # Order of make ci. The Verilator lint and the elaboration read the whole LP
-# build in a few GB each, so they wait for the Verilator steps of both
-# top-level builds and run beside the C++ compile. The proofs and the mutants
-# only fill the cores around the LP build, which is the longest chain, so make
-# runs their recipes through nice. A target-specific shell is inherited by
-# every prerequisite, the sby runs and the mutant builds included.
+# build in several GB each. The elaboration, the longer of the two, waits for
+# the Verilator steps of both top-level builds and runs beside the C++ compile,
+# and the Verilator lint waits for both binaries, so that the two never meet
+# the compile's peak together. The proofs and the mutants only fill the cores
+# around the LP build, which is the longest chain, so make runs their recipes
+# through nice. A target-specific shell is inherited by every prerequisite,
+# the sby runs and the mutant builds included.
 ifeq ($(CI_ORDER),1)
-lint-verilator elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
+elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
+lint-verilator: | $(TOP_BIN) $(TOP_BIN_DP)
 formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif

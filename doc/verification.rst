@@ -52,9 +52,11 @@ test runs. Everything else is placed around that chain.
 - Each top-level binary has a rule for its Verilator step
   (``build/top/obj/Verm_tb_top.mk``) and one for its C++ compile, and each
   step writes its time to the build's ``build.log``.
-- ``lint-verilator`` and ``elab`` read the whole LP build, so they wait for
-  both Verilator steps and run beside the C++ compile. Slang lint needs
-  little memory and runs at any time.
+- ``elab`` and ``lint-verilator`` read the whole LP build in several GB
+  each. The elaboration, the longer of the two, waits for both Verilator
+  steps and runs beside the C++ compile, and the Verilator lint waits for both
+  binaries, so the two never meet the compile's peak together. Slang lint
+  needs little memory and runs at any time.
 - The proofs and the mutants only fill the cores, so their recipes run
   through ``nice -n 10`` and give way to the builds and tests. The mutants
   run as one job of the graph but start ``MUT_JOBS`` builds outside the job
