@@ -144,14 +144,31 @@ class Design:
             tables[name] = local_flops(name, module)
         return tables
 
+    def declares_parameters(self, kind):
+        header = re.compile(rf"^\s*module\s+{kind}\b")
+        for source in self.sources:
+            with open(source) as handle:
+                lines = handle.read().splitlines()
+            for number, line in enumerate(lines):
+                if header.match(line):
+                    body = []
+                    for text in lines[number:]:
+                        body.append(text.split("//")[0])
+                        if re.match(r"^\s*endmodule\b", text):
+                            break
+                    return re.search(r"\bparameter\b", "\n".join(body)) is not None
+        fail(f"module {kind} not found in the sources")
+
     def separate_tables(self, kind, parameters):
-        """Tables of a separate module, read once at its defaults.
+        """Tables of a separate module, read once.
 
         Yosys lists the localparams of a black-box instance as its parameters,
-        so they cannot be passed back. Every instance must show the same set,
-        which holds while no instance overrides a parameter.
+        so they cannot be passed back. The module must therefore declare no
+        parameter, and every instance must show the same set.
         """
         if kind not in self.separate:
+            if self.declares_parameters(kind):
+                fail(f"{kind} declares a parameter, so its instances cannot share one read")
             self.separate[kind] = (parameters, self.read(kind, [], []))
         first, tables = self.separate[kind]
         if parameters != first:
