@@ -83,6 +83,32 @@ Target                          Runs
 ``make lint``, ``make elab``    Lint of both builds, elaboration checks
 ==============================  ==========================================================
 
+The steps of the LP chain were timed on this 8-core machine while other
+builds ran beside them (load average 15 to 31), so the figures are upper
+bounds. CPU times are the sum over the compiler processes. The C++ figures
+come from compiling a sample of the generated files (every 50th run-once file
+and every 100th other file) and scaling by the bytes of C++.
+
+=====================  ===================================  ==============  ============
+Step                   Make target                          Before          After
+=====================  ===================================  ==============  ============
+LP flop list           ``build/fault/lp.flops``             17 min, 7.4 GB  72 s, 2.7 GB
+DP flop list           ``build/fault/dp.flops``             101 s, 3.3 GB   8 s, 1.0 GB
+One-lane LP flop list  ``build/top/ctl/ctl.flops``          17 s, 0.6 GB    4 s, 0.2 GB
+LP Verilator step      ``build/top/obj/Verm_tb_top.mk``     21 min, 8.6 GB  unchanged
+DP Verilator step      ``build/top_dp/obj/Verm_tb_top.mk``  281 s, 3.7 GB   unchanged
+LP C++ compile         ``top-build-lp``                     70 min CPU      66 min CPU
+DP C++ compile         ``top-build-dp``                     28 min CPU      25 min CPU
+=====================  ===================================  ==============  ============
+
+The LP Verilator step took 14 min of CPU time in its 21 min. The flop lists
+of both builds, of both lane cells, of the one-lane builds and of the
+self-test design are identical to those of the flattened read. In the LP C++
+the run-once files are a third of the bytes and compile 31% faster at
+``-O0``. ``--verilate-jobs 4`` did not shorten the Verilator step of the
+``sym`` unit testbench, and ``-fno-dfg`` cut its CPU time by 13% but grew its
+C++ by 5%, so neither is used.
+
 Top-level testbench
 -------------------
 
