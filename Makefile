@@ -9,7 +9,7 @@ YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
 # Jobs of make test and make ci: one per core, and no more than one per 3 GB
-# of memory, because the LP Verilator step alone needs about 7.5 GB. The
+# of memory, because the LP Verilator step alone needs about 8.6 GB. The
 # memory is rounded to the nearest GB, because the kernel keeps part of it
 # and a 24 GB machine shows 23.5.
 MEMORY_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576 + 0.5)}' /proc/meminfo)
