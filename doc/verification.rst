@@ -34,8 +34,8 @@ so each top-level binary is built once. A test whose binary failed to build has
 no ``.status`` file and is counted as failed ("not run"). Tests listed in
 ``dv/known_failures.txt`` are reported but do not fail the target, and the
 summary ends with ``test: N passed, N failed``. The job count ``TEST_JOBS`` is
-the smaller of ``JOBS`` and one job per 3 GB of memory, because the LP
-Verilator step alone takes about 8.6 GB.
+the smaller of ``JOBS`` and one job per 3 GB of memory, which leaves room
+for the LP Verilator step, the largest single step (see the table below).
 
 ``make ci`` runs, in one graph with ``-k``, the two top-level binaries, the
 tests, lint, elaboration, the proofs and the mutants. Coverage is read as soon
