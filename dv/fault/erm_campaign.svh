@@ -505,8 +505,9 @@
     if (rstall != 0) fail("the result port must always be ready in the campaign");
     if (camp_load(target_path) != 0) return;
 
-    // Checkers assert the fault-free behaviour of every register
-    $assertoff;
+    // Checkers assert the fault-free behaviour of every register. Their
+    // assertions stay off for the campaign, their covers stay on.
+    $assertcontrol(4, 255, 5);
     u_scoreboard.extra = 1_000_000;
     u_sink.parity_fatal = 1'b0;
 

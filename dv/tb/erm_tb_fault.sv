@@ -536,8 +536,10 @@ module erm_tb_fault
     logic new_value;
     logic kept_value;
     // The bound checkers assert the fault-free transfer of every register,
-    // so we switch them off from the flip until the fault has left the block
-    $assertoff;
+    // so we switch their assertions off from the flip until the fault has
+    // left the block. Control 4 with directive types 5 (assert and assume)
+    // leaves the covers counting, which see the checks that the flip sets off.
+    $assertcontrol(4, 255, 5);
     req = flip;
     served = 0;
     req_op = OP_PEEK;
@@ -1265,7 +1267,7 @@ module erm_tb_fault
 
   task automatic checkers_on();
     repeat (CHECKER_QUIET) @(posedge clk);
-    $asserton;
+    $assertcontrol(3, 255, 5);
   endtask
 
   task automatic report();

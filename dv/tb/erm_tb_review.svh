@@ -104,10 +104,11 @@ for (genvar stage_g = 0; stage_g < STAGES; stage_g++) begin : g_review_stage
   end
 end
 
-// Bound checkers assert the fault-free transfer of every register, so they
-// stay off from a flip until u_fault.checkers_on
+// Bound checkers assert the fault-free transfer of every register, so their
+// assertions stay off from a flip until u_fault.checkers_on. Their covers
+// stay on.
 task automatic review_flip(review_target_t target, int stage, int pos, int bit_index, int bank);
-  $assertoff;
+  $assertcontrol(4, 255, 5);
   review_target = target;
   review_stage = stage;
   review_pos = pos;
@@ -376,7 +377,7 @@ task automatic review_fifo_flip(int depth, output int index);
     return;
   end
   bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
-  $assertoff;
+  $assertcontrol(4, 255, 5);
   u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
   review_poison_beat(index);
 endtask
@@ -583,12 +584,12 @@ task automatic review_regs();
   // Saturation: two more uncorrected events, two corrected ones, and the
   // rest of the instructions retired
   @(negedge clk);
-  $assertoff;
+  $assertcontrol(4, 255, 5);
   u_dpas.u_ctl.u_apb_regs.reg_cnt_retired_q = 32'hFFFF_FFFE;
   u_dpas.u_ctl.u_apb_regs.reg_cnt_corr_q = 32'hFFFF_FFFE;
   u_dpas.u_ctl.u_apb_regs.reg_cnt_uncorr_q = 32'hFFFF_FFFE;
   repeat (4) @(posedge clk);
-  $asserton;
+  $assertcontrol(3, 255, 5);
   for (int event_index = 0; event_index < 2; event_index++) begin
     review_fifo_flip(REVIEW_FIFO_DEPTH, target);
     for (int step = 0; step < 2 * REVIEW_FIFO_DEPTH; step++) review_step_beat();
@@ -1101,7 +1102,7 @@ task automatic review_fifo();
       continue;
     end
     bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
-    $assertoff;
+    $assertcontrol(4, 255, 5);
     u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
 
     // Its beat leaves poisoned, and rows 1 to 3 raised no flag themselves
@@ -1146,7 +1147,7 @@ endtask
 // beat and be logged as a control state event
 `ifdef ERM_TB_VOTED_CTL
 task automatic review_ctl_flip(int unit, int copy, int bit_index);
-  $assertoff;
+  $assertcontrol(4, 255, 5);
   case ({
     unit[0], copy[1:0]
   })
@@ -1369,7 +1370,7 @@ task automatic review_ctl_class(string class_name);
     // Flip in the middle of the cycle
     accepted = u_feed_cmd.sent;
     poison_before = u_scoreboard.poison_tolerated;
-    $assertoff;
+    $assertcontrol(4, 255, 5);
     ctl_flip_target(target, bit_index, old_value, new_value);
     where = $sformatf("%s bit %0d at cycle %0d", ctl_target_name(target), bit_index, cycle);
     if (new_value !== ~old_value) begin

@@ -967,13 +967,15 @@ module tb_apb_regs;
   endtask
 
   // The preset jumps the counters, so the step assertion is paused around it.
+  // Verilator ignores the scope and pauses every assertion of the model for
+  // these two cycles, the covers keep counting.
   task automatic test_saturation;
     chk_replayed = 10'h3FF;
-    $assertoff(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
+    $assertcontrol(4, 255, 5, 0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
     idle(1);
     preset_counters(32'hFFFF_FFFD);
     idle(1);
-    $asserton(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
+    $assertcontrol(3, 255, 5, 0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
     expect_read(OFS_CNT_CORR, 32'hFFFF_FFFD, "CNT_CORR preset");
     repeat (5) begin
       next_cycle();
@@ -1096,11 +1098,11 @@ module tb_apb_regs;
     bit [31:0] start_value[3] = '{32'hFFFF_FFFD, 32'hFFFF_FFFE, 32'hFFFF_FFFF};
     chk_replayed = 10'h3FF;
     foreach (start_value[i]) begin
-      $assertoff(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
+      $assertcontrol(4, 255, 5, 0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
       idle(1);
       preset_counters(start_value[i]);
       idle(1);
-      $asserton(0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
+      $assertcontrol(3, 255, 5, 0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);
       pulse_retire(4'd7, 1'b0, 4'h0);
       ctl_vote_fix = 1'b1;
       idle(1);

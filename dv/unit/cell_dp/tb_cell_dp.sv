@@ -757,7 +757,7 @@ module tb_cell_dp;
     // Flip campaign on the register list from the RTL
     if (flips_on && !done) begin
       // The bound checkers assert fault-free behaviour, which the flips break
-      $assertoff;
+      $assertcontrol(4, 255, 5);
       phase = PHASE_FLIP;
       watchdog_limit = 32'h7fff_ffff;
       list_path = {build, "/cell_dp_flops.txt"};

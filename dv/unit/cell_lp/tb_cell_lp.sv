@@ -834,9 +834,9 @@ module tb_cell_lp;
     load_flops(flop_list);
 
     // The bound checker would stop on the first flip it sees
-    $assertoff;
+    $assertcontrol(4, 255, 5);
     fault_campaign(model_first, camp_pass);
-    $asserton;
+    $assertcontrol(3, 255, 5);
     pass = pass && camp_pass;
 
     if (pass) $display("TEST PASSED");

@@ -959,11 +959,12 @@ module tb_drain #(
 
     // The repair report itself, which is not voted, flipped from 0 to 1. Every
     // assertion is off for two cycles, because the exact-report check fires on
-    // it and Verilator's $assertoff acts on the whole model.
-    if (fix_flip_cyc == cyc - 2) $asserton;
+    // it and Verilator's assertion control acts on the whole model. The
+    // covers keep counting.
+    if (fix_flip_cyc == cyc - 2) $assertcontrol(3, 255, 5);
     if (rst_n && fix_flip_req && !ctl_flip_on && !u_dut.drn_vote_fix_q && !u_dut.drn_ctl_err &&
         u_dut.drn_out_valid) begin
-      $assertoff;
+      $assertcontrol(4, 255, 5);
       u_dut.drn_vote_fix_q = 1'b1;
       fix_flip_cyc = cyc;
       fix_flip_req = 1'b0;

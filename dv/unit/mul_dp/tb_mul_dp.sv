@@ -653,7 +653,7 @@ module tb_mul_dp;
 
     // Single-bit flips in every register. The bound checker asserts a
     // fault-free multiplier, so it is switched off for the campaign.
-    $assertoff;
+    $assertcontrol(4, 255, 5);
     fault_campaign(root, build);
     $display("fault: %0d flips, %0d change the product, %0d detected with a changed product,",
              fault_flips, fault_changed, fault_detected);

@@ -381,7 +381,7 @@ module tb_mul_lp;
   // it holds a live value, and no flip may change a product unseen
   task automatic run_faults();
     fault_phase = 1'b1;
-    $assertoff;
+    $assertcontrol(4, 255, 5);
     read_flop_list();
     injections = 0;
     detections = 0;
