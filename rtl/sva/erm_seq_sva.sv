@@ -215,9 +215,11 @@ module erm_seq_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       drn_cred_avail == 7'(ERM_FIFO_ROWS) ##1 seq_cred_take);
 
+  // A retire from a full table, and the freed slot allocated in the next
+  // cycle. The allocation notice is one cycle later again.
   c_retire_realloc :
   cover property (@(posedge clk) disable iff (!rst_n)
-      drn_retire_valid ##1 seq_alloc_valid && seq_slots_used == 4'(NSLOT));
+      drn_retire_valid && seq_slots_used == 4'(NSLOT) ##1 seq_alloc_fire);
 
   // Fill pointers hold their slot until the operand is done
   logic [3:0] afill_last;

@@ -313,6 +313,8 @@ module tb_seq;
   int n_restart;
   int n_fifo;
   int n_rs_unissued;
+  int n_rs_wrap;
+  int n_realloc;
   int n_log;
   int n_beats;
   int n_done_cmds;
@@ -325,6 +327,8 @@ module tb_seq;
 
   int cmd_sent;
   logic cmd_go;
+  int sent_cyc[MAXCMD];
+  int retire_cyc[MAXCMD];
 
   assign cmd_valid = rst_n && cmd_go && (cmd_sent < n_cmds);
   assign cmd_data  = cmds[cmd_sent];
@@ -335,6 +339,7 @@ module tb_seq;
       cmd_go   <= 1'b0;
     end else begin
       if (cmd_valid && cmd_ready) begin
+        sent_cyc[cmd_sent] <= cyc;
         cmd_sent <= cmd_sent + 1;
       end
       if (!cmd_valid || cmd_ready) begin
@@ -368,6 +373,18 @@ module tb_seq;
         if (alloc_tag != cmds[n_alloc][23:16]) fail($sformatf("cmd %0d allocation tag", n_alloc));
         alloc_cyc[n_alloc]   <= cyc;
         slot_cmd[alloc_slot] <= n_alloc;
+
+        // A command queued before the retire that frees its slot takes the
+        // slot in the next cycle, and the notice is registered
+        if (n_alloc >= ERM_SLOTS && sent_cyc[n_alloc] <= retire_cyc[n_alloc-ERM_SLOTS]) begin
+          n_realloc <= n_realloc + 1;
+          if (cyc > retire_cyc[n_alloc-ERM_SLOTS] + 2)
+            fail($sformatf(
+                 "cmd %0d allocated %0d cycles after its slot was retired",
+                 n_alloc,
+                 cyc - retire_cyc[n_alloc-ERM_SLOTS]
+                 ));
+        end
       end
       n_alloc <= n_alloc + 1;
       if (illegal_evt !== 1'b0 && illegal_evt !== 1'b1) fail("illegal_evt unknown");
@@ -802,6 +819,7 @@ module tb_seq;
       rs_prev = exp_rs;
       if (exp_rs) begin
         if (exp_rs_cmd == ptr_cmd && exp_rs_row == ptr_row) n_rs_unissued++;
+        if (exp_rs_cmd + ERM_SLOTS == ptr_cmd && exp_rs_row == 0 && ptr_row == 0) n_rs_wrap++;
         ptr_cmd = exp_rs_cmd;
         ptr_row = exp_rs_row;
         if (exp_rs_poison) slot_poison_ref[exp_rs_cmd] = 1'b1;
@@ -1075,6 +1093,11 @@ module tb_seq;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && retire_valid && slot_cmd[retire_slot] >= 0)
+      retire_cyc[slot_cmd[retire_slot]] <= cyc;
+  end
+
   // Rows poisoned at issue
   always @(posedge clk) begin
     if (rst_n && alloc_valid && n_alloc < n_cmds) begin
@@ -1329,6 +1352,8 @@ module tb_seq;
     n_done_cmds = 0;
     n_fifo = 0;
     n_rs_unissued = 0;
+    n_rs_wrap = 0;
+    n_realloc = 0;
     fifo_rel = -1;
     a_hold_cmd = -1;
     a_hold_until = 0;
@@ -1346,6 +1371,8 @@ module tb_seq;
       rp_ref[k] = 0;
       slot_poison_ref[k] = 0;
       cred_taken[k] = 0;
+      sent_cyc[k] = 0;
+      retire_cyc[k] = -1;
       for (int rr = 0; rr < 8; rr++) exp_poison[k][rr] = 0;
     end
   endtask
@@ -1853,6 +1880,34 @@ module tb_seq;
     if (n_cq_flips != ERM_CMD_W + 1)
       fail($sformatf("cmdflip: %0d of %0d queue bits flipped", n_cq_flips, ERM_CMD_W + 1));
     $display("  %0d queue bits flipped, %0d of them voted key bits", n_cq_flips, n_cq_key_flips);
+
+    // Ten one-row instructions issue with their operands in place, so every
+    // slot is issued and the pointer wraps onto row 0 of the oldest slot. That
+    // row then fails at the last step of stage 7, and the restart names the
+    // very row the pointer is on.
+    clear_phase();
+    for (int i = 0; i < 24; i++) add_cmd(1, 1'b0, 0, 64'd0);
+    add_trig(0, 0, 1'b0, STAGES - 1, STEPS - 1);
+    a_hold = 1'b1;
+    fork
+      begin
+        wait (rst_n);
+        wait (got_b[ERM_SLOTS-1] && got_c[ERM_SLOTS-1]);
+        @(negedge clk);
+        a_hold = 1'b0;
+      end
+    join_none
+    run_phase("wraprestart", 1, 0);
+    if (n_rs_wrap != 1)
+      fail($sformatf("wraprestart: %0d restarts onto the wrapped pointer, expected 1", n_rs_wrap));
+
+    // Commands back to back keep all ten slots in use with the queue full, so
+    // every retire frees the only slot, which the next command takes at once
+    clear_phase();
+    for (int i = 0; i < 40; i++) add_cmd(1, 1'b0, 0, 64'd0);
+    run_phase("realloc", 0, 0);
+    $display("  %0d allocations into a slot freed by a retire", n_realloc);
+    if (n_realloc < 20) fail($sformatf("realloc: only %0d allocations at a retire", n_realloc));
 
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
