@@ -967,8 +967,8 @@ module tb_apb_regs;
   endtask
 
   // The preset jumps the counters, so the step assertion is paused around it.
-  // Verilator ignores the scope and pauses every assertion of the model for
-  // these two cycles, the covers keep counting.
+  // The scope is ignored by Verilator, which pauses every assertion of the
+  // model for these two cycles. The covers keep counting.
   task automatic test_saturation;
     chk_replayed = 10'h3FF;
     $assertcontrol(4, 255, 5, 0, dut.u_erm_apb_regs_sva.a_cnt_corr_step);

@@ -1179,10 +1179,10 @@ module tb_stage_buf;
     $display("control registers %0d, bits %0d, data registers and RAM words not flipped %0d",
              flop_name.size(), target_hits.size(), data_regs);
     if (target_hits.size() == 0) fail("no control register to flip");
-    // The checkers' assertions are off for the flips, their covers stay on.
-    // Verilator samples their inputs
-    // after a flip made through VPI in a way that does not match the RTL, as
-    // the same flips with the checkers on showed for a_vote_fix_exact.
+    // The checkers' assertions are off for the flips and their covers stay
+    // on. After a flip made through VPI the simulator samples the checker
+    // inputs in a way that does not match the RTL, as the same flips with
+    // the assertions on showed for a_vote_fix_exact.
     $assertcontrol(4, 255, 5);
     if (errors == 0) flip_part(1'b0, "voted copies and reset chains");
     if (errors == 0) flip_part(1'b1, "event registers");
