@@ -346,6 +346,61 @@ instruction, with a waiting command, with a waiting result beat and with every
 port stalled. ``dv/coverage/cover_points.txt`` gives the shape of every cover
 line and names the counts that ``make coverage`` requires in each build.
 
+The bound checkers have cover properties of their own, and ``make coverage``
+requires each of them in some run of either build or of the unit tests. Some
+of them watch a check that only a flipped bit sets off, so they count only
+because the fault tests leave the covers running (section "Coverage"). The
+table gives the runs that hit the covers that the last full ``make coverage``
+missed, with the counts that ``verilator_coverage`` read from each run's
+``coverage.dat``. Only the DP top level and the unit tests were run for it,
+and the LP twins were not.
+
+====================================  =====================================================================
+Cover                                 Runs and counts
+====================================  =====================================================================
+``erm_drain_sva.c_flgpar_record``     ``unit-drain`` 42, ``top-run-dp_fault_double`` 2
+``erm_stage_buf_sva.c_vote_fix``      ``unit-stage_buf`` 380, ``top-run-dp_review_b_route`` 12,
+                                      ``top-run-dp_review_framing`` 12
+``erm_stage_sva.c_btag``              ``top-run-dp_review_preload`` 157, ``top-run-dp_fault_double`` 21,
+                                      ``top-run-dp_fault_transient`` 14
+``erm_stage_sva.c_flgpar``            ``top-run-dp_review_stage_failed`` 12, ``top-run-dp_fault_double`` 5,
+                                      ``top-run-dp_fault_transient`` 3
+``erm_stage_sva.c_sbpar_bubble``      ``top-run-dp_fault_double`` 36, ``top-run-dp_fault_transient`` 25,
+                                      ``top-run-dp_review_preload`` 10
+``erm_stage_sva.c_record_high_lane``  ``top-run-dp_fault_cell`` 54, ``top-run-dp_fault_hold`` 52,
+                                      ``top-run-dp_fault_double`` 27, ``top-run-dp_fault_transient`` 14
+``erm_seq_sva.c_restart_unissued``    ``unit-seq`` 1 (phase ``wraprestart``)
+``erm_seq_sva.c_retire_realloc``      ``unit-seq`` 984, ``top-run-dp_fault_cell`` 2,201, and every other
+                                      DP run
+``erm_drain_sva.c_failed_dropped``    None (waived, see below)
+====================================  =====================================================================
+
+``c_restart_unissued`` is a restart at the very slot and row that the issue
+pointer holds. That happens when all ten slots are issued and the pointer has
+wrapped onto row 0 of the oldest slot, and that row then fails. The
+``wraprestart`` phase of ``unit-seq`` issues ten one-row instructions with
+their operands in place and fails the first one at the last step of stage 7,
+and the testbench's own pointer reference must show the restart onto the
+wrapped pointer exactly once.
+
+``c_retire_realloc`` is a retire while all ten slots are in use, followed in
+the next cycle by the allocation of the freed slot. As first written it asked
+for the allocation notice and a full table in the cycle after the retire,
+which cannot happen. That notice comes from an allocation in the cycle of the
+retire, when no slot was free. The ``realloc`` phase of ``unit-seq`` keeps the
+table full with one-row commands and requires that every command queued
+before the retire of its slot's last owner is announced at most two cycles
+after that retire, at least 20 times (30 in ``unit-seq``).
+
+``c_failed_dropped`` (a live, unpoisoned row refused at acceptance because it
+failed) is not reached and is waived in ``cover_points.txt``, so a hit makes
+the report fail. A row that arrives failed always raises a drain record unless
+its entry is already poisoned, and the checker kills or poisons the entry at
+the record's tap, before the acceptance tap. The record and the arrival fail
+bits are voted, so the drop needs two upsets in one register or a checker
+fault. The drain's unit testbench, which models the checker, does not present
+that case either.
+
 Fault tests
 -----------
 
@@ -954,6 +1009,16 @@ build, and the report marks them "LP top uninstrumented". Points of one source
 location are added over instances and builds. Note that a continuous
 assignment without ``?:`` has no point, so plain datapath logic is not measured
 here.
+
+Many checker covers are reached only when a bit has been flipped, because they
+watch a check firing. Around every flip the testbenches switch the checkers'
+assertions off with ``$assertcontrol(4, 255, 5)`` (off, every assertion type,
+the assert and assume directives) and on again with control 3. Verilator
+applies this to the whole model and ignores a scope argument, but it leaves
+the cover directives running, so the covers keep counting what the flips set
+off. Note that ``$assertoff`` would stop the covers as well. The scoped pause
+of ``a_cnt_corr_step`` in ``unit-apb_regs`` therefore pauses every assertion of
+that testbench for two cycles.
 
 The report tells a missed target (``COVERAGE TARGET MISSED``, exit status 1)
 from a report that cannot be made whole (``COVERAGE FAILED``, exit status 2),

@@ -161,12 +161,13 @@ release.
   for the LP flop list and the top-level builds, and that order has not been
   measured. The LP build is not split (hierarchical verilation of the cell
   would hide the cell registers that the fault tests flip by name).
-- `make coverage` misses its target on 8 checker covers that no run hits, so
-  it is on `dv/known_failures.txt`. Six of them (`c_failed_dropped`,
-  `c_vote_fix`, `c_btag`, `c_flgpar`, `c_sbpar_bubble`,
-  `c_record_high_lane`) are reached only under a flip, and the fault tests
-  switch every checker off around a flip. `c_restart_unissued` and
-  `c_retire_realloc` of the sequencer need a test of their own.
+- `make coverage` stays on `dv/known_failures.txt`, because it has not been
+  run on a full set of runs since the checker covers were kept counting under
+  flips. Its last full run missed 8 checker covers that no run hit. The
+  testbenches now switch only the assertions off around a flip, and the
+  sequencer test has a phase for each of its two covers (`c_retire_realloc`
+  was unreachable as first written). Which runs hit the eight covers is given
+  in the verification plan, section "Cover points".
 - The proofs are bounded except the operand port's. The symmetry proof runs
   one LP instruction of at most two rows on two lanes and one stage to depth
   30, with the lane cell replaced by the same abstract function in both
@@ -223,8 +224,9 @@ release.
   times slower than at `-O1`.
 - The campaigns flip registers only, with the result port always ready, so the
   result FIFO's parity is not measured by them, and combinational faults are
-  in no campaign. The fault tests switch every bound checker off around a
-  flip, because Verilator's `$assertoff` acts on the whole model.
+  in no campaign. The fault tests switch the assertions of every bound
+  checker off around a flip, because Verilator's assertion control acts on the
+  whole model. The covers stay on.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
   of at bank load, because bank load would need the format and flush mode at
   preload.
