@@ -353,7 +353,11 @@ because the fault tests leave the covers running (section "Coverage"). The
 table gives the runs that hit the covers that the last full ``make coverage``
 missed, with the counts that ``verilator_coverage`` read from each run's
 ``coverage.dat``. Only the DP top level and the unit tests were run for it,
-and the LP twins were not.
+and the LP twins were not. ``dv/coverage/report.py``, run by hand on the data
+of nine unit tests (every one but ``unit-sym``) and the 26 DP top-level tests,
+found every checker cover hit except the waived ``c_failed_dropped``, and
+every RTL file with points at 100% of lines and branches. That is not a
+``make coverage`` result, because the LP runs were missing.
 
 ====================================  =====================================================================
 Cover                                 Runs and counts
