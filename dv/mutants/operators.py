@@ -21,6 +21,7 @@ UNIT_OF = {
     "rtl/erm_stage_buf_port.v": ("control", "stage_buf"),
     "rtl/erm_skid.v": ("control", "stage_buf"),
     "rtl/erm_apb_regs.v": ("control", "apb_regs"),
+    "rtl/erm_stage.v": ("control", "stage"),
     "rtl/erm_booth_enc.v": ("datapath", "mul_lp"),
     "rtl/erm_booth_pp.v": ("datapath", "mul_lp"),
     "rtl/erm_csa_32.v": ("datapath", "mul_lp"),
