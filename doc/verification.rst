@@ -994,13 +994,17 @@ Mutation campaign
 The unit tests are measured by planted one-line faults listed in
 ``dv/mutants/mutants.tsv``. They are deliberate test bugs, applied to a copy of
 ``rtl/`` and ``dv/`` in the build folder, never to the product.
-``dv/mutants/draw.sh`` draws candidate lines with ``shuf`` and a fixed seed
-(``dv/mutants/operators.py`` lists the candidates and picks the operator), 15
-from the control files and 15 from the datapath files, and later draws with new
-seeds only add rows. Neither ``erm_stage.v`` and ``erm_dpas.v`` (reached only
-by the top-level tests) nor the RAM and reset wrappers are drawn, and
-``erm_ctl.v``, which holds only wiring and the control part's instances, is not
-in the draw's file lists either.
+``dv/mutants/draw.sh`` draws candidate lines with ``shuf`` and a fixed seed,
+and ``dv/mutants/operators.py`` lists the candidates and picks each line's
+operator from a hash of the seed, file and line. The first draw took 15 lines
+from the control files and 15 from the datapath files. Later draws use new
+seeds and only add rows: replacements for rows whose lines were removed, the
+residue lines of the LP cell, the DP cell files, and 4 lines of ``erm_stage.v``
+(control) beside 4 of the DP multiplier and adder (``erm_mul_dp.v``,
+``erm_booth8_enc.v``, ``erm_booth8_pp.v``, ``erm_fma_dp_add.v``). The table
+header names each draw's seed and rows. ``erm_dpas.v``, ``erm_ctl.v`` (wiring
+and the control part's instances only) and the RAM and reset wrappers are not
+drawn.
 
 ============================  ==============================================================
 Operator                      Fault
@@ -1014,6 +1018,10 @@ Operator                      Fault
 ``off_by_one``                Move an increment or constant by one
 ``bitsel``                    A right-hand bit-select index becomes its neighbour
 ============================  ==============================================================
+
+A candidate is a logic line with at least one operator that applies. Comments,
+declarations, port and parameter lists, instance headers, assertion lines,
+reset branches, lines with tabs and named generate blocks are skipped.
 
 ``make mutants`` runs ``dv/mutants/mutate.sh``, which copies the tree once,
 builds and runs an unchanged copy of each unit test in use, then every row,
@@ -1032,6 +1040,53 @@ may be waived, each with a reason in the table, and a waiver with an ``.eqy``
 file is proved again on every run. ``make mutants-record`` also writes the
 status column.
 
+Stage testbench
+~~~~~~~~~~~~~~~
+
+The rows of ``erm_stage.v`` run against ``unit-stage`` (``dv/unit/stage``),
+because the stage is otherwise reached only by the top-level tests. It drives
+one DP stage of 3 lanes at stage 5 from its ports, so the record tree has a
+padded leaf and the A slice is not the first. Each row's results come from
+SoftFloat through ``gen_stage.py``, which takes the corner cases and reference
+of ``gen_cell_dp.py`` for lane 0 and random B and C for the other lanes with
+the same A. The testbench puts faults on the ports and predicts what the stage
+must do with them: sideband parity (rows and bubbles), a wrong B tag or tag
+parity, A parity inside and outside the stage's slice, B parity in the selected
+bank, partial parity, flags parity, and the failed bit coming in. The other
+bank always holds noise with random parity and tag. Every cycle it compares
+the sideband and A skew, the record of every step (lowest lane, lowest type),
+and for every row the lane results and their parity, the flags, the failed bit
+and the flags parity. The bound checkers of the stage and the DP cell are
+compiled in. A fault class that is never injected fails the run. No register
+inside the stage is flipped, so the control parity check and the cell's
+residue checks raise nothing in this test. On a copy of the tree whose file
+list leaves the bound checkers out, ``make mutants MUT_ARGS="m50 m51 m52 m53"``
+still kills all four stage rows, so the testbench's own checks see them.
+
+============================  =====================================================================
+``make unit-stage``           Result
+============================  =====================================================================
+Rows                          3,116 (116 directed, 3,000 random), all compared
+Records                       1,452, each equal to the prediction
+Build and run                 3.5 minutes (2.5 minutes of CPU) at ``JOBS=2`` on a loaded machine
+============================  =====================================================================
+
+Results
+~~~~~~~
+
+The whole table was last run by ``make mutants-record MUT_JOBS=3 JOBS=2``,
+with the machine's load average above 20 from other builds.
+
+============================  =====================================================================
+Outcome                       Rows
+============================  =====================================================================
+Killed                        44
+Proved equivalent by eqy      1 (m18)
+Waived without a proof        1 (m47)
+Survived without a waiver     0
+Total                         46, run in 84 minutes (5,055 s)
+============================  =====================================================================
+
 Two rows survive and are waived. In m18 (``csa_depth + 2`` in
 ``erm_csa_tree.v``) a level that starts with the output row count has no 3:2
 groups and passes its rows through, and ``dv/mutants/m18.eqy`` proves
@@ -1041,6 +1096,10 @@ The saturated shift is reached (by the far-below cases of ``gen_cell_dp.py``
 and ``dp_far_below_grid``), but both distances clear the product from the
 rounded result, the sticky bit and the residue (design document, section "DP
 residue checks"), so the mutant is equivalent. This is not proved formally.
+
+The first draw (seed ``ermine``) cannot be repeated from the repository,
+because the draw script it used was not committed and the candidate rules have
+changed since.
 
 Gate-level checks
 -----------------
