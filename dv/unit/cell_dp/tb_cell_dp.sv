@@ -242,6 +242,7 @@ module tb_cell_dp;
   logic [1:0] flip_modes;
   logic [63:0] flip_a, flip_b, flip_c;
   logic [15:0] flip_chk_acc;
+  logic [15:0] flip_chk_step[7];
   integer flip_top_caught;
   logic [63:0] last_r;
   logic [7:0] last_rpar;
@@ -295,6 +296,13 @@ module tb_cell_dp;
     exp_p0 = '0;
     if (phase == PHASE_FLIP) begin
       flip_chk_acc |= chk_m0 | chk_m1 | chk_m2 | chk_p0 | chk_p1 | chk_p2 | chk_p3;
+      flip_chk_step[0] |= chk_m0;
+      flip_chk_step[1] |= chk_m1;
+      flip_chk_step[2] |= chk_m2;
+      flip_chk_step[3] |= chk_p0;
+      flip_chk_step[4] |= chk_p1;
+      flip_chk_step[5] |= chk_p2;
+      flip_chk_step[6] |= chk_p3;
       flip_top_caught += int'(chk_p2[ERM_CHK_ADDRES] && dut.u_add.add_mag_top_p2 != '0);
       return;
     end
@@ -649,6 +657,158 @@ module tb_cell_dp;
     end
   endtask
 
+  // Forced faults. The alignment shifter, the adder, the normalizing shifter
+  // and the rounder are combinational, and a register flip that reaches them
+  // is also seen by a later residue check, so a flip never tells whether the
+  // step's own check works. We force one bit of a wire inside the step for
+  // the cycle in which the row is there, and the check of that step must
+  // flag the row.
+  localparam integer FORCE_POINTS = 4;
+  localparam integer FORCE_ROWS = 16;
+
+  logic [163:0] force_addend;
+  logic [167:0] force_sum;
+  logic [164:0] force_sig;
+  logic [62:0] force_rounded;
+  bit force_right;
+
+  function automatic string force_name(input integer point);
+    case (point)
+      0: return "u_align.aln_addend_p0";
+      1: return "u_add.add_mag_full_p1";
+      2: return "u_norm.nrm_left_p2 or nrm_right_p2";
+      default: return "u_round.rnd_rounded_p3";
+    endcase
+  endfunction
+
+  // Step of the forced wire, numbered as in step_of, and the step and check
+  // type that must flag it. The rounding check sits in P3 itself.
+  function automatic integer force_step(input integer point);
+    return point + 3;
+  endfunction
+
+  function automatic integer force_check_step(input integer point);
+    return (point == 3) ? 6 : point + 4;
+  endfunction
+
+  function automatic integer force_check(input integer point);
+    case (point)
+      0: return ERM_CHK_ALNRES;
+      1: return ERM_CHK_ADDRES;
+      default: return ERM_CHK_RNDRES;
+    endcase
+  endfunction
+
+  // The frame's top bits have a check of their own, so the sum is forced
+  // below them. A binary32 result uses the low 31 bits of the rounded word.
+  function automatic integer force_width(input integer point, input integer idx);
+    case (point)
+      0: return 164;
+      1: return 165;
+      2: return 165;
+      default: return (vec_fmt[idx] == ERM_FMT_FP32) ? 31 : 63;
+    endcase
+  endfunction
+
+  task automatic force_on(input integer point, input integer bit_index);
+    case (point)
+      0: begin
+        force_addend = dut.u_align.aln_addend_p0 ^ (164'd1 << bit_index);
+        force dut.u_align.aln_addend_p0 = force_addend;
+      end
+      1: begin
+        force_sum = dut.u_add.add_mag_full_p1 ^ (168'd1 << bit_index);
+        force dut.u_add.add_mag_full_p1 = force_sum;
+      end
+      2: begin
+        force_right = dut.u_norm.nrm_below_p2;
+        if (force_right) begin
+          force_sig = dut.u_norm.nrm_right_p2 ^ (165'd1 << bit_index);
+          force dut.u_norm.nrm_right_p2 = force_sig;
+        end else begin
+          force_sig = dut.u_norm.nrm_left_p2 ^ (165'd1 << bit_index);
+          force dut.u_norm.nrm_left_p2 = force_sig;
+        end
+      end
+      default: begin
+        force_rounded = dut.u_round.rnd_rounded_p3 ^ (63'd1 << bit_index);
+        force dut.u_round.rnd_rounded_p3 = force_rounded;
+      end
+    endcase
+  endtask
+
+  task automatic force_off(input integer point);
+    case (point)
+      0: release dut.u_align.aln_addend_p0;
+      1: release dut.u_add.add_mag_full_p1;
+      2: begin
+        if (force_right) release dut.u_norm.nrm_right_p2;
+        else release dut.u_norm.nrm_left_p2;
+      end
+      default: release dut.u_round.rnd_rounded_p3;
+    endcase
+  endtask
+
+  // The forced value is taken at the falling edge and held until the next
+  // one, so that the registers of the step load it on the rising edge between
+  task automatic run_forced(input integer op, input integer point, input integer bit_index);
+    integer seen;
+    @(negedge clk);
+    flip_fmt = vec_fmt[op];
+    flip_modes = vec_modes[op];
+    flip_a = vec_a[op];
+    flip_b = vec_b[op];
+    flip_c = vec_c[op];
+    flip_chk_acc = '0;
+    for (int step = 0; step < 7; step++) flip_chk_step[step] = '0;
+    seen = results_seen;
+    flip_go = 1'b1;
+    @(posedge clk);
+    repeat (force_step(point)) @(posedge clk);
+    @(negedge clk);
+    force_on(point, bit_index);
+    @(posedge clk);
+    @(negedge clk);
+    force_off(point);
+    while (results_seen == seen) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // The rounded word reaches the result only for a finite normal result
+  function automatic bit force_row_fits(input integer point, input integer idx);
+    logic [63:0] r;
+    r = vec_r[idx];
+    if (point != 3) return 1'b1;
+    if (vec_fmt[idx] == ERM_FMT_FP32) return r[30:23] != 8'hFF && r[30:23] != 8'd0;
+    return r[62:52] != 11'h7FF && r[62:52] != 11'd0;
+  endfunction
+
+  task automatic force_campaign(output bit force_pass);
+    integer idx, bit_index, runs, flagged, tries;
+    force_pass = (vec_count > 0);
+    for (int point = 0; point < FORCE_POINTS; point++) begin
+      runs = 0;
+      flagged = 0;
+      tries = 0;
+      while (runs < FORCE_ROWS && tries < 100 * FORCE_ROWS && vec_count > 0) begin
+        tries++;
+        idx = $urandom_range(0, vec_count - 1);
+        if (!force_row_fits(point, idx)) continue;
+        bit_index = $urandom_range(0, force_width(point, idx) - 1);
+        run_forced(idx, point, bit_index);
+        runs++;
+        if (flip_chk_step[force_check_step(point)][force_check(point)]) flagged++;
+        else
+          $display("UNFLAGGED %s bit %0d vector %0d %s: checks %h %h %h %h %h %h %h",
+                   force_name(point), bit_index, idx, fmt_name(fmt_index(vec_fmt[idx])),
+                   flip_chk_step[0], flip_chk_step[1], flip_chk_step[2], flip_chk_step[3],
+                   flip_chk_step[4], flip_chk_step[5], flip_chk_step[6]);
+      end
+      $display("forced %s: %0d rows, %0d flagged by their step", force_name(point), runs, flagged);
+      if (runs < FORCE_ROWS || flagged != runs) force_pass = 1'b0;
+    end
+  endtask
+
   // Main sequence
   initial begin
     string root, build, vec_path, cmd, list_path;
@@ -656,6 +816,7 @@ module tb_cell_dp;
     integer gen_count;
     bit pass;
     bit flips_on;
+    bit force_pass;
 
     vec_count = 0;
     load_errors = 0;
@@ -778,6 +939,8 @@ module tb_cell_dp;
       end else begin
         flip_campaign(list_path, {root, "/dv/unit/cell_dp/flip_waivers.txt"});
       end
+      force_campaign(force_pass);
+      if (!force_pass) flip_errors++;
     end else if (!flips_on) begin
       $display("flip campaign not run (+noflip), which fails the test");
       flip_errors++;

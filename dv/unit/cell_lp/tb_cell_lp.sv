@@ -684,11 +684,169 @@ module tb_cell_lp;
         && (flips > 0) && (sample_errors == 0);
   endtask
 
+  // Forced faults. The product resolve, the alignment shifter, the adder and
+  // the rounder are combinational, and a register flip that reaches them is
+  // also seen by a later residue check, so a flip never tells whether the
+  // step's own check works. We force one bit of a wire inside the step for
+  // the cycle in which the row is there, and the check of that step must
+  // flag the row.
+  localparam integer FORCE_POINTS = 4;
+  localparam integer FORCE_ROWS = 16;
+
+  logic [95:0] force_prod;
+  logic [259:0] force_term;
+  logic [50:0] force_mag;
+  logic [30:0] force_packed;
+
+  function automatic string force_name(input integer point);
+    case (point)
+      0: return "u_align.aln_prod_p0";
+      1: return "u_align.aln_term_p1";
+      2: return "u_add.add_mag_p2";
+      default: return "u_round.rnd_packed_p3";
+    endcase
+  endfunction
+
+  // Cycle of the row's life in which the point is forced, as in run_row
+  function automatic integer force_cycle(input integer point);
+    case (point)
+      0: return 2;
+      1: return 3;
+      2: return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  // Step and check type that must flag the forced row. The rounding check
+  // sits in P3 itself, the others check the register the point loads.
+  function automatic integer force_check_step(input integer point);
+    return (point == 3) ? 5 : force_cycle(point) + 1;
+  endfunction
+
+  function automatic integer force_check(input integer point);
+    return (point == 3) ? ERM_CHK_RNDRES : (point == 2) ? ERM_CHK_ADDRES : ERM_CHK_ALNRES;
+  endfunction
+
+  function automatic integer force_width(input integer point);
+    case (point)
+      0: return 24;
+      1: return 260;
+      2: return 51;
+      default: return 31;
+    endcase
+  endfunction
+
+  // The slice 0 product is in use in every format
+  task automatic force_on(input integer point, input integer bit_index);
+    case (point)
+      0: begin
+        force_prod = dut.u_align.aln_prod_p0 ^ (96'd1 << bit_index);
+        force dut.u_align.aln_prod_p0 = force_prod;
+      end
+      1: begin
+        force_term = dut.u_align.aln_term_p1 ^ (260'd1 << bit_index);
+        force dut.u_align.aln_term_p1 = force_term;
+      end
+      2: begin
+        force_mag = dut.u_add.add_mag_p2 ^ (51'd1 << bit_index);
+        force dut.u_add.add_mag_p2 = force_mag;
+      end
+      default: begin
+        force_packed = dut.u_round.rnd_packed_p3 ^ (31'd1 << bit_index);
+        force dut.u_round.rnd_packed_p3 = force_packed;
+      end
+    endcase
+  endtask
+
+  task automatic force_off(input integer point);
+    case (point)
+      0: release dut.u_align.aln_prod_p0;
+      1: release dut.u_align.aln_term_p1;
+      2: release dut.u_add.add_mag_p2;
+      default: release dut.u_round.rnd_packed_p3;
+    endcase
+  endtask
+
+  // The forced value is taken at the falling edge and held until the next
+  // one, so that the registers of the step load it on the rising edge between
+  task automatic run_forced(input integer idx, input integer point, input integer bit_index,
+                            output logic [15:0] chk_step[6]);
+    integer at;
+    @(posedge clk);
+    ctl_m0 <= {
+      vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+    };
+    a_m0 <= vec_a[idx];
+    b_m0 <= vec_b[idx];
+    apar_m0 <= byte_par(vec_a[idx]);
+    bpar_m0 <= byte_par(vec_b[idx]);
+    for (int step = 0; step < 6; step++) chk_step[step] = '0;
+    at = force_cycle(point);
+    for (int flip_at = 0; flip_at < FLIP_CYCLES; flip_at++) begin
+      @(negedge clk);
+      if (flip_at == at + 1) force_off(point);
+      if (flip_at == at) force_on(point, bit_index);
+      @(posedge clk);
+      chk_step[0] |= chk_m0;
+      chk_step[1] |= chk_m1;
+      chk_step[2] |= chk_p0;
+      chk_step[3] |= chk_p1;
+      chk_step[4] |= chk_p2;
+      chk_step[5] |= chk_p3;
+      ctl_m0 <= '0;
+      ctl_m1 <= ctl_m0;
+      ctl_p0 <= ctl_m1;
+      ctl_p1 <= ctl_p0;
+      ctl_p2 <= ctl_p1;
+      ctl_p3 <= ctl_p2;
+      c_p0 <= (flip_at == 1) ? vec_c[idx] : 32'd0;
+      cpar_p0 <= (flip_at == 1) ? byte_par(vec_c[idx]) : 4'd0;
+    end
+    if (at + 1 >= FLIP_CYCLES) force_off(point);
+  endtask
+
+  // The rounder's packed word reaches the result only for a finite normal
+  // float result
+  function automatic bit force_row_fits(input integer point, input integer idx);
+    logic [31:0] r;
+    r = vec_r[idx];
+    if (point != 3) return 1'b1;
+    return vec_fmt[idx] != ERM_FMT_INT8 && r[30:23] != 8'hFF && r[30:23] != 8'd0;
+  endfunction
+
+  task automatic force_campaign(input integer first, output bit force_pass);
+    logic [15:0] chk_step[6];
+    integer idx, bit_index, check_step, runs, flagged, tries;
+    force_pass = (vec_count > first);
+    for (int point = 0; point < FORCE_POINTS; point++) begin
+      runs = 0;
+      flagged = 0;
+      tries = 0;
+      check_step = force_check_step(point);
+      while (runs < FORCE_ROWS && tries < 100 * FORCE_ROWS && vec_count > first) begin
+        tries++;
+        idx = $urandom_range(first, vec_count - 1);
+        if (!force_row_fits(point, idx)) continue;
+        bit_index = $urandom_range(0, force_width(point) - 1);
+        run_forced(idx, point, bit_index, chk_step);
+        runs++;
+        if (chk_step[check_step][force_check(point)]) flagged++;
+        else
+          $display("UNFLAGGED %s bit %0d row %0d %s: checks %h %h %h %h %h %h", force_name(point),
+                   bit_index, idx, fmt_name(vec_fmt[idx]), chk_step[0], chk_step[1], chk_step[2],
+                   chk_step[3], chk_step[4], chk_step[5]);
+      end
+      $display("forced %s: %0d rows, %0d flagged by their step", force_name(point), runs, flagged);
+      if (runs < FORCE_ROWS || flagged != runs) force_pass = 1'b0;
+    end
+  endtask
+
   // Main sequence
   initial begin
     string root, build, vec_path, directed_path, corner_path, flop_list, cmd;
     integer model_first;
     bit camp_pass;
+    bit force_pass;
     integer total_checked, total_failed;
     integer gen_count;
     bit pass;
@@ -836,8 +994,9 @@ module tb_cell_lp;
     // The bound checker would stop on the first flip it sees
     $assertoff;
     fault_campaign(model_first, camp_pass);
+    force_campaign(model_first, force_pass);
     $asserton;
-    pass = pass && camp_pass;
+    pass = pass && camp_pass && force_pass;
 
     if (pass) $display("TEST PASSED");
     else $display("TEST FAILED");
