@@ -75,6 +75,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
+-include dv/probes/probes.mk
 
 # The front ends of lint and elaboration read the whole LP build and need 4 to
 # 7 GB each, so in make ci they wait for the top-level builds to keep the peak
