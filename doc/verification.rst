@@ -1042,6 +1042,189 @@ and ``dp_far_below_grid``), but both distances clear the product from the
 rounded result, the sticky bit and the residue (design document, section "DP
 residue checks"), so the mutant is equivalent. This is not proved formally.
 
+Check-point probes
+------------------
+
+A probe ties one check point of a lane cell off on a copy of ``rtl/`` and
+runs the unit tests of ``make test`` against it. Some test must fail, or the
+tests would pass just as well without that check. The probes cover every
+operand and partial parity, every residue compare, every parity or duplicate
+compare of the side registers and the flags parity of both cells. They run in
+``make probes``, outside ``make ci``.
+
+``dv/probes/probes.txt`` has one row per check point: the file, the text of the
+detection term, its replacement and the tests to run. The replacement forces
+the term to no error, either by ``1'b0 &`` in front of it or by ``1'b0`` in
+place of one term of an OR, so each probe is a one-line change.
+``dv/probes/run_probes.py`` copies ``rtl/`` to ``build/probes/<name>/``, links
+``dv/`` and the Makefile beside it, and runs the listed tests with the sampled
+arguments of ``make test`` until one fails. An unchanged copy of each unit is
+built and run first and must pass. Its objects are copied into every probe
+build for each generated file that came out the same, so only the C++ that the
+probe changed is compiled. The probe builds leave out the coverage counters,
+which cannot change a verdict.
+
+A probe is killed when its test prints ``TEST FAILED``, which includes a failed
+assertion and the cycle watchdog. A build error, a crash or a time-out is no
+kill. ``make probes`` fails on a probe that is not killed, unless the table
+gives the reason why no single fault makes its check the only detector. The
+top-level tests, the fault tests among them, were not run on the copies,
+because each copy would need a top-level build of its own (about 8 GB for LP).
+
+Forced faults
+~~~~~~~~~~~~~
+
+The product resolve, the alignment shifters, the adders, the DP normalizing
+shifter and both rounders are combinational. A wrong value out of one of them,
+or a flip in the register it feeds, nearly always reaches a later residue check
+as well, because the residue that travels beside the data stays correct. For
+example, a wrong LP alignment term also fails the adder's check in P3, and a
+wrong LP magnitude also fails the rounding check. The flip sweep then cannot
+tell whether the step's own check works, and the LP rounding check could be
+tied off without any failure of ``unit-cell_lp``.
+
+So both cell testbenches force one bit of a wire inside each of these steps,
+on the real RTL, after the flip sweep. The forced value is the wire's value at
+the falling edge with one bit inverted, and it is held until the next falling
+edge, so the step's registers load it once (the rounding checks see it in the
+same cycle). The check of that step must flag every forced row. There are 16
+rows per point, with random rows and bits. The rounding points take rows with
+a finite normal result, because only those reach the packed word. The phase is
+part of every run of the two testbenches, sampled or not, and adds no argument.
+
+====  ================================  ======  ==================================
+Cell  Forced wire                       Step    Must be flagged by
+====  ================================  ======  ==================================
+LP    ``u_align.aln_prod_p0``, slice 0  P0      ``cell_chk_p1`` type 7, resolve
+LP    ``u_align.aln_term_p1``           P1      ``cell_chk_p2`` type 7, term residue
+LP    ``u_add.add_mag_p2``              P2      ``cell_chk_p3`` type 8
+LP    ``u_round.rnd_packed_p3``         P3      ``cell_chk_p3`` type 9
+DP    ``u_align.aln_addend_p0``         P0      ``cell_chk_p1`` type 7
+DP    ``u_add.add_mag_full_p1``,        P1      ``cell_chk_p2`` type 8
+      bits 0 to 164
+DP    ``u_norm.nrm_left_p2`` or         P2      ``cell_chk_p3`` type 9, significand
+      ``nrm_right_p2``, as selected             residue
+DP    ``u_round.rnd_rounded_p3``        P3      ``cell_chk_p3`` type 9, magnitude
+                                                residue
+====  ================================  ======  ==================================
+
+Results
+~~~~~~~
+
+All 39 probes were run with ``dv/probes/run_probes.py`` (the script of ``make
+probes``) on this RTL, each against the unit tests of its row in the order
+given. The count after "flip sweep" is the number of result-altering flips of
+the sampled sweep that no check caught, and the count after "forced" is the
+number of forced rows that the step's check did not flag. On the real RTL the
+sweeps miss nothing and every forced row is flagged.
+
+===============================  ====  =================  ===============================================
+Check point                      Cell  Probe              Result
+===============================  ====  =================  ===============================================
+A operand parity (M0)            LP    ``lp_apar``        Killed by ``unit-cell_lp``, check vector
+                                                          mismatch on an injected parity fault
+B operand parity (M0)            LP    ``lp_bpar``        Killed by ``unit-cell_lp``, as above
+Partial parity (P0)              LP    ``lp_cpar``        Killed by ``unit-cell_lp``, as above
+Multiplier residue (P0)          LP    ``lp_mul_res``     Killed by ``unit-mul_lp``, flop bits undetected
+Multiplier residue code 3 (P0)   LP    ``lp_mul_code``    Survived ``unit-mul_lp`` and ``unit-cell_lp``,
+                                                          see below
+Product side parity (M1)         LP    ``lp_side_m1``     Survived ``unit-cell_lp``, see below
+Special-value parity (M1)        LP    ``lp_spec_m1``     Survived ``unit-cell_lp``, see below
+Product side parity (P0)         LP    ``lp_side_p0``     Killed by ``unit-cell_lp``, flip sweep (19)
+Special-value parity (P0)        LP    ``lp_spec_p0``     Killed by ``unit-cell_lp``, flip sweep (11)
+Product resolve residue (P1)     LP    ``lp_resolve``     Killed by ``unit-cell_lp``, forced only (16)
+Alignment side parity (P1)       LP    ``lp_aln_par_p1``  Killed by ``unit-cell_lp``, flip sweep (56)
+Alignment term residue (P2)      LP    ``lp_aln_res``     Killed by ``unit-cell_lp``, forced (16) and
+                                                          flip sweep (1)
+Alignment side parity (P2)       LP    ``lp_aln_par_p2``  Killed by ``unit-cell_lp``, flip sweep (16)
+Adder magnitude residue (P3)     LP    ``lp_add_res``     Killed by ``unit-cell_lp``, forced only (16)
+Adder side parity (P3)           LP    ``lp_add_par``     Killed by ``unit-cell_lp``, flip sweep (21)
+Normalization copy compare (P3)  LP    ``lp_add_copy``    Killed by ``unit-cell_lp``, flip sweep (27)
+Rounding residue (P3)            LP    ``lp_rnd_res``     Killed by ``unit-cell_lp``, forced only (16)
+Flags parity (output register)   LP    ``lp_flags_par``   Killed by ``unit-cell_lp``, flip sweep (10)
+A operand parity (M0)            DP    ``dp_apar``        Killed by ``unit-cell_dp``, check vector
+                                                          mismatch on an injected parity fault
+B operand parity (M0)            DP    ``dp_bpar``        Killed by ``unit-cell_dp``, as above
+Partial parity (P0)              DP    ``dp_cpar``        Killed by ``unit-cell_dp``, as above
+B triple residue (M1)            DP    ``dp_triple``      Killed by ``unit-mul_dp``, unexplained
+                                                          escapes of ``mul_y3_m1`` flips
+Product side parity (M1)         DP    ``dp_side_m1``     Killed by ``unit-cell_dp``, flip sweep (26)
+Multiplier digit parity (M1)     DP    ``dp_digit_par``   Survived ``unit-mul_dp``, killed by
+                                                          ``unit-cell_dp``, flip sweep (48)
+Product side parity (M2)         DP    ``dp_side_m2``     Survived ``unit-cell_dp``, see below
+Multiplier row parity (M2)       DP    ``dp_row_par``     Survived ``unit-mul_dp``, killed by
+                                                          ``unit-cell_dp``, flip sweep (28)
+Multiplier residue (P0)          DP    ``dp_mul_res``     Killed by ``unit-mul_dp``, unexplained escapes
+Product side parity (P0)         DP    ``dp_side_p0``     Killed by ``unit-cell_dp``, flip sweep (38)
+Alignment residue (P1)           DP    ``dp_aln_res``     Killed by ``unit-cell_dp``, forced only (16)
+Alignment side parity (P1)       DP    ``dp_aln_par``     Killed by ``unit-cell_dp``, flip sweep (26)
+Adder residue (P2)               DP    ``dp_add_res``     Killed by ``unit-cell_dp``, forced only (16)
+Adder top bits zero (P2)         DP    ``dp_add_top``     Survived ``unit-cell_dp``, see below
+Sum sign copy compare (P2)       DP    ``dp_add_sign``    Killed by ``unit-cell_dp``, flip sweep (1)
+Row summary parity (P2)          DP    ``dp_sum_par_p2``  Killed by ``unit-cell_dp``, flip sweep (30)
+Normalization residue (P3)       DP    ``dp_nrm_res``     Killed by ``unit-cell_dp``, forced (16) and
+                                                          flip sweep (86)
+Normalization side parity (P3)   DP    ``dp_nrm_par``     Killed by ``unit-cell_dp``, flip sweep (17)
+Rounding residue (P3)            DP    ``dp_rnd_res``     Killed by ``unit-cell_dp``, forced only (16)
+Row summary parity (P3)          DP    ``dp_sum_par_p3``  Killed by ``unit-cell_dp``, flip sweep (6)
+Flags parity (output register)   DP    ``dp_flags_par``   Killed by ``unit-cell_dp``, flip sweep (5)
+===============================  ====  =================  ===============================================
+
+Five probes survive, and for each of them no single fault makes the check the
+only detector. The reasons are also in the table.
+
+* ``lp_side_m1``, ``lp_spec_m1`` and ``dp_side_m2``. The parity bit of these
+  side registers is carried into the next register with the data and not made
+  again, and no logic lies between the two, so a flip here also fails the same
+  parity one step later. The earlier check only finds the flip a cycle sooner.
+* ``lp_mul_code``. The code 3 never appears in a residue register without a
+  fault. One flip turns a residue of 1 or 2 into 3, which ``erm_mod3_add``
+  reads as 0, so the expected pair residue moves and the pair compare of the
+  same slice fires as well. Only a two-bit fault that turns 0 into 3 is seen by
+  the code check alone.
+* ``dp_add_top``. A flip that wraps the frame sum by 2^168 keeps the residue of
+  the 168-bit sum, but the 165-bit magnitude that P2 registers leaves out the
+  top bits, which add 7 * 2^165 (2 modulo 3), so the normalization check fails
+  in P3. The top-bit check finds such a flip one cycle sooner.
+
+The multiplier probes ``dp_digit_par`` and ``dp_row_par`` pass ``unit-mul_dp``,
+because that testbench accepts an escape of the classes the parity closes, and
+are killed by the cell's flip sweep. The sign copy compare is killed by one
+flip of the sampled sweep only (``u_add.add_sign_p2``), so a change of the
+sampled points could let that probe survive. In ``lp_aln_res`` the one flip
+that only the alignment check catches is bit 51, the sign bit, of term 3 in
+``aln_term_p2`` on an E5M2 row.
+
+Run time
+~~~~~~~~
+
+The forced phase adds 64 short runs to each cell testbench. The figures are
+the CPU and wall time that Verilator prints for the testbench in ``make
+unit-cell_lp`` and ``make unit-cell_dp``, built as in ``make test``. The wall
+time includes the vector generation and the flop listing that the testbench
+starts. The machine was shared, and its load (about 10, then about 30) moved
+the times far more than the change did.
+
+================  ===========  ====  ======  ======
+Target            Testbench    Load  CPU     Wall
+================  ===========  ====  ======  ======
+``unit-cell_lp``  Before       10    17.9 s  98 s
+``unit-cell_lp``  Before       30    22.3 s  137 s
+``unit-cell_lp``  With forces  30    23.6 s  221 s
+``unit-cell_dp``  Before       10    17.1 s  99 s
+``unit-cell_dp``  Before       30    22.5 s  135 s
+``unit-cell_dp``  With forces  30    23.7 s  199 s
+================  ===========  ====  ======  ======
+
+``unit-mul_lp`` and ``unit-mul_dp`` are unchanged.
+
+The 39 probes were run in three calls of the script. The six multiplier rows
+ran first, and ``lp_apar``, ``lp_bpar`` and ``lp_cpar`` next, both without the
+copied objects, and the last three also with the coverage counters. The other
+30 rows took 53 minutes in one call, three probes at a time at a load of about
+30, of which 12 minutes went to the unchanged copies. A probe of a cell then
+took 2 to 8 minutes.
+
 Gate-level checks
 -----------------
 
