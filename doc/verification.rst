@@ -1223,7 +1223,9 @@ ran first, and ``lp_apar``, ``lp_bpar`` and ``lp_cpar`` next, both without the
 copied objects, and the last three also with the coverage counters. The other
 30 rows took 53 minutes in one call, three probes at a time at a load of about
 30, of which 12 minutes went to the unchanged copies. A probe of a cell then
-took 2 to 8 minutes.
+took 2 to 8 minutes. ``make probes`` was then run again on the five survivors
+alone with the reasons in the table. They survived again, and the target
+passed.
 
 Gate-level checks
 -----------------
