@@ -23,24 +23,45 @@ Running the tests
 
 ``make test`` runs every test as one make graph. The test binaries are
 verilated first and their C++ is compiled by a make of our own (``VBUILD`` in
-the Makefile), so the compiler jobs take their slots from the job server. Each
-test has a result target ``build/results/<test>.status``, which depends on the
+the Makefile), so the compiler jobs take their slots from the job server. The
+code that runs once (constructors, initial blocks, coverage tables, the
+``__Slow`` files) is compiled at ``-O0`` and the rest at ``-O1``. Each test
+has a result target ``build/results/<test>.status``, which depends on the
 test's binary and inputs (``TEST_NEEDS_<test>``) and runs the test in a make of
 its own, with its output in ``build/results/<test>.log`` and a ``PASS`` or
-``FAIL`` line on the console. No test builds its own binary, so each top-level
-binary is built once. A test whose binary failed to build has no ``.status``
-file and is counted as failed ("not run"). Tests listed in
+``FAIL`` line with the run time on the console. No test builds its own binary,
+so each top-level binary is built once. A test whose binary failed to build has
+no ``.status`` file and is counted as failed ("not run"). Tests listed in
 ``dv/known_failures.txt`` are reported but do not fail the target, and the
 summary ends with ``test: N passed, N failed``. The job count ``TEST_JOBS`` is
-the smaller of ``JOBS`` and one job per 3 GB of memory, an estimate from the
-peaks of the LP flop list and the LP Verilator step.
+the smaller of ``JOBS`` and one job per 3 GB of memory, which leaves room
+for the LP Verilator step, the largest single step (see the table below).
 
-``make ci`` runs, in one graph with ``-k``, the two top-level binaries (named
-first, because they are the longest chain), the mutants, the tests, lint,
-elaboration and the proofs, then ``make coverage``, then the test summary, and
-fails if any of them fails. Lint and elaboration wait for the top-level builds
-there, because their front ends read the whole LP build. The mutants run as one
-job of the graph but start ``MUT_JOBS`` builds outside the job server.
+``make ci`` runs, in one graph with ``-k``, the two top-level binaries, the
+tests, lint, elaboration, the proofs and the mutants. Coverage is read as soon
+as the test runs are done, the test summary comes last, and ``make ci`` fails
+if any of them fails. The longest chain is the LP top-level binary: its flop
+list, from which the campaign's flip task is generated, the Verilator step,
+which runs on one core, the C++ compile of about 1,400 files and then the LP
+test runs. Everything else is placed around that chain.
+
+- The flop list is made from the hierarchy. ``dv/fault/erm_flops.py`` reads
+  the lane cell once on its own and the rest of the block with the cell as a
+  black box, and expands the instance tree itself. The LP list then takes
+  about a minute and 2.7 GB instead of a flattened read of all 128 cells.
+- Each top-level binary has a rule for its Verilator step
+  (``build/top/obj/Verm_tb_top.mk``) and one for its C++ compile, and each
+  step writes its time to the build's ``build.log``.
+- ``elab`` and ``lint-verilator`` read the whole LP build in several GB
+  each. The elaboration, the longer of the two, waits for both Verilator
+  steps and runs beside the C++ compile, and the Verilator lint waits for both
+  binaries, so the two never meet the compile's peak together. Slang lint
+  needs little memory and runs at any time.
+- The proofs and the mutants only fill the cores, so their recipes run
+  through ``nice -n 10`` and give way to the builds and tests. The mutants
+  run as one job of the graph but start ``MUT_JOBS`` builds outside the job
+  server.
+
 ``.ci/run`` installs the compiler and tools, fails if an EDA tool that ``make
 ci`` calls is missing from the PATH, and calls ``make ci``.
 
@@ -61,6 +82,32 @@ Target                          Runs
 ``make gate-ctl``               DP control part netlist beside its RTL at the top level
 ``make lint``, ``make elab``    Lint of both builds, elaboration checks
 ==============================  ==========================================================
+
+The steps of the LP chain were timed on this 8-core machine while other
+builds ran beside them (load average 15 to 31), so the figures are upper
+bounds. CPU times are the sum over the compiler processes. The C++ figures
+come from compiling a sample of the generated files (every 50th run-once file
+and every 100th other file) and scaling by the bytes of C++.
+
+=====================  ===================================  ==============  ============
+Step                   Make target                          Before          After
+=====================  ===================================  ==============  ============
+LP flop list           ``build/fault/lp.flops``             17 min, 7.4 GB  72 s, 2.7 GB
+DP flop list           ``build/fault/dp.flops``             101 s, 3.3 GB   8 s, 1.0 GB
+One-lane LP flop list  ``build/top/ctl/ctl.flops``          17 s, 0.6 GB    4 s, 0.2 GB
+LP Verilator step      ``build/top/obj/Verm_tb_top.mk``     21 min, 8.6 GB  unchanged
+DP Verilator step      ``build/top_dp/obj/Verm_tb_top.mk``  281 s, 3.7 GB   unchanged
+LP C++ compile         ``top-build-lp``                     70 min CPU      66 min CPU
+DP C++ compile         ``top-build-dp``                     28 min CPU      25 min CPU
+=====================  ===================================  ==============  ============
+
+The LP Verilator step took 14 min of CPU time in its 21 min. The flop lists
+of both builds, of both lane cells, of the one-lane builds and of the
+self-test design are identical to those of the flattened read. In the LP C++
+the run-once files are a third of the bytes and compile 31% faster at
+``-O0``. ``--verilate-jobs 4`` did not shorten the Verilator step of the
+``sym`` unit testbench, and ``-fno-dfg`` cut its CPU time by 13% but grew its
+C++ by 5%, so neither is used.
 
 Top-level testbench
 -------------------
@@ -345,6 +392,65 @@ reset test the resets with an open packet on each port, with a cut result
 instruction, with a waiting command, with a waiting result beat and with every
 port stalled. ``dv/coverage/cover_points.txt`` gives the shape of every cover
 line and names the counts that ``make coverage`` requires in each build.
+
+The bound checkers have cover properties of their own, and ``make coverage``
+requires each of them in some run of either build or of the unit tests. Some
+of them watch a check that only a flipped bit sets off, so they count only
+because the fault tests leave the covers running (section "Coverage"). The
+table gives the runs that hit the covers that the last full ``make coverage``
+missed, with the counts that ``verilator_coverage`` read from each run's
+``coverage.dat``. Only the DP top level and the unit tests were run for it,
+and the LP twins were not. ``dv/coverage/report.py``, run by hand on the data
+of nine unit tests (every one but ``unit-sym``) and the 26 DP top-level tests,
+found every checker cover hit except the waived ``c_failed_dropped``, and
+every RTL file with points at 100% of lines and branches. That is not a
+``make coverage`` result, because the LP runs were missing.
+
+====================================  =====================================================================
+Cover                                 Runs and counts
+====================================  =====================================================================
+``erm_drain_sva.c_flgpar_record``     ``unit-drain`` 42, ``top-run-dp_fault_double`` 2
+``erm_stage_buf_sva.c_vote_fix``      ``unit-stage_buf`` 380, ``top-run-dp_review_b_route`` 12,
+                                      ``top-run-dp_review_framing`` 12
+``erm_stage_sva.c_btag``              ``top-run-dp_review_preload`` 157, ``top-run-dp_fault_double`` 21,
+                                      ``top-run-dp_fault_transient`` 14
+``erm_stage_sva.c_flgpar``            ``top-run-dp_review_stage_failed`` 12, ``top-run-dp_fault_double`` 5,
+                                      ``top-run-dp_fault_transient`` 3
+``erm_stage_sva.c_sbpar_bubble``      ``top-run-dp_fault_double`` 36, ``top-run-dp_fault_transient`` 25,
+                                      ``top-run-dp_review_preload`` 10
+``erm_stage_sva.c_record_high_lane``  ``top-run-dp_fault_cell`` 54, ``top-run-dp_fault_hold`` 52,
+                                      ``top-run-dp_fault_double`` 27, ``top-run-dp_fault_transient`` 14
+``erm_seq_sva.c_restart_unissued``    ``unit-seq`` 1 (phase ``wraprestart``)
+``erm_seq_sva.c_retire_realloc``      ``unit-seq`` 984, ``top-run-dp_fault_cell`` 2,201, and every other
+                                      DP run
+``erm_drain_sva.c_failed_dropped``    None (waived, see below)
+====================================  =====================================================================
+
+``c_restart_unissued`` is a restart at the very slot and row that the issue
+pointer holds. That happens when all ten slots are issued and the pointer has
+wrapped onto row 0 of the oldest slot, and that row then fails. The
+``wraprestart`` phase of ``unit-seq`` issues ten one-row instructions with
+their operands in place and fails the first one at the last step of stage 7,
+and the testbench's own pointer reference must show the restart onto the
+wrapped pointer exactly once.
+
+``c_retire_realloc`` is a retire while all ten slots are in use, followed in
+the next cycle by the allocation of the freed slot. As first written it asked
+for the allocation notice and a full table in the cycle after the retire,
+which cannot happen. That notice comes from an allocation in the cycle of the
+retire, when no slot was free. The ``realloc`` phase of ``unit-seq`` keeps the
+table full with one-row commands and requires that every command queued
+before the retire of its slot's last owner is announced at most two cycles
+after that retire, at least 20 times (30 in ``unit-seq``).
+
+``c_failed_dropped`` (a live, unpoisoned row refused at acceptance because it
+failed) is not reached and is waived in ``cover_points.txt``, so a hit makes
+the report fail. A row that arrives failed always raises a drain record unless
+its entry is already poisoned, and the checker kills or poisons the entry at
+the record's tap, before the acceptance tap. The record and the arrival fail
+bits are voted, so the drop needs two upsets in one register or a checker
+fault. The drain's unit testbench, which models the checker, does not present
+that case either.
 
 Fault tests
 -----------
@@ -954,6 +1060,16 @@ build, and the report marks them "LP top uninstrumented". Points of one source
 location are added over instances and builds. Note that a continuous
 assignment without ``?:`` has no point, so plain datapath logic is not measured
 here.
+
+Many checker covers are reached only when a bit has been flipped, because they
+watch a check firing. Around every flip the testbenches switch the checkers'
+assertions off with ``$assertcontrol(4, 255, 5)`` (off, every assertion type,
+the assert and assume directives) and on again with control 3. Verilator
+applies this to the whole model and ignores a scope argument, but it leaves
+the cover directives running, so the covers keep counting what the flips set
+off. Note that ``$assertoff`` would stop the covers as well. The scoped pause
+of ``a_cnt_corr_step`` in ``unit-apb_regs`` therefore pauses every assertion of
+that testbench for two cycles.
 
 The report tells a missed target (``COVERAGE TARGET MISSED``, exit status 1)
 from a report that cannot be made whole (``COVERAGE FAILED``, exit status 2),
