@@ -1318,8 +1318,8 @@ The forced phase adds 64 short runs to each cell testbench. The figures are
 the CPU and wall time that Verilator prints for the testbench in ``make
 unit-cell_lp`` and ``make unit-cell_dp``, built as in ``make test``. The wall
 time includes the vector generation and the flop listing that the testbench
-starts. The machine was shared, and its load (about 10, then about 30) moved
-the times far more than the change did.
+starts. The machine was shared, and its load (from about 10 to about 30)
+moved the times far more than the change did.
 
 ================  ===========  ====  ======  ======
 Target            Testbench    Load  CPU     Wall
@@ -1330,7 +1330,12 @@ Target            Testbench    Load  CPU     Wall
 ``unit-cell_dp``  Before       10    17.1 s  99 s
 ``unit-cell_dp``  Before       30    22.5 s  135 s
 ``unit-cell_dp``  With forces  30    23.7 s  199 s
+``unit-cell_lp``  With forces  15    26.1 s  49 s
+``unit-cell_dp``  With forces  15    25.9 s  43 s
 ================  ===========  ====  ======  ======
+
+The last two rows were measured after the flop listing started to read each
+cell module on its own. The probes ran before that change, with the same RTL.
 
 ``unit-mul_lp`` and ``unit-mul_dp`` are unchanged.
 
