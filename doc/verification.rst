@@ -1203,10 +1203,11 @@ So both cell testbenches force one bit of a wire inside each of these steps,
 on the real RTL, after the flip sweep. The forced value is the wire's value at
 the falling edge with one bit inverted, and it is held until the next falling
 edge, so the step's registers load it once (the rounding checks see it in the
-same cycle). The check of that step must flag every forced row. There are 16
-rows per point, with random rows and bits. The rounding points take rows with
+same cycle). The check of that step must flag every forced row, and the rows
+and bits are drawn at random. The rounding points take rows with
 a finite normal result, because only those reach the packed word. The phase is
-part of every run of the two testbenches, sampled or not, and adds no argument.
+part of every run of the two testbenches, sampled or not. ``+force_rows`` sets
+the rows per point (16 by default), and a run with none fails.
 
 ====  ================================  ======  ==================================
 Cell  Forced wire                       Step    Must be flagged by
@@ -1335,7 +1336,9 @@ Target            Testbench    Load  CPU     Wall
 ================  ===========  ====  ======  ======
 
 The last two rows were measured after the flop listing started to read each
-cell module on its own. The probes ran before that change, with the same RTL.
+cell module on its own. The probes ran before that change and before
+``+force_rows`` was added, which leaves the default run as it was, with the
+same RTL.
 
 ``unit-mul_lp`` and ``unit-mul_dp`` are unchanged.
 

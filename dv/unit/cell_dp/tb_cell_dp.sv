@@ -666,6 +666,9 @@ module tb_cell_dp;
   localparam integer FORCE_POINTS = 4;
   localparam integer FORCE_ROWS = 16;
 
+  // Rows per point, +force_rows. No rows fails the test.
+  integer force_rows;
+
   logic [163:0] force_addend;
   logic [167:0] force_sum;
   logic [164:0] force_sig;
@@ -785,12 +788,13 @@ module tb_cell_dp;
 
   task automatic force_campaign(output bit force_pass);
     integer idx, bit_index, runs, flagged, tries;
-    force_pass = (vec_count > 0);
+    if (!$value$plusargs("force_rows=%d", force_rows)) force_rows = FORCE_ROWS;
+    force_pass = (vec_count > 0) && (force_rows > 0);
     for (int point = 0; point < FORCE_POINTS; point++) begin
       runs = 0;
       flagged = 0;
       tries = 0;
-      while (runs < FORCE_ROWS && tries < 100 * FORCE_ROWS && vec_count > 0) begin
+      while (runs < force_rows && tries < 100 * force_rows && vec_count > 0) begin
         tries++;
         idx = $urandom_range(0, vec_count - 1);
         if (!force_row_fits(point, idx)) continue;
@@ -805,7 +809,7 @@ module tb_cell_dp;
                    flip_chk_step[4], flip_chk_step[5], flip_chk_step[6]);
       end
       $display("forced %s: %0d rows, %0d flagged by their step", force_name(point), runs, flagged);
-      if (runs < FORCE_ROWS || flagged != runs) force_pass = 1'b0;
+      if (runs < force_rows || flagged != runs) force_pass = 1'b0;
     end
   endtask
 

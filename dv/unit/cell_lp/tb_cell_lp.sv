@@ -693,6 +693,9 @@ module tb_cell_lp;
   localparam integer FORCE_POINTS = 4;
   localparam integer FORCE_ROWS = 16;
 
+  // Rows per point, +force_rows. No rows fails the test.
+  integer force_rows;
+
   logic [95:0] force_prod;
   logic [259:0] force_term;
   logic [50:0] force_mag;
@@ -817,13 +820,14 @@ module tb_cell_lp;
   task automatic force_campaign(input integer first, output bit force_pass);
     logic [15:0] chk_step[6];
     integer idx, bit_index, check_step, runs, flagged, tries;
-    force_pass = (vec_count > first);
+    if (!$value$plusargs("force_rows=%d", force_rows)) force_rows = FORCE_ROWS;
+    force_pass = (vec_count > first) && (force_rows > 0);
     for (int point = 0; point < FORCE_POINTS; point++) begin
       runs = 0;
       flagged = 0;
       tries = 0;
       check_step = force_check_step(point);
-      while (runs < FORCE_ROWS && tries < 100 * FORCE_ROWS && vec_count > first) begin
+      while (runs < force_rows && tries < 100 * force_rows && vec_count > first) begin
         tries++;
         idx = $urandom_range(first, vec_count - 1);
         if (!force_row_fits(point, idx)) continue;
@@ -837,7 +841,7 @@ module tb_cell_lp;
                    chk_step[3], chk_step[4], chk_step[5]);
       end
       $display("forced %s: %0d rows, %0d flagged by their step", force_name(point), runs, flagged);
-      if (runs < FORCE_ROWS || flagged != runs) force_pass = 1'b0;
+      if (runs < force_rows || flagged != runs) force_pass = 1'b0;
     end
   endtask
 
