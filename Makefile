@@ -87,6 +87,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
+-include dv/probes/probes.mk
 
 # Order of make ci. The Verilator lint and the elaboration read the whole LP
 # build in several GB each. The elaboration, the longer of the two, waits for
