@@ -1,8 +1,9 @@
-# Lane and row symmetry proofs and their testbench. The proofs read a copy of
-# the shared definitions with three slots, an eight-row result FIFO and hold
+# Lane and row symmetry proofs at one and two stages. The proofs read a copy
+# of the shared definitions with three slots, an eight-row result FIFO and hold
 # RAMs of three slots, built here.
 FORMAL_SYM_DEFS := $(abspath $(BUILD))/formal/sym_defs.vh
-FORMAL_SYM := column_prove row_prove column_cover row_cover
+FORMAL_SYM := column_prove row_prove column_cover row_cover \
+	column2_prove row2_prove column2_cover row2_cover
 
 .PHONY: formal-sym
 
@@ -25,3 +26,4 @@ formal-sym-%: export FV_SYM_DEFS := $(FORMAL_SYM_DEFS)
 formal-sym-%: $(FORMAL_SYM_DEFS)
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/sym && sby -f -d $(abspath $(BUILD))/formal/sym_$* sym.sby $*
+	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/sym_$*)

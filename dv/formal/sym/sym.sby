@@ -1,16 +1,23 @@
-# Lane and row symmetry of two LP copies with two lanes and one stage, from
-# reset through one instruction of one or two rows. The last beat of a
-# two-row instruction with no stall leaves in cycle 29.
+# Lane and row symmetry of two LP copies with two lanes and one or two
+# stages, from reset through one instruction of one or two rows. The last
+# beat of a two-row instruction with no stall leaves in cycle 29 with one
+# stage and in cycle 33 with two. Both copies read the abstract lane cell
+# of erm_cell_lp_abs.sv in place of erm_cell_lp.
 [tasks]
-column_prove column prove
-row_prove row prove
-column_cover column cover
-row_cover row cover
+column_prove column col1 prove one
+row_prove row row1 prove one
+column_cover column col1 cover one
+row_cover row row1 cover one
+column2_prove column col2 prove two
+row2_prove row row2 prove two
+column2_cover column col2 cover two
+row2_cover row row2 cover two
 
 [options]
 prove: mode bmc
 cover: mode cover
-depth 30
+one: depth 30
+two: depth 34
 timeout 1200
 
 [engines]
@@ -18,8 +25,10 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-column: read_slang -I . -G MODE=0 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
-row: read_slang -I . -G MODE=1 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+col1: read_slang -I . -G MODE=0 -G STAGES=1 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+col2: read_slang -I . -G MODE=0 -G STAGES=2 -G LANE1=0 -G LANE2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+row1: read_slang -I . -G MODE=1 -G STAGES=1 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
+row2: read_slang -I . -G MODE=1 -G STAGES=2 -G ROW1=0 -G ROW2=1 --top fv_sym erm_ram_1r1w.v erm_rst_sync.v erm_stage_buf_vote.v erm_skid.v erm_seq_slots.v erm_seq.v erm_stage_buf_frame.v erm_stage_buf_port.v erm_stage_buf.v erm_bhold.v erm_stage.v erm_chk.v erm_drain.v erm_apb_regs.v erm_ctl.v erm_dpas.v erm_cell_lp_abs.sv sym_lane_swap.sv sym_check.sv fv_sym.sv
 prep -top fv_sym
 # Registers and RAM rows without reset start at zero in both copies, which
 # keeps the copies alike bit for bit
