@@ -94,7 +94,15 @@ module erm_stage_buf_sva #(
     input logic sbuf_c_long,
     input logic sbuf_c_stray,
     input logic sbuf_c_frm_write,
-    input logic [2:0] sbuf_c_frm_beat
+    input logic [2:0] sbuf_c_frm_beat,
+
+    // Proof twins
+    input logic [      A_W-1:0] sbuf_a_data,
+    input logic [    A_W/8-1:0] sbuf_a_par,
+    input logic [        511:0] sbuf_b_data,
+    input logic [         63:0] sbuf_b_par,
+    input logic [      C_W-1:0] sbuf_c_data,
+    input logic [    C_W/8-1:0] sbuf_c_par
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -433,6 +441,121 @@ module erm_stage_buf_sva #(
   c_c_wait_after_done :
   cover property (sbuf_cdone ##1 s_c_tvalid && !s_c_tready);
 
+  // Twins of the operand port proof
+
+  // The three ports side by side, data padded to the B width
+  localparam int PORTS = 3;
+
+  wire [PORTS-1:0] twin_fire = {
+    s_c_tvalid && s_c_tready, s_b_tvalid && s_b_tready, s_a_tvalid && s_a_tready
+  };
+  wire [PORTS-1:0] twin_in_last = {s_c_tlast, s_b_tlast, s_a_tlast};
+  wire [7:0] twin_in_id[PORTS] = '{s_a_tid, s_b_tid, s_c_tid};
+  wire [511:0] twin_in_data[PORTS] = '{512'(s_a_tdata), s_b_tdata, 512'(s_c_tdata)};
+  wire [3:0] twin_fill_slot[PORTS] = '{seq_afill_slot, seq_bfill_slot, seq_cfill_slot};
+  wire [7:0] twin_fill_tag[PORTS] = '{seq_afill_tag, seq_bfill_tag, seq_cfill_tag};
+  wire [3:0] twin_fill_beats[PORTS] = '{seq_afill_beats, seq_bfill_beats, seq_cfill_beats};
+  wire [PORTS-1:0] twin_write = {sbuf_c_write, sbuf_b_write, sbuf_a_write};
+  wire [3:0] twin_slot[PORTS] = '{sbuf_a_slot, sbuf_b_slot, sbuf_c_slot};
+  wire [2:0] twin_beat[PORTS] = '{sbuf_a_beat, sbuf_b_beat, sbuf_c_beat};
+  wire [511:0] twin_data[PORTS] = '{512'(sbuf_a_data), sbuf_b_data, 512'(sbuf_c_data)};
+  wire [63:0] twin_par[PORTS] = '{64'(sbuf_a_par), sbuf_b_par, 64'(sbuf_c_par)};
+  wire [PORTS-1:0] twin_done = {sbuf_cdone, sbuf_bdone, sbuf_adone};
+  wire [PORTS-1:0] twin_bad = {sbuf_cbad, sbuf_bbad, sbuf_abad};
+  wire [PORTS-1:0] twin_short = {sbuf_c_short, sbuf_b_short, sbuf_a_short};
+  wire [PORTS-1:0] twin_long = {sbuf_c_long, sbuf_b_long, sbuf_a_long};
+  wire [PORTS-1:0] twin_stray = {sbuf_c_stray, sbuf_b_stray, sbuf_a_stray};
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_twin
+    // Reference framing. A packet matches when its first beat carries the
+    // pointer's tag, its beats are numbered from zero, and beats of a
+    // matching packet up to the beat count are kept.
+    logic open;
+    logic match;
+    logic [3:0] pos;
+    logic past_keep;
+    logic [3:0] past_slot;
+    logic [2:0] past_beat;
+    logic [511:0] past_data;
+
+    wire beat_match = open ? match : twin_in_id[port] == twin_fill_tag[port];
+    wire [3:0] beat_pos = open ? pos : 4'd0;
+    wire beat_keep = beat_match && beat_pos < twin_fill_beats[port];
+    wire packet_end = twin_fire[port] && twin_in_last[port];
+
+    logic [63:0] past_par;
+
+    always_comb begin
+      for (int byte_idx = 0; byte_idx < 64; byte_idx++) begin
+        past_par[byte_idx] = ^past_data[8*byte_idx+:8];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open <= 1'b0;
+        match <= 1'b0;
+        pos <= 4'd0;
+        past_keep <= 1'b0;
+      end else begin
+        if (twin_fire[port]) begin
+          open  <= !twin_in_last[port];
+          match <= beat_match;
+          pos   <= (beat_pos == 4'hf) ? 4'hf : beat_pos + 4'd1;
+        end
+        past_keep <= twin_fire[port] && beat_keep;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      past_slot <= twin_fill_slot[port];
+      past_beat <= beat_pos[2:0];
+      past_data <= twin_in_data[port];
+    end
+
+    // Every kept beat is written once, in the next cycle, at its slot and
+    // beat with its data and parity, and nothing else is written
+    a_twin_write :
+    assert property (twin_write[port] == past_keep);
+
+    a_twin_write_fields :
+    assert property (past_keep |->
+        twin_slot[port] == past_slot && twin_beat[port] == past_beat &&
+        twin_data[port] == past_data && twin_par[port] == past_par);
+
+    // Packet end and protocol events as the reference
+    a_twin_events :
+    assert property (
+        twin_done[port] == (packet_end && beat_match) &&
+        twin_short[port] == (packet_end && beat_match && 5'(beat_pos) + 5'd1 < 5'(twin_fill_beats[port])) &&
+        twin_long[port] == (packet_end && beat_match && beat_pos >= twin_fill_beats[port]) &&
+        twin_bad[port] == (twin_short[port] || twin_long[port]) &&
+        twin_stray[port] == (twin_fire[port] && !open && !beat_match));
+
+    // Input rule of the symmetry proof (S3). A packet that ends without a
+    // protocol event was framed by the pointer's beat count and its first
+    // beat carried the pointer's tag, so a run that ends with PROTO_STATUS
+    // clear kept the rule on this port.
+    logic stray_seen;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) stray_seen <= 1'b0;
+      else if (twin_fire[port]) stray_seen <= !twin_in_last[port] && (open ? stray_seen : twin_stray[port]);
+    end
+
+    a_sym_framed :
+    assert property (packet_end && !twin_bad[port] && !twin_stray[port] && !(open && stray_seen) |->
+        beat_match && 5'(beat_pos) + 5'd1 == 5'(twin_fill_beats[port]));
+
+    c_sym_framed :
+    cover property (packet_end && beat_match && 5'(beat_pos) + 5'd1 == 5'(twin_fill_beats[port]) &&
+        beat_pos != 4'd0);
+  end
+
+  // Without an upset the copies agree and the vote never repairs
+  a_vote_quiet :
+  assert property (!sbuf_vote_any && !sbuf_vote_fix);
+
 endmodule
 
 bind erm_stage_buf erm_stage_buf_sva #(
@@ -519,5 +642,11 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .sbuf_c_long(sbuf_c_long),
     .sbuf_c_stray(sbuf_c_stray),
     .sbuf_c_frm_write(u_c_port.port_frm_write),
-    .sbuf_c_frm_beat(u_c_port.port_frm_beat)
+    .sbuf_c_frm_beat(u_c_port.port_frm_beat),
+    .sbuf_a_data(sbuf_a_data),
+    .sbuf_a_par(sbuf_a_par),
+    .sbuf_b_data(sbuf_b_data),
+    .sbuf_b_par(sbuf_b_par),
+    .sbuf_c_data(sbuf_c_data),
+    .sbuf_c_par(sbuf_c_par)
 );
