@@ -65,7 +65,13 @@ module erm_drain_sva #(
     input logic       drn_ram_re,
     input logic [6:0] drn_ram_cnt,
     input logic       drn_rd_valid,
-    input logic       drn_rd_take
+    input logic       drn_rd_take,
+
+    // Proof twins
+    input logic [             7:0] seq_alloc_tag,
+    input logic [             3:0] drn_retire_slot,
+    input logic [LANES*LANE_W-1:0] drn_data_a2,
+    input logic                    drn_poison_a2
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -365,6 +371,103 @@ module erm_drain_sva #(
   c_hol_at_next :
   cover property (drn_hol_fire && drn_exp_at_next);
 
+  // Twins of the drain proof
+
+  // Reference acceptance pointer and the beats taken, in order, with the row,
+  // slot and tag they were taken for
+  localparam int TWIN_DEPTH = 128;
+
+  logic [7:0] twin_tag[SLOTS];
+  logic [3:0] twin_rows[SLOTS];
+  logic [3:0] twin_slot;
+  logic [2:0] twin_row;
+  logic [6:0] twin_wr;
+  logic [6:0] twin_rd;
+  logic [7:0] twin_cred_out;
+
+  logic [DATA_W-1:0] twin_data[TWIN_DEPTH];
+  logic twin_poison[TWIN_DEPTH];
+  logic [3:0] twin_beat_slot[TWIN_DEPTH];
+  logic [2:0] twin_beat_row[TWIN_DEPTH];
+  logic [7:0] twin_beat_tag[TWIN_DEPTH];
+  logic twin_beat_last[TWIN_DEPTH];
+
+  wire twin_last = {1'b0, twin_row} == twin_rows[twin_slot] - 4'd1;
+  wire twin_out = m_r_tvalid && m_r_tready;
+  wire [6:0] twin_held = twin_wr - twin_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_slot <= 4'd0;
+      twin_row <= 3'd0;
+      twin_wr <= 7'd0;
+      twin_rd <= 7'd0;
+      twin_cred_out <= 8'd0;
+      for (int i = 0; i < SLOTS; i++) begin
+        twin_tag[i]  <= 8'd0;
+        twin_rows[i] <= 4'd1;
+      end
+    end else begin
+      if (seq_alloc_valid) begin
+        twin_tag[seq_alloc_slot]  <= seq_alloc_tag;
+        twin_rows[seq_alloc_slot] <= seq_alloc_rows;
+      end
+
+      if (drn_take_a2) begin
+        twin_data[twin_wr] <= drn_data_a2;
+        twin_poison[twin_wr] <= drn_poison_a2;
+        twin_beat_slot[twin_wr] <= twin_slot;
+        twin_beat_row[twin_wr] <= twin_row;
+        twin_beat_tag[twin_wr] <= twin_tag[twin_slot];
+        twin_beat_last[twin_wr] <= twin_last;
+        twin_wr <= twin_wr + 7'd1;
+        if (twin_last) begin
+          twin_slot <= (twin_slot == SLOTS - 4'd1) ? 4'd0 : twin_slot + 4'd1;
+          twin_row  <= 3'd0;
+        end else begin
+          twin_row <= twin_row + 3'd1;
+        end
+      end
+
+      if (twin_out) twin_rd <= twin_rd + 7'd1;
+
+      twin_cred_out <= twin_cred_out + (seq_cred_take ? 8'(seq_cred_num) : 8'd0) - 8'(drn_take_a2);
+    end
+  end
+
+  // The expected row steps through each allocated instruction
+  a_exp_pointer :
+  assert property (drn_exp_slot == twin_slot && drn_exp_row == twin_row);
+
+  // Beats held are beats taken less beats sent, and with the credits out and
+  // available they add up to the FIFO rows exactly
+  a_stored_exact :
+  assert property (sva_stored == 8'(twin_held));
+
+  a_cred_sum :
+  assert property (8'(drn_cred_avail) + twin_cred_out + sva_stored == FIFO_ROWS_W);
+
+  // Every beat leaves in its own place with its row, slot, tag and data, or
+  // with zero data and poison
+  a_beat_fields :
+  assert property (m_r_tvalid |->
+      m_r_tuser[ERM_RU_ROW_LSB+:3] == twin_beat_row[twin_rd] &&
+      m_r_tuser[ERM_RU_TAG_LSB+:8] == twin_beat_tag[twin_rd] &&
+      m_r_tlast == twin_beat_last[twin_rd]);
+
+  a_retire_exact :
+  assert property (drn_retire_valid == (twin_out && m_r_tlast));
+
+  a_beat_slot :
+  assert property (drn_retire_valid |-> drn_retire_slot == twin_beat_slot[twin_rd]);
+
+  a_beat_data :
+  assert property (m_r_tvalid && !m_r_tuser[ERM_RU_POISON_BIT] |->
+      m_r_tdata[DATA_W-1:0] == twin_data[twin_rd] && !twin_poison[twin_rd]);
+
+  c_beat_data_fifo :
+  cover property (drn_rd_take && !m_r_tuser[ERM_RU_POISON_BIT]);
+
 endmodule
 
 bind erm_drain erm_drain_sva #(
@@ -421,5 +524,9 @@ bind erm_drain erm_drain_sva #(
     .drn_ram_re       (drn_ram_re),
     .drn_ram_cnt      (drn_ram_cnt),
     .drn_rd_valid     (drn_rd_valid),
-    .drn_rd_take      (drn_rd_take)
+    .drn_rd_take      (drn_rd_take),
+    .seq_alloc_tag    (seq_alloc_tag),
+    .drn_retire_slot  (drn_retire_slot),
+    .drn_data_a2      (drn_data_a2),
+    .drn_poison_a2    (drn_poison_a2)
 );
