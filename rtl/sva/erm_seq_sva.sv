@@ -424,6 +424,80 @@ module erm_seq_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid && seq_iss_last_t0 ##1 seq_iss_valid && seq_iss_first_t0);
 
+  // Twins of the sequencer proof
+
+  // Reference issue pointer and operand state for the order and progress
+  // twins. The pointer follows the row after the last one issued, or the
+  // restart row. A restart also clears the wait count, because the proof
+  // never restarts.
+  localparam int STALL_MAX = 8;
+
+  logic [NSLOT-1:0] twin_owned;
+  logic [NSLOT-1:0] twin_has_a;
+  logic [NSLOT-1:0] twin_has_b;
+  logic [NSLOT-1:0] twin_has_c;
+  logic [3:0] twin_slot;
+  logic [2:0] twin_row;
+  logic [4:0] twin_stall;
+
+  wire [3:0] twin_rows = sva_rows[twin_slot];
+  wire twin_operands = twin_has_a[twin_slot] && twin_has_b[twin_slot] &&
+      (twin_has_c[twin_slot] || sva_czero[twin_slot]);
+  wire twin_credit = sva_taken[twin_slot] || 7'(twin_rows) <= drn_cred_avail;
+  wire twin_pending = 4'(twin_row) < twin_rows && sva_issued[twin_slot] != twin_rows;
+  wire twin_ready = twin_owned[twin_slot] && twin_pending && twin_operands && twin_credit;
+  wire twin_iss_last = 4'(seq_iss_row) == sva_rows[seq_iss_slot] - 4'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_owned <= '0;
+      twin_has_a <= '0;
+      twin_has_b <= '0;
+      twin_has_c <= '0;
+      twin_slot  <= 4'd0;
+      twin_row   <= 3'd0;
+      twin_stall <= 5'd0;
+    end else begin
+      if (drn_retire_valid) twin_owned[drn_retire_slot] <= 1'b0;
+      if (seq_alloc_valid) begin
+        twin_owned[seq_alloc_slot] <= 1'b1;
+        twin_has_a[seq_alloc_slot] <= 1'b0;
+        twin_has_b[seq_alloc_slot] <= 1'b0;
+        twin_has_c[seq_alloc_slot] <= 1'b0;
+      end
+      if (sbuf_adone && seq_afill_valid) twin_has_a[seq_afill_slot] <= 1'b1;
+      if (sbuf_bdone && seq_bfill_valid) twin_has_b[seq_bfill_slot] <= 1'b1;
+      if (sbuf_cdone && seq_cfill_valid) twin_has_c[seq_cfill_slot] <= 1'b1;
+
+      if (chk_restart_valid) begin
+        twin_slot <= chk_restart_slot;
+        twin_row  <= chk_restart_row;
+      end else if (seq_iss_valid && twin_iss_last) begin
+        twin_slot <= (seq_iss_slot == 4'(NSLOT - 1)) ? 4'd0 : seq_iss_slot + 4'd1;
+        twin_row  <= 3'd0;
+      end else if (seq_iss_valid) begin
+        twin_slot <= seq_iss_slot;
+        twin_row  <= seq_iss_row + 3'd1;
+      end
+
+      if (seq_iss_valid || chk_restart_valid || !twin_ready) twin_stall <= 5'd0;
+      else if (twin_stall != 5'd31) twin_stall <= twin_stall + 5'd1;
+    end
+  end
+
+  // Rows issue in slot order, from the row after the last one or the restart
+  a_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid |-> seq_iss_slot == twin_slot && seq_iss_row == twin_row);
+
+  // The next row with its operands and credits issues within 8 cycles
+  a_issue_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_stall <= 5'(STALL_MAX));
+
+  c_issue_longest_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      twin_stall == 5'(STALL_MAX) - 5'd1 ##1 seq_iss_valid);
+
 endmodule
 
 bind erm_seq erm_seq_sva u_erm_seq_sva (.*);
