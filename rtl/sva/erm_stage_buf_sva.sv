@@ -97,12 +97,12 @@ module erm_stage_buf_sva #(
     input logic [2:0] sbuf_c_frm_beat,
 
     // Proof twins
-    input logic [      A_W-1:0] sbuf_a_data,
-    input logic [    A_W/8-1:0] sbuf_a_par,
-    input logic [        511:0] sbuf_b_data,
-    input logic [         63:0] sbuf_b_par,
-    input logic [      C_W-1:0] sbuf_c_data,
-    input logic [    C_W/8-1:0] sbuf_c_par
+    input logic [  A_W-1:0] sbuf_a_data,
+    input logic [A_W/8-1:0] sbuf_a_par,
+    input logic [    511:0] sbuf_b_data,
+    input logic [     63:0] sbuf_b_par,
+    input logic [  C_W-1:0] sbuf_c_data,
+    input logic [C_W/8-1:0] sbuf_c_par
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -450,16 +450,47 @@ module erm_stage_buf_sva #(
     s_c_tvalid && s_c_tready, s_b_tvalid && s_b_tready, s_a_tvalid && s_a_tready
   };
   wire [PORTS-1:0] twin_in_last = {s_c_tlast, s_b_tlast, s_a_tlast};
-  wire [7:0] twin_in_id[PORTS] = '{s_a_tid, s_b_tid, s_c_tid};
-  wire [511:0] twin_in_data[PORTS] = '{512'(s_a_tdata), s_b_tdata, 512'(s_c_tdata)};
-  wire [3:0] twin_fill_slot[PORTS] = '{seq_afill_slot, seq_bfill_slot, seq_cfill_slot};
-  wire [7:0] twin_fill_tag[PORTS] = '{seq_afill_tag, seq_bfill_tag, seq_cfill_tag};
-  wire [3:0] twin_fill_beats[PORTS] = '{seq_afill_beats, seq_bfill_beats, seq_cfill_beats};
+  logic [7:0] twin_in_id[PORTS];
+  logic [511:0] twin_in_data[PORTS];
+  logic [3:0] twin_fill_slot[PORTS];
+  logic [7:0] twin_fill_tag[PORTS];
+  logic [3:0] twin_fill_beats[PORTS];
+  logic [3:0] twin_slot[PORTS];
+  logic [2:0] twin_beat[PORTS];
+  logic [511:0] twin_data[PORTS];
+  logic [63:0] twin_par[PORTS];
+
+  always_comb begin
+    twin_in_id[0] = s_a_tid;
+    twin_in_id[1] = s_b_tid;
+    twin_in_id[2] = s_c_tid;
+    twin_in_data[0] = 512'(s_a_tdata);
+    twin_in_data[1] = s_b_tdata;
+    twin_in_data[2] = 512'(s_c_tdata);
+    twin_fill_slot[0] = seq_afill_slot;
+    twin_fill_slot[1] = seq_bfill_slot;
+    twin_fill_slot[2] = seq_cfill_slot;
+    twin_fill_tag[0] = seq_afill_tag;
+    twin_fill_tag[1] = seq_bfill_tag;
+    twin_fill_tag[2] = seq_cfill_tag;
+    twin_fill_beats[0] = seq_afill_beats;
+    twin_fill_beats[1] = seq_bfill_beats;
+    twin_fill_beats[2] = seq_cfill_beats;
+    twin_slot[0] = sbuf_a_slot;
+    twin_slot[1] = sbuf_b_slot;
+    twin_slot[2] = sbuf_c_slot;
+    twin_beat[0] = sbuf_a_beat;
+    twin_beat[1] = sbuf_b_beat;
+    twin_beat[2] = sbuf_c_beat;
+    twin_data[0] = 512'(sbuf_a_data);
+    twin_data[1] = sbuf_b_data;
+    twin_data[2] = 512'(sbuf_c_data);
+    twin_par[0] = 64'(sbuf_a_par);
+    twin_par[1] = sbuf_b_par;
+    twin_par[2] = 64'(sbuf_c_par);
+  end
+
   wire [PORTS-1:0] twin_write = {sbuf_c_write, sbuf_b_write, sbuf_a_write};
-  wire [3:0] twin_slot[PORTS] = '{sbuf_a_slot, sbuf_b_slot, sbuf_c_slot};
-  wire [2:0] twin_beat[PORTS] = '{sbuf_a_beat, sbuf_b_beat, sbuf_c_beat};
-  wire [511:0] twin_data[PORTS] = '{512'(sbuf_a_data), sbuf_b_data, 512'(sbuf_c_data)};
-  wire [63:0] twin_par[PORTS] = '{64'(sbuf_a_par), sbuf_b_par, 64'(sbuf_c_par)};
   wire [PORTS-1:0] twin_done = {sbuf_cdone, sbuf_bdone, sbuf_adone};
   wire [PORTS-1:0] twin_bad = {sbuf_cbad, sbuf_bbad, sbuf_abad};
   wire [PORTS-1:0] twin_short = {sbuf_c_short, sbuf_b_short, sbuf_a_short};
@@ -540,7 +571,8 @@ module erm_stage_buf_sva #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) stray_seen <= 1'b0;
-      else if (twin_fire[port]) stray_seen <= !twin_in_last[port] && (open ? stray_seen : twin_stray[port]);
+      else if (twin_fire[port])
+        stray_seen <= !twin_in_last[port] && (open ? stray_seen : twin_stray[port]);
     end
 
     a_sym_framed :
