@@ -735,15 +735,61 @@ Proof           Module and size                             Depth      Engine   
                 (full)                                                              parity from data
 ``seq``         ``erm_seq`` with ``erm_seq_slots``, 3       10 to 24   abc bmc3     Drain, staging,      A4, A12,
                 slots (small) or 10 (full)                                          checker, no restart  A13
-``sym``         Two copies of ``erm_dpas``, LP, 2 lanes,    30         abc bmc3,    Lane cell replaced   S1 to S6
-                1 stage, 3 slots, 8-row FIFO, 24-row hold              covers       by a fixed function
-                RAMs                                                   smtbmc
-                                                                       yices
+``sym``         Two copies of ``erm_dpas``, LP, 2 lanes,    30 (1      abc bmc3,    Lane cell replaced   S1 to S6
+                1 or 2 stages, 3 slots, 8-row FIFO, 24-row  stage),    covers       by a fixed function
+                hold RAMs                                   34 (2      smtbmc       in both copies
+                                                            stages)    yices
 ==============  ==========================================  =========  ===========  ===================  ===========
 
 The targets are ``make formal-mul-<proof>`` for the four LP multiplier proofs,
 ``make formal-mul8-<proof>`` for the five DP ones, and ``make formal-port``,
 ``make formal-drain``, ``make formal-seq`` and ``make formal-sym``.
+
+``make formal`` runs 72 tasks, and each must end in PASS. The last run
+(``make -j2 formal``) passed all of them in 43 minutes, on the 8-core machine
+beside other builds at a load average near 30. The table gives each task's
+time as SymbiYosys reports it (its "Elapsed clock time"). The tasks of one
+``.sby`` file start together and share the job slots, so a time can include
+waiting. The symmetry tasks at two stages are the slowest, and the longest
+task was ``sym_row2_prove`` at 681 s. Before they were added, the longest
+task of the clean-clone ``make ci`` run took 264 s.
+
+==============  ==============================================================================
+Proof           Task and seconds
+==============  ==============================================================================
+LP multiplier   ``booth_enc_cover_w6`` 8, ``booth_enc_cover_w8`` 9, ``booth_enc_prove_w12`` 8,
+                ``booth_enc_prove_w5`` 4, ``booth_enc_prove_w6`` 5, ``booth_enc_prove_w8`` 7,
+                ``booth_pp_cover_w6`` 208, ``booth_pp_cover_w8`` 209, ``booth_pp_prove_w5`` 6,
+                ``booth_pp_prove_w6`` 14, ``booth_pp_prove_w8`` 208,
+                ``csa_tree_cover_w12_cut`` 156, ``csa_tree_cover_w6_cut`` 155,
+                ``csa_tree_cover_w8_cut`` 156, ``csa_tree_prove_w12_cut`` 152,
+                ``csa_tree_prove_w12_end`` 155, ``csa_tree_prove_w6_cut`` 11,
+                ``csa_tree_prove_w6_end`` 11, ``csa_tree_prove_w8_cut`` 21,
+                ``csa_tree_prove_w8_end`` 23, ``mul_slice_cover_w6`` 94,
+                ``mul_slice_cover_w8`` 95, ``mul_slice_prove_w6`` 68,
+                ``mul_slice_prove_w8`` 495
+DP multiplier   ``booth8_enc_cover_w53`` 10, ``booth8_enc_cover_w8`` 9,
+                ``booth8_enc_prove_w12`` 7, ``booth8_enc_prove_w5`` 5,
+                ``booth8_enc_prove_w53`` 9, ``booth8_enc_prove_w6`` 6,
+                ``booth8_enc_prove_w8`` 7, ``booth8_pp_cover_w6`` 233,
+                ``booth8_pp_cover_w8`` 233, ``booth8_pp_prove_w5`` 3,
+                ``booth8_pp_prove_w6`` 16, ``booth8_pp_prove_w8`` 232,
+                ``csa_dp_cover_m1_w3`` 45, ``csa_dp_cover_m2_full`` 45,
+                ``csa_dp_prove_m1_w2`` 7, ``csa_dp_prove_m1_w3`` 26,
+                ``csa_dp_prove_m2_full`` 41, ``csa_dp_prove_row_full`` 45,
+                ``pair_dp_cover_w6`` 6, ``pair_dp_prove_w6`` 5, ``mul_dp_cover`` 115,
+                ``mul_dp_prove`` 217
+Port            ``port_cover`` 4, ``port_prove`` 3
+Drain           ``drain_full_acc`` 19, ``drain_full_count`` 14, ``drain_small_acc`` 25,
+                ``drain_small_count`` 5, ``drain_small_cover`` 20, ``drain_small_port`` 6,
+                ``drain_small_retire`` 9, ``drain_small_watch`` 15
+Sequencer       ``seq_full_order`` 13, ``seq_full_own`` 13, ``seq_small_cover`` 20,
+                ``seq_small_fill`` 12, ``seq_small_order`` 10, ``seq_small_own`` 12,
+                ``seq_small_progress`` 25, ``seq_small_vote`` 13
+Symmetry        ``sym_column2_cover`` 544, ``sym_column2_prove`` 537,
+                ``sym_column_cover`` 381, ``sym_column_prove`` 228, ``sym_row2_cover`` 416,
+                ``sym_row2_prove`` 681, ``sym_row_cover`` 442, ``sym_row_prove`` 250
+==============  ==============================================================================
 
 The DP multiplier's width is a localparam, so ``erm_mul_dp`` cannot be
 elaborated at a reduced width and is proved in steps. ``booth8_enc`` and
@@ -851,34 +897,83 @@ A12       Returned credits never        ``erm_seq_sva.a_cred_avail_bound``    ``
 A13       The drain retires only the    ``erm_seq_sva.a_retire_oldest``,      ``small_cover``,
           oldest slot, once all its     ``a_retire_issued``                   ``c_retire_realloc``
           rows have issued
+S1        Reset in the first cycle      Not asserted, as A4                   Every ``sym`` cover task
+          only, no APB access                                                 starts from it
+S3        Operand packets are framed    ``erm_stage_buf_sva.g_twin[p]``       ``sym`` covers (a legal
+          by the beat counts and        ``.a_sym_framed`` for A, B and C      two-row instruction with C),
+          carry the command's tag       (p = 0 to 2)                          ``g_twin[p].c_sym_framed``
 ========  ============================  ====================================  ============================
+
+The S3 assertion checks the rule through the port's own events. A packet
+that ends without ``port_short``, ``port_long`` or ``port_stray`` must have
+had exactly the pointer's beat count and the pointer's tag on its first beat,
+so a run whose ``PROTO_STATUS`` reads zero at the end (every clean top-level
+test checks this) kept S3 on every port. The proof gives every beat the tag,
+while the port reads TID on the first beat only, so the assertion checks the
+first beat.
 
 Some scope limits are not input rules and have no assertion. The drain proof
 holds the ISN at zero and builds the arrival parity from the data with single
 flip inputs. The sequencer proof builds commands with their reserved bits
-clear, ties ``reg_enable`` high and never restarts. The unit and top-level
-tests cover these cases.
+clear, ties ``reg_enable`` high and never restarts. The symmetry proof's S2,
+S4, S5 and S6 fix one short instruction, the operand bits and the start state.
+The unit and top-level tests cover these cases.
 
 Each proof's properties are also concurrent assertions in the bound checkers,
-which the unit tests and the top-level builds compile (for example
-``a_rows``, ``a_pair_offset``, ``a_rows_m1``, ``a_cut_m1``, ``a_pair_m2``,
-``a_wrap``, ``a_acc_expected``, ``a_fifo_count``, ``a_retire_last``,
-``a_issue_next_row``, ``a_cred_first_row``). Twins still missing are the
-port's reference framing (which beats are kept, and the data written), the
-drain's beat data and tag through the FIFO and its exact credit sum, the
-sequencer's 8-cycle progress bound, and the absence of vote repairs without an
-upset. The checkers assert instead that a repair pulse follows every
-disagreement (``a_vote_fix_exact``), because the fault tests upset the copies.
+which the unit tests and the top-level builds compile. The table gives the
+twins of the drain, sequencer and port tasks. The multiplier proofs have theirs
+in the multiplier checkers (for example ``a_rows``, ``a_pair_offset``,
+``a_rows_m1``, ``a_cut_m1``, ``a_pair_m2`` and ``a_wrap``), and the symmetry
+proof's checker runs as it is in ``unit-sym``.
+
+==================  =====================================================================
+Task                Twins in the bound checkers
+==================  =====================================================================
+``port``            ``erm_stage_buf_sva``: ``a_a_ready_full`` and its B and C twins,
+                    and for each port p ``g_twin[p].a_twin_write``,
+                    ``a_twin_write_fields`` (slot, beat, data and parity of every kept
+                    beat) and ``a_twin_events`` (done, short, long, bad and stray
+                    against the reference framing), ``a_vote_quiet``
+``small_acc``,      ``erm_drain_sva``: ``a_exp_pointer``, ``a_acc_expected``
+``full_acc``
+``small_count``,    ``erm_drain_sva``: ``a_stored_exact``, ``a_cred_sum`` (credits
+``full_count``      available, credits out and beats held add up to the FIFO rows),
+                    ``a_fifo_count``
+``small_watch``     ``erm_drain_sva``: ``a_beat_fields``, ``a_beat_slot``,
+                    ``a_beat_data`` over a reference queue of every beat taken
+``small_retire``    ``erm_drain_sva``: ``a_retire_last``
+``small_port``      ``erm_drain_sva``: ``a_r_hold``, ``a_r_stable``, ``a_vote_quiet``
+``small_own``,      ``erm_seq_sva``: ``a_alloc_free``, ``a_alloc_key``, ``a_slots_count``
+``full_own``
+``small_fill``      ``erm_seq_sva``: ``a_afill_hold`` and its B and C twins,
+                    ``a_afill_key`` and its twins
+``small_order``,    ``erm_seq_sva``: ``a_issue_next_row``, ``a_cred_once``,
+``full_order``      ``a_cred_first_row``
+``small_progress``  ``erm_seq_sva``: ``a_issue_progress``
+``small_vote``      ``erm_seq_sva``: ``a_vote_agree``, ``a_vote_quiet``
+==================  =====================================================================
+
+The progress twin follows the row after the last one issued and restarts its
+count on a checker restart, because the proof has no restarts. The vote twins
+(``a_vote_agree``, ``a_vote_quiet``) assert that the copies never disagree and
+no repair is made, so they hold only without an upset. They carry the same
+disable as the other assertions of their checker, which the tests that flip
+voted registers use for their flip windows. ``a_vote_fix_exact`` stays beside
+them and checks that every disagreement is repaired in the next cycle.
 
 Symmetry
 ~~~~~~~~
 
 The symmetry proof (``dv/formal/sym``) runs two copies of ``erm_dpas`` side by
-side from reset. Copy 2 gets the same command, the same handshake timing and
-the same A stream as copy 1, but either lanes 0 and 1 of every B beat and C row
-exchanged (column tasks) or rows 0 and 1 of A and C exchanged (row tasks, a
-two-row instruction). ``sym_check.sv`` compares the result streams cycle by
-cycle.
+side from reset, with 2 lanes and either 1 stage (tasks ``column_*`` and
+``row_*``) or 2 stages (``column2_*`` and ``row2_*``). Copy 2 gets the same
+command, the same handshake timing and the same A stream as copy 1, but either
+lanes 0 and 1 of every B beat and C row exchanged (column tasks) or rows 0 and
+1 of A and C exchanged (row tasks, a two-row instruction). ``sym_check.sv``
+compares the result streams cycle by cycle. With two stages the proof also
+takes in the skew registers of A and the sideband from stage 0 to stage 1, the
+partial sum and its parity passed from one stage to the next, and B beats 0
+and 1 loaded into the banks of their own stages.
 
 =======================================  ====================================================
 Property                                 Rule
@@ -907,18 +1002,25 @@ sum and no check ever set. The cell's own arithmetic is left to
 * S2. One command is accepted. Its word is free except ``rep``, which is at
   most 1.
 * S3. Operand packets are framed by the beat counts and carry the command's tag.
-* S4. Operand bits outside the two lanes and the one stage are zero, and inside
+* S4. Operand bits outside the two lanes and the stages are zero, and inside
   them only bit 0 of every byte is free.
 * S5. In the row tasks, rows 0 and 1 lie inside the instruction.
 * S6. Registers and RAM rows without reset start at zero in both copies
   (``setundef -init -zero``), so the copies stay alike bit for bit.
 
+Only S3 is a rule that a requester must keep, and it is asserted in the
+staging checker (see "Assumptions"). S1 is the start of every proof, and S2,
+S4, S5 and S6 limit the proof's scope and have no assertion.
+
 The covers reach the last beat of an instruction, of a legal unpoisoned
 two-row instruction with C, and of a beat whose data differs between the
-copies. A one-row instruction with no stall leaves its last beat in cycle 28
-and a two-row one in cycle 29. Because of S4 and S6, a leak of never-written
-RAM or register contents into a result is not seen, and because the cell never
-raises a check, replay, poison and the drain wait are not exercised.
+copies. With no stall a one-row instruction leaves its last beat in cycle 28
+and a two-row one in cycle 29 with one stage, and in cycles 32 and 33 with two
+stages, so the depths of 30 and 34 take in one whole instruction without
+stalls. An instruction slowed by stalls may end past the depth and is then
+checked only up to it. Because of S4 and S6, a leak of never-written RAM or
+register contents into a result is not seen, and because the cell never raises
+a check, replay, poison and the drain wait are not exercised.
 
 The same checker runs in ``unit-sym`` (``dv/unit/sym``) as concurrent
 assertions on three copies with their real cells (``LANES`` = 2, ``STAGES`` =
