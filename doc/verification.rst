@@ -1022,6 +1022,11 @@ checked only up to it. Because of S4 and S6, a leak of never-written RAM or
 register contents into a result is not seen, and because the cell never raises
 a check, replay, poison and the drain wait are not exercised.
 
+The two-stage tasks see faults that one stage cannot hold. As a planted fault,
+run by hand with SymbiYosys on a copy of the RTL and not part of ``make
+formal``, bit 0 of lane 0's partial into stage 1 was XORed with bit 0 of lane
+1's, and ``column2_prove`` failed on the data rule.
+
 The same checker runs in ``unit-sym`` (``dv/unit/sym``) as concurrent
 assertions on three copies with their real cells (``LANES`` = 2, ``STAGES`` =
 1 by default): copy 2 with the two lanes exchanged for the run and copy 3 with a
