@@ -468,6 +468,10 @@ module erm_drain_sva #(
   c_beat_data_fifo :
   cover property (drn_rd_take && !m_r_tuser[ERM_RU_POISON_BIT]);
 
+  // Without an upset the copies agree and the vote never repairs
+  a_vote_quiet :
+  assert property (!drn_ctl_err && !drn_vote_fix);
+
 endmodule
 
 bind erm_drain erm_drain_sva #(

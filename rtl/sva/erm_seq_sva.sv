@@ -498,6 +498,13 @@ module erm_seq_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       twin_stall == 5'(STALL_MAX) - 5'd1 ##1 seq_iss_valid);
 
+  // Without an upset the copies agree and the vote never repairs
+  a_vote_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_ctl_err && !seq_rec_vote_err);
+
+  a_vote_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_vote_fix);
+
 endmodule
 
 bind erm_seq erm_seq_sva u_erm_seq_sva (.*);

@@ -135,7 +135,7 @@ current RTL unless the row says otherwise.
 | `make test` (`unit-mul_lp`, `unit-mul_dp`) | Sampled: 965,486 LP products and 228 detected of 456 flips with no escape; 1,582 of 1,582 product-changing DP flips detected |
 | `make test` (`unit-seq`, `unit-drain`, `unit-drain_wait`, `unit-stage_buf`) | Every slot record, checker, queued command and drain slot table bit flipped in traffic and repaired or poisoned and logged; a lost row 0 of the oldest slot with every slot issued given up after the wait limit |
 | `make test` (`unit-sym`) | Three copies of the LP block (2 lanes, 1 stage) over 300 random instructions of every format: 1,381 beats, 1,308 changed by a lane exchange and 424 by a row exchange, each equal to its exchanged twin |
-| `make formal` | 68 tasks pass, the longest in 264 s: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies to depth 30 |
+| `make formal` | 72 tasks pass (`make -j2 formal`, 43 minutes beside other builds at a load average near 30, the longest task `sym_row2_prove` in 681 s): the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage to depth 30 and at two stages to depth 34 |
 | `make mutants` | 38 planted faults: 36 killed, m18 proved equivalent by eqy, m47 waived |
 | `make elab` | No latch, loop, undriven or multiply driven net in either build |
 | `make lint` | Verilator `-Wall` and slang clean on both builds. The DP Verilator half was rerun alone after two unused bits of the DP prefix residues were removed |
@@ -169,14 +169,17 @@ release.
   `c_retire_realloc` of the sequencer need a test of their own.
 - The proofs are bounded except the operand port's. The symmetry proof runs
   one LP instruction of at most two rows on two lanes and one stage to depth
-  30, with the lane cell replaced by the same abstract function in both
-  copies, only bit 0 of every operand byte free and state without reset
-  starting at zero, so it is not a DP proof and does not see a leak of
-  never-written contents. The DP multiplier's M1 tree is proved at 2 and 3
-  bits and the composed carry-save pair at 6 bits. Some proved properties have
-  no simulation twin yet: the port's reference framing, the drain's beat data
-  and tag through the FIFO and its exact credit sum, the sequencer's issue
-  progress bound, and the absence of vote repairs without an upset.
+  30, or two stages to depth 34, with the lane cell replaced by the same
+  abstract function in both copies, only bit 0 of every operand byte free and
+  state without reset starting at zero, so it is not a DP proof and does not
+  see a leak of never-written contents. The DP multiplier's M1 tree is proved
+  at 2 and 3 bits and the composed carry-save pair at 6 bits.
+- `unit-seq` and `unit-drain` fail on the vote twins (`a_vote_agree` and
+  `a_vote_quiet` of the sequencer checker, `a_vote_quiet` of the drain
+  checker), which assert that the voted copies never disagree. Both tests
+  upset voted copies on purpose with the checkers on, so they are on
+  `dv/known_failures.txt` until the checkers take a testbench-driven disable
+  for the flip windows. With the vote twins made covers, both tests pass.
 - No part has been routed. The control part was tried twice: the first run
   stopped in clock tree synthesis on hold repair (port delays were then taken
   from an ideal clock), and the second, with the delays referenced to a
