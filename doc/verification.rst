@@ -957,9 +957,13 @@ The progress twin follows the row after the last one issued and restarts its
 count on a checker restart, because the proof has no restarts. The vote twins
 (``a_vote_agree``, ``a_vote_quiet``) assert that the copies never disagree and
 no repair is made, so they hold only without an upset. They carry the same
-disable as the other assertions of their checker, which the tests that flip
-voted registers use for their flip windows. ``a_vote_fix_exact`` stays beside
-them and checks that every disagreement is repaired in the next cycle.
+disable as the other assertions of their checker. ``unit-stage_buf`` and the
+top-level fault and review tests switch every checker off around their flips,
+but ``unit-seq`` and ``unit-drain`` upset voted copies with the checkers on, so
+both fail on these twins and are listed as known failures until the checkers
+take a testbench-driven disable for the flip windows. ``a_vote_fix_exact``
+stays beside them and checks that every disagreement is repaired in the next
+cycle.
 
 Symmetry
 ~~~~~~~~
