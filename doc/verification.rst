@@ -953,6 +953,10 @@ Task                Twins in the bound checkers
 ``small_vote``      ``erm_seq_sva``: ``a_vote_agree``, ``a_vote_quiet``
 ==================  =====================================================================
 
+As a planted fault, run by hand on a copy of ``erm_stage_buf_frame.v`` and
+built with ``tb_stage_buf``, the beats of a long packet past the beat count
+were written, and the run failed on ``g_twin[2].a_twin_events``.
+
 The progress twin follows the row after the last one issued and restarts its
 count on a checker restart, because the proof has no restarts. The vote twins
 (``a_vote_agree``, ``a_vote_quiet``) assert that the copies never disagree and
