@@ -9,8 +9,10 @@ YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
 # Jobs of make test and make ci: one per core, and no more than one per 3 GB
-# of memory, because the LP top-level build alone needs about 8 GB
-MEMORY_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+# of memory, because the LP Verilator step alone needs about 8.6 GB. The
+# memory is rounded to the nearest GB, because the kernel keeps part of it
+# and a 24 GB machine shows 23.5.
+MEMORY_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576 + 0.5)}' /proc/meminfo)
 TEST_JOBS ?= $(shell echo $$(( $(JOBS) < $(MEMORY_GB) / 3 ? $(JOBS) : $(MEMORY_GB) / 3 )))
 
 LP_FILES := rtl/erm_dpas_lp.f
@@ -18,16 +20,21 @@ DP_FILES := rtl/erm_dpas_dp.f
 DP_PARAMS := -GVARIANT=1 -GLANES=4
 
 VFLAGS_MODEL := --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl -CFLAGS -O1
-VFLAGS := --binary $(VFLAGS_MODEL) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
+	-Wno-UNUSEDPARAM --x-initial unique --x-assign unique -Irtl
+VFLAGS := --binary $(VFLAGS_MODEL) -CFLAGS -O1 -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
 
 # Test binaries are verilated first and their C++ is then compiled by a make
 # of our own, so that the compiler jobs take their slots from this make's jobs.
+# The code that runs once (construction, initial blocks, coverage tables) is
+# compiled without optimization, because it is a third of the C++ and the
+# optimizer gains nothing there.
 # Usage: $(call VBUILD,folder,binary,flags)
-VBUILD = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o $(2) \
-		> $(1)/build.log 2>&1 \
-	&& $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk >> $(1)/build.log 2>&1 \
-	|| (tail -40 $(1)/build.log; exit 1)
+VMAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATE = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o $(2) \
+		> $(1)/build.log 2>&1
+VCOMPILE = $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk $(VMAKEFLAGS) >> $(1)/build.log 2>&1
+VBUILD = $(VERILATE) && $(VCOMPILE) || (tail -40 $(1)/build.log; exit 1)
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Verilator aborts on a failing assertion before the testbench can report, so
@@ -40,25 +47,30 @@ SVA_VERDICT := if grep -q 'Assertion failed in' run.log; then \
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 RESULTS := $(BUILD)/results
 
-.PHONY: all ci lint lint-verilator lint-slang test test-results elab formal formal-mul8 \
-	formal-port formal-drain formal-seq venv clean
+.PHONY: all ci ci-coverage lint lint-verilator lint-slang test test-results elab formal \
+	formal-mul8 formal-port formal-drain formal-seq venv clean
 
 # The whole check is one make graph, so that lint, elaboration, the proofs and
 # the mutants run beside the builds and tests. The two top-level builds are
-# named first because they are the longest chain. Coverage is read from the
-# test runs afterwards, and the test summary comes last.
+# named first because they are the longest chain. Coverage is read as soon as
+# the test runs are done, and the test summary comes last. When a test binary
+# fails to build, coverage is read after the graph instead.
 all: ci
 ci: venv
-	@rm -rf $(RESULTS); status=0; \
+	@rm -rf $(RESULTS) $(COV_DIR); status=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) CI_ORDER=1 $(TOP_BIN) $(TOP_BIN_DP) \
-		mutants test-results lint elab formal || status=1; \
-	$(MAKE) --no-print-directory coverage; \
-	coverage=$$(cat $(BUILD)/coverage/status 2>/dev/null || echo 2); \
+		test-results ci-coverage mutants lint elab formal || status=1; \
+	echo "make ci: graph done after $$(($$(date +%s) - start)) s"; \
+	[ -f $(COV_DIR)/status ] || $(MAKE) --no-print-directory coverage; \
+	coverage=$$(cat $(COV_DIR)/status 2>/dev/null || echo 2); \
 	if [ "$$coverage" = 1 ] && grep -qx coverage dv/known_failures.txt; then \
 		echo "known failure: coverage target missed"; \
 	elif [ "$$coverage" != 0 ]; then status=1; fi; \
 	$(TEST_SUMMARY) || status=1; exit $$status
 
+# Its verdict is taken from the status file by make ci
+ci-coverage: test-results
+	-@$(MAKE) --no-print-directory coverage
 
 venv: $(VENV)/.done
 $(VENV)/.done: dv/model/requirements.txt
@@ -76,13 +88,19 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
 
-# The front ends of lint and elaboration read the whole LP build and need 4 to
-# 7 GB each, so in make ci they wait for the top-level builds to keep the peak
-# within 24 GB. The mutants start their own builds outside this make's job
-# slots, so they wait for the LP flop list, the first step of the longest chain.
+# Order of make ci. The Verilator lint and the elaboration read the whole LP
+# build in several GB each. The elaboration, the longer of the two, waits for
+# the Verilator steps of both top-level builds and runs beside the C++ compile,
+# and the Verilator lint waits for both binaries, so that the two never meet
+# the compile's peak together. The proofs and the mutants only fill the cores
+# around the LP build, which is the longest chain, so make runs their recipes
+# through nice. A target-specific shell is inherited by every prerequisite,
+# the sby runs and the mutant builds included.
 ifeq ($(CI_ORDER),1)
-lint-verilator lint-slang elab: | $(TOP_BIN) $(TOP_BIN_DP)
-mutants: | $(BUILD)/fault/lp.flops
+elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
+lint-verilator: | $(TOP_BIN) $(TOP_BIN_DP)
+formal mutants: SHELL := /usr/bin/nice
+formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif
 
 # Lint of both shipped builds
@@ -143,10 +161,11 @@ TEST_NEEDS_model-check := venv
 define RESULT_RULE
 $(RESULTS)/$(1).status: $(TEST_NEEDS_$(1))
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory $(1) > $(RESULTS)/$(1).log 2>&1; \
-		status=$$$$?; echo $$$$status > $$@; \
-		if [ $$$$status -eq 0 ]; then echo "PASS $(1)"; \
-		else tail -15 $(RESULTS)/$(1).log; echo "FAIL $(1)"; fi
+	@start=$$$$(date +%s); \
+		$(MAKE) --no-print-directory $(1) > $(RESULTS)/$(1).log 2>&1; \
+		status=$$$$?; echo $$$$status > $$@; took="$$$$(($$$$(date +%s) - start)) s"; \
+		if [ $$$$status -eq 0 ]; then echo "PASS $(1) ($$$$took)"; \
+		else tail -15 $(RESULTS)/$(1).log; echo "FAIL $(1) ($$$$took)"; fi
 endef
 
 $(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))
