@@ -988,14 +988,14 @@ Task                Twins in the bound checkers
                     ``a_fifo_count``
 ``small_watch``     ``erm_drain_sva``: ``a_beat_fields``, ``a_beat_slot``,
                     ``a_beat_data`` over a reference queue of every beat taken
-``small_retire``    ``erm_drain_sva``: ``a_retire_last``
+``small_retire``    ``erm_drain_sva``: ``a_retire_exact``, ``a_retire_last``
 ``small_port``      ``erm_drain_sva``: ``a_r_hold``, ``a_r_stable``, ``a_vote_quiet``
 ``small_own``,      ``erm_seq_sva``: ``a_alloc_free``, ``a_alloc_key``, ``a_slots_count``
 ``full_own``
 ``small_fill``      ``erm_seq_sva``: ``a_afill_hold`` and its B and C twins,
                     ``a_afill_key`` and its twins
-``small_order``,    ``erm_seq_sva``: ``a_issue_next_row``, ``a_cred_once``,
-``full_order``      ``a_cred_first_row``
+``small_order``,    ``erm_seq_sva``: ``a_issue_order``, ``a_issue_next_row``,
+``full_order``      ``a_cred_once``, ``a_cred_first_row``
 ``small_progress``  ``erm_seq_sva``: ``a_issue_progress``
 ``small_vote``      ``erm_seq_sva``: ``a_vote_agree``, ``a_vote_quiet``
 ==================  =====================================================================
@@ -1004,8 +1004,9 @@ As a planted fault, run by hand on a copy of ``erm_stage_buf_frame.v`` and
 built with ``tb_stage_buf``, the beats of a long packet past the beat count
 were written, and the run failed on ``g_twin[2].a_twin_events``.
 
-The progress twin follows the row after the last one issued and restarts its
-count on a checker restart, because the proof has no restarts. The vote twins
+The order and progress twins keep a reference pointer at the row after the
+last one issued, or at the row of a checker restart, because the proof has no
+restarts. A restart also clears the progress count. The vote twins
 (``a_vote_agree``, ``a_vote_quiet``) assert that the copies never disagree and
 no repair is made, so they hold only without an upset. They carry the same
 disable as the other assertions of their checker. ``unit-stage_buf`` and the
