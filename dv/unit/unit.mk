@@ -14,6 +14,12 @@ UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silen
 UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
 
+# These units upset voted copies with their checkers on, so the checkers'
+# no-repair-without-an-upset assertions are off in them
+UNIT_ARGS_seq ?= +erm_upsets
+UNIT_ARGS_drain ?= +erm_upsets
+UNIT_ARGS_drain_wait ?= +erm_upsets
+
 # Full sweeps, the same runs as the testbench defaults
 SOAK_ARGS_cell_lp := +sample=1000 +count=100000 +rand_ops=1000000
 SOAK_ARGS_cell_dp := +sample=1000 +count=200000 +silent=850000

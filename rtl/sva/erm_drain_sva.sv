@@ -468,9 +468,14 @@ module erm_drain_sva #(
   c_beat_data_fifo :
   cover property (drn_rd_take && !m_r_tuser[ERM_RU_POISON_BIT]);
 
-  // Without an upset the copies agree and the vote never repairs
+  // Without an upset the copies agree and the vote never repairs. Tests that
+  // upset voted copies with the checkers on pass +erm_upsets, because there a
+  // repair is the outcome they check.
+  bit upsets;
+  initial upsets = $test$plusargs("erm_upsets");
+
   a_vote_quiet :
-  assert property (!drn_ctl_err && !drn_vote_fix);
+  assert property (disable iff (!rst_n || upsets) !drn_ctl_err && !drn_vote_fix);
 
 endmodule
 

@@ -500,12 +500,18 @@ module erm_seq_sva (
   c_issue_wait :
   cover property (@(posedge clk) disable iff (!rst_n) twin_stall == 5'd1);
 
-  // Without an upset the copies agree and the vote never repairs
+  // Without an upset the copies agree and the vote never repairs. Tests that
+  // upset voted copies with the checkers on pass +erm_upsets, because there a
+  // repair is the outcome they check.
+  bit upsets;
+  initial upsets = $test$plusargs("erm_upsets");
+
   a_vote_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_ctl_err && !seq_rec_vote_err);
+  assert property (@(posedge clk) disable iff (!rst_n || upsets)
+      !seq_ctl_err && !seq_rec_vote_err);
 
   a_vote_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_vote_fix);
+  assert property (@(posedge clk) disable iff (!rst_n || upsets) !seq_vote_fix);
 
 endmodule
 

@@ -584,9 +584,14 @@ module erm_stage_buf_sva #(
         beat_pos != 4'd0);
   end
 
-  // Without an upset the copies agree and the vote never repairs
+  // Without an upset the copies agree and the vote never repairs. Tests that
+  // upset voted copies with the checkers on pass +erm_upsets, because there a
+  // repair is the outcome they check.
+  bit upsets;
+  initial upsets = $test$plusargs("erm_upsets");
+
   a_vote_quiet :
-  assert property (!sbuf_vote_any && !sbuf_vote_fix);
+  assert property (disable iff (!rst_n || upsets) !sbuf_vote_any && !sbuf_vote_fix);
 
 endmodule
 

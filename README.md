@@ -175,12 +175,6 @@ release.
   state without reset starting at zero, so it is not a DP proof and does not
   see a leak of never-written contents. The DP multiplier's M1 tree is proved
   at 2 and 3 bits and the composed carry-save pair at 6 bits.
-- `unit-seq` and `unit-drain` fail on the vote twins (`a_vote_agree` and
-  `a_vote_quiet` of the sequencer checker, `a_vote_quiet` of the drain
-  checker), which assert that the voted copies never disagree. Both tests
-  upset voted copies on purpose with the checkers on, so they are on
-  `dv/known_failures.txt` until the checkers take a testbench-driven disable
-  for the flip windows. With the vote twins made covers, both tests pass.
 - No part has been routed. The control part was tried twice: the first run
   stopped in clock tree synthesis on hold repair (port delays were then taken
   from an ideal clock), and the second, with the delays referenced to a
