@@ -35,6 +35,12 @@ module erm_tb_scoreboard
   int         flags_tolerated;
   bit         poisoned_from    [int];
 
+  // Output register TLAST flip tests set allow_tlast_flip. A beat that is
+  // exact but for an inverted TLAST is then counted instead of failing, and
+  // the test checks that the receiver's parity caught every one of them.
+  bit         allow_tlast_flip;
+  int         tlast_flips_seen;
+
   // Cover counts
   int         tlast_beats;
   int         poisoned_beats;
@@ -54,6 +60,8 @@ module erm_tb_scoreboard
     mismatches = 0;
     extra = 0;
     allow_poison = 1'b0;
+    allow_tlast_flip = 1'b0;
+    tlast_flips_seen = 0;
     poison_tolerated = 0;
     flags_tolerated = 0;
     last_beat_cycle = -1;
@@ -83,7 +91,7 @@ module erm_tb_scoreboard
   endfunction
 
   // Poisoned stand-in or a beat with fewer flags after one, same tag,
-  // row and TLAST
+  // row and TLAST, or a beat with only TLAST inverted
   function automatic bit tolerated(int index);
     logic [ERM_FLAG_W-1:0] flags_seen;
     logic [ERM_FLAG_W-1:0] flags_expected;
@@ -91,6 +99,11 @@ module erm_tb_scoreboard
     first = index - expected_row[index];
     flags_seen = user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
     flags_expected = expected[index].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
+    if (allow_tlast_flip && data === expected[index].data && user === expected[index].user &&
+        last === !expected[index].last) begin
+      tlast_flips_seen++;
+      return 1'b1;
+    end
     if (!allow_poison || last !== expected[index].last ||
         user[ERM_RU_ROW_LSB+:ERM_ROW_W] !== expected[index].user[ERM_RU_ROW_LSB+:ERM_ROW_W] ||
         user[ERM_RU_TAG_LSB+:ERM_TAG_W] !== expected[index].user[ERM_RU_TAG_LSB+:ERM_TAG_W] ||
