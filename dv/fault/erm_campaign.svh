@@ -52,6 +52,11 @@
   longint              camp_issue_ticks   [$];
   int                  camp_golden_issues;
 
+  // Trials with random result backpressure, so that rows wait in the result
+  // FIFO and on the port while the flip lands
+  int                  camp_stall_every;
+  int                  camp_stall_percent;
+
   function automatic int unsigned camp_random();
     camp_rng ^= camp_rng << 13;
     camp_rng ^= camp_rng >> 17;
@@ -96,7 +101,7 @@
       end else begin
         tb_result_t beat;
         beat = camp_expected[camp_next];
-        if (!u_sink.parity_ok(m_r_tdata, m_r_tuser)) begin
+        if (!u_sink.parity_ok(m_r_tdata, m_r_tuser, m_r_tlast)) begin
           camp_received_bad++;
         end else if (m_r_tdata !== beat.data || m_r_tuser[ERM_RU_META_W-1:0] !== beat.user ||
                      m_r_tlast !== beat.last) begin
@@ -321,12 +326,14 @@
   // A storage flip lands flip_at cycles after the stimulus starts. A flip
   // aimed at a live row lands flip_at cycles after the issue of row copy
   // issue_index.
-  task automatic camp_trial(int trial, string sampling, int instrs, int target_index, int bit_index,
-                            int issue_index, int flip_at, output longint span);
+  task automatic camp_trial(int trial, string sampling, bit stalled, int instrs, int target_index,
+                            int bit_index, int issue_index, int flip_at, output longint span);
     longint        start;
     longint        flip_tick;
     int            status;
     int            sink_errors;
+    int            changed_beats;
+    int            parity_errors;
     int            apb_errors;
     int            latency;
     bit            hang;
@@ -358,7 +365,10 @@
     camp_replay_tick = -1;
     camp_issue_ticks.delete();
     sink_errors = u_sink.errors;
+    changed_beats = u_sink.changed_beats;
+    parity_errors = u_sink.parity_errors;
     apb_errors = u_apb.errors;
+    u_sink.stall_percent = stalled ? camp_stall_percent : 0;
 
     queue_instrs(0, instrs);
     hold_all(1'b0);
@@ -409,6 +419,9 @@
     u_apb.read(ERM_REG_CNT_CORR, corrected);
     u_apb.read(ERM_REG_CNT_UNCORR, uncorrected);
     sink_errors = u_sink.errors - sink_errors;
+    changed_beats = u_sink.changed_beats - changed_beats;
+    parity_errors = u_sink.parity_errors - parity_errors;
+    u_sink.stall_percent = 0;
     u_apb.errors = apb_errors;
 
     // Outcome
@@ -420,6 +433,11 @@
       if (status == 3)
         fail($sformatf("trial %0d: row copy %0d was never issued", trial, issue_index));
       else fail($sformatf("trial %0d: flip of %s bit %0d refused", trial, path, bit_index));
+    end else if (parity_errors != camp_received_bad) begin
+      outcome = "error";
+      detail = $sformatf("sink counted %0d parity errors, the campaign %0d", parity_errors,
+                         camp_received_bad);
+      fail($sformatf("trial %0d: %s", trial, detail));
     end else if (hang || camp_next < camp_expected.size() || camp_extra != 0 ||
                  camp_wrong != 0 || sink_errors != 0) begin
       outcome = "silent";
@@ -435,6 +453,8 @@
     end else if (camp_received_bad != 0) begin
       outcome = "received";
       detail  = $sformatf("%0d beats failed the receiver's parity check", camp_received_bad);
+      if (changed_beats != 0)
+        detail = $sformatf("%s, %0d changed while stalled", detail, changed_beats);
     end else if (camp_poisoned != 0) begin
       outcome = "poisoned";
       detail  = $sformatf("%0d beats poisoned, CNT_UNCORR %0d", camp_poisoned, uncorrected);
@@ -458,9 +478,10 @@
 
     if (target_index >= 0)
       $display(
-          "TRIAL %0d %s %s %0d %0d %s %0d %0d %s",
+          "TRIAL %0d %s %s %s %0d %0d %s %0d %0d %s",
           trial,
           sampling,
+          stalled ? "stall" : "ready",
           path,
           bit_index,
           int'(flip_tick - start),
@@ -469,8 +490,10 @@
           (outcome == "corrected") ? camp_restart_row : camp_first_row,
           detail
       );
-    else if (outcome != "none" || corrected != 0 || uncorrected != 0)
-      fail($sformatf("fault-free workload: %s %s", outcome, detail));
+    else if (outcome != "none" || corrected != 0 || uncorrected != 0 || changed_beats != 0 ||
+             camp_received_bad != 0)
+      fail($sformatf("fault-free workload%s: %s %s", stalled ? " with backpressure" : "", outcome,
+                     detail));
   endtask
 
   task automatic run_campaign();
@@ -483,6 +506,8 @@
     int     flip_at;
     longint span;
     longint golden_span;
+    longint stalled_span;
+    bit     stalled;
     int     target_index;
     int     bit_index;
     int     pool;
@@ -493,16 +518,22 @@
     instrs = 6;
     control_percent = 20;
     class_every = 2;
+    camp_stall_every = 0;
+    camp_stall_percent = 50;
     void'($value$plusargs("targets=%s", target_path));
     void'($value$plusargs("classevery=%d", class_every));
     void'($value$plusargs("trials=%d", trials));
     void'($value$plusargs("workload=%d", instrs));
     void'($value$plusargs("controlpct=%d", control_percent));
+    void'($value$plusargs("stallevery=%d", camp_stall_every));
+    void'($value$plusargs("stallpct=%d", camp_stall_percent));
     camp_rng = seed ^ 32'hC0FF_EE01;
     if (camp_rng == 0) camp_rng = 32'h1;
     if (instrs > vectors.instr.size()) instrs = vectors.instr.size();
     if (vectors.proto_expect() != 0) fail("stimulus of the campaign has protocol errors");
-    if (rstall != 0) fail("the result port must always be ready in the campaign");
+    if (rstall != 0) fail("+rstall must be 0 in the campaign, +stallevery picks the stalled trials");
+    if (camp_stall_every < 0 || camp_stall_percent < 1 || camp_stall_percent > 90)
+      fail("+stallevery below 0 or +stallpct outside 1 to 90");
     if (camp_load(target_path) != 0) return;
 
     // Checkers assert the fault-free behaviour of every register
@@ -510,10 +541,16 @@
     u_scoreboard.extra = 1_000_000;
     u_sink.parity_fatal = 1'b0;
 
-    camp_trial(0, "-", instrs, -1, 0, -1, 0, golden_span);
+    camp_trial(0, "-", 1'b0, instrs, -1, 0, -1, 0, golden_span);
     camp_golden_issues = camp_issue_ticks.size();
     $display("CAMPAIGN workload %0d instructions, %0d beats, %0d row copies, %0d cycles", instrs,
              camp_expected.size(), camp_golden_issues, golden_span);
+    stalled_span = golden_span;
+    if (camp_stall_every > 0) begin
+      camp_trial(0, "-", 1'b1, instrs, -1, 0, -1, 0, stalled_span);
+      $display("CAMPAIGN backpressure in every %0d trials, TREADY low %0d%%, %0d cycles",
+               camp_stall_every, camp_stall_percent, stalled_span);
+    end
     if (errors != 0) return;
     if (camp_golden_issues == 0 || class_every < 1) begin
       fail("no row issued in the fault-free trial, or +classevery below 1");
@@ -534,15 +571,19 @@
         end
         sampling = "class";
       end
+      // Stalled trials are the ones between the class draws, so that the
+      // draws of the ready trials stay those of a campaign without them
+      stalled = camp_stall_every > 0 && trial % camp_stall_every == camp_stall_every / 2;
       if (camp_targets[target_index].live) begin
         issue_index = int'(camp_random() % unsigned'(camp_golden_issues));
         flip_at = camp_targets[target_index].live_first + int'(camp_random() % unsigned'(
             camp_targets[target_index].live_last - camp_targets[target_index].live_first + 1));
       end else begin
         issue_index = -1;
-        flip_at = 1 + int'(camp_random() % unsigned'(golden_span));
+        flip_at = 1 + int'(camp_random() % unsigned'(stalled ? stalled_span : golden_span));
       end
-      camp_trial(trial, sampling, instrs, target_index, bit_index, issue_index, flip_at, span);
+      camp_trial(trial, sampling, stalled, instrs, target_index, bit_index, issue_index, flip_at,
+                 span);
     end
     $display("CAMPAIGN DONE %0d trials", trials);
 

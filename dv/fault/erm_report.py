@@ -10,7 +10,10 @@ OUTCOMES = ("none", "corrected", "poisoned", "received", "silent")
 REPLAY_LIMIT = 48
 CONFIDENCE = 0.95
 TRIAL = re.compile(
-    r"^TRIAL (\d+) (?:(bit|class) )?(\S+) (\d+) (-?\d+) (\w+) (-?\d+) (-?\d+) ?(.*)$")
+    r"^TRIAL (\d+) (?:(bit|class) )?(?:(ready|stall) )?(\S+) (\d+) (-?\d+) (\w+) (-?\d+) (-?\d+) ?(.*)$")
+BACKPRESSURE = re.compile(r"^CAMPAIGN backpressure in every (\d+) trials, TREADY low (\d+)%")
+FIFO_CLASS = "result_fifo"
+OUTPUT_CLASS = "output_register"
 
 
 def binomial_tail(successes, trials, p):
@@ -74,6 +77,8 @@ def main():
     parser.add_argument("--ci", action="store_true",
                         help="fail on a late replay or a silent flip in a checked class")
     parser.add_argument("--target", type=float, help="detection target in percent")
+    parser.add_argument("--stall-every", type=int, default=0,
+                        help="backpressure expected in every N trials")
     args = parser.parse_args()
 
     problems = []
@@ -92,21 +97,27 @@ def main():
     exit_status = None
     workload = ""
     run_time = "not recorded"
+    stall_every = 0
+    stall_percent = 0
     for line in log:
         if line.startswith("TRIAL "):
             match = TRIAL.match(line)
-            if not match or match.group(3) not in targets or match.group(6) not in OUTCOMES:
+            if not match or match.group(4) not in targets or match.group(7) not in OUTCOMES:
                 problems.append(f"unparsed trial line: {line}")
                 continue
-            number, sampling, path, bit, cycle, outcome, latency, row, detail = match.groups()
+            number, sampling, port, path, bit, cycle, outcome, latency, row, detail = match.groups()
             population, class_name, state = targets[path]
             trials.append({
-                "number": int(number), "sampling": sampling or "bit", "path": path, "bit": int(bit), "cycle": int(cycle),
+                "number": int(number), "sampling": sampling or "bit", "port": port or "ready",
+                "path": path, "bit": int(bit), "cycle": int(cycle),
                 "outcome": outcome, "latency": int(latency), "row": int(row), "detail": detail,
                 "population": population, "class": class_name, "state": state,
             })
         elif line.startswith("CAMPAIGN DONE"):
             done = True
+        elif BACKPRESSURE.match(line):
+            stall_every = int(BACKPRESSURE.match(line).group(1))
+            stall_percent = int(BACKPRESSURE.match(line).group(2))
         elif line.startswith("CAMPAIGN workload"):
             workload = line[len("CAMPAIGN "):]
         elif line == "TEST PASSED":
@@ -124,6 +135,14 @@ def main():
         problems.append("the testbench did not end with TEST PASSED")
     if len(trials) != args.trials:
         problems.append(f"{len(trials)} trials in the log, {args.trials} asked for")
+    if args.stall_every and stall_every != args.stall_every:
+        problems.append(f"backpressure in every {stall_every or 'no'} trials in the log, "
+                        f"every {args.stall_every} asked for")
+    for trial in trials:
+        wanted = bool(stall_every) and trial["number"] % stall_every == stall_every // 2
+        if wanted != (trial["port"] == "stall"):
+            problems.append(f"trial {trial['number']} ran with the port {trial['port']}")
+            break
 
     print(f"Fault campaign, {args.build.upper()} build, {len(trials)} trials, {workload}")
     print(f"Run time {run_time}")
@@ -199,15 +218,47 @@ def main():
     print()
 
     # Replay latency
+    # Result FIFO and output register, which only backpressure fills
+    stalled = [trial for trial in trials if trial["port"] == "stall"]
+    print(f"Result backpressure: {len(stalled)} of {len(trials)} trials with TREADY low "
+          f"{stall_percent}% of cycles" if stalled else
+          f"Result backpressure: none of {len(trials)} trials")
+    for class_name in (FIFO_CLASS, OUTPUT_CLASS):
+        for port in ("ready", "stall"):
+            subset = [trial for trial in trials
+                      if trial["class"] == class_name and trial["port"] == port]
+            counts = {outcome: sum(trial["outcome"] == outcome for trial in subset)
+                      for outcome in OUTCOMES}
+            share = f"{100.0 * len(subset) / len(trials):.1f}%" if trials else "-"
+            print(f"  {class_name} with the port {port}: {len(subset)} trials ({share} of all), "
+                  + ", ".join(f"{counts[outcome]} {outcome}" for outcome in OUTCOMES))
+    # An output register flip is detected only by the receiver's parity check
+    output_other = [trial for trial in trials if trial["class"] == OUTPUT_CLASS
+                    and trial["outcome"] not in ("none", "received")]
+    for trial in output_other:
+        print(f"  output register flip not caught by the receiver: trial {trial['number']} "
+              f"{trial['path']} bit {trial['bit']} {trial['outcome']}")
+    print()
+
+    # The latency limit holds with the port ready, so stalled trials are
+    # shown apart and not held to it
     corrected = [trial for trial in trials if trial["outcome"] == "corrected"]
-    measured = [trial for trial in corrected if trial["latency"] >= 0]
     unmeasured = [trial for trial in corrected if trial["latency"] < 0]
+    measured = [trial for trial in corrected if trial["latency"] >= 0 and trial["port"] == "ready"]
+    stalled_measured = [trial for trial in corrected
+                        if trial["latency"] >= 0 and trial["port"] == "stall"]
     if measured:
         worst = max(measured, key=lambda trial: trial["latency"])
         print(f"Replay latency: worst {worst['latency']} cycles over {len(measured)} corrected "
-              f"trials (limit {REPLAY_LIMIT}), {worst['path']} bit {worst['bit']}")
+              f"trials with the port ready (limit {REPLAY_LIMIT}), {worst['path']} bit "
+              f"{worst['bit']}")
     else:
-        print("Replay latency: no corrected trial")
+        print("Replay latency: no corrected trial with the port ready")
+    if stalled_measured:
+        worst = max(stalled_measured, key=lambda trial: trial["latency"])
+        print(f"Replay latency with backpressure: worst {worst['latency']} cycles over "
+              f"{len(stalled_measured)} corrected trials (no limit), {worst['path']} bit "
+              f"{worst['bit']}")
     late = [trial for trial in measured if trial["latency"] > REPLAY_LIMIT]
     for trial in late:
         print(f"  late replay: trial {trial['number']} {trial['path']} bit {trial['bit']} "
@@ -223,6 +274,9 @@ def main():
             names = sorted({trial["class"] for trial in checked_misses})
             verdict.append(f"{len(checked_misses)} silent flips in checked classes "
                            f"({', '.join(names)})")
+        if output_other:
+            verdict.append(f"{len(output_other)} output register flips ended other than "
+                           f"received or without effect")
         if late:
             verdict.append(f"{len(late)} replays above {REPLAY_LIMIT} cycles")
         if unmeasured:

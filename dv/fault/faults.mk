@@ -21,8 +21,11 @@ FAULT_SHORT_TRIALS := 300
 FAULT_FULL_TRIALS := 3000
 FAULT_SHORT_SEED := 101
 FAULT_FULL_SEED := 202
+# Every fourth trial, between the class draws, runs with TREADY low in half
+# the cycles, so that rows wait in the result FIFO and on the port
+FAULT_STALL_EVERY := 4
 FAULT_ARGS := +mode=campaign +stall=10 +rstall=0 +workload=6 +controlpct=20 +classevery=4 \
-	+idlecycles=1000000000 +maxcycles=1000000000000
+	+stallevery=$(FAULT_STALL_EVERY) +stallpct=50 +idlecycles=1000000000 +maxcycles=1000000000000
 
 .PHONY: fault-selftest faults faults-short fault-full-lp fault-full-dp \
 	top-run-faults_short_lp top-run-faults_short_dp
@@ -76,7 +79,7 @@ define FAULT_RUN
 		echo "run time $$$$(($$$$(date +%s) - start)) s" >> run.log
 	$(PYTHON) dv/fault/erm_report.py --log $(FAULT_DIR)/$(1)/$(2)/run.log \
 		--targets $(FAULT_DIR)/$(1).targets --classes $(FAULT_CLASSES) --build $(1) \
-		--trials $(3) $(5) > $(FAULT_DIR)/$(1)/$(2)/report.txt; \
+		--trials $(3) --stall-every $(FAULT_STALL_EVERY) $(5) > $(FAULT_DIR)/$(1)/$(2)/report.txt; \
 		status=$$$$?; cat $(FAULT_DIR)/$(1)/$(2)/report.txt; exit $$$$status
 endef
 
