@@ -26,6 +26,10 @@ CLASSES = [
     ("checker", [r"^u_ctl\.u_chk\.[\w.]+"]),
     ("stage_failed", [r"^g_stage\[\d+\]\.u_stage\.stg_(fail|pass)_m_q\[\d+\]$"]),
     ("stage_records", [r"^g_stage\[\d+\]\.u_stage\.stg_rec_det_q$"]),
+    # TLAST of the output register, alone or packed with the TUSER fields
+    ("output_last", [r"^u_ctl\.u_drain\.drn_out_last\w*$", r"^u_ctl\.u_drain\.drn_out_meta$"]),
+    # Retire fields in registers of their own, or else the drain's voted words
+    ("retire_voted", [r"^u_ctl\.u_drain\.drn_ret\w*$", r"^u_ctl\.u_drain\.drn_ctl_[abc]_q$"]),
 ]
 
 SLICE = re.compile(r"^(.*)\[(\d+):(\d+)\]$")
@@ -132,7 +136,16 @@ def write_targets(path, source, targets):
             out.write(f"      {ref} = ~{ref};\n")
             out.write(f"      new_value = {ref};\n")
             out.write("    end\n")
-        out.write("    default: ;\n  endcase\nendtask\n")
+        out.write("    default: ;\n  endcase\nendtask\n\n")
+
+        # Whole value of a register of up to 128 bits, for tests that find a
+        # field by comparing the register with the ports
+        out.write("function automatic logic [127:0] ctl_read_target(int index);\n  case (index)\n")
+        for index, (class_index, base, low, width, *_) in enumerate(rows):
+            if class_index < 0 or low > 0 or width > 128:
+                continue
+            out.write(f"    {index}: return 128'(u_dpas.{base});\n")
+        out.write("    default: return 'x;\n  endcase\nendfunction\n")
 
 
 def main():

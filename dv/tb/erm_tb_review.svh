@@ -1234,6 +1234,10 @@ task automatic ctl_flip_target(int index, int bit_index, output logic old_value,
   old_value = 1'bx;
   new_value = 1'bx;
 endtask
+
+function automatic logic [127:0] ctl_read_target(int index);
+  return 'x;
+endfunction
 `endif
 
 typedef enum int {
@@ -1469,6 +1473,285 @@ task automatic review_ctl_class(string class_name);
   expect_reg(ERM_REG_PROTO_STATUS, 32'h0, "protocol errors");
 endtask
 
+// Output register and retire flips, aimed at a beat parked on the port
+
+// Stops the sink with a beat presented whose TLAST is want_last
+task automatic review_park(bit want_last, output bit found);
+  u_sink.hold = 1'b1;
+  found = 1'b0;
+  repeat (2) @(posedge clk);
+  for (int beats = 0; beats < 200; beats++) begin
+    @(negedge clk);
+    if (m_r_tvalid && m_r_tlast == want_last) begin
+      found = 1'b1;
+      return;
+    end
+    if (m_r_tvalid) review_step_beat();
+    else if (u_scoreboard.done()) return;
+  end
+endtask
+
+// Slots in use by the interface rules: a command holds a slot from its
+// allocation until its TLAST beat is taken, with four commands queued ahead
+function automatic int review_slots_expected();
+  int open;
+  open = review_cmd_edges.size() - u_scoreboard.tlast_beats;
+  return (open > ERM_SLOTS) ? ERM_SLOTS : open;
+endfunction
+
+// Feeders and the sink held long enough for every taken command to own its slot
+task automatic review_check_slots(string when);
+  logic [31:0] value;
+  repeat (24) @(posedge clk);
+  u_apb.read(ERM_REG_STATUS, value);
+  if (int'(value[11:8]) != review_slots_expected())
+    fail($sformatf("STATUS.slots %0d %s, %0d commands taken and %0d retired", value[11:8], when,
+                   review_cmd_edges.size(), u_scoreboard.tlast_beats));
+endtask
+
+function automatic int review_class_targets(string class_name, ref int targets[$]);
+  int class_index;
+  class_index = -1;
+  for (int index = 0; index < CTL_CLASSES; index++)
+    if (ctl_class_name(index) == class_name) class_index = index;
+  for (int index = 0; index < CTL_TARGETS; index++)
+    if (class_index >= 0 && CTL_CLASS[index] == class_index) targets.push_back(index);
+  return targets.size();
+endfunction
+
+task automatic review_expect_traffic(int passes);
+  int count;
+  count = vectors.instr.size();
+  for (int pass = 0; pass < passes; pass++) begin
+    queue_instrs(0, count);
+    expect_instrs(0, count);
+  end
+endtask
+
+// Bit of the output register that drives m_r_tlast, found by comparing the
+// register with the port while a beat waits: TLAST alone, or above or below
+// the 16 TUSER bits. -1 when the register matches none of these.
+function automatic int review_last_bit(int target);
+  logic [127:0] value;
+  int           width;
+  width = CTL_WIDTH[target];
+  value = ctl_read_target(target);
+  if (width == 1) return (value[0] === m_r_tlast) ? 0 : -1;
+  if (width != ERM_RU_META_W + 1) return -1;
+  if (value[ERM_RU_META_W:0] === {m_r_tlast, m_r_tuser[ERM_RU_META_W-1:0]}) return ERM_RU_META_W;
+  if (value[ERM_RU_META_W:0] === {m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast}) return 0;
+  return -1;
+endfunction
+
+// TLAST of the output register flipped while its beat waits on the port.
+// The block cannot see it, so the receiver's parity must, and the slot
+// must still retire on the real last beat.
+task automatic review_out_last();
+  int          targets       [$];
+  int          flips;
+  int          flips_on_last;
+  int          target;
+  int          last_bit;
+  int          found_bit;
+  int          parity_before;
+  int          changed_before;
+  bit          found;
+  logic        old_value;
+  logic        new_value;
+  logic        port_last;
+
+  if (review_class_targets("output_last", targets) != 1) begin
+    fail($sformatf("%0d registers for the output register TLAST in the flop list, expected 1",
+                   targets.size()));
+    return;
+  end
+  target = targets[0];
+  last_bit = -1;
+  $display("output register TLAST in %s, %0d bits", ctl_target_name(target), CTL_WIDTH[target]);
+  review_expect_traffic(fault_passes);
+  u_sink.parity_fatal = 1'b0;
+  u_scoreboard.allow_tlast_flip = 1'b1;
+  hold_all(1'b0);
+
+  flips = 0;
+  flips_on_last = 0;
+  while (flips < 40) begin
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+    review_park(flips[0], found);
+    if (!found) break;
+
+    // One stalled edge first, so that the sink holds the beat before the flip
+    @(posedge clk);
+    @(negedge clk);
+    found_bit = review_last_bit(target);
+    if (found_bit < 0 || (last_bit >= 0 && found_bit != last_bit)) begin
+      fail($sformatf("%s %h does not hold TUSER %h and TLAST %b in a known layout",
+                     ctl_target_name(target), ctl_read_target(target),
+                     m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast));
+      break;
+    end
+    last_bit = found_bit;
+
+    parity_before = u_sink.parity_errors;
+    changed_before = u_sink.changed_beats;
+    port_last = m_r_tlast;
+    $assertoff;
+    ctl_flip_target(target, last_bit, old_value, new_value);
+    #1;
+    if (new_value !== ~old_value || m_r_tlast !== ~port_last) begin
+      fail($sformatf("flip of %s bit %0d at cycle %0d not seen on m_r_tlast (%b to %b, port %b)",
+                     ctl_target_name(target), last_bit, cycle, old_value, new_value, m_r_tlast));
+      break;
+    end
+    flips++;
+    if (port_last) flips_on_last++;
+    repeat (2) @(posedge clk);
+    review_step_beat();
+    if (u_sink.parity_errors - parity_before != 1 || u_sink.changed_beats - changed_before != 1)
+      fail($sformatf("TLAST flip at cycle %0d: %0d parity errors and %0d changed beats at the sink",
+                     cycle, u_sink.parity_errors - parity_before,
+                     u_sink.changed_beats - changed_before));
+    if (u_scoreboard.tlast_flips_seen != flips)
+      fail($sformatf("TLAST flip at cycle %0d: %0d flipped beats taken after %0d flips", cycle,
+                     u_scoreboard.tlast_flips_seen, flips));
+    u_sink.hold = 1'b0;
+
+    // Seen by the receiver only, never by the block
+    expect_reg(ERM_REG_ERRLOG0, 32'd0, "no log after a TLAST flip");
+    expect_reg(ERM_REG_CNT_CORR, 32'd0, "nothing corrected after a TLAST flip");
+    expect_reg(ERM_REG_CNT_UNCORR, 32'd0, "nothing uncorrected after a TLAST flip");
+    u_fault.checkers_on();
+  end
+  hold_all(1'b0);
+  wait_traffic();
+
+  $display("cover: output TLAST flips %0d (bit %0d), %0d of them on a TLAST beat, parity errors %0d",
+           flips, last_bit, flips_on_last, u_sink.parity_errors);
+  if (flips < 40) fail($sformatf("only %0d of 40 TLAST flips done", flips));
+  if (flips_on_last == 0 || flips_on_last == flips)
+    fail("TLAST flips did not cover both a last and a middle beat");
+  if (u_sink.parity_errors != flips || u_sink.changed_beats != flips ||
+      u_scoreboard.tlast_flips_seen != flips)
+    fail($sformatf("%0d flips, %0d parity errors, %0d changed beats, %0d flipped beats taken",
+                   flips, u_sink.parity_errors, u_sink.changed_beats,
+                   u_scoreboard.tlast_flips_seen));
+  if (u_sink.reset_value_errors != 0)
+    fail($sformatf("%0d cycles with TUSER or TLAST nonzero before the first beat",
+                   u_sink.reset_value_errors));
+  u_sink.parity_fatal = 1'b1;
+  u_scoreboard.allow_tlast_flip = 1'b0;
+  review_end_registers(vectors.instr.size() * fault_passes, 0, 0, '0);
+endtask
+
+// Every bit of every voted copy that holds the retire valid, retire slot and
+// last-beat bit, flipped once. Bit b of copy c is flipped with a TLAST beat
+// parked when (b + c) % 3 is 0, with a middle beat parked when it is 1, and
+// in free traffic when it is 2, so each bit meets every situation once over
+// its three copies. Every flip must be outvoted: the port does not change,
+// one repair is counted, and STATUS.slots follows the taken TLAST beats.
+task automatic review_retire();
+  int          targets  [$];
+  int          flips    [3];
+  int          total;
+  int          copy;
+  int          target;
+  int          bit_index;
+  int          situation;
+  bit          found;
+  logic        old_value;
+  logic        new_value;
+  logic        port_valid;
+  logic [511:0] port_data;
+  logic [ERM_RUSER_W-1:0] port_user;
+  logic        port_last;
+  string       where;
+
+  if (review_class_targets("retire_voted", targets) == 0 || targets.size() % 3 != 0) begin
+    fail($sformatf("%0d voted retire registers in the flop list, expected three copies",
+                   targets.size()));
+    return;
+  end
+  total = 0;
+  foreach (targets[i]) total += CTL_WIDTH[targets[i]];
+  $display("voted retire state: %0d registers, %0d bits, first %s", targets.size(), total,
+           ctl_target_name(targets[0]));
+
+  review_expect_traffic(fault_passes);
+  hold_all(1'b0);
+  flips = '{0, 0, 0};
+  for (int index = 0; index < targets.size(); index++) begin
+    target = targets[index];
+    copy = index % 3;
+    bit_index = 0;
+    while (bit_index < CTL_WIDTH[target]) begin
+      repeat (10 + u_fault.pick(0, 20)) @(posedge clk);
+      if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
+        fail($sformatf("traffic ended before the flip of %s bit %0d", ctl_target_name(target),
+                       bit_index));
+        break;
+      end
+      situation = (bit_index + copy) % 3;
+      where = $sformatf("%s bit %0d", ctl_target_name(target), bit_index);
+
+      if (situation != 2) begin
+        review_park(situation == 0, found);
+        if (!found) continue;
+        u_feed_cmd.hold = 1'b1;
+        u_feed_a.hold = 1'b1;
+        u_feed_b.hold = 1'b1;
+        u_feed_c.hold = 1'b1;
+        review_check_slots({"before the flip of ", where});
+      end
+      @(negedge clk);
+
+      port_valid = m_r_tvalid;
+      port_data = m_r_tdata;
+      port_user = m_r_tuser;
+      port_last = m_r_tlast;
+      $assertoff;
+      ctl_flip_target(target, bit_index, old_value, new_value);
+      if (new_value !== ~old_value) begin
+        fail({"flip of ", where, " not stored"});
+        break;
+      end
+      flips[situation]++;
+      bit_index++;
+
+      if (situation != 2) begin
+        // Parked beat unchanged, then taken, and the slot freed only by a TLAST beat
+        for (int wait_cycles = 0; wait_cycles < 4; wait_cycles++) begin
+          @(negedge clk);
+          if (m_r_tvalid !== port_valid || m_r_tdata !== port_data || m_r_tuser !== port_user ||
+              m_r_tlast !== port_last)
+            fail({"port changed after the flip of ", where});
+        end
+        review_check_slots({"after the flip of ", where});
+        review_step_beat();
+        review_check_slots({"after the beat under the flip of ", where});
+        hold_all(1'b0);
+      end else begin
+        repeat (6) @(posedge clk);
+      end
+
+      expect_reg(ERM_REG_ERRLOG0, 32'd0, {"no log after the flip of ", where});
+      expect_reg(ERM_REG_CNT_CORR, 32'd1, {"one repair counted for the flip of ", where});
+      expect_reg(ERM_REG_CNT_UNCORR, 32'd0, {"no uncorrected event after the flip of ", where});
+      u_apb.write(ERM_REG_CNT_CORR, 32'h0);
+      u_apb.write(ERM_REG_INT_STATUS, 32'h7);
+      u_fault.checkers_on();
+    end
+  end
+  hold_all(1'b0);
+  wait_traffic();
+
+  $display("cover: retire flips %0d with a TLAST beat parked, %0d with another beat, %0d free",
+           flips[0], flips[1], flips[2]);
+  if (flips[0] + flips[1] + flips[2] != total)
+    fail($sformatf("%0d of %0d retire flips done", flips[0] + flips[1] + flips[2], total));
+  review_end_registers(vectors.instr.size() * fault_passes, 0, 0, '0);
+endtask
+
 task automatic run_review();
   string test;
   test = "";
@@ -1481,6 +1764,8 @@ task automatic run_review();
     "slot_poison": review_slot_poison();
     "fifo": review_fifo();
     "ctl_state": review_ctl_state();
+    "out_last": review_out_last();
+    "retire": review_retire();
     "slot_records", "drain_table", "b_route", "framing", "rst_sync", "checker", "stage_failed",
         "stage_records":
     review_ctl_class(test);

@@ -100,6 +100,21 @@ TOP_ARGS_dp_fault_transient := +mode=fault +fault=transient +seed=29 +stall=10 +
 TOP_ARGS_dp_fault_double := +mode=fault +fault=double +seed=30 +stall=10 +rstall=0 +passes=6
 TOP_ARGS_dp_fault_hold := +mode=fault +fault=hold +seed=31 +stall=10 +rstall=0 +passes=6
 
+# Output register TLAST and voted retire flips with beats parked on the port
+TOP_TESTS_LP += review_out_last review_retire
+TOP_TESTS_DP += dp_review_out_last dp_review_retire
+TOP_TESTS += review_out_last review_retire dp_review_out_last dp_review_retire
+TOP_VEC_review_out_last := bf16_random
+TOP_VEC_review_retire := bf16_random
+TOP_VEC_dp_review_out_last := dp_random
+TOP_VEC_dp_review_retire := dp_random
+TOP_ARGS_review_out_last := +mode=review +review=out_last +seed=42 +stall=10 +rstall=10 \
+	+passes=8 +gapmin=20 +gapmax=60
+TOP_ARGS_review_retire := +mode=review +review=retire +seed=43 +stall=10 +rstall=10 +passes=40
+TOP_ARGS_dp_review_out_last := +mode=review +review=out_last +seed=44 +stall=10 +rstall=10 \
+	+passes=8 +gapmin=20 +gapmax=60
+TOP_ARGS_dp_review_retire := +mode=review +review=retire +seed=45 +stall=10 +rstall=10 +passes=40
+
 # Cell register flips, targets picked by name from each build's flop list
 TOP_TESTS_LP += fault_cell fault_cell_double
 TOP_TESTS_DP += dp_fault_cell dp_fault_cell_double
