@@ -104,8 +104,8 @@ lanes. Lanes are 32 bits in LP (lane l at bits ``32l+31:32l``) and 64 bits in
 DP, and non-zero data above the last lane is reported.
 
 The sink checks every beat taken as the receiver must (interface document,
-section "Result TUSER"): ``upar`` against the parity of TUSER bits 15:0, and
-each ``dpar`` bit against its data byte. A mismatch is an error of the run,
+section "Result TUSER"): ``upar`` against the parity of TUSER bits 15:0 and
+TLAST, and each ``dpar`` bit against its data byte. A mismatch is an error of the run,
 except in the fault campaign, where it is counted as the receiver's detection
 of a flip (``parity_fatal`` low).
 
@@ -259,6 +259,17 @@ last reset, ``FLAGS`` the OR of the flags of every TLAST beat since the last
 reset, and ``PROTO_STATUS`` the worked-out value (zero for clean tests).
 ``INT_STATUS.proto`` must be set exactly when ``PROTO_STATUS`` is non-zero, and
 ``ERRLOG0``, ``CNT_CORR`` and ``CNT_UNCORR`` must read 0.
+
+The sink checks the port in every cycle of every test. From each reset until
+the first beat with ``m_r_tvalid`` high, ``m_r_tuser`` and ``m_r_tlast`` must
+be zero (interface document, section "Clock and reset"), so a register without
+reset shows up under ``+verilator+rand+reset+2``. On every beat taken the
+parity check of the receiver applies, and a beat that changes while it is
+stalled is an error. Each of the three findings is counted on its own
+(``reset_value_errors``, ``parity_errors``, ``changed_beats``), and each fails
+the run unless the test clears ``parity_fatal``, which only the fault campaign
+and ``review_out_last`` do because there a flip of the output register must
+show up exactly this way.
 
 In ``proto`` mode the stimulus itself is checked first. Its ``PROTO_STATUS``
 must include ``illegal``, ``a_short``, ``a_long``, ``b_short``, ``b_long``,
@@ -447,6 +458,12 @@ Test                       Stimulus and checks
 ``review_ctl_state``       Every bit of the voted control words of the sequencer
                            and the drain flipped in one copy. Every beat exact,
                            ``CNT_CORR`` counts each flip, no log.
+``review_out_last``        TLAST of the output register flipped while its beat
+                           waits on the held port, alternately on a TLAST beat
+                           and a middle beat, 40 flips. See below.
+``review_retire``          Every bit of the three voted copies that hold the
+                           retire valid, retire slot and last-beat bit, each
+                           flipped once. See below.
 ``review_<class>``         One bit of a register of the named class every 100 to
                            300 cycles, see "Control register flips".
 =========================  ========================================================
@@ -472,6 +489,32 @@ Every counter from 0xFFFFFFFE after two or more counts       0xFFFFFFFF
 
 "Before" and "after" mean one edge before and one edge after.
 
+In ``review_out_last`` the sink is held until a beat of the wanted kind is on
+the port, the TLAST bit of the output register is flipped and ``m_r_tlast``
+must follow in the same cycle. The flop list names the register but not the
+bit, so the test finds it by comparing the register with ``m_r_tuser`` 15:0
+and ``m_r_tlast`` on every parked beat, and fails when the layout is neither
+TLAST alone nor TLAST above or below the 16 TUSER bits. The beat is let go two cycles later. It must fail the receiver's parity
+check and change while stalled exactly once, and the scoreboard takes it only
+when it matches its expected beat but for TLAST. Nothing is logged or counted
+by the block, the slot still retires on the real TLAST beat, and every other
+beat is exact.
+
+The retire fields live in the drain's voted control words (design document,
+section "Voted drain state"), and the flop list does not tell their bits
+apart, so ``review_retire`` flips every bit of the three words
+(``drn_ctl_a_q`` to ``drn_ctl_c_q``) once. Bit b of copy c is flipped with a
+TLAST beat parked when (b + c) mod 3 is 0, with a middle beat parked when it
+is 1, and in free traffic when it is 2, so each bit meets every situation once
+over its three copies. With a beat parked every feeder is
+held as well, and after 24 quiet cycles ``STATUS.slots`` must equal the
+testbench's own count, which is the commands taken less the TLAST beats taken,
+at most ten. The count is read before the flip, after it and after the parked
+beat is taken, so a slot freed early, late or not at all fails the test. The
+port must not change for four cycles after the flip. After every flip
+``CNT_CORR`` must read exactly 1 with no log and no uncorrected count, and the
+run ends with every beat exact and the end registers of a clean run.
+
 Control register flips
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -495,7 +538,15 @@ Class               Registers                                        Flipped whe
 ``stage_failed``    ``g_stage[s].u_stage.stg_fail_m_q[k]``,          A live row is at step k of
                     ``stg_pass_m_q[k]``                              stage s
 ``stage_records``   ``g_stage[s].u_stage.stg_rec_det_q``             A live row is at the tap
+``output_last``     ``u_ctl.u_drain`` TLAST of the output register   See ``review_out_last``
+``retire_voted``    ``u_ctl.u_drain`` voted retire valid, slot and   See ``review_retire``
+                    last-beat bit
 ==================  ===============================================  ==============================
+
+The last two classes are used only by ``review_out_last`` and
+``review_retire``, which check their own outcomes. Each class takes its first
+pattern that matches, so ``retire_voted`` takes registers named ``drn_ret*``
+if the drain ever keeps the fields apart, and otherwise the voted words.
 
 After a flip the test waits until every accepted instruction has left, and 16
 cycles more, then reads the registers. The scoreboard accepts a poisoned beat
@@ -621,10 +672,13 @@ sorts the list with ``dv/fault/erm_classes.txt`` into the datapath and control
 populations and into register classes. Every register must match exactly one
 pattern and every pattern of the build must match a register. A class is
 ``checked`` when a check of the interface document covers it, and ``gap``
-otherwise, with the reason. The result port register (``drn_out_*``) is the
-class ``output_register``, a gap of the block. In the voted classes
-(``seq_voted``, ``drain_voted``, ``chk_voted``, ``staging_control``,
-``reset``) a flip must end as no effect. ``u_ctl.u_chk.sh_t``, a variable
+otherwise, with the reason. The result port register (``drn_out_*``, data,
+TUSER and TLAST) is the class ``output_register``. The block cannot see a flip
+there, so it counts as detected only when the beat fails the sink's parity
+check. The voted retire valid, retire slot and last-beat bit beside it are the
+class ``drain_retire``. In the voted classes (``seq_voted``, ``drain_voted``,
+``drain_retire``, ``chk_voted``, ``staging_control``, ``reset``) a flip must
+end as no effect. ``u_ctl.u_chk.sh_t``, a variable
 local to a clocked block, is in ``block_local`` and never flipped.
 ``dv/fault/erm_flip_targets.py`` writes the flip task into the build folder,
 one arm per register, and a path missing from the design fails the build. The
@@ -640,13 +694,19 @@ side. Hold RAMs, held B stores, banks, port slices and the result FIFO are
 storage and have no window.
 
 A trial resets the block, plays the first six instructions of ``fmt_random``
-(LP) or ``dp_random`` (DP) with 10% operand stalls and the result port always
-ready, and flips one bit. The control population is drawn in 20% of the trials.
+(LP) or ``dp_random`` (DP) with 10% operand stalls, and flips one bit. The
+result port is ready in every cycle, except in every fourth trial (trial
+numbers 2, 6, 10 and so on), where TREADY is low in half the cycles
+(``+stallevery=4 +stallpct=50``), so rows wait in the result FIFO and on the
+port when the flip lands. The stalled trials lie between the class draws and
+take nothing from the campaign's random generator, so the ready trials flip the
+same bits at the same cycles as a campaign without backpressure. The control population is drawn in 20% of the trials.
 Three trials in four draw the bit uniformly over the bits of the population,
 and only these count in the population figures. Every fourth trial draws a
 register class first (``+classevery=4``). A register with a window is flipped
 while a row copy is in it, and other registers at a cycle drawn over the
-workload. Trial 0 runs without a flip and must be exact. Every beat is compared
+workload (over the stalled workload in a stalled trial). Trial 0 runs without a
+flip, once with the port ready and once stalled, and both must be exact. Every beat is compared
 with the fault-free beat, the sink checks its parity, and ``CNT_CORR`` and
 ``CNT_UNCORR`` are read afterwards.
 
@@ -659,9 +719,14 @@ Poisoned        A beat has TUSER poison set, and every other beat is exact
 Received        A beat fails the receiver's parity check, and no beat is wrong
                 with good parity
 Silent          A beat with wrong data, TUSER or TLAST, good parity and poison
-                clear, a missing or extra beat, a port protocol error, or no beat
-                for 1,000 cycles
+                clear, a missing or extra beat, TVALID dropped without a
+                handshake, or no beat for 400 cycles
 ==============  ================================================================
+
+A beat that changes while it is stalled is not a silent outcome here, because
+the receiver takes the beat only at its handshake and checks it there. The
+trial's detail line counts such beats. The sink's own count of parity errors
+must equal the campaign's in every trial, or the trial fails.
 
 A flip is result-altering unless it had no effect, and it is detected when it
 was corrected, poisoned or received. The figure of a population is detected
@@ -669,22 +734,27 @@ over result-altering flips, with its one-sided 95% Clopper-Pearson lower bound.
 The requirement is met when the lower bound of the datapath population is at
 least 99%. The replay latency of a corrected trial runs from the cycle the
 first check record fired (the cycle before the restart for an issue history
-error) to the cycle the restarted row's beat is taken. ``dv/fault/erm_report.py``
-prints the counts of each population and class, the figures, the miss list and
-the worst replay latency, and fails when the log is incomplete, a trial line
-cannot be parsed, the fault-free trial is not exact, or a flip is refused.
+error) to the cycle the restarted row's beat is taken. The limit of 48 cycles
+holds only with the port ready, so the worst latency of the stalled trials is
+printed apart and not held to it. ``dv/fault/erm_report.py`` prints the counts
+of each population and class, the figures, the miss list and the worst replay
+latency, and fails when the log is incomplete, a trial line cannot be parsed,
+the fault-free trial is not exact, a trial ran with the wrong port setting, or
+a flip is refused.
 
-The campaign keeps the result port ready, so every beat passes the FIFO on its
-bypass and the FIFO's read parity is not measured by it (``review_fifo`` tests
-it). A flip of TLAST or the retire slot in the output register is not covered
-by the result parity and ends silent.
+With the port ready every beat passes the FIFO on its bypass, so a FIFO flip in
+a ready trial has no effect. The report gives the trials of ``result_fifo`` and
+``output_register`` with the port ready and stalled, their share of all trials
+and their outcomes, and lists every output register flip that ended other than
+received or without effect.
 
 ==================================  ======================  ===========================================
 Target                              Trials                  Fails when
 ==================================  ======================  ===========================================
-``make faults-short``               300 per build, seed     A silent flip lands in a checked class, a
-                                    101                     replay is later than 48 cycles or has no
-                                                            latency, or no trial was corrected
+``make faults-short``               300 per build, seed     A silent flip lands in a checked class, an
+                                    101                     output register flip is not received, a
+                                                            ready replay is later than 48 cycles or
+                                                            has no latency, or no trial was corrected
 ``make faults``                     3,000 per build, seed   As above, or the datapath lower bound is
                                     202                     below 99%
 ``make fault-selftest``             Every bit of a small    A listed bit does not flip, a path or
