@@ -675,10 +675,10 @@ pattern and every pattern of the build must match a register. A class is
 otherwise, with the reason. The result port register (``drn_out_*``, data,
 TUSER and TLAST) is the class ``output_register``. The block cannot see a flip
 there, so it counts as detected only when the beat fails the sink's parity
-check. The voted retire valid, retire slot and last-beat bit beside it are the
-class ``drain_retire``. In the voted classes (``seq_voted``, ``drain_voted``,
-``drain_retire``, ``chk_voted``, ``staging_control``, ``reset``) a flip must
-end as no effect. ``u_ctl.u_chk.sh_t``, a variable
+check. The voted retire valid, retire slot and last-beat bit beside it are
+fields of the drain's voted control words, so they are in ``drain_voted``. In
+the voted classes (``seq_voted``, ``drain_voted``, ``chk_voted``,
+``staging_control``, ``reset``) a flip must end as no effect. ``u_ctl.u_chk.sh_t``, a variable
 local to a clocked block, is in ``block_local`` and never flipped.
 ``dv/fault/erm_flip_targets.py`` writes the flip task into the build folder,
 one arm per register, and a path missing from the design fails the build. The
