@@ -2,8 +2,8 @@
 // issue history, wait two cycles for the checker's verdict, and accept rows
 // strictly in command order. Accepted rows are written as result beats through
 // a parity-protected FIFO (or straight to the output register when it is
-// empty), and the drain keeps the result credits and retires each slot when
-// its last beat is taken.
+// empty). The drain keeps the result credits, and it retires each slot when
+// its last beat is taken, from a voted copy of the beat's slot and TLAST.
 module erm_drain #(
     parameter integer VARIANT = 0,
     parameter integer LANES   = 16,
@@ -113,6 +113,10 @@ module erm_drain #(
   localparam integer META_SLOT_LSB = META_LAST + 1;
   localparam integer META_W = META_SLOT_LSB + ERM_SLOT_W;
 
+  // Output register metadata, the TUSER fields and TLAST
+  localparam integer OUT_LAST = ERM_RU_META_W;
+  localparam integer OUT_W = OUT_LAST + 1;
+
   // Result FIFO word
   localparam integer FIFO_PAR_LSB = DATA_W;
   localparam integer FIFO_META_LSB = FIFO_PAR_LSB + PAR_W;
@@ -140,6 +144,10 @@ module erm_drain #(
   integer slot_idx;
 
   // Triplicated control state, voted values under the usual register names
+  wire [ERM_SLOT_W-1:0] drn_ld_slot_q;
+  wire [ERM_ROW_W-1:0] drn_ld_row_q;
+  wire drn_ret_last;
+  wire [ERM_SLOT_W-1:0] drn_ret_slot;
   wire [ERM_SLOT_W-1:0] drn_open_cnt;
   wire [ERM_SLOT_W-1:0] drn_live_cnt;
   wire drn_hol_err_q;
@@ -167,14 +175,15 @@ module erm_drain #(
   wire drn_ret_poison_acc;
   wire [ERM_CRED_W-1:0] drn_cred;
 
+  localparam integer RET_W = ERM_SLOT_W + ERM_ROW_W + 1 + ERM_SLOT_W;
   localparam integer HOL_W = 2 * ERM_SLOT_W + 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
   localparam integer REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
-  localparam integer CTL_W = HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 +
-      ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
+  localparam integer CTL_W = RET_W + HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 +
+      1 + ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3 + ERM_CRED_W;
 
   // The failed bits reset to 1 and the credits to a full FIFO
   localparam [CTL_W-1:0] CTL_RESET = {
-    {(HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
+    {(RET_W + HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 2) {1'b0}},
     2'b11,
     {(1 + ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_CNT_W + 3) {1'b0}},
     CRED_RESET
@@ -189,6 +198,10 @@ module erm_drain #(
   wire drn_ctl_err = |((drn_ctl_a_q ^ drn_ctl_b_q) | (drn_ctl_a_q ^ drn_ctl_c_q));
 
   assign {
+    drn_ld_slot_q,
+    drn_ld_row_q,
+    drn_ret_last,
+    drn_ret_slot,
     drn_open_cnt,
     drn_live_cnt,
     drn_hol_err_q,
@@ -345,7 +358,7 @@ module erm_drain #(
     end
   end
 
-  // Expected row
+  // Slot table read
   //
   // We poison the beat on a parity error or a disagreement in any copy, but
   // take the row count and tag from the vote when every parity is good, and
@@ -353,36 +366,42 @@ module erm_drain #(
   // in one copy, and the parity pick survives one flip in each of two copies.
   // With parity alone a flipped row count hung the drain on a row that never
   // came or cut the instruction short.
-  wire [TAB_W-1:0] drn_tab_a2 = drn_slot_tab[drn_exp_slot_q];
-  wire [ENT_W-1:0] drn_ent_a_a2 = drn_tab_a2[0+:ENT_W];
-  wire [ENT_W-1:0] drn_ent_b_a2 = drn_tab_a2[ENT_W+:ENT_W];
-  wire [ENT_W-1:0] drn_ent_c_a2 = drn_tab_a2[2*ENT_W+:ENT_W];
-  wire drn_ent_a_err_a2 = ^drn_ent_a_a2;
-  wire drn_ent_b_err_a2 = ^drn_ent_b_a2;
-  wire drn_ent_c_err_a2 = ^drn_ent_c_a2;
-  wire [ENT_PAR-1:0] drn_ent_vote_a2 =
-      (drn_ent_a_a2[ENT_PAR-1:0] & drn_ent_b_a2[ENT_PAR-1:0]) |
-      (drn_ent_a_a2[ENT_PAR-1:0] & drn_ent_c_a2[ENT_PAR-1:0]) |
-      (drn_ent_b_a2[ENT_PAR-1:0] & drn_ent_c_a2[ENT_PAR-1:0]);
-  wire drn_ent_par_err_a2 = drn_ent_a_err_a2 | drn_ent_b_err_a2 | drn_ent_c_err_a2;
-  reg [ENT_PAR-1:0] drn_ent_a2;
-
-  always @* begin
-    if (!drn_ent_par_err_a2) begin
-      drn_ent_a2 = drn_ent_vote_a2;
-    end else if (!drn_ent_a_err_a2) begin
-      drn_ent_a2 = drn_ent_a_a2[ENT_PAR-1:0];
-    end else if (!drn_ent_b_err_a2) begin
-      drn_ent_a2 = drn_ent_b_a2[ENT_PAR-1:0];
-    end else begin
-      drn_ent_a2 = drn_ent_c_a2[ENT_PAR-1:0];
+  function [ENT_PAR-1:0] tab_pick;
+    input [TAB_W-1:0] tab;
+    reg [ENT_W-1:0] ent_a;
+    reg [ENT_W-1:0] ent_b;
+    reg [ENT_W-1:0] ent_c;
+    begin
+      ent_a = tab[0+:ENT_W];
+      ent_b = tab[ENT_W+:ENT_W];
+      ent_c = tab[2*ENT_W+:ENT_W];
+      if (!((^ent_a) | (^ent_b) | (^ent_c))) begin
+        tab_pick = (ent_a[ENT_PAR-1:0] & ent_b[ENT_PAR-1:0]) |
+            (ent_a[ENT_PAR-1:0] & ent_c[ENT_PAR-1:0]) | (ent_b[ENT_PAR-1:0] & ent_c[ENT_PAR-1:0]);
+      end else if (!(^ent_a)) begin
+        tab_pick = ent_a[ENT_PAR-1:0];
+      end else if (!(^ent_b)) begin
+        tab_pick = ent_b[ENT_PAR-1:0];
+      end else begin
+        tab_pick = ent_c[ENT_PAR-1:0];
+      end
     end
-  end
+  endfunction
 
+  function tab_err;
+    input [TAB_W-1:0] tab;
+    begin
+      tab_err = (^tab[0+:ENT_W]) | (^tab[ENT_W+:ENT_W]) | (^tab[2*ENT_W+:ENT_W]) |
+          (tab[0+:ENT_W] != tab[ENT_W+:ENT_W]) | (tab[0+:ENT_W] != tab[2*ENT_W+:ENT_W]);
+    end
+  endfunction
+
+  // Expected row
+  wire [TAB_W-1:0] drn_tab_a2 = drn_slot_tab[drn_exp_slot_q];
+  wire [ENT_PAR-1:0] drn_ent_a2 = tab_pick(drn_tab_a2);
   wire [ERM_ROW_W-1:0] drn_last_row_a2 = drn_ent_a2[ENT_LAST_LSB+:ERM_ROW_W];
   wire [ERM_TAG_W-1:0] drn_tag_a2 = drn_ent_a2[ENT_TAG_LSB+:ERM_TAG_W];
-  wire drn_ent_err_a2 = drn_ent_par_err_a2 | (drn_ent_a_a2 != drn_ent_b_a2) |
-      (drn_ent_a_a2 != drn_ent_c_a2);
+  wire drn_ent_err_a2 = tab_err(drn_tab_a2);
 
   // Acceptance
   wire drn_match_a2 = chk_hacc_valid & chk_hacc_live & chk_hacc_ok &
@@ -561,31 +580,60 @@ module erm_drain #(
 
   // Beat loaded into the output register, from the FIFO or the bypass
   wire drn_load_beat = drn_rd_take | drn_byp;
-  wire [META_W-1:0] drn_meta_ld = drn_rd_take ? drn_meta_rd : drn_meta_a2;
+  wire [ERM_RU_ROW_LSB-1:0] drn_meta_ld = drn_rd_take ? drn_meta_rd[ERM_RU_ROW_LSB-1:0] :
+      drn_meta_a2[ERM_RU_ROW_LSB-1:0];
   wire drn_err_ld = drn_rd_take ? drn_err_rd : drn_byp_err_a2;
-  wire [ERM_ROW_W-1:0] drn_row_ld = drn_meta_ld[ERM_RU_ROW_LSB+:ERM_ROW_W];
   wire [ERM_FLAG_W-1:0] drn_own_ld = drn_err_ld ? {ERM_FLAG_W{1'b0}} :
       drn_meta_ld[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
 
+  // Slot, row, tag and TLAST of the loaded beat come from voted state and the
+  // slot table rather than from the stored beat. Beats reach the output
+  // register in the order the drain took them, so drn_ld_* follows the same
+  // walk as the expected row. A flip in the FIFO then poisons only its own
+  // beat and can never misframe the instruction or move its retire.
+  wire [ENT_PAR-1:0] drn_ent_ld = tab_pick(drn_slot_tab[drn_ld_slot_q]);
+  wire [ERM_TAG_W-1:0] drn_tag_ld = drn_ent_ld[ENT_TAG_LSB+:ERM_TAG_W];
+  wire drn_last_ld = drn_ld_row_q == drn_ent_ld[ENT_LAST_LSB+:ERM_ROW_W];
+
+  reg [ERM_SLOT_W-1:0] drn_ld_slot_d;
+  reg [ERM_ROW_W-1:0] drn_ld_row_d;
+
+  always @* begin
+    drn_ld_slot_d = drn_ld_slot_q;
+    drn_ld_row_d  = drn_ld_row_q;
+    if (drn_load_beat) begin
+      if (drn_last_ld) begin
+        drn_ld_row_d  = {ERM_ROW_W{1'b0}};
+        drn_ld_slot_d = (drn_ld_slot_q == SLOT_LAST) ? {ERM_SLOT_W{1'b0}} : drn_ld_slot_q + 1'b1;
+      end else begin
+        drn_ld_row_d = drn_ld_row_q + 1'b1;
+      end
+    end
+  end
+
   // Instruction flags up to the loaded beat, restarting at row 0
   wire [ERM_FLAG_W-1:0] drn_flags_ld = drn_own_ld |
-      ((drn_row_ld == {ERM_ROW_W{1'b0}}) ? {ERM_FLAG_W{1'b0}} : drn_flag_acc);
+      ((drn_ld_row_q == {ERM_ROW_W{1'b0}}) ? {ERM_FLAG_W{1'b0}} : drn_flag_acc);
   wire [ERM_FLAG_W-1:0] drn_flag_acc_d = drn_load_beat ? drn_flags_ld : drn_flag_acc;
 
-  wire [META_W-1:0] drn_meta_out;
-  assign drn_meta_out[ERM_RU_POISON_BIT] = drn_meta_ld[ERM_RU_POISON_BIT] | drn_err_ld;
-  assign drn_meta_out[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = drn_flags_ld;
-  assign drn_meta_out[META_W-1:ERM_RU_ROW_LSB] = drn_meta_ld[META_W-1:ERM_RU_ROW_LSB];
+  wire drn_poison_ld = drn_meta_ld[ERM_RU_POISON_BIT] | drn_err_ld;
+  wire [OUT_W-1:0] drn_meta_out = {
+    drn_last_ld, drn_tag_ld, drn_ld_row_q, drn_flags_ld, drn_poison_ld
+  };
 
-  // The beat's TUSER parity is made here, where its metadata is last checked.
-  // The data byte parity is the stage 7 parity carried from the FIFO or the
-  // arrival registers, and is never made again.
-  wire drn_upar_ld = ^drn_meta_out[ERM_RU_META_W-1:0];
+  // The beat's TUSER parity is made here, where its metadata is last checked,
+  // over the TUSER fields and TLAST. The data byte parity is the stage 7
+  // parity carried from the FIFO or the arrival registers, and is never made
+  // again. Poison and flags wait for the FIFO read check, so they join the
+  // parity tree last.
+  wire drn_upar_early = ^{drn_last_ld, drn_tag_ld, drn_ld_row_q};
+  wire drn_upar_ld = drn_upar_early ^ (^{drn_flags_ld, drn_poison_ld});
 
-  // Output register
+  // Output register. TUSER and TLAST are reset so the port reads zero until
+  // the first beat, the data is not.
   reg [DATA_W-1:0] drn_out_data;
   reg [PAR_W-1:0] drn_out_dpar;
-  reg [META_W-1:0] drn_out_meta;
+  reg [OUT_W-1:0] drn_out_meta;
   reg drn_out_upar;
 
   wire drn_out_valid_d = drn_out_load ? (drn_rd_valid | drn_byp) : drn_out_valid;
@@ -593,44 +641,45 @@ module erm_drain #(
   always @(posedge clk) begin
     if (drn_rd_take) begin
       drn_out_data <= drn_err_rd ? {DATA_W{1'b0}} : drn_data_rd;
-      drn_out_dpar <= drn_err_rd ? {PAR_W{1'b0}} : drn_dpar_rd;
     end else if (drn_byp) begin
       drn_out_data <= drn_byp_err_a2 ? {DATA_W{1'b0}} : drn_data_a2;
-      drn_out_dpar <= drn_byp_err_a2 ? {PAR_W{1'b0}} : drn_dpar_a2;
-    end
-    if (drn_load_beat) begin
-      drn_out_meta <= drn_meta_out;
-      drn_out_upar <= drn_upar_ld;
     end
   end
 
-  // FIFO error report
-  reg drn_fifo_err_d;
-  reg [ERM_SLOT_W-1:0] drn_fifo_err_slot_d;
-  reg [ERM_ROW_W-1:0] drn_fifo_err_row_d;
-
-  always @* begin
-    drn_fifo_err_d      = 1'b0;
-    drn_fifo_err_slot_d = drn_fifo_err_slot_q;
-    drn_fifo_err_row_d  = drn_fifo_err_row_q;
-    if (drn_load_beat) begin
-      drn_fifo_err_d = drn_err_ld;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_out_dpar <= {PAR_W{1'b0}};
+      drn_out_meta <= {OUT_W{1'b0}};
+      drn_out_upar <= 1'b0;
+    end else begin
       if (drn_rd_take) begin
-        drn_fifo_err_slot_d = drn_meta_rd[META_SLOT_LSB+:ERM_SLOT_W];
-        drn_fifo_err_row_d  = drn_meta_rd[ERM_RU_ROW_LSB+:ERM_ROW_W];
-      end else begin
-        drn_fifo_err_slot_d = drn_exp_slot_q;
-        drn_fifo_err_row_d  = drn_exp_row_q;
+        drn_out_dpar <= drn_err_rd ? {PAR_W{1'b0}} : drn_dpar_rd;
+      end else if (drn_byp) begin
+        drn_out_dpar <= drn_byp_err_a2 ? {PAR_W{1'b0}} : drn_dpar_a2;
+      end
+      if (drn_load_beat) begin
+        drn_out_meta <= drn_meta_out;
+        drn_out_upar <= drn_upar_ld;
       end
     end
   end
 
-  // Retire
+  // FIFO error report
+  wire drn_fifo_err_d = drn_load_beat & drn_err_ld;
+  wire [ERM_SLOT_W-1:0] drn_fifo_err_slot_d = drn_load_beat ? drn_ld_slot_q : drn_fifo_err_slot_q;
+  wire [ERM_ROW_W-1:0] drn_fifo_err_row_d = drn_load_beat ? drn_ld_row_q : drn_fifo_err_row_q;
+
+  // Retire, from the voted TLAST and slot of the beat in the output register.
+  // The retire is made in the cycle the TLAST beat is taken, as the vote sits
+  // on flops ahead of the TREADY gate. TLAST on the port is a plain register
+  // under upar, so its flip reaches the receiver and never the retire.
   wire drn_out_take = drn_out_valid & m_r_tready;
-  wire drn_out_last = drn_out_meta[META_LAST];
   wire drn_out_poison = drn_out_meta[ERM_RU_POISON_BIT];
 
-  wire drn_ret_poison_acc_d = drn_out_take ? ~drn_out_last & (drn_ret_poison_acc | drn_out_poison) :
+  wire drn_ret_last_d = drn_out_load ? drn_load_beat & drn_last_ld : drn_ret_last;
+  wire [ERM_SLOT_W-1:0] drn_ret_slot_d = drn_load_beat ? drn_ld_slot_q : drn_ret_slot;
+
+  wire drn_ret_poison_acc_d = drn_out_take ? ~drn_ret_last & (drn_ret_poison_acc | drn_out_poison) :
       drn_ret_poison_acc;
 
   // Credits
@@ -646,6 +695,10 @@ module erm_drain #(
   wire [ERM_ROW_W-1:0] drn_hol_row_d = drn_hol_fire ? drn_exp_row_q : drn_hol_row_q;
 
   wire [CTL_W-1:0] drn_ctl_d = {
+    drn_ld_slot_d,
+    drn_ld_row_d,
+    drn_ret_last_d,
+    drn_ret_slot_d,
     drn_open_cnt_d,
     drn_live_cnt_d,
     drn_hol_fire,
@@ -697,7 +750,7 @@ module erm_drain #(
   assign drn_exp_row = drn_exp_row_q;
 
   assign m_r_tvalid = drn_out_valid;
-  assign m_r_tlast = drn_out_last;
+  assign m_r_tlast = drn_out_meta[OUT_LAST];
 
   generate
     if (DATA_W < ERM_R_W) begin : g_r_pad
@@ -711,8 +764,8 @@ module erm_drain #(
     end
   endgenerate
 
-  assign drn_retire_valid = drn_out_take & drn_out_last;
-  assign drn_retire_slot = drn_out_meta[META_SLOT_LSB+:ERM_SLOT_W];
+  assign drn_retire_valid = drn_out_take & drn_ret_last;
+  assign drn_retire_slot = drn_ret_slot;
   assign drn_retire_poison = drn_out_poison | drn_ret_poison_acc;
   assign drn_retire_flags = drn_out_meta[ERM_RU_FLAGS_LSB+:ERM_FLAG_W];
 

@@ -36,11 +36,12 @@ module erm_drain_sva #(
     input logic [ 80:0] m_r_tuser,
     input logic         m_r_tlast,
 
-    input logic drn_retire_valid,
-    input logic drn_retire_poison,
-    input logic drn_fifo_err,
-    input logic drn_state_err,
-    input logic drn_vote_fix,
+    input logic       drn_retire_valid,
+    input logic [3:0] drn_retire_slot,
+    input logic       drn_retire_poison,
+    input logic       drn_fifo_err,
+    input logic       drn_state_err,
+    input logic       drn_vote_fix,
 
     // Internal state
     input logic       drn_ctl_err,
@@ -65,7 +66,19 @@ module erm_drain_sva #(
     input logic       drn_ram_re,
     input logic [6:0] drn_ram_cnt,
     input logic       drn_rd_valid,
-    input logic       drn_rd_take
+    input logic       drn_rd_take,
+
+    // Output side walk and the voted retire fields of each copy
+    input logic        drn_err_rd,
+    input logic [20:0] drn_meta_rd,
+    input logic [ 3:0] drn_ld_slot,
+    input logic [ 2:0] drn_ld_row,
+    input logic [ 7:0] drn_tag_ld,
+    input logic        drn_last_ld,
+    input logic        drn_ret_last,
+    input logic [11:0] drn_ret_a,
+    input logic [11:0] drn_ret_b,
+    input logic [11:0] drn_ret_c
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -81,6 +94,8 @@ module erm_drain_sva #(
   localparam logic [3:0] TYPE_PPAR = ERM_CHK_PPAR[3:0];
   localparam logic [3:0] TYPE_FLGPAR = ERM_CHK_FLGPAR[3:0];
   localparam integer R_PAR_W = ERM_R_W / 8;
+  localparam integer META_LAST = ERM_RU_META_W;
+  localparam integer META_SLOT_LSB = META_LAST + 1;
 
   logic [7:0] sva_stored;
   logic [7:0] sva_cred_next;
@@ -181,10 +196,24 @@ module erm_drain_sva #(
   a_r_reset_low :
   assert property (disable iff (1'b0) !rst_n |=> !m_r_tvalid);
 
+  // TUSER and TLAST read zero from reset to the first beat
+  logic sva_beat_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_beat_seen <= 1'b0;
+    else if (m_r_tvalid) sva_beat_seen <= 1'b1;
+  end
+
+  a_r_reset_zero :
+  assert property (disable iff (1'b0) !rst_n |=> m_r_tuser == '0 && !m_r_tlast);
+
+  a_r_idle_zero :
+  assert property (!sva_beat_seen && !m_r_tvalid |-> m_r_tuser == '0 && !m_r_tlast);
+
   a_r_poison_zero :
   assert property (m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT] |-> m_r_tdata == '0);
 
-  // Port parity, even, over the metadata and each data byte
+  // Port parity, even, over the metadata with TLAST and over each data byte
   logic [R_PAR_W-1:0] sva_dpar;
 
   for (genvar byte_idx = 0; byte_idx < R_PAR_W; byte_idx++) begin : g_dpar
@@ -192,7 +221,8 @@ module erm_drain_sva #(
   end
 
   a_r_upar :
-  assert property (m_r_tvalid |-> m_r_tuser[ERM_RU_UPAR_BIT] == ^m_r_tuser[ERM_RU_META_W-1:0]);
+  assert property (m_r_tvalid |->
+      m_r_tuser[ERM_RU_UPAR_BIT] == ^{m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast});
 
   a_r_dpar :
   assert property (m_r_tvalid |-> m_r_tuser[ERM_RU_DPAR_LSB+:R_PAR_W] == sva_dpar);
@@ -289,6 +319,39 @@ module erm_drain_sva #(
   a_retire_last :
   assert property (drn_retire_valid |-> m_r_tvalid && m_r_tready && m_r_tlast);
 
+  a_retire_taken :
+  assert property (m_r_tvalid && m_r_tready && m_r_tlast |-> drn_retire_valid);
+
+  // Slots retire in allocation order
+  logic [3:0] sva_retire_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_retire_slot <= 4'd0;
+    else if (drn_retire_valid)
+      sva_retire_slot <= (sva_retire_slot == SLOTS - 4'd1) ? 4'd0 : sva_retire_slot + 4'd1;
+  end
+
+  a_retire_slot :
+  assert property (drn_retire_valid |-> drn_retire_slot == sva_retire_slot);
+
+  // The voted TLAST of the output register matches the port, and the output
+  // side walk matches every beat that passed its check
+  a_ret_last_port :
+  assert property (drn_ret_last == (m_r_tvalid && m_r_tlast));
+
+  a_ld_walk_fifo :
+  assert property (drn_rd_take && !drn_err_rd |->
+      drn_meta_rd[META_SLOT_LSB+:4] == drn_ld_slot &&
+      drn_meta_rd[ERM_RU_ROW_LSB+:3] == drn_ld_row &&
+      drn_meta_rd[ERM_RU_TAG_LSB+:8] == drn_tag_ld && drn_meta_rd[META_LAST] == drn_last_ld);
+
+  a_ld_walk_bypass :
+  assert property (drn_byp |-> drn_ld_slot == drn_exp_slot && drn_ld_row == drn_exp_row);
+
+  // A disagreement of the retire copies is reported as a repair
+  a_ret_copies_fix :
+  assert property (drn_ret_a != drn_ret_b || drn_ret_a != drn_ret_c |=> drn_vote_fix);
+
   a_retire_poison :
   assert property (drn_retire_valid && m_r_tuser[ERM_RU_POISON_BIT] |-> drn_retire_poison);
 
@@ -355,6 +418,9 @@ module erm_drain_sva #(
   c_ctl_err :
   cover property (drn_ctl_err);
 
+  c_retire_repaired :
+  cover property (drn_retire_valid && (drn_ret_a != drn_ret_b || drn_ret_a != drn_ret_c));
+
   c_retire_poisoned :
   cover property (drn_retire_valid && drn_retire_poison);
 
@@ -395,6 +461,7 @@ bind erm_drain erm_drain_sva #(
     .m_r_tuser        (m_r_tuser),
     .m_r_tlast        (m_r_tlast),
     .drn_retire_valid (drn_retire_valid),
+    .drn_retire_slot  (drn_retire_slot),
     .drn_retire_poison(drn_retire_poison),
     .drn_fifo_err     (drn_fifo_err),
     .drn_state_err    (drn_state_err),
@@ -421,5 +488,15 @@ bind erm_drain erm_drain_sva #(
     .drn_ram_re       (drn_ram_re),
     .drn_ram_cnt      (drn_ram_cnt),
     .drn_rd_valid     (drn_rd_valid),
-    .drn_rd_take      (drn_rd_take)
+    .drn_rd_take      (drn_rd_take),
+    .drn_err_rd       (drn_err_rd),
+    .drn_meta_rd      (drn_meta_rd),
+    .drn_ld_slot      (drn_ld_slot_q),
+    .drn_ld_row       (drn_ld_row_q),
+    .drn_tag_ld       (drn_tag_ld),
+    .drn_last_ld      (drn_last_ld),
+    .drn_ret_last     (drn_ret_last),
+    .drn_ret_a        (drn_ctl_a_q[CTL_W-1-:RET_W]),
+    .drn_ret_b        (drn_ctl_b_q[CTL_W-1-:RET_W]),
+    .drn_ret_c        (drn_ctl_c_q[CTL_W-1-:RET_W])
 );

@@ -192,6 +192,8 @@ module fv_drain #(
   reg [COUNT_W-1:0] fv_ins_alloc;
   reg [COUNT_W-1:0] fv_ins_acc;
   reg [COUNT_W-1:0] fv_ins_out;
+  reg [ERM_SLOT_W-1:0] fv_ret_slot;
+  reg fv_beat_seen;
 
   wire fv_acc = u_dut.drn_acc_a2;
   wire fv_take = m_r_tvalid & m_r_tready;
@@ -218,6 +220,8 @@ module fv_drain #(
       fv_ins_alloc <= {COUNT_W{1'b0}};
       fv_ins_acc <= {COUNT_W{1'b0}};
       fv_ins_out <= {COUNT_W{1'b0}};
+      fv_ret_slot <= {ERM_SLOT_W{1'b0}};
+      fv_beat_seen <= 1'b0;
       for (slot_idx = 0; slot_idx < ERM_SLOTS; slot_idx = slot_idx + 1) begin
         fv_rows[slot_idx] <= 4'd1;
         fv_tag[slot_idx]  <= {ERM_TAG_W{1'b0}};
@@ -226,6 +230,11 @@ module fv_drain #(
       if (drn_retire_valid) begin
         fv_live[drn_retire_slot] <= 1'b0;
         fv_ins_out <= fv_ins_out + 1'b1;
+        fv_ret_slot <= fv_slot_inc(fv_ret_slot);
+      end
+
+      if (m_r_tvalid) begin
+        fv_beat_seen <= 1'b1;
       end
 
       if (seq_alloc_valid) begin
@@ -386,14 +395,28 @@ module fv_drain #(
     end
   end
 
-  // A slot retires once, on its last row, after all its rows were accepted
+  // A slot retires once, in slot order, on its last row, after all its rows
+  // were accepted
   always @* begin
     if (fv_on_retire) begin
       assert (drn_retire_valid == (fv_take && m_r_tlast));
       if (drn_retire_valid) begin
         assert (fv_ins_out != fv_ins_acc);
         assert (fv_live[drn_retire_slot]);
+        assert (drn_retire_slot == fv_ret_slot);
       end
+    end
+  end
+
+  // Beat parity over TUSER 15:0 and TLAST, and TUSER and TLAST at zero until
+  // the first beat
+  always @* begin
+    if (fv_on_port && m_r_tvalid) begin
+      assert (m_r_tuser[ERM_RU_UPAR_BIT] == ^{m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast});
+    end
+    if (fv_on_port && !fv_beat_seen && !m_r_tvalid) begin
+      assert (m_r_tuser == 81'd0);
+      assert (!m_r_tlast);
     end
   end
 

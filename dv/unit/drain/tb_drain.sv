@@ -41,14 +41,24 @@ module tb_drain #(
   localparam int FIFO_AW = 6;
   localparam int REPORT_W = 1 + ERM_SLOT_W + ERM_ROW_W + 1;
   localparam int HOL_W = 2 * ERM_SLOT_W + 1 + ERM_SLOT_W + ERM_ROW_W + ERM_DRN_WAIT_W;
-  localparam int CTL_W = HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 + ERM_CHK_TYPE_W +
-      2 * FIFO_AW + FIFO_AW + 1 + 3 + ERM_CRED_W;
+  localparam int RET_W = ERM_SLOT_W + ERM_ROW_W + 1 + ERM_SLOT_W;
+  localparam int CTL_W = RET_W + HOL_W + REPORT_W + ERM_SLOT_W + ERM_ROW_W + ERM_FLAG_W + 4 + 1 +
+      ERM_CHK_TYPE_W + 2 * FIFO_AW + FIFO_AW + 1 + 3 + ERM_CRED_W;
 
   // Voted fields named by the fault classes, as bit ranges of the control word
   localparam int CTL_REC_LSB = ERM_CRED_W + 3 + FIFO_AW + 1 + 2 * FIFO_AW;
   localparam int CTL_STATUS_LSB = CTL_REC_LSB + 1 + ERM_CHK_TYPE_W;
   localparam int CTL_FLAG_LSB = CTL_STATUS_LSB + 4;
   localparam int CTL_REPORT_LSB = CTL_FLAG_LSB + ERM_FLAG_W + ERM_ROW_W + ERM_SLOT_W;
+
+  // Retire fields at the top of the control word: output side slot and row,
+  // then the TLAST and slot of the beat in the output register
+  localparam int CTL_RET_LSB = CTL_W - RET_W;
+  localparam int RET_LAST = ERM_SLOT_W;
+
+  // Places of a retire field flip: a TLAST beat taken, a TLAST beat stalled,
+  // another beat taken
+  localparam int RET_PLACES = 3;
 
   // Faults planned on one copy of a row
   localparam int F_NONE = 0;
@@ -363,6 +373,19 @@ module tb_drain #(
   int fix_flip_cyc;
   int n_fix_flips;
 
+  // Retire field sweep and TLAST flips in the output register
+  bit ret_flip_on;
+  int ret_flip_pos;
+  int n_ret_flips[RET_PLACES];
+  int n_ret_repaired;
+  int tlast_flip_req;
+  int tlast_flip_beat;
+  int tlast_on_cyc;
+  bit tlast_wait_last;
+  int n_tlast_flips;
+  int n_upar_errors;
+  int n_reset_checks;
+
   task automatic fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, msg);
@@ -539,6 +562,20 @@ module tb_drain #(
       return;
     end
 
+    // Beat parity as the receiver checks it, upar over TUSER 15:0 and TLAST
+    if (m_r_tvalid) begin
+      bit upar_ok = m_r_tuser[ERM_RU_UPAR_BIT] === ^{m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast};
+      bit dpar_ok = 1'b1;
+      for (int k = 0; k < ERM_R_W / 8; k++)
+      if (m_r_tuser[ERM_RU_DPAR_LSB+k] !== ^m_r_tdata[8*k+:8]) dpar_ok = 1'b0;
+      if (!dpar_ok) fail("data byte parity mismatch on the port");
+      if (tlast_flip_beat >= 0 && int'(exp_q[0].idx) == tlast_flip_beat) begin
+        if (upar_ok) fail("flipped TLAST passes the beat parity");
+      end else if (!upar_ok) begin
+        fail($sformatf("upar mismatch, TUSER %h TLAST %0d", m_r_tuser, m_r_tlast));
+      end
+    end
+
     if (m_r_tvalid && !front_seen) begin
       front_seen = 1'b1;
       if (32'(cyc) == exp_q[0].acc_cyc + 1) n_bypass++;
@@ -588,7 +625,19 @@ module tb_drain #(
     if (m_r_tdata !== want_data) fail($sformatf("beat %0d data mismatch", b.idx));
     if (m_r_tuser[ERM_RU_META_W-1:0] !== want_user)
       fail($sformatf("beat %0d TUSER %h, expected %h", b.idx, m_r_tuser, want_user));
-    if (m_r_tlast !== b.last) fail($sformatf("beat %0d TLAST mismatch", b.idx));
+    if (tlast_flip_beat >= 0 && int'(b.idx) == tlast_flip_beat) begin
+      if (m_r_tlast !== !b.last) fail($sformatf("beat %0d flipped TLAST not on the port", b.idx));
+      n_upar_errors++;
+      tlast_flip_beat = -1;
+      tlast_wait_last = 1'b1;
+    end else if (m_r_tlast !== b.last) begin
+      fail($sformatf("beat %0d TLAST mismatch", b.idx));
+    end else if (b.last && tlast_wait_last) begin
+      // The checker's row order follows TLAST on the port, so it is back in
+      // step after the next good TLAST
+      tlast_wait_last = 1'b0;
+      tlast_on_cyc = cyc + 2;
+    end
     if (want_user[ERM_RU_POISON_BIT]) begin
       n_poison_beats++;
       ins_any_poison[b.ins] = 1'b1;
@@ -1010,6 +1059,47 @@ module tb_drain #(
       end
     end
 
+    // Retire fields, bit by bit and copy by copy, each at its three places
+    if (tlast_on_cyc == cyc) $asserton;
+    if (rst_n && ret_flip_on && ret_flip_pos < 3 * RET_W * RET_PLACES) begin
+      automatic int place = ret_flip_pos % RET_PLACES;
+      automatic int pos = CTL_RET_LSB + (ret_flip_pos / RET_PLACES) % RET_W;
+      automatic int copy = ret_flip_pos / (RET_PLACES * RET_W);
+      automatic bit at_place;
+      case (place)
+        0: at_place = u_dut.drn_out_valid && u_dut.drn_ret_last && m_r_tready;
+        1: at_place = u_dut.drn_out_valid && u_dut.drn_ret_last && !m_r_tready;
+        default: at_place = u_dut.drn_out_valid && !u_dut.drn_ret_last && m_r_tready;
+      endcase
+      if (ctl_flip_wait > 0) begin
+        ctl_flip_wait--;
+      end else if (at_place) begin
+        case (copy)
+          0: u_dut.drn_ctl_a_q[pos] = ~u_dut.drn_ctl_a_q[pos];
+          1: u_dut.drn_ctl_b_q[pos] = ~u_dut.drn_ctl_b_q[pos];
+          default: u_dut.drn_ctl_c_q[pos] = ~u_dut.drn_ctl_c_q[pos];
+        endcase
+        if (place == 0) n_ret_repaired++;
+        n_ret_flips[place]++;
+        ret_flip_pos++;
+        n_ctl_flips++;
+        ctl_flip_cyc  = cyc;
+        ctl_flip_wait = 2 + rnd_below(3);
+      end
+    end
+
+    // TLAST of the output register on a stalled beat. Every assertion is off
+    // until the beat has left, because the port checks see the flip.
+    if (rst_n && tlast_flip_req != 0 && tlast_flip_beat < 0 && u_dut.drn_out_valid &&
+        !m_r_tready && exp_q.size() != 0 && exp_q[0].last == (tlast_flip_req == 1)) begin
+      $assertoff;
+      u_dut.drn_out_meta[ERM_RU_META_W] = ~u_dut.drn_out_meta[ERM_RU_META_W];
+      prev_last = !prev_last;
+      tlast_flip_beat = int'(exp_q[0].idx);
+      tlast_flip_req = 0;
+      n_tlast_flips++;
+    end
+
     // Every bit of every slot table entry in turn, each flip on an instruction
     // that still has rows to accept and has not been flipped before
     if (rst_n && tab_sweep_on) begin
@@ -1086,6 +1176,12 @@ module tb_drain #(
     m_r_tready <= 1'b0;
   endtask
 
+  task automatic check_port_zero(string when);
+    n_reset_checks++;
+    if (m_r_tuser !== '0 || m_r_tlast !== 1'b0)
+      fail($sformatf("TUSER %h TLAST %b %s, expected zero", m_r_tuser, m_r_tlast, when));
+  endtask
+
   // Reset, with the checks of the cycles around its release
   task automatic apply_reset();
     @(negedge clk);
@@ -1095,12 +1191,15 @@ module tb_drain #(
       fail("outputs active in reset");
     if (32'(drn_cred_avail) != 32'(ERM_FIFO_ROWS) || drn_exp_slot != 0 || drn_exp_row != 0)
       fail("credits or expected row not at reset value");
+    check_port_zero("in reset");
     @(negedge clk);
     model_reset();
     rst_n = 1'b1;
     if (m_r_tvalid) fail("result valid in the cycle reset is released");
+    check_port_zero("when reset is released");
     @(negedge clk);
     if (m_r_tvalid) fail("result valid in the first cycle out of reset");
+    check_port_zero("in the first cycle out of reset");
     if (!drn_empty) fail("drain not empty after reset");
   endtask
 
@@ -1194,6 +1293,17 @@ module tb_drain #(
     fix_flip_req = 1'b0;
     fix_flip_cyc = -10;
     n_fix_flips = 0;
+    ret_flip_on = 1'b0;
+    ret_flip_pos = 0;
+    for (int k = 0; k < RET_PLACES; k++) n_ret_flips[k] = 0;
+    n_ret_repaired = 0;
+    tlast_flip_req = 0;
+    tlast_flip_beat = -1;
+    tlast_on_cyc = -10;
+    tlast_wait_last = 1'b0;
+    n_tlast_flips = 0;
+    n_upar_errors = 0;
+    n_reset_checks = 0;
     for (int k = 0; k < 2; k++) begin
       n_flip_status[k] = 0;
       n_flip_rec[k] = 0;
@@ -1386,6 +1496,45 @@ module tb_drain #(
         n_flip_status[1], n_flip_rec[1], n_flip_flag[1], 2 * ERM_FLAG_W, n_flip_report[1],
         2 * REPORT_W);
 
+    // Every retire field bit of each copy flipped where a TLAST beat is
+    // taken, where it is stalled and where another beat is taken. The beats,
+    // the retires and the repair count must be exactly as without the flips.
+    issue_pct   = 80;
+    ready_pct   = 60;
+    ret_flip_on = 1'b1;
+    start_cyc   = cyc;
+    while (ret_flip_pos < 3 * RET_W * RET_PLACES && cyc - start_cyc < WATCHDOG / 4) begin
+      if (n_created - n_retired < 2 * ERM_SLOTS) idx = new_ins(1 + rnd_below(8), 1'b0);
+      @(posedge clk);
+    end
+    ret_flip_on = 1'b0;
+    wait_drained("retire flips");
+    for (int k = 0; k < RET_PLACES; k++) begin
+      if (n_ret_flips[k] != 3 * RET_W)
+        fail($sformatf("retire flips at place %0d: %0d, expected %0d", k, n_ret_flips[k], 3 * RET_W
+             ));
+    end
+    if (n_ret_repaired == 0) fail("no retire made from a repaired copy");
+
+    // TLAST of the output register flipped on a stalled TLAST beat and on a
+    // stalled beat without it. The receiver sees a parity error and the
+    // retire follows the voted TLAST.
+    issue_pct = 80;
+    ready_pct = 40;
+    for (int k = 0; k < 2; k++) begin
+      tlast_flip_req = k + 1;
+      start_cyc = cyc;
+      while (tlast_flip_req != 0 && cyc - start_cyc < WATCHDOG / 8) begin
+        if (n_created - n_retired < ERM_SLOTS) idx = new_ins(1 + rnd_below(8), 1'b0);
+        @(posedge clk);
+      end
+      if (tlast_flip_req != 0) fail("TLAST flip could not be placed");
+      tlast_flip_req = 0;
+      wait_drained($sformatf("TLAST flip %0d", k));
+    end
+    if (n_tlast_flips != 2 || n_upar_errors != 2)
+      fail($sformatf("%0d TLAST flips, %0d seen by the beat parity", n_tlast_flips, n_upar_errors));
+
     // Slot table sweep in random traffic with stalls and a few faults
     issue_pct = 80;
     ready_pct = 60;
@@ -1488,6 +1637,11 @@ module tb_drain #(
 
     $display("control flips %0d, repair report flips %0d, vote fixes %0d, state error pulses %0d",
              n_ctl_flips, n_fix_flips, n_vote_fix, n_state_err);
+    $display(
+        "retire field flips: TLAST beat taken %0d, stalled %0d, other beat taken %0d, %0d retires from a repaired copy",
+        n_ret_flips[0], n_ret_flips[1], n_ret_flips[2], n_ret_repaired);
+    $display("TLAST flips %0d, parity errors at the port %0d, reset value checks %0d",
+             n_tlast_flips, n_upar_errors, n_reset_checks);
     $display(
         "slot table flips %0d (%0d in the other copies, %0d of them doubled), %0d rows accepted after them",
         n_tab_flips, n_tab_spare, n_tab_double, n_tab_rows);

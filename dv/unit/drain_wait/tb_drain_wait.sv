@@ -55,6 +55,9 @@ module tb_drain_wait #(
   localparam int LATE_STEP = STEPS - 1;
   localparam int LATE_TAP = ERM_REC_BASE + ERM_L * (STAGES - 1) + LATE_STEP;
 
+  // Retire fields at the top of the drain's control word
+  localparam int RET_W = 2 * ERM_SLOT_W + ERM_ROW_W + 1;
+
   localparam int MAX_CMD = 64;
   localparam int MAX_COPY = 4;
   localparam int HANG_CYCLES = 20000;
@@ -559,6 +562,14 @@ module tb_drain_wait #(
       fail("result beat with none expected");
       return;
     end
+    if (r_user[ERM_RU_UPAR_BIT] !== ^{r_user[ERM_RU_META_W-1:0], r_last})
+      fail($sformatf("upar mismatch, TUSER %h TLAST %0d", r_user, r_last));
+    for (int k = 0; k < ERM_R_W / 8; k++) begin
+      if (r_user[ERM_RU_DPAR_LSB+k] !== ^r_data[8*k+:8]) begin
+        fail($sformatf("data byte %0d parity mismatch", k));
+        break;
+      end
+    end
     poison = want_poison[out_cmd][out_row];
     want_data = poison ? '0 : row_data(cmd_tag[out_cmd], out_row);
     want_user = {cmd_tag[out_cmd], 3'(out_row), 4'd0, poison};
@@ -781,10 +792,53 @@ module tb_drain_wait #(
     rec_lane = '0;
     rec_type = '0;
     repeat (3) @(posedge clk);
+    if (r_valid || r_user !== '0 || r_last !== 1'b0)
+      fail($sformatf("result port in reset: valid %b TUSER %h TLAST %b", r_valid, r_user, r_last));
     @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
+    if (r_valid || r_user !== '0 || r_last !== 1'b0)
+      fail($sformatf("result port out of reset: valid %b TUSER %h TLAST %b", r_valid, r_user, r_last
+           ));
     apb_write(REG_INT_ENABLE, 32'h1);
   endtask
+
+  // One copy of one retire field bit flipped where a TLAST beat is taken
+  // (place 0) or another beat is taken (place 1). The real sequencer takes
+  // the retire, so a wrong one shows as a lost, repeated or reordered beat or
+  // a hang, and every flip must add exactly one to CNT_CORR.
+  bit ret_flip_on;
+  int ret_flip_pos;
+  int ret_flip_wait;
+  int n_ret_flips[2];
+
+  localparam int RET_FLIPS = 3 * RET_W * 2;
+  localparam int CTL_W = $bits(u_drain.drn_ctl_a_q);
+
+  // verilator lint_off BLKSEQ
+  always @(negedge clk) begin
+    if (rst_n && ret_flip_on && ret_flip_pos < RET_FLIPS) begin
+      automatic int place = ret_flip_pos % 2;
+      automatic int pos = CTL_W - RET_W + (ret_flip_pos / 2) % RET_W;
+      automatic int copy = ret_flip_pos / (2 * RET_W);
+      automatic
+      bit
+      at_place = u_drain.drn_out_valid && r_ready && (u_drain.drn_ret_last == (place == 0));
+      if (ret_flip_wait > 0) begin
+        ret_flip_wait--;
+      end else if (at_place) begin
+        case (copy)
+          0: u_drain.drn_ctl_a_q[pos] = ~u_drain.drn_ctl_a_q[pos];
+          1: u_drain.drn_ctl_b_q[pos] = ~u_drain.drn_ctl_b_q[pos];
+          default: u_drain.drn_ctl_c_q[pos] = ~u_drain.drn_ctl_c_q[pos];
+        endcase
+        n_ret_flips[place]++;
+        ret_flip_pos++;
+        ret_flip_wait = 1;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
 
   task automatic clear_log();
     apb_write(REG_ERRLOG0, 32'h1);
@@ -933,6 +987,26 @@ module tb_drain_wait #(
     expect_reg(REG_CNT_UNCORR, 32'd0, "port stall: uncorrected count");
     expect_reg(REG_ERRLOG0, 32'd0, "port stall: error log");
     if (irq) fail("port stall: interrupt with nothing uncorrected");
+    clear_log();
+
+    // Retire field flips in traffic, port ready 60%
+    apply_reset();
+    new_phase();
+    ready_pct = 60;
+    for (int k = 0; k < MAX_CMD; k++) cmd = add_cmd(2 + k % 3);
+    ret_flip_pos  = 0;
+    ret_flip_wait = 0;
+    n_ret_flips   = '{0, 0};
+    ret_flip_on   = 1'b1;
+    run_phase("retire field flips");
+    ret_flip_on = 1'b0;
+    if (ret_flip_pos != RET_FLIPS)
+      fail($sformatf("retire field flips: %0d placed, expected %0d", ret_flip_pos, RET_FLIPS));
+    $display("retire field flips: %0d on a TLAST beat taken, %0d on another beat taken",
+             n_ret_flips[0], n_ret_flips[1]);
+    expect_reg(REG_CNT_CORR, 32'(ret_flip_pos), "retire field flips: corrected count");
+    expect_reg(REG_CNT_UNCORR, 32'd0, "retire field flips: uncorrected count");
+    expect_reg(REG_ERRLOG0, 32'd0, "retire field flips: error log");
     clear_log();
 
     if (errors == 0) $display("TEST PASSED");
