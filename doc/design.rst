@@ -775,6 +775,17 @@ TLAST on row M-1, and retires the slot when the TLAST beat is taken. Credits
 (64 at reset) are taken by ``seq_cred_take`` and returned one per beat taken on
 the result port.
 
+The slot table is walked twice. The expected row walks it at acceptance, and
+a second pointer (``drn_ld_slot_q``, ``drn_ld_row_q``) walks it again as beats
+enter the output register. Beats reach the output register in exactly the
+order the drain took them, so the two walks see the same rows, and the second
+one gives each beat its row, tag and TLAST and names the slot to retire. The
+FIFO still stores these fields under its parity check, and the bound checker
+compares them with the walk for every beat that passes the check.
+A flip in a stored beat therefore poisons that beat and nothing else. Taking
+TLAST or the slot from a beat that has just failed its check could cut an
+instruction short, retire it twice or free another slot.
+
 The FIFO holds each row's own flags, which are zero for a row poisoned at
 acceptance. The instruction's flags are accumulated only as beats enter the
 output register, after the FIFO read check, so a beat poisoned at the read adds
@@ -791,7 +802,9 @@ copies when every parity is good, and otherwise from the first copy with good
 parity, so the instruction still ends on its own TLAST. For example, if bit 1
 of the last row of a four-row instruction (3) flips after row 0 is accepted,
 rows 1 to 3 leave poisoned and row 3 carries TLAST. Two flips in one entry are
-covered, three are not.
+covered, three are not. With at most two flips in an entry, the vote and the
+parity pick both return the entry as written, so the two walks agree whenever
+each of them reads it.
 
 Result parity
 ~~~~~~~~~~~~~
@@ -805,21 +818,44 @@ from stage 7 to the port leaves a beat whose parity does not match. The DP
 build drives the upper 32 parity bits to zero with the upper 256 data bits. A
 beat zeroed by a failed check gets zero data parity.
 
-``upar`` is generated from the metadata that enters the output register, in the
-cycle of the drain's last check of the beat (the FIFO read check or the bypass
-check), and is kept in ``drn_out_upar``. It must cover the poison bit that this
-check sets, which is why it cannot be made earlier. It also covers TLAST, so a
-flipped TLAST cannot misframe an instruction at the writeback unseen. The
-retire valid and retire slot that ride beside the output register free the
-oldest slot in the sequencer when the TLAST beat is taken. They are three voted
-copies, because a wrong retire frees a slot early, frees the wrong one, or
-never frees it, and the receiver cannot see that.
+``upar`` is generated over the TUSER fields and TLAST that enter the output
+register, in the cycle of the drain's last check of the beat (the FIFO read
+check or the bypass check), and is kept in ``drn_out_upar``. It must cover the
+poison bit that this check sets, which is why it cannot be made earlier. The
+row, tag and TLAST come from the second walk of the slot table and are ready
+early in the cycle, so only the poison and flag bits wait for the FIFO read
+check, and they enter the parity tree last. Because ``upar`` covers TLAST, a
+flipped TLAST in the output register reaches the writeback as a parity error
+and not as a misframed instruction.
+
+The retire never reads TLAST from the port. When a beat enters the output
+register, the drain also loads its TLAST and slot into ``drn_ret_last`` and
+``drn_ret_slot`` in the voted control state. The retire is ``drn_out_valid``
+and ``drn_ret_last`` with ``m_r_tready``, and names ``drn_ret_slot``. All
+three fields are voted, and the vote sits on flops ahead of the TREADY gate,
+so the retire still comes in the cycle the TLAST beat is taken and the
+sequencer's timing is unchanged. A flip in one copy is outvoted and counted as
+corrected, so it can neither free a slot early, free the wrong one nor lose a
+retire. For example, if copy b of ``drn_ret_last`` flips to 1 while row 2 of a
+four-row instruction waits on the port, the vote still reads 0, nothing
+retires when the beat is taken, and ``CNT_CORR`` goes up by one. The receiver
+cannot see a wrong retire, which is why these bits are voted rather than put
+under ``upar``.
 
 The output register is still after the last check of the block. It drives the
 port straight from flops so that the receiver has the whole cycle, and with the
 port ready every beat stays exactly one cycle in it, so any check inside the
 block would answer after the beat has left. A flip there is detected by the
-receiver's parity check instead.
+receiver's parity check instead. The TUSER and TLAST bits of the register
+(``drn_out_dpar``, ``drn_out_upar``, ``drn_out_meta``) have the asynchronous
+reset, so ``m_r_tuser`` and ``m_r_tlast`` read zero from reset to the first
+beat. The data bits (``drn_out_data``) have no reset.
+
+The poison and flag bits of the output register also drive
+``drn_retire_poison`` and ``drn_retire_flags``, and they are not voted. A flip
+of them while the TLAST beat waits is seen by the receiver, but it can also
+change whether a replayed instruction counts as corrected and can set a bit of
+``FLAGS``. No beat and no slot changes.
 
 Voted drain state
 ~~~~~~~~~~~~~~~~~
@@ -838,7 +874,9 @@ slot table error on an accepted row.
        failed bits of A1 and A2, FIFO pointers, count, read and output valid,
        credit count, retire poison accumulator, wait counter,
        ``drn_live_cnt``, ``drn_open_cnt``, timeout report, FIFO error report,
-       ``drn_state_err``
+       ``drn_state_err``, output side slot and row (``drn_ld_slot_q``,
+       ``drn_ld_row_q``), TLAST and slot of the beat in the output register
+       (``drn_ret_last``, ``drn_ret_slot``)
      - Three copies
    * - Slot table (``drn_slot_tab``)
      - Three copies with parity each, the beats leave poisoned
@@ -849,8 +887,6 @@ slot table error on an accepted row.
    * - Output register (``drn_out_*``)
      - Result parity in TUSER over data, metadata and TLAST, checked by the
        receiver
-   * - Retire valid and retire slot of the output register
-     - Three copies
    * - ``drn_vote_fix_q``
      - None. A flip adds or loses one corrected count and changes no beat.
 
