@@ -230,7 +230,8 @@ def main():
             counts = {outcome: sum(trial["outcome"] == outcome for trial in subset)
                       for outcome in OUTCOMES}
             share = f"{100.0 * len(subset) / len(trials):.1f}%" if trials else "-"
-            print(f"  {class_name} with the port {port}: {len(subset)} trials ({share} of all), "
+            setting = "port ready" if port == "ready" else "port stalled"
+            print(f"  {class_name}, {setting}: {len(subset)} trials ({share} of all), "
                   + ", ".join(f"{counts[outcome]} {outcome}" for outcome in OUTCOMES))
     # An output register flip is detected only by the receiver's parity check
     output_other = [trial for trial in trials if trial["class"] == OUTPUT_CLASS
