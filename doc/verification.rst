@@ -1161,8 +1161,9 @@ RTL, or not to the end:
 
 Not yet tested at all:
 
-* Faults during a result-port stall, and the result FIFO's parity in the DP
-  build.
+* The result FIFO's parity in a campaign. The stalled trials of the short DP
+  campaign hit only unused FIFO words, and the LP campaign has not run with
+  stalled trials.
 * Formats other than BF16 beyond ``fmt_random``.
 * Reset while ``irq`` is high.
 * The drain's bounded wait and its type 16 log at the top level, because no

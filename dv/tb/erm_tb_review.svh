@@ -1607,7 +1607,12 @@ task automatic review_out_last();
     flips++;
     if (port_last) flips_on_last++;
     repeat (2) @(posedge clk);
+
+    // The sink's random stall can still hold TREADY low in the step, so the
+    // step is repeated until the flipped beat is taken
     review_step_beat();
+    for (int tries = 0; u_scoreboard.tlast_flips_seen < flips && tries < 16; tries++)
+      review_step_beat();
     if (u_sink.parity_errors - parity_before != 1 || u_sink.changed_beats - changed_before != 1)
       fail($sformatf("TLAST flip at cycle %0d: %0d parity errors and %0d changed beats at the sink",
                      cycle, u_sink.parity_errors - parity_before,

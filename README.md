@@ -130,7 +130,9 @@ current RTL unless the row says otherwise.
 | `make test` (`top-run-fault_cell`, `top-run-dp_fault_cell`) | Flips of multiplier, aligner, adder and rounder registers of live rows: every one that changed a result corrected with no wrong beat, worst replay latency 42 cycles (LP, 44 flips) and 43 cycles (DP, 50 flips) |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says, in both builds |
-| `make test` (`top-run-faults_short_lp`, `top-run-faults_short_dp`) | 300 trials per build at seed 101. DP: 59 of 59 result-altering datapath flips and 3 of 3 control flips detected, the 6 flips of the result port register all caught by the receiver's parity check, worst replay 43 cycles. LP: 78 of 78 and 2 of 2, 2 of the 3 output register flips caught by the receiver and one without effect, worst replay 42 cycles. No silent flip in either build |
+| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 of them with the result port stalled half the time, on the RTL with TLAST under `upar`: 50 of 50 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip caught by the receiver, result FIFO 15 trials (5.0%) all without effect (4 of them stalled), worst replay 43 cycles with the port ready and 47 stalled, no silent flip, 106 s. The LP campaign was not rerun on this RTL |
+| `make test` (`top-run-dp_review_retire`) | All 279 bits of the drain's three voted control words, which hold the retire valid, retire slot and last-beat bit, flipped once each (93 with a TLAST beat parked, 93 with a middle beat parked, 93 in traffic): every flip outvoted with one `CNT_CORR` count, no port change, `STATUS.slots` exact before and after each parked beat, every beat exact. The LP twin was not run |
+| `make test` (`top-run-dp_review_out_last`) | 40 TLAST flips of the output register with a beat parked (20 on TLAST beats), all 40 caught by the receiver's parity, no other beat wrong. The run failed on a testbench timing check, see Known issues |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled: LP 18,971 flips of the cell's 1,376 register bits, 1,088 of 1,088 result-altering flips detected; DP 50,471 rows against softfloatpy, no flip missed |
 | `make test` (`unit-mul_lp`, `unit-mul_dp`) | Sampled: 965,486 LP products and 228 detected of 456 flips with no escape; 1,582 of 1,582 product-changing DP flips detected |
 | `make test` (`unit-seq`, `unit-drain`, `unit-drain_wait`, `unit-stage_buf`) | Every slot record, checker, queued command and drain slot table bit flipped in traffic and repaired or poisoned and logged; a lost row 0 of the oldest slot with every slot issued given up after the wait limit |
@@ -197,13 +199,19 @@ release.
   15,000. The byte-format multiplier slices are still 12 bits wide.
 - The gate-level checks have not run on this RTL. `make gate-reset` passed on
   the control part's netlist before the result parity and the renames, and
-  `make gate-ctl` has never run. Out of reset, `m_r_tuser` and `m_r_tlast`
-  stay unknown while `m_r_tvalid` is low, because the output register has no
-  reset.
-- TLAST and the retire slot in the drain's output register have no parity, so
-  a flip of TLAST while a beat is on the port is seen only by a receiver that
-  checks TLAST against the row field and its own count. The campaign's
-  receiver model does not.
+  `make gate-ctl` has never run. The zero `m_r_tuser` and `m_r_tlast` out of
+  reset are checked by the sink in RTL only (`top-run-dp_random` passed it).
+- `top-run-dp_review_out_last` failed its first run and is on
+  `dv/known_failures.txt`. All 40 flipped beats failed the receiver's parity
+  and no beat was wrong, but in 5 flips the sink's random TREADY stall kept the
+  beat on the port past the one-beat step, so the per-flip counts were read a
+  beat early. The step is now repeated until the flipped beat is taken. That
+  fix, `review_out_last`, `review_retire` and the LP campaign have not been
+  run since (the LP top-level binary was not rebuilt).
+- A flip of the poison or flag bits of the output register while a TLAST beat
+  waits is seen by the receiver, but it can also change whether a replayed
+  instruction counts as corrected and set a bit of `FLAGS` (design document,
+  "Result parity"). No campaign or test measures it.
 - The sampled `unit-cell_lp` of `make test` passed on a copy with the LP
   rounding check (`rnd_chk_p3`) tied low, and the full sweep of `make soak`
   was not run on that copy, so it is not known whether the cell test sees
@@ -221,9 +229,12 @@ release.
   reached, but only where the result cannot change, which is argued and not
   proved. Cell rows build at `-O0`, which makes the cell test runs about six
   times slower than at `-O1`.
-- The campaigns flip registers only, with the result port always ready, so the
-  result FIFO's parity is not measured by them, and combinational faults are
-  in no campaign. The fault tests switch every bound checker off around a
+- The campaigns flip registers only, and combinational faults are in no
+  campaign. Every fourth trial stalls the result port, but the DP workload of
+  the short campaign (6 instructions, 17 beats) keeps the result FIFO nearly
+  empty, so all 4 stalled FIFO flips of `top-run-faults_short_dp` landed in
+  unused words and the FIFO's read parity is still not measured by a
+  campaign. The fault tests switch every bound checker off around a
   flip, because Verilator's `$assertoff` acts on the whole model.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
   of at bank load, because bank load would need the format and flush mode at
