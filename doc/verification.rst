@@ -494,8 +494,9 @@ the port, the TLAST bit of the output register is flipped and ``m_r_tlast``
 must follow in the same cycle. The flop list names the register but not the
 bit, so the test finds it by comparing the register with ``m_r_tuser`` 15:0
 and ``m_r_tlast`` on every parked beat, and fails when the layout is neither
-TLAST alone nor TLAST above or below the 16 TUSER bits. The beat is let go two cycles later. It must fail the receiver's parity
-check and change while stalled exactly once, and the scoreboard takes it only
+TLAST alone nor TLAST above or below the 16 TUSER bits. Two cycles later the
+port is let go one beat at a time until the flipped beat is taken. That beat
+must fail the receiver's parity check and change while stalled exactly once, and the scoreboard takes it only
 when it matches its expected beat but for TLAST. Nothing is logged or counted
 by the block, the slot still retires on the real TLAST beat, and every other
 beat is exact.
