@@ -131,6 +131,7 @@ current RTL unless the row says otherwise.
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says, in both builds |
 | `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 of them with the result port stalled half the time, on the RTL with TLAST under `upar`: 50 of 50 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip caught by the receiver, result FIFO 15 trials (5.0%) all without effect (4 of them stalled), worst replay 43 cycles with the port ready and 47 stalled, no silent flip, 106 s. The LP campaign was not rerun on this RTL |
+| `make fault-full-dp` (its arguments, run on the binary of the runs above, because `make` would have rebuilt it after the last testbench edit) | 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, result FIFO 208 trials (6.9%, 65 stalled) all without effect, worst replay 43 cycles with the port ready and 55 stalled, no silent flip, 652 s. `make fault-full-lp` was not run |
 | `make test` (`top-run-dp_review_retire`) | All 279 bits of the drain's three voted control words, which hold the retire valid, retire slot and last-beat bit, flipped once each (93 with a TLAST beat parked, 93 with a middle beat parked, 93 in traffic): every flip outvoted with one `CNT_CORR` count, no port change, `STATUS.slots` exact before and after each parked beat, every beat exact. The LP twin was not run |
 | `make test` (`top-run-dp_review_out_last`) | 40 TLAST flips of the output register with a beat parked (20 on TLAST beats), all 40 caught by the receiver's parity, no other beat wrong. The run failed on a testbench timing check, see Known issues |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled: LP 18,971 flips of the cell's 1,376 register bits, 1,088 of 1,088 result-altering flips detected; DP 50,471 rows against softfloatpy, no flip missed |
@@ -217,9 +218,8 @@ release.
   was not run on that copy, so it is not known whether the cell test sees
   that check at all. The same probe was not run for the other cell and
   multiplier tests.
-- `make faults` (the 3,000-trial campaigns) has not been rerun since the
-  result parity and the receiver check; the short campaigns in `make test`
-  have.
+- The LP campaigns (`fault-full-lp`, `top-run-faults_short_lp`) have not been
+  rerun since the result parity covers TLAST and the campaign stalls the port.
 - Two upsets in voted copies of the drain's expected row can repeat beats, and
   three upsets in one slot table entry can give a wrong beat count. These are
   beyond the single-upset model, but they are data corruption, so they block a
@@ -233,8 +233,8 @@ release.
   campaign. Every fourth trial stalls the result port, but the DP workload of
   the short campaign (6 instructions, 17 beats) keeps the result FIFO nearly
   empty, so all 4 stalled FIFO flips of `top-run-faults_short_dp` landed in
-  unused words and the FIFO's read parity is still not measured by a
-  campaign. The fault tests switch every bound checker off around a
+  unused words, as did all 65 of the DP `fault-full-dp` arguments, so the
+  FIFO's read parity is still not measured by a campaign. The fault tests switch every bound checker off around a
   flip, because Verilator's `$assertoff` acts on the whole model.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
   of at bank load, because bank load would need the format and flush mode at
