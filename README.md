@@ -233,7 +233,7 @@ release.
   campaign. Every fourth trial stalls the result port, but the DP workload of
   the short campaign (6 instructions, 17 beats) keeps the result FIFO nearly
   empty, so all 4 stalled FIFO flips of `top-run-faults_short_dp` landed in
-  unused words, as did all 65 of the DP `fault-full-dp` arguments, so the
+  unused words, as did all 65 stalled FIFO flips of the full DP campaign, so the
   FIFO's read parity is still not measured by a campaign. The fault tests switch every bound checker off around a
   flip, because Verilator's `$assertoff` acts on the whole model.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
