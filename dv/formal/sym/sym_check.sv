@@ -89,8 +89,8 @@ module sym_check #(
   assert property (@(posedge clk) !live || !one_r_tvalid ||
                    (one_r_tuser[ERM_RU_DPAR_LSB+:ERM_R_W/8] == one_dpar &&
                     two_r_tuser[ERM_RU_DPAR_LSB+:ERM_R_W/8] == two_dpar &&
-                    one_r_tuser[ERM_RU_UPAR_BIT] == ^one_meta &&
-                    two_r_tuser[ERM_RU_UPAR_BIT] == ^two_meta));
+                    one_r_tuser[ERM_RU_UPAR_BIT] == ^{one_meta, one_r_tlast} &&
+                    two_r_tuser[ERM_RU_UPAR_BIT] == ^{two_meta, two_r_tlast}));
 
   generate
     if (MODE == MODE_COLUMN) begin : g_column
