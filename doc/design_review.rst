@@ -325,12 +325,11 @@ known-issues list of the README.
        stage 7 made, carried through the FIFO and the output register and
        never made again, and ``upar`` is made in the cycle of the drain's last
        check so that it covers the poison bit. The receiver must treat a beat
-       whose parity does not match as poisoned. TLAST and the retire slot
-       stay unprotected.
+       whose parity does not match as poisoned. Row 35 adds TLAST.
      - The result sink checks the parity of every beat in every top-level
-       test. The fault campaign counts a flip seen only by that check as
-       "received" and detected (``make faults``). Neither has been run on the
-       widened TUSER yet.
+       test. The fault campaign counts a flip of the output register as
+       detected only when that check sees it (``top-run-faults_short_dp``,
+       ``fault-full-dp``).
    * - 33
      - With all ten slots issued the issue pointer wraps onto row 0 of the
        oldest slot, so the drain took a lost copy of that row for a row not yet
@@ -356,5 +355,76 @@ known-issues list of the README.
        the ``ctl`` synthesis and layout part.
      - Every test of ``erm_dpas`` runs ``erm_ctl``. ``make gate-reset``
        resets its netlist from an unknown state, and ``make gate-ctl`` runs
-       the DP netlist beside the RTL in ``dp_directed``. No top-level test and
-       not ``make gate-ctl`` has been run on the split RTL yet.
+       the DP netlist beside the RTL in ``dp_directed``.
+   * - 35
+     - The beat parity in TUSER left TLAST out, and the retire read TLAST and
+       the slot from the output register. One flip of TLAST misframed an
+       instruction at the writeback unseen, and one flip of the retire valid
+       or slot, there or in the result FIFO word, freed a slot early, freed the
+       wrong one or never freed it.
+     - High
+     - ``upar`` covers TLAST. The drain walks its slot table a second time as
+       beats enter the output register, so row, tag, TLAST and the retire slot
+       come from voted state and the table, never from the stored beat. The
+       retire's TLAST and slot are voted copies.
+     - ``review_out_last`` and ``review_retire`` with their DP twins,
+       ``unit-drain`` (every bit of each retire copy flipped at three places,
+       stored TLAST and slot flips in the FIFO), ``unit-drain_wait`` (retire
+       flips with the sequencer and registers), proof ``drain`` ``small_port``
+       (``upar`` over TLAST).
+   * - 36
+     - ``m_r_tuser`` and ``m_r_tlast`` were unknown out of reset, so a
+       netlist started from X did not leave reset with every control output
+       known.
+     - Low
+     - The TUSER and TLAST bits of the output register have the asynchronous
+       reset. The data bits do not.
+     - The result sink checks both ports at zero from reset to the first beat
+       in every top-level test. ``make gate-reset`` reads every output of the
+       control part.
+   * - 37
+     - The fault tests switched every checker off around a flip, covers
+       included, so six covers that only a flip reaches were never hit, and
+       two sequencer covers had no test.
+     - Low
+     - Only assertions are switched off around a flip, and the covers keep
+       counting. The sequencer test has a phase for each of its two covers.
+       ``c_failed_dropped`` needs two upsets and is listed with its reason.
+     - ``make coverage`` (verification document, section "Cover points").
+   * - 38
+     - The campaigns kept the result port ready, so no flip landed in a row
+       waiting in the result FIFO.
+     - Medium
+     - Every fourth trial stalls the result port in half the cycles, and the
+       report gives the FIFO's and the output register's share.
+     - ``top-run-faults_short_lp``, ``top-run-faults_short_dp`` and ``make
+       faults``. The stalled FIFO flips of the DP runs all landed in unused
+       words, so the FIFO's read parity is still not measured by a campaign.
+   * - 39
+     - A sampled cell test passed with a residue check tied off, so it was not
+       known whether the tests see every check of the lane cells.
+     - Medium
+     - Every check point of both cells is tied off on a copy, and the cell
+       testbenches force one bit inside each step that no register flip
+       isolates.
+     - ``make probes`` (verification document, section "Check-point
+       probes"). Five checks are never the only detector of a single fault
+       and are listed with their reasons.
+   * - 40
+     - In a stage part ``rst_n`` is the control part's synchronized reset, but
+       the SDC made it a false path, so its recovery and removal at the stage
+       registers were never timed.
+     - Medium
+     - A stage part's ``rst_n`` has input delays like its other inputs, and
+       recovery and removal are reported after routing at both corners.
+     - ``make pnr`` (``syn/pnr_check.py`` fails on a missing or negative
+       figure).
+   * - 41
+     - The symmetry proof ran one stage, so the A skew between stages, the
+       partial chain and the deskew of more than one stage were outside it.
+     - Medium
+     - Lane and row symmetry are also proved on two copies at two stages by two
+       lanes.
+     - Proofs ``sym`` ``column2_prove`` and ``row2_prove`` (depth 34). A
+       planted fault in the partial chain into stage 1 fails
+       ``column2_prove`` and no one-stage proof.
