@@ -70,7 +70,6 @@ module erm_drain_sva #(
 
     // Proof twins
     input logic [             7:0] seq_alloc_tag,
-    input logic [             3:0] drn_retire_slot,
     input logic [LANES*LANE_W-1:0] drn_data_a2,
     input logic                    drn_poison_a2,
 
@@ -602,7 +601,6 @@ bind erm_drain erm_drain_sva #(
     .drn_rd_valid     (drn_rd_valid),
     .drn_rd_take      (drn_rd_take),
     .seq_alloc_tag    (seq_alloc_tag),
-    .drn_retire_slot  (drn_retire_slot),
     .drn_data_a2      (drn_data_a2),
     .drn_poison_a2    (drn_poison_a2),
     .drn_err_rd       (drn_err_rd),
