@@ -1050,9 +1050,8 @@ Clock ``clk``               2,500        400 MHz
 Input delay, max and min    500 and 50   Clock to output of the driving flop and the
                                          wire, a fifth of the cycle
 Output delay, max and min   500 and 0    Wire and setup of the receiving flop
-False path from ``rst_n``                The reset net is not buffered before
-                                         placement. Recovery and removal are timed
-                                         once the reset tree is built.
+False path from ``rst_n``                Only in ``ctl`` and the full-size tops, where
+                                         ``rst_n`` clears the synchronizer chains
 ==========================  ===========  ===============================================
 
 Every other input and output has both delays, so ``check_setup`` in
@@ -1063,11 +1062,20 @@ on the same clock tree, and after clock tree synthesis an ideal reference would
 take the whole insertion delay out of the hold margin of every input. Before
 placement the clock is ideal and there are no wire loads.
 
-In ``ctl`` the synchronized reset ``rst_n_sync`` reaches every reset pin of the
-part unbuffered before placement, so its recovery paths fail the
-pre-placement report of ``make synth-ctl``. The false path covers only the
-``rst_n`` port. Those paths belong to the layout, where the reset net is
-buffered.
+In ``ctl`` and the tops, ``rst_n`` only clears the three synchronizer chains
+and its release is synchronized, so the port is a false path. In the stage and
+cell parts ``rst_n`` stands for the synchronized reset that ``ctl`` drives out
+on ``rst_n_sync``, so it keeps the port delays of every other input, and its
+recovery and removal at the part's registers are real paths. The SDC tells the
+cases apart by ``DESIGN_NAME``.
+
+Before placement no reset net is buffered. In ``ctl`` the synchronized reset
+reaches every reset pin of the part on one net, so its recovery paths fail.
+``syn/sta.tcl`` therefore prints the worst recovery slack of each part,
+switches recovery and removal checks off, and times data pins only, and the
+report prints that figure as not counted. In the layout the reset tree is
+built, and ``syn/pnr.tcl`` reports recovery and removal at both corners after
+routing. ``syn/pnr_check.py`` fails a part whose figure is missing or negative.
 
 An operand port frames every beat in the cycle it is taken, and the done or bad
 pulse sets the slot record and moves the fill pointer at the same edge, so the

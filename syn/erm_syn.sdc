@@ -18,6 +18,12 @@ set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
 set_output_delay -max $io_max -clock clk -reference_pin $reference [all_outputs]
 set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
 
-# The reset net is not buffered before placement, so only data pins are
-# timed here. Recovery and removal are checked after the reset tree is built.
-set_false_path -from [get_ports rst_n]
+# Reset. In the control part and the full-size tops rst_n only clears the
+# synchronizer chains, and their release is synchronized, so the port is a
+# false path. In every other part rst_n stands for the synchronized reset of
+# the control part, so it keeps its port delays and its recovery and removal
+# at the part's registers are timed. Before placement the reset net is
+# unbuffered, so syn/sta.tcl leaves recovery and removal to the layout.
+if { $::env(DESIGN_NAME) in {erm_ctl erm_dpas} } {
+  set_false_path -from [get_ports rst_n]
+}

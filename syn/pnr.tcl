@@ -58,13 +58,20 @@ foreach net [$block getNets] {
 puts $channel "erm_pnr unrouted $unrouted"
 close $channel
 
-# Worst slack of every path group, setup and hold at both corners
+# Worst slack of every path group, setup and hold at both corners, and
+# recovery and removal of the reset pins on their own
 foreach scene {WC BC} {
-  foreach {check delay} {setup max hold min} {
+  foreach {check delay group} {setup max {} hold min {} recovery max asynchronous
+    removal min asynchronous} {
     set channel [open $report a]
     puts $channel "erm_pnr slack $check $scene begin"
     close $channel
-    report_checks -path_delay $delay -scenes [get_scenes $scene] -format slack_only >> $report
+    if { $group eq "" } {
+      report_checks -path_delay $delay -scenes [get_scenes $scene] -format slack_only >> $report
+    } else {
+      report_checks -path_delay $delay -path_group $group -scenes [get_scenes $scene] \
+        -format slack_only >> $report
+    }
     set channel [open $report a]
     puts $channel "erm_pnr slack $check $scene end"
     close $channel

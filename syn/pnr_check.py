@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 FIGURES = ("cells", "macros", "die_area", "utilization", "unrouted")
 
 
@@ -137,7 +137,9 @@ def check(work, part, top):
     for corner in CORNERS:
         print(
             f"{part}: {corner} worst setup slack {slack[(corner, 'setup')]:.1f} ps, "
-            f"worst hold slack {slack[(corner, 'hold')]:.1f} ps"
+            f"worst hold slack {slack[(corner, 'hold')]:.1f} ps, "
+            f"reset recovery {slack[(corner, 'recovery')]:.1f} ps, "
+            f"removal {slack[(corner, 'removal')]:.1f} ps"
         )
     print(f"{part}: {drc} router DRC violations ({listed} listed), {int(figures['unrouted'])} unrouted nets")
     print(f"{part}: flow time {seconds / 3600:.2f} h, peak memory {peak / 1048576:.1f} GB")

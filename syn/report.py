@@ -243,6 +243,15 @@ def parse_sta(path):
     if setup.group(1).strip():
         raise ReportError(f"{path}: check_setup reports {setup.group(1).strip()}")
 
+    reset = re.search(r"^reset begin, (\d+) asynchronous pins$(.*?)^reset end$", text, re.M | re.S)
+    if reset is None:
+        raise ReportError(f"{path}: reset section missing")
+    text = text.replace(reset.group(0), "")
+    recovery = re.search(r"^asynchronous\s+(-?[\d.]+)$", reset.group(2), re.M)
+    if recovery is None and "No paths found." not in reset.group(2):
+        raise ReportError(f"{path}: reset section not understood")
+    reset = (int(reset.group(1)), float(recovery.group(1)) if recovery else None)
+
     internal = re.search(r"^reg2reg begin$(.*?)^reg2reg end$", text, re.M | re.S)
     if internal is None:
         raise ReportError(f"{path}: reg2reg section missing")
@@ -260,7 +269,7 @@ def parse_sta(path):
         through[match.group(1)] = (int(match.group(2)), parse_paths(path, match.group(3)))
         text = text.replace(match.group(0), "")
     return float(worst.group(1)), float(tns.group(1)), int(failing.group(1)), \
-        parse_paths(path, text), through
+        parse_paths(path, text), through, reset
 
 
 def parse_paths(path, text):
@@ -295,7 +304,7 @@ def describe(entry, width):
 def report_part(synth_dir, part):
     reports, results = part_dirs(synth_dir, part)
     modules = parse_stat(reports / "synth_stat.txt")
-    worst, tns, failing, paths, through = parse_sta(reports / "erm_sta.rpt")
+    worst, tns, failing, paths, through, reset = parse_sta(reports / "erm_sta.rpt")
     classes, bits = netlist_flops(results / "1_2_yosys.v")
 
     per_module = defaultdict(lambda: [0, 0, 0])
@@ -315,6 +324,10 @@ def report_part(synth_dir, part):
 
     print(f"== {part}: {cells} cells, {flops} flops, {macros} macros, "
           f"worst slack {worst:.1f} ps, TNS {tns:.1f} ps, {failing} failing endpoints")
+    pins, recovery = reset
+    print(f"reset: {pins} asynchronous pins on unbuffered reset nets, recovery and removal "
+          f"left to the layout (worst recovery slack "
+          f"{'none' if recovery is None else f'{recovery:.1f} ps'}, not counted)")
     if part in MODEL_CELLS:
         cell_part, cell_name = MODEL_CELLS[part]
         count = types[cell_name]

@@ -21,9 +21,20 @@ proc erm_mark { file text } {
   close $channel
 }
 
+# Reset recovery, printed and not counted
+# The reset nets have no buffers before placement, so their recovery and
+# removal checks are switched off here and left to the layout, which times
+# them after the reset tree is built.
+close [open $report w]
+erm_mark $report "reset begin, [llength [all_registers -async_pins]] asynchronous pins"
+report_checks -path_delay max -path_group asynchronous -scenes [get_scenes WC] \
+  -format slack_only >> $report
+erm_mark $report "reset end"
+set sta_recovery_removal_checks_enabled 0
+
 # Setup at the slow corner, ten worst endpoints in full
 puts "erm_sta: setup scene WC"
-report_worst_slack -max -digits 1 > $report
+report_worst_slack -max -digits 1 >> $report
 report_tns -max -digits 1 >> $report
 set violators [find_timing_paths -path_delay max -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max 0.0]
