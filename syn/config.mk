@@ -51,12 +51,14 @@ else ifeq ($(ERM_PART),lp_top)
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
   ERM_WRAPPER = $(ERM_ROOT)/rtl/erm_dpas.v
   export SYNTH_BLACKBOXES = erm_cell_lp
+  export SYNTH_CANONICALIZE_TCL = $(ERM_ROOT)/syn/blackbox_cost.tcl
 else ifeq ($(ERM_PART),dp_top)
   export DESIGN_NAME = erm_dpas
   export VERILOG_TOP_PARAMS = VARIANT 1 LANES 4
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
   ERM_WRAPPER = $(ERM_ROOT)/rtl/erm_dpas.v
   export SYNTH_BLACKBOXES = erm_cell_dp
+  export SYNTH_CANONICALIZE_TCL = $(ERM_ROOT)/syn/blackbox_cost.tcl
 else
   $(error Unknown ERM_PART $(ERM_PART))
 endif

@@ -38,8 +38,11 @@ synth-%:
 
 # A full-size top is synthesized with its lane cell as a black box, which
 # leaves no layout view for the flow's database, so OpenSTA times the netlist
-# with the cell's timing model in place of the cell
+# with the cell's timing model in place of the cell. The black box costs as
+# many gates as the cell part has cells.
 syn_top_cell = $(patsubst %_top,cell_%,$(1))
+syn_cell_count = awk '/=== design hierarchy ===/ { found = 1 } found && $$NF == "erm_$(1)" { print $$1; exit }' \
+	$(SYN_DIR)/$(1)/reports/asap7/erm_$(1)/base/synth_stat.txt
 
 $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -49,7 +52,8 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	@netlist=$(call syn_results,$*)/1_2_yosys.v; \
 		if [ -f $$netlist ] && [ -n "$$(find syn/config.mk syn/erm_syn.sdc -newer $$netlist)" ]; then \
 		$(SYN_FLOW) clean_synth; fi
-	TMPDIR=/tmp $(SYN_FLOW) $(call syn_results,$*)/1_2_yosys.v
+	cost=$$($(call syn_cell_count,$(call syn_top_cell,$*))); \
+		TMPDIR=/tmp $(SYN_FLOW) ERM_BLACKBOX_COST=$$cost $(call syn_results,$*)/1_2_yosys.v
 	@rm -f $(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt
 	ERM_STA_NETLIST=$(call syn_results,$*)/1_2_yosys.v ERM_STA_REPORT=$(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt \
 		ERM_STA_LIBS="$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') \
