@@ -58,6 +58,13 @@ gate-reset: gate-check-flow
 	@mkdir -p $(GATE_DIR)/reset
 	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
 		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
+	@awk '/^module erm_ctl\(/, /^endmodule/' $(call GATE_NETLIST,$(abspath $(BUILD))/synth/ctl) | \
+		sed -n 's/^ *output \(\[[0-9:]*\] \)\{0,1\}\([a-z_0-9]*\);$$/\2/p' | sort > $(GATE_DIR)/reset/ports.txt
+	@sed -n 's/^ *check_\(control\|data\)("\([a-z_0-9]*\)".*/\2/p' dv/gate/tb_gate_reset.v | sort \
+		> $(GATE_DIR)/reset/checked.txt
+	@test -s $(GATE_DIR)/reset/ports.txt && cmp -s $(GATE_DIR)/reset/ports.txt $(GATE_DIR)/reset/checked.txt || \
+		(echo "gate-reset: the testbench does not check exactly the outputs of erm_ctl"; \
+		diff $(GATE_DIR)/reset/ports.txt $(GATE_DIR)/reset/checked.txt; exit 1)
 	iverilog -g2005 -s tb_gate_reset -o $(GATE_DIR)/reset/tb_gate_reset dv/gate/tb_gate_reset.v \
 		$(call GATE_NETLIST,$(abspath $(BUILD))/synth/ctl) $(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) \
 		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -30 $(GATE_DIR)/reset/build.log; exit 1)

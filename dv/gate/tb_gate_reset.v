@@ -23,7 +23,7 @@ module tb_gate_reset;
   wire             s_c_tready;
   wire             m_r_tvalid;
   wire [    511:0] m_r_tdata;
-  wire [     15:0] m_r_tuser;
+  wire [     80:0] m_r_tuser;
   wire             m_r_tlast;
   wire [     31:0] prdata;
   wire             pready;
@@ -106,17 +106,7 @@ module tb_gate_reset;
 
   integer errors;
   integer cycle;
-
-  task check_known;
-    input [8*16-1:0] name;
-    input integer unknown;
-    begin
-      if (unknown != 0) begin
-        $display("cycle %0d: %0s has %0d unknown bits", cycle, name, unknown);
-        errors = errors + 1;
-      end
-    end
-  endtask
+  integer checked;
 
   function integer count_x;
     input [511:0] value;
@@ -128,25 +118,65 @@ module tb_gate_reset;
     end
   endfunction
 
-  // Data words, their parity and the result beat's TUSER and TLAST are
-  // payload, qualified by their valid, and left out. Every other output is
-  // control.
+  task check_control;
+    input [8*16-1:0] name;
+    input integer unknown;
+    begin
+      checked = checked + 1;
+      if (unknown != 0) begin
+        $display("cycle %0d: control output %0s has %0d unknown bits", cycle, name, unknown);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // A data output may be unknown while its valid is low
+  task check_data;
+    input [8*16-1:0] name;
+    input valid;
+    input integer unknown;
+    begin
+      checked = checked + 1;
+      if (valid === 1'b1 && unknown != 0) begin
+        $display("cycle %0d: data output %0s has %0d unknown bits with its valid high", cycle,
+                 name, unknown);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // Every output port of erm_ctl, by name. The Makefile checks this list
+  // against the ports of the netlist.
   task check_outputs;
     begin
-      check_known("s_cmd_ready", count_x(s_cmd_ready));
-      check_known("s_a_tready", count_x(s_a_tready));
-      check_known("s_b_tready", count_x(s_b_tready));
-      check_known("s_c_tready", count_x(s_c_tready));
-      check_known("m_r_tvalid", count_x(m_r_tvalid));
-      check_known("prdata", count_x(prdata));
-      check_known("pready", count_x(pready));
-      check_known("pslverr", count_x(pslverr));
-      check_known("irq", count_x(irq));
-      check_known("rst_n_sync", count_x(rst_n_sync));
-      check_known("sbuf_bwr_valid", count_x(sbuf_bwr_valid));
-      check_known("sbuf_bwr_slot", count_x(sbuf_bwr_slot));
-      check_known("sbuf_bwr_beat", count_x(sbuf_bwr_beat));
-      check_known("seq_sb", count_x(seq_sb));
+      checked = 0;
+
+      // Control
+      check_control("s_cmd_ready", count_x(s_cmd_ready));
+      check_control("s_a_tready", count_x(s_a_tready));
+      check_control("s_b_tready", count_x(s_b_tready));
+      check_control("s_c_tready", count_x(s_c_tready));
+      check_control("m_r_tvalid", count_x(m_r_tvalid));
+      check_control("m_r_tuser", count_x(m_r_tuser));
+      check_control("m_r_tlast", count_x(m_r_tlast));
+      check_control("prdata", count_x(prdata));
+      check_control("pready", count_x(pready));
+      check_control("pslverr", count_x(pslverr));
+      check_control("irq", count_x(irq));
+      check_control("rst_n_sync", count_x(rst_n_sync));
+      check_control("sbuf_bwr_valid", count_x(sbuf_bwr_valid));
+      check_control("sbuf_bwr_slot", count_x(sbuf_bwr_slot));
+      check_control("sbuf_bwr_beat", count_x(sbuf_bwr_beat));
+      check_control("seq_sb", count_x(seq_sb));
+
+      // Data
+      check_data("m_r_tdata", m_r_tvalid, count_x(m_r_tdata));
+      check_data("sbuf_bwr_data", sbuf_bwr_valid, count_x(sbuf_bwr_data));
+      check_data("sbuf_bwr_par", sbuf_bwr_valid, count_x(sbuf_bwr_par));
+      check_data("sbuf_a_row", seq_sb[0], count_x(sbuf_a_row));
+      check_data("sbuf_apar_row", seq_sb[0], count_x(sbuf_apar_row));
+      check_data("sbuf_c_row", seq_sb[0], count_x(sbuf_c_row));
+      check_data("sbuf_cpar_row", seq_sb[0], count_x(sbuf_cpar_row));
     end
   endtask
 
@@ -174,10 +204,7 @@ module tb_gate_reset;
       @(posedge clk);
       cycle = cycle + 1;
     end
-
-    // Payload of the result port, reported only
-    if (count_x(m_r_tuser) != 0 || count_x(m_r_tlast) != 0)
-      $display("note: m_r_tuser and m_r_tlast unknown with m_r_tvalid %b", m_r_tvalid);
+    $display("%0d outputs checked in each of %0d cycles", checked, CHECK_CYCLES);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d unknown outputs", errors);
