@@ -32,7 +32,7 @@ module erm_gate_lockstep #(
     input wire                      m_r_tvalid,
     input wire                      m_r_tready,
     input wire [             511:0] m_r_tdata,
-    input wire [              15:0] m_r_tuser,
+    input wire [              80:0] m_r_tuser,
     input wire                      m_r_tlast,
     input wire                      psel,
     input wire                      penable,
@@ -72,7 +72,7 @@ module erm_gate_lockstep #(
   wire                      gate_s_c_tready;
   wire                      gate_m_r_tvalid;
   wire [             511:0] gate_m_r_tdata;
-  wire [              15:0] gate_m_r_tuser;
+  wire [              80:0] gate_m_r_tuser;
   wire                      gate_m_r_tlast;
   wire [              31:0] gate_prdata;
   wire                      gate_pready;
