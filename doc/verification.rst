@@ -1049,11 +1049,33 @@ Gate-level checks
 ``make synth-ctl``) in Icarus with the platform's RVT cell models and the macro
 models of ``syn/models`` (``dv/gate/tb_gate_reset.v``). It leaves every
 register unknown, holds ``rst_n`` low for 8 cycles with every input idle and
-known, and checks the control outputs for 32 cycles after ``rst_n_sync``
-rises. The control outputs are every ready, ``m_r_tvalid``, the APB response
-and read data, ``irq``, ``rst_n_sync``, the held B write's valid, slot and beat,
-and the stage 0 sideband. Data words, their parity and the result beat's TUSER
-and TLAST are payload and are left out.
+known, and checks every output of ``erm_ctl`` for 32 cycles after
+``rst_n_sync`` rises. Before the simulation the target compares the output
+ports of the netlist with the list in the testbench, so a new port cannot be
+left out.
+
+=================================  ==================  ==========================
+Outputs                            Class               Must be known
+=================================  ==================  ==========================
+Every ready, ``m_r_tvalid``,       Control             In every checked cycle
+``m_r_tuser``, ``m_r_tlast``,
+``prdata``, ``pready``,
+``pslverr``, ``irq``,
+``rst_n_sync``,
+``sbuf_bwr_valid``,
+``sbuf_bwr_slot``,
+``sbuf_bwr_beat``, ``seq_sb``
+``m_r_tdata``                      Data                While ``m_r_tvalid`` is high
+``sbuf_bwr_data``,                 Data                While ``sbuf_bwr_valid`` is
+``sbuf_bwr_par``                                       high
+``sbuf_a_row``, ``sbuf_apar_row``, Data                While ``seq_sb[0]`` (row
+``sbuf_c_row``, ``sbuf_cpar_row``                      valid) is high
+=================================  ==================  ==========================
+
+The data outputs come from registers and RAMs without reset, because a valid
+row or beat always loads them before it is used. ``m_r_tuser`` and
+``m_r_tlast`` are checked as control, because the interface document (section
+"Clock and reset") has them at zero out of reset.
 
 ``make gate-ctl`` synthesizes the control part of the DP build (VARIANT 1,
 LANES 4) and places its netlist beside the RTL ``erm_ctl`` in the DP top-level
