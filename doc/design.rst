@@ -990,7 +990,11 @@ database step needs a layout view of every instance, which the black box
 lacks, so the top netlist is timed by OpenSTA alone with the cell's model in
 place of each cell, against the same SDC. That times every path of the top
 outside the cells, and each path into or out of a cell up to its first or from
-its last register. Paths inside the cell are timed in the cell part.
+its last register. Paths inside the cell are timed in the cell part. The
+flow keeps a module as its own hierarchy when its estimated gate count is over
+a limit, and Yosys stops on a black box that has no count, so
+``syn/blackbox_cost.tcl`` gives the cell the cell count of its cell part (run
+by the flow's ``SYNTH_CANONICALIZE_TCL`` hook).
 
 The report lists cells and flops per module, the largest register groups, the
 macros, the worst slack, the ten worst paths, the named port paths and the
