@@ -1122,8 +1122,8 @@ another, from ``syn/config.mk`` and ``syn/erm_syn.sdc``, and ``make pnr
 ERM_PART=ctl`` takes one. After routing, ``syn/pnr.tcl`` reads the routed
 database with its extracted parasitics, and ``syn/pnr_check.py`` fails the
 part on a missing report section, an unparsed line, an unrouted net, a router
-DRC violation, a negative setup or hold slack at WC or BC, or a port without
-both a minimum and a maximum delay in the routed SDC. The whole block does not
+DRC violation, a negative setup, hold, recovery or removal slack at WC or BC,
+or a port without both a minimum and a maximum delay in the routed SDC. The whole block does not
 fit in the memory of the build machine, so it is laid out part by part and the
 stage parts at one lane. The parts run one at a time for the same reason.
 
@@ -1134,6 +1134,12 @@ Part           Size laid out
 ``dp_stage``   1 lane
 ``lp_stage``   1 lane
 =============  =============================================================
+
+``ctl`` has about 4,600 port bits. At 35% utilization the pins of one side
+took six a micron on one layer and global routing overflowed at the die edge,
+so ``ctl`` is laid out at 25% (a die of 220 um a side in ``make pnr
+ERM_PART=ctl``) with its pins on two layers in each direction, M4 and M6 for
+the horizontal ones and M5 and M7 for the vertical ones.
 
 The DP stage part is at the memory limit, so its placement is neither
 routability- nor timing-driven. Nets that span all lanes, such as the bank
