@@ -243,14 +243,18 @@ def parse_sta(path):
     if setup.group(1).strip():
         raise ReportError(f"{path}: check_setup reports {setup.group(1).strip()}")
 
-    reset = re.search(r"^reset begin, (\d+) asynchronous pins$(.*?)^reset end$", text, re.M | re.S)
+    reset = re.search(r"^reset begin, (\d+) asynchronous pins, (\d+) ports$(.*?)^reset end$",
+                      text, re.M | re.S)
     if reset is None:
         raise ReportError(f"{path}: reset section missing")
     text = text.replace(reset.group(0), "")
-    recovery = re.search(r"^asynchronous\s+(-?[\d.]+)$", reset.group(2), re.M)
-    if recovery is None and "No paths found." not in reset.group(2):
+    recovery = re.search(r"^asynchronous\s+(-?[\d.]+)$", reset.group(3), re.M)
+    port = re.search(r"^clk\s+(-?[\d.]+)$", reset.group(3), re.M)
+    if (recovery is None and "No paths found." not in reset.group(3)) or \
+            (port is None) != (reset.group(2) == "0"):
         raise ReportError(f"{path}: reset section not understood")
-    reset = (int(reset.group(1)), float(recovery.group(1)) if recovery else None)
+    reset = (int(reset.group(1)), float(recovery.group(1)) if recovery else None,
+             int(reset.group(2)), float(port.group(1)) if port else None)
 
     internal = re.search(r"^reg2reg begin$(.*?)^reg2reg end$", text, re.M | re.S)
     if internal is None:
@@ -324,10 +328,11 @@ def report_part(synth_dir, part):
 
     print(f"== {part}: {cells} cells, {flops} flops, {macros} macros, "
           f"worst slack {worst:.1f} ps, TNS {tns:.1f} ps, {failing} failing endpoints")
-    pins, recovery = reset
-    print(f"reset: {pins} asynchronous pins on unbuffered reset nets, recovery and removal "
-          f"left to the layout (worst recovery slack "
-          f"{'none' if recovery is None else f'{recovery:.1f} ps'}, not counted)")
+    pins, recovery, ports, port = reset
+    print(f"reset: {pins} asynchronous pins and {ports} output ports on unbuffered reset nets, "
+          f"recovery, removal and the port paths left to the layout, not counted (worst "
+          f"recovery slack {'none' if recovery is None else f'{recovery:.1f} ps'}, worst port "
+          f"slack {'none' if port is None else f'{port:.1f} ps'})")
     if part in MODEL_CELLS:
         cell_part, cell_name = MODEL_CELLS[part]
         count = types[cell_name]

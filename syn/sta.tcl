@@ -21,14 +21,23 @@ proc erm_mark { file text } {
   close $channel
 }
 
-# Reset recovery, printed and not counted
+# Reset nets, printed and not counted
 # The reset nets have no buffers before placement, so their recovery and
 # removal checks are switched off here and left to the layout, which times
-# them after the reset tree is built.
+# them after the reset tree is built. An output on a reset net (rst_n_sync of
+# ctl) carries the same unbuffered load, and its path is left to the layout
+# too.
+set reset_ports [get_ports -quiet rst_n_sync]
 close [open $report w]
-erm_mark $report "reset begin, [llength [all_registers -async_pins]] asynchronous pins"
+erm_mark $report "reset begin, [llength [all_registers -async_pins]] asynchronous pins,\
+ [llength $reset_ports] ports"
 report_checks -path_delay max -path_group asynchronous -scenes [get_scenes WC] \
   -format slack_only >> $report
+if { [llength $reset_ports] > 0 } {
+  report_checks -path_delay max -to $reset_ports -scenes [get_scenes WC] -format slack_only \
+    >> $report
+  set_false_path -to $reset_ports
+}
 erm_mark $report "reset end"
 set sta_recovery_removal_checks_enabled 0
 
