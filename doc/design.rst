@@ -1074,10 +1074,12 @@ recovery and removal at the part's registers are real paths. The SDC tells the
 cases apart by ``DESIGN_NAME``.
 
 Before placement no reset net is buffered. In ``ctl`` the synchronized reset
-reaches every reset pin of the part on one net, so its recovery paths fail.
-``syn/sta.tcl`` therefore prints the worst recovery slack of each part,
-switches recovery and removal checks off, and times data pins only, and the
-report prints that figure as not counted. In the layout the reset tree is
+reaches every reset pin of the part and the ``rst_n_sync`` port on one net, so
+its recovery paths and the path to that port fail. ``syn/sta.tcl`` therefore
+prints the worst recovery slack and the worst slack to ``rst_n_sync``,
+switches recovery and removal checks off, and takes the port out of the
+timing, so data pins only are timed. The report prints both figures as not
+counted. In the layout the reset tree is
 built, and ``syn/pnr.tcl`` reports recovery and removal at both corners after
 routing. ``syn/pnr_check.py`` fails a part whose figure is missing or negative.
 
