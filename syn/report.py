@@ -225,7 +225,7 @@ def cell_units(part, modules):
         print(f"{unit:<28} {cells / lanes:>8.0f} {flops / lanes:>7.0f} "
               f"{(cells - flops) / lanes:>8.0f}")
     cell = units["total"][0] - units.get("stage and held B", [0])[0]
-    print(f"lane cell {cell / lanes:.0f} cells, plan {PLAN_CELLS[part[-2:]]}")
+    print(f"lane cell {cell / lanes:.0f} cells, plan {PLAN_CELLS['dp' if 'dp' in part else 'lp']}")
 
 
 def parse_sta(path):
