@@ -84,8 +84,7 @@ gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
 	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(GATE_DIR)/ctl_dp) \
 		> $(GATE_TOP)/erm_ctl_netlist.v
 	grep -q '^module erm_ctl_netlist(' $(GATE_TOP)/erm_ctl_netlist.v
-	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); \
-		write_verilog -noattr $(GATE_TOP)/asap7_cells.v'
+	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $(GATE_TOP)/asap7_cells.v'
 	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
 		dv/gate/erm_gate_lockstep.sv $(GATE_TOP)/erm_ctl_netlist.v $(GATE_TOP)/asap7_cells.v \
 		$(wildcard syn/models/*.v) --top-module erm_tb_top $(DP_PARAMS) \
