@@ -41,6 +41,18 @@ synth-%:
 # with the cell's timing model in place of the cell. The black box costs as
 # many gates as the cell part has cells.
 syn_top_cell = $(patsubst %_top,cell_%,$(1))
+
+# The black-box cells keep the shared localparams as instance parameters,
+# which the OpenSTA netlist reader does not take, so the timed copy drops them
+define SYN_STRIP_PARAMETERS
+import re, sys
+text = open(sys.argv[1]).read()
+text, count = re.subn(r"^(\s*erm_cell_\w+) #\(\n.*?^\s*\) ", r"\1 ", text, flags=re.M | re.S)
+if count == 0:
+    sys.exit("synth: no lane cell instance in " + sys.argv[1])
+open(sys.argv[2], "w").write(text)
+endef
+export SYN_STRIP_PARAMETERS
 syn_cell_count = awk '/=== design hierarchy ===/ { found = 1 } found && $$NF == "erm_$(1)" { print $$1; exit }' \
 	$(SYN_DIR)/$(1)/reports/asap7/erm_$(1)/base/synth_stat.txt
 
@@ -55,7 +67,8 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	cost=$$($(call syn_cell_count,$(call syn_top_cell,$*))); \
 		TMPDIR=/tmp $(SYN_FLOW) ERM_BLACKBOX_COST=$$cost $(call syn_results,$*)/1_2_yosys.v
 	@rm -f $(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt
-	ERM_STA_NETLIST=$(call syn_results,$*)/1_2_yosys.v ERM_STA_REPORT=$(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt \
+	$(PYTHON) -c "$$SYN_STRIP_PARAMETERS" $(call syn_results,$*)/1_2_yosys.v $(SYN_DIR)/$*/sta_netlist.v
+	ERM_STA_NETLIST=$(SYN_DIR)/$*/sta_netlist.v ERM_STA_REPORT=$(SYN_DIR)/$*/reports/asap7/erm_$*/base/erm_sta.rpt \
 		ERM_STA_LIBS="$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') \
 		$(call syn_model,$(call syn_top_cell,$*))" DESIGN_NAME=erm_dpas SDC_FILE=$(CURDIR)/syn/erm_syn.sdc \
 		/usr/bin/time -v sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*/sta.log 2>&1 \
