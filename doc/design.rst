@@ -994,7 +994,10 @@ its last register. Paths inside the cell are timed in the cell part. The
 flow keeps a module as its own hierarchy when its estimated gate count is over
 a limit, and Yosys stops on a black box that has no count, so
 ``syn/blackbox_cost.tcl`` gives the cell the cell count of its cell part (run
-by the flow's ``SYNTH_CANONICALIZE_TCL`` hook).
+by the flow's ``SYNTH_CANONICALIZE_TCL`` hook). Each black-box instance
+keeps the shared localparams as instance parameters, which the OpenSTA netlist
+reader rejects, so OpenSTA times a copy of the netlist without them
+(``build/synth/PART/sta_netlist.v``).
 
 The report lists cells and flops per module, the largest register groups, the
 macros, the worst slack, the ten worst paths, the named port paths and the
