@@ -195,11 +195,14 @@ release.
 - An LP lane cell is 24,350 cells (`make synth-cell_lp`) against the
   architecture's 8,000, and a DP cell 38,109 (`make synth-cell_dp`) against
   15,000. The byte-format multiplier slices are still 12 bits wide.
-- The gate-level checks have not run on this RTL. `make gate-reset` passed on
-  the control part's netlist before the result parity and the renames, and
-  `make gate-ctl` has never run. Out of reset, `m_r_tuser` and `m_r_tlast`
-  stay unknown while `m_r_tvalid` is low, because the output register has no
-  reset.
+- `make gate-ctl` fails. In `dp_directed` the DP control part's netlist and
+  its RTL give different stage 0 rows (`sbuf_a_row`, `sbuf_c_row` or their
+  parity) in a cycle with the row valid, at 245 ns. It is not yet known whether
+  the netlist differs from the RTL or the lockstep compares bytes that are
+  don't-care in that row, such as a C row of an instruction with C = 0, read
+  from hold RAM words that were never written and start from different random
+  values in the two copies. `make gate-reset` passes on this RTL, including
+  the drain's reset of `m_r_tuser` and `m_r_tlast`.
 - TLAST and the retire slot in the drain's output register have no parity, so
   a flip of TLAST while a beat is on the port is seen only by a receiver that
   checks TLAST against the row field and its own count. The campaign's
