@@ -197,7 +197,7 @@ release.
   15,000. The byte-format multiplier slices are still 12 bits wide.
 - `make gate-ctl` fails. In `dp_directed` the DP control part's netlist and
   its RTL give different stage 0 rows (`sbuf_a_row`, `sbuf_c_row` or their
-  parity) in a cycle with the row valid, at 245 ns. It is not yet known whether
+  parity) in a cycle with the row valid (time 245 of the run). It is not yet known whether
   the netlist differs from the RTL or the lockstep compares bytes that are
   don't-care in that row, such as a C row of an instruction with C = 0, read
   from hold RAM words that were never written and start from different random
