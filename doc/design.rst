@@ -1026,7 +1026,14 @@ database step needs a layout view of every instance, which the black box
 lacks, so the top netlist is timed by OpenSTA alone with the cell's model in
 place of each cell, against the same SDC. That times every path of the top
 outside the cells, and each path into or out of a cell up to its first or from
-its last register. Paths inside the cell are timed in the cell part.
+its last register. Paths inside the cell are timed in the cell part. The
+flow keeps a module as its own hierarchy when its estimated gate count is over
+a limit, and Yosys stops on a black box that has no count, so
+``syn/blackbox_cost.tcl`` gives the cell the cell count of its cell part (run
+by the flow's ``SYNTH_CANONICALIZE_TCL`` hook). Each black-box instance
+keeps the shared localparams as instance parameters, which the OpenSTA netlist
+reader rejects, so OpenSTA times a copy of the netlist without them
+(``build/synth/PART/sta_netlist.v``).
 
 The report lists cells and flops per module, the largest register groups, the
 macros, the worst slack, the ten worst paths, the named port paths and the
@@ -1086,9 +1093,8 @@ Clock ``clk``               2,500        400 MHz
 Input delay, max and min    500 and 50   Clock to output of the driving flop and the
                                          wire, a fifth of the cycle
 Output delay, max and min   500 and 0    Wire and setup of the receiving flop
-False path from ``rst_n``                The reset net is not buffered before
-                                         placement. Recovery and removal are timed
-                                         once the reset tree is built.
+False path from ``rst_n``                Only in ``ctl`` and the full-size tops, where
+                                         ``rst_n`` clears the synchronizer chains
 ==========================  ===========  ===============================================
 
 Every other input and output has both delays, so ``check_setup`` in
@@ -1099,11 +1105,22 @@ on the same clock tree, and after clock tree synthesis an ideal reference would
 take the whole insertion delay out of the hold margin of every input. Before
 placement the clock is ideal and there are no wire loads.
 
-In ``ctl`` the synchronized reset ``rst_n_sync`` reaches every reset pin of the
-part unbuffered before placement, so its recovery paths fail the
-pre-placement report of ``make synth-ctl``. The false path covers only the
-``rst_n`` port. Those paths belong to the layout, where the reset net is
-buffered.
+In ``ctl`` and the tops, ``rst_n`` only clears the three synchronizer chains
+and its release is synchronized, so the port is a false path. In the stage and
+cell parts ``rst_n`` stands for the synchronized reset that ``ctl`` drives out
+on ``rst_n_sync``, so it keeps the port delays of every other input, and its
+recovery and removal at the part's registers are real paths. The SDC tells the
+cases apart by ``DESIGN_NAME``.
+
+Before placement no reset net is buffered. In ``ctl`` the synchronized reset
+reaches every reset pin of the part and the ``rst_n_sync`` port on one net, so
+its recovery paths and the path to that port fail. ``syn/sta.tcl`` therefore
+prints the worst recovery slack and the worst slack to ``rst_n_sync``,
+switches recovery and removal checks off, and takes the port out of the
+timing, so data pins only are timed. The report prints both figures as not
+counted. In the layout the reset tree is
+built, and ``syn/pnr.tcl`` reports recovery and removal at both corners after
+routing. ``syn/pnr_check.py`` fails a part whose figure is missing or negative.
 
 An operand port frames every beat in the cycle it is taken, and the done or bad
 pulse sets the slot record and moves the fill pointer at the same edge, so the
@@ -1146,8 +1163,8 @@ another, from ``syn/config.mk`` and ``syn/erm_syn.sdc``, and ``make pnr
 ERM_PART=ctl`` takes one. After routing, ``syn/pnr.tcl`` reads the routed
 database with its extracted parasitics, and ``syn/pnr_check.py`` fails the
 part on a missing report section, an unparsed line, an unrouted net, a router
-DRC violation, a negative setup or hold slack at WC or BC, or a port without
-both a minimum and a maximum delay in the routed SDC. The whole block does not
+DRC violation, a negative setup, hold, recovery or removal slack at WC or BC,
+or a port without both a minimum and a maximum delay in the routed SDC. The whole block does not
 fit in the memory of the build machine, so it is laid out part by part and the
 stage parts at one lane. The parts run one at a time for the same reason.
 
@@ -1158,6 +1175,12 @@ Part           Size laid out
 ``dp_stage``   1 lane
 ``lp_stage``   1 lane
 =============  =============================================================
+
+``ctl`` has about 4,600 port bits. At 35% utilization the pins of one side
+took six a micron on one layer and global routing overflowed at the die edge,
+so ``ctl`` is laid out at 25% (a die of 220 um a side in ``make pnr
+ERM_PART=ctl``) with its pins on two layers in each direction, M4 and M6 for
+the horizontal ones and M5 and M7 for the vertical ones.
 
 The DP stage part is at the memory limit, so its placement is neither
 routability- nor timing-driven. Nets that span all lanes, such as the bank

@@ -196,10 +196,6 @@ release.
 - An LP lane cell is 24,350 cells (`make synth-cell_lp`) against the
   architecture's 8,000, and a DP cell 38,109 (`make synth-cell_dp`) against
   15,000. The byte-format multiplier slices are still 12 bits wide.
-- The gate-level checks have not run on this RTL. `make gate-reset` passed on
-  the control part's netlist before the result parity and the renames, and
-  `make gate-ctl` has never run. The zero `m_r_tuser` and `m_r_tlast` out of
-  reset are checked by the sink in RTL only (`top-run-dp_random` passed it).
 - `top-run-dp_review_out_last` failed its first run and is on
   `dv/known_failures.txt`. All 40 flipped beats failed the receiver's parity
   and no beat was wrong, but in 5 flips the sink's random TREADY stall kept the
@@ -211,6 +207,14 @@ release.
   waits is seen by the receiver, but it can also change whether a replayed
   instruction counts as corrected and set a bit of `FLAGS` (design document,
   "Result parity"). No campaign or test measures it.
+- `make gate-ctl` fails. In `dp_directed` the DP control part's netlist and
+  its RTL give different stage 0 rows (`sbuf_a_row`, `sbuf_c_row` or their
+  parity) in a cycle with the row valid (time 245 of the run). It is not yet known whether
+  the netlist differs from the RTL or the lockstep compares bytes that are
+  don't-care in that row, such as a C row of an instruction with C = 0, read
+  from hold RAM words that were never written and start from different random
+  values in the two copies. `make gate-reset` passes on this RTL, including
+  the drain's reset of `m_r_tuser` and `m_r_tlast`.
 - The sampled `unit-cell_lp` of `make test` passed on a copy with the LP
   rounding check (`rnd_chk_p3`) tied low, and the full sweep of `make soak`
   was not run on that copy, so it is not known whether the cell test sees
