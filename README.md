@@ -46,8 +46,9 @@ instruction from its held operands.
   parity or duplication on every other cell register.
 - End-to-end parity of every result beat in TUSER: the byte parity that the
   last stage made when it packed the row, carried through the result FIFO and
-  the output register, and a parity bit over the beat's flags, poison, row and
-  tag, so the writeback can check each beat.
+  the output register, and a parity bit over the beat's flags, poison, row,
+  tag and TLAST, so the writeback can check each beat. The retire that frees
+  a slot is taken from voted copies, never from the port register.
 - The control state of the sequencer, checker, drain and operand staging in
   three voted copies, so an upset there is repaired in place and counted as
   corrected. The reset synchronizer is three voted chains.
@@ -73,11 +74,12 @@ The specification is in `doc/interface.rst` (ports and registers) and
 | `rtl/lint/` | Verilator waivers, each with its reason |
 | `dv/model/` | Python reference model, vector generator and its self-checks |
 | `dv/tb/` | Top-level testbench for both builds |
-| `dv/unit/` | Unit testbenches of the sequencer, drain, staging, registers, multipliers, both cells, and the symmetry testbench |
+| `dv/unit/` | Unit testbenches of the sequencer, drain, staging, registers, multipliers, both cells, a DP stage, and the symmetry testbench |
 | `dv/formal/` | SymbiYosys proofs of the multipliers, an operand port, the drain, the sequencer, and row and column symmetry |
 | `dv/fault/` | Fault campaign and the flip library of the fault tests |
 | `dv/coverage/` | Line and branch coverage rules, exclusions and report |
 | `dv/mutants/` | Mutation campaign (deliberate test bugs applied to copies) |
+| `dv/probes/` | Tie-off probes of every check point of both lane cells (deliberate test bugs applied to copies) |
 | `dv/gate/` | Gate-level reset check and lockstep test of the control part |
 | `dv/tests/cases/` | Hand-written directed inputs |
 | `syn/` | Elaboration script, synthesis and layout config, SDC, report checks |
@@ -114,6 +116,7 @@ missing.
 | `make synth` | The flow's synthesis and pre-placement timing of the lane cells, the layout parts and the full-size tops |
 | `make pnr` | Layout of the control part, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
 | `make gate-reset`, `make gate-ctl` | The control part's netlist out of reset from X in Icarus, and beside its RTL in a DP top-level test |
+| `make probes` | Every check point of both lane cells tied off on a copy of the RTL, each run against the unit tests of `make test` |
 
 ## Measured results
 
