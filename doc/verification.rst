@@ -502,9 +502,10 @@ In the DP build the injector uses the DP widths, B beat b written to stages 2b
 and 2b+1, and the DP step count, in which P3 is step 6. The DP lane cell's
 result register is not named in the injector, so the DP tests rotate over the
 six other live-row targets. A sideband flip travels on with its row copy, so
-the injector skips that copy when it looks for the next target. Bound checkers
-are switched off from each flip until 64 cycles after its instruction has left,
-because Verilator's ``$assertoff`` acts on the whole model. A single-row second
+the injector skips that copy when it looks for the next target. The assertions
+of the bound checkers are switched off from each flip until 64 cycles after its
+instruction has left, because Verilator's assertion control acts on the whole
+model. The covers keep counting (``$assertcontrol`` on assertions only). A single-row second
 failure is aimed only at a row whose removal leaves the vector flags known.
 
 The cell registers are not named by hand. The build runs
@@ -716,13 +717,17 @@ Unit            Checks
                 ``dv/unit/cell_lp/cell_corners.py``, directed cases), then random
                 rows for silence of the checks and result parity. Every bit of
                 every register flipped in each of the seven cycles of an isolated
-                row for 18 rows. A result-altering flip must be detected.
+                row for 18 rows. A result-altering flip must be detected. Then
+                one bit is forced for one cycle inside the alignment, adder and
+                rounding steps, 16 rows each, and that step's own check must
+                flag every row.
 ``cell_dp``     SoftFloat comparison on the directed corners and random vectors
                 of ``gen_cell_dp.py``, then silent random operations. Every bit
                 of every register flipped for seven operations. A
                 result-altering flip no check catches fails unless waived in
                 ``flip_waivers.txt``, and at least one flip must be caught by
-                the adder's top bits.
+                the adder's top bits. Forced faults inside the alignment,
+                adder, normalization and rounding steps as for ``cell_lp``.
 ``mul_lp``      All 2^24 operand pairs, every Booth digit pattern and random
                 products with random enables against the integer product and its
                 residue. Every flop bit flipped in M1 and P0 with four operand
@@ -732,6 +737,11 @@ Unit            Checks
                 18 operand sets, with the faulty value predicted from the
                 testbench's own digits. An escape outside the classes of the
                 design document fails.
+``stage``       One DP ``erm_stage`` at 3 lanes (stage 5) driven from its ports,
+                results from SoftFloat through ``gen_stage.py``, with parity and
+                tag faults injected at the ports and the records, failed bit
+                and flags predicted by the testbench. Nothing inside the stage
+                is flipped.
 ``sym``         Lane and row symmetry of the LP block, see "Symmetry".
 ==============  ==================================================================
 
@@ -773,8 +783,9 @@ before writeback. It runs in the normal top-level binary of each build with
 ``+mode=campaign``, from ``dv/fault/erm_campaign.svh``.
 
 ``dv/fault/erm_flops.py`` lists every flop and memory word of the build with
-Yosys (``read_slang``, ``proc``, ``flatten``), with paths as Verilator names
-them (for example ``u_ctl.u_drain.drn_out_data``). ``dv/fault/erm_targets.py``
+Yosys (``read_slang`` with the hierarchy kept, ``proc``), reading each lane
+cell module once and expanding the instance tree itself, with paths as
+Verilator names them (for example ``u_ctl.u_drain.drn_out_data``). ``dv/fault/erm_targets.py``
 sorts the list with ``dv/fault/erm_classes.txt`` into the datapath and control
 populations and into register classes. Every register must match exactly one
 pattern and every pattern of the build must match a register. A class is
