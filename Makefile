@@ -104,6 +104,11 @@ formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif
 
+# sby joins make's jobserver and takes every token that comes free, which kept
+# the LP Verilator step from starting, so each proof runs outside it and holds
+# only its own recipe's slot
+SBY := env -u MAKEFLAGS -u MFLAGS sby
+
 # Lint of both shipped builds
 lint: lint-verilator lint-slang
 
@@ -201,7 +206,7 @@ FORMAL_PASS = for status in $(1)/status; do \
 formal-mul-%:
 	@mkdir -p $(BUILD)/formal
 	rm -rf $(abspath $(BUILD))/formal/$*_*
-	cd dv/formal/mul && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+	cd dv/formal/mul && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/$*_*)
 
 # DP multiplier: radix-8 encoder and rows, the two compressor trees, the
@@ -213,14 +218,14 @@ formal-mul8: $(addprefix formal-mul8-,$(FORMAL_MUL8))
 formal-mul8-%:
 	@mkdir -p $(BUILD)/formal
 	rm -rf $(abspath $(BUILD))/formal/$*_*
-	cd dv/formal/mul8 && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+	cd dv/formal/mul8 && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/$*_*)
 
 # Operand port with its framing and register slice, unbounded (PDR)
 formal-port:
 	@mkdir -p $(BUILD)/formal
 	rm -rf $(abspath $(BUILD))/formal/port_*
-	cd dv/formal/port && sby -f --prefix $(abspath $(BUILD))/formal/port port.sby
+	cd dv/formal/port && $(SBY) -f --prefix $(abspath $(BUILD))/formal/port port.sby
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/port_*)
 
 # Drain and sequencer, bounded. The small tasks read a copy of the shared
@@ -246,11 +251,11 @@ $(FORMAL_SMALL_DEFS): rtl/erm_dpas_defs.vh
 formal-drain-% formal-seq-%: export FV_SMALL_DEFS := $(FORMAL_SMALL_DEFS)
 
 formal-drain-%: $(FORMAL_SMALL_DEFS)
-	cd dv/formal/drain && sby -f -d $(abspath $(BUILD))/formal/drain_$* drain.sby $*
+	cd dv/formal/drain && $(SBY) -f -d $(abspath $(BUILD))/formal/drain_$* drain.sby $*
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/drain_$*)
 
 formal-seq-%: $(FORMAL_SMALL_DEFS)
-	cd dv/formal/seq && sby -f -d $(abspath $(BUILD))/formal/seq_$* seq.sby $*
+	cd dv/formal/seq && $(SBY) -f -d $(abspath $(BUILD))/formal/seq_$* seq.sby $*
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/seq_$*)
 
 clean:

@@ -9,6 +9,8 @@ MUT_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -O1,-O0,$(subst -j $(JOB
 	$(filter-out -MAKEFLAGS OPT_FAST=%,$(VFLAGS)))))
 MUT_MAKEFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
+# The campaign runs its own builds beside make's jobs, so it leaves make's
+# jobserver alone: its inner makes would take every token that comes free.
 # Wall-clock guards against a hung build or run on a loaded machine, never a kill
 MUT_BUILD_TIMEOUT ?= 3600
 MUT_RUN_TIMEOUT ?= 1800
@@ -22,9 +24,9 @@ MUT_ENV = MUT_BUILD='$(MUT_BUILD)' MUT_JOBS=$(MUT_JOBS) MUT_VFLAGS='$(MUT_VFLAGS
 
 mutants: venv
 	$(if $(VFLAGS),,$(error mutants.mk must be included by the Makefile))
-	@$(MUT_ENV) dv/mutants/mutate.sh $(MUT_ARGS)
+	@env -u MAKEFLAGS -u MFLAGS $(MUT_ENV) dv/mutants/mutate.sh $(MUT_ARGS)
 
 # Also writes each result into the status column of the table
 mutants-record: venv
 	$(if $(VFLAGS),,$(error mutants.mk must be included by the Makefile))
-	@$(MUT_ENV) dv/mutants/mutate.sh --record $(MUT_ARGS)
+	@env -u MAKEFLAGS -u MFLAGS $(MUT_ENV) dv/mutants/mutate.sh --record $(MUT_ARGS)

@@ -25,5 +25,5 @@ formal-sym-%: export FV_SYM_DEFS := $(FORMAL_SYM_DEFS)
 
 formal-sym-%: $(FORMAL_SYM_DEFS)
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal/sym && sby -f -d $(abspath $(BUILD))/formal/sym_$* sym.sby $*
+	cd dv/formal/sym && $(SBY) -f -d $(abspath $(BUILD))/formal/sym_$* sym.sby $*
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/sym_$*)
