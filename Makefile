@@ -96,7 +96,10 @@ $(VENV)/.done: dv/model/requirements.txt
 # the compile's peak together. The proofs and the mutants only fill the cores
 # around the LP build, which is the longest chain, so make runs their recipes
 # through nice. A target-specific shell is inherited by every prerequisite,
-# the sby runs and the mutant builds included.
+# the sby runs and the mutant builds included. Make starts ready recipes in
+# the order they became ready, and the 72 proofs are ready at once, so they
+# wait for the top-level binaries and run beside the test runs instead of
+# ahead of the LP Verilator step.
 ifeq ($(CI_ORDER),1)
 elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
 lint-verilator: | $(TOP_BIN) $(TOP_BIN_DP)
@@ -260,3 +263,10 @@ formal-seq-%: $(FORMAL_SMALL_DEFS)
 
 clean:
 	rm -rf $(BUILD)
+
+# Proofs of make ci after the top-level binaries, see the order above
+ifeq ($(CI_ORDER),1)
+$(addprefix formal-mul-,$(FORMAL_MUL)) $(addprefix formal-mul8-,$(FORMAL_MUL8)) formal-port \
+	$(addprefix formal-drain-,$(FORMAL_DRAIN)) $(addprefix formal-seq-,$(FORMAL_SEQ)) \
+	$(addprefix formal-sym-,$(FORMAL_SYM)): | $(TOP_BIN) $(TOP_BIN_DP)
+endif
