@@ -98,8 +98,8 @@ $(VENV)/.done: dv/model/requirements.txt
 # through nice. A target-specific shell is inherited by every prerequisite,
 # the sby runs and the mutant builds included. Make starts ready recipes in
 # the order they became ready, and the 72 proofs are ready at once, so they
-# wait for the top-level binaries and run beside the test runs instead of
-# ahead of the LP Verilator step.
+# wait for the DP Verilator step. By then the LP Verilator step, the longest
+# single step, has started, and the proofs fill the cores beside it.
 ifeq ($(CI_ORDER),1)
 elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
 lint-verilator: | $(TOP_BIN) $(TOP_BIN_DP)
@@ -264,9 +264,9 @@ formal-seq-%: $(FORMAL_SMALL_DEFS)
 clean:
 	rm -rf $(BUILD)
 
-# Proofs of make ci after the top-level binaries, see the order above
+# Proofs of make ci after the DP Verilator step, see the order above
 ifeq ($(CI_ORDER),1)
 $(addprefix formal-mul-,$(FORMAL_MUL)) $(addprefix formal-mul8-,$(FORMAL_MUL8)) formal-port \
 	$(addprefix formal-drain-,$(FORMAL_DRAIN)) $(addprefix formal-seq-,$(FORMAL_SEQ)) \
-	$(addprefix formal-sym-,$(FORMAL_SYM)): | $(TOP_BIN) $(TOP_BIN_DP)
+	$(addprefix formal-sym-,$(FORMAL_SYM)): | $(TOP_MODEL_DP)
 endif

@@ -70,7 +70,7 @@ TOP_ARGS_review_slot_poison := +mode=review +review=slot_poison +seed=14 +stall=
 TOP_ARGS_review_enable := +mode=review +review=enable +seed=15 +stall=10 +rstall=10
 TOP_ARGS_review_regs := +mode=review +review=regs +seed=16 +stall=10 +rstall=0
 TOP_ARGS_review_fifo := +mode=review +review=fifo +seed=17 +stall=10 +rstall=0
-TOP_ARGS_review_ctl_state := +mode=review +review=ctl_state +seed=18 +stall=10 +rstall=10 +passes=18
+TOP_ARGS_review_ctl_state := +mode=review +review=ctl_state +seed=18 +stall=10 +rstall=10 +passes=20
 
 TOP_VEC_dp_review_stage7 := dp_random
 TOP_VEC_dp_review_preload := dp_random
