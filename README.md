@@ -143,7 +143,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make formal` | 72 tasks pass in the run above: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34). The longest task took 681 s in an earlier run at a load near 30 |
 | `make mutants` | 46 planted faults (deliberate test bugs on copies) in the run above: 44 killed, m18 proved equivalent by eqy, m47 waived. The 8 newest rows (m50 to m57) are in `erm_stage.v`, the DP multiplier and the DP adder, half of them in control logic |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
-| `make coverage` | Not read on a full set of runs of this RTL (the run above lost its result folder). Over the unit and DP runs, every RTL file with points reached 100% of lines and branches and every checker cover was hit except `c_failed_dropped`, which is listed as unreachable with one upset |
+| `make coverage` | Read again on the data of all 69 test runs of the run above (11 unit, 30 LP, 28 DP), with the cover lines of the two new review tests added to the test plan's cover points: passed. 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped`, which is listed as unreachable with one upset |
 | `make synth` | Every part passes its report at the slow corner against 2.5 ns. LP lane cell 24,350 cells, 1,169 flops, worst slack 442 ps. DP lane cell 38,171 cells, 1,816 flops, 268 ps. LP stage at 4 lanes 112,105 cells, 492 ps. DP stage at 1 lane 51,449 cells, 557 ps. Control part 33,988 cells and 24 macros, 1,081 ps on data pins. Full-size LP top 351,737 cells beside 128 cell models (3,468,409 with the cells), 719 ps. Full-size DP top 239,776 cells beside 32 cell models (1,461,216 with the cells), 708 ps |
 | `make pnr-lp_stage` | LP stage at 1 lane routed: 30,445 cells at 35% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 318 ps (WC) and 1,320 ps (BC), hold 24 ps and 14 ps, reset recovery 1,654 ps and 1,821 ps, removal 27 ps and 35 ps. 1.5 hours, peak 10.4 GB |
 | `make gate-reset` | The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
@@ -184,10 +184,6 @@ failing gate-level lockstep test keep this block from a release.
   15,000, after two area passes. The byte-format multiplier slices are still
   12 bits wide.
 - `.ci/run` has not been measured to the end on this RTL (results above). The runs before took 45 to 65 minutes on this 8-core machine against the 45 it must meet and the 30 it aims at. Since then the LP flop list takes about a minute instead of ten, and the proofs and the mutation campaign no longer drain make's job slots ahead of the LP Verilator step. The longest chain is now the LP Verilator step (about 20 minutes, single threaded) and the compile of about 1,400 C++ files (about 12 minutes). The LP build is not split, because hierarchical verilation of the cell would hide the cell registers that the fault tests flip by name.
-- `coverage` is on `dv/known_failures.txt`. It has not been read on a full set of runs since the checker covers were kept counting under flips. The checker cover
-  `c_failed_dropped` of the drain is listed as unreachable with one upset
-  (the record and failed bits are voted, so a dropped failed row needs two
-  upsets in one register), and a hit fails the report.
 - The proofs are bounded except the operand port's. The symmetry proofs run
   one LP instruction of at most two rows on two lanes and one stage to depth
   30, and on two lanes and two stages to depth 34, with the lane cell replaced
