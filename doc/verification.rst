@@ -1152,9 +1152,9 @@ restarts. A restart also clears the progress count. The vote twins
 no repair is made, so they hold only without an upset. They carry the same
 disable as the other assertions of their checker. ``unit-stage_buf`` and the
 top-level fault and review tests switch every checker off around their flips,
-but ``unit-seq`` and ``unit-drain`` upset voted copies with the checkers on, so
-both fail on these twins and are listed as known failures until the checkers
-take a testbench-driven disable for the flip windows. ``a_vote_fix_exact``
+but ``unit-seq``, ``unit-drain`` and ``unit-drain_wait`` upset voted copies
+with the checkers on, so they pass ``+erm_upsets`` (``dv/unit/unit.mk``),
+which switches the vote twins alone off in those runs. ``a_vote_fix_exact``
 stays beside them and checks that every disagreement is repaired in the next
 cycle.
 
