@@ -183,7 +183,7 @@ failing gate-level lockstep test keep this block from a release.
   architecture's 8,000, and a DP cell 38,171 (`make synth-cell_dp`) against
   15,000, after two area passes. The byte-format multiplier slices are still
   12 bits wide.
-- `.ci/run` has not been measured to the end on this RTL (results above). The runs before took 45 to 65 minutes on this 8-core machine against the 45 it must meet and the 30 it aims at. Since then the LP flop list takes about a minute instead of ten, and the proofs and the mutation campaign no longer drain make's job slots ahead of the LP Verilator step. The longest chain is now the LP Verilator step (about 20 minutes, single threaded) and the compile of about 1,400 C++ files (about 12 minutes). The LP build is not split, because hierarchical verilation of the cell would hide the cell registers that the fault tests flip by name.
+- `.ci/run` misses its time. Its best figure is 50 minutes on this 8-core machine (results above, with two layout runs beside it), against the 45 it must meet and the 30 it aims at. The runs before took 45 to 65 minutes. Since then the LP flop list takes about a minute instead of ten, and the proofs and the mutation campaign no longer drain make's job slots ahead of the LP Verilator step. The longest chain is now the LP Verilator step (about 20 minutes, single threaded) and the compile of about 1,400 C++ files (about 12 minutes). The LP build is not split, because hierarchical verilation of the cell would hide the cell registers that the fault tests flip by name.
 - The proofs are bounded except the operand port's. The symmetry proofs run
   one LP instruction of at most two rows on two lanes and one stage to depth
   30, and on two lanes and two stages to depth 34, with the lane cell replaced
