@@ -99,13 +99,13 @@ an APB4 requester that checks ``PSLVERR`` and zero wait states
 share one Verilator binary and the DP tests (``dp_*``) another, and differ only
 in plusargs and vector file.
 
-The four feeders run independently in their own port's file order, so an
+The four feeders run independently in their own port's file order, and an
 operand port can run ahead of the command port as an execution unit may. A
 feeder holds TVALID and the beat until TREADY and inserts a gap cycle with the
 probability ``+stall``, and the sink drops TREADY with the probability
-``+rstall``. Each port has its own xorshift generator seeded from ``+seed``,
-so one port's stalls do not shift another's. An idle feeder inverts its data
-and TID every cycle to expose a beat taken without TVALID.
+``+rstall``. Each port has its own xorshift generator seeded from ``+seed``, so
+one port's stalls do not shift another's. An idle feeder inverts its data and
+TID every cycle to expose a beat taken without TVALID.
 
 The scoreboard compares the 512 data bits, TUSER bits 15:0 and TLAST of every
 beat taken in command order, and data above the last lane must be zero. The
@@ -407,17 +407,17 @@ The bound checkers' assertions are off from each flip until 64 cycles after its
 instruction has left, switched by ``$assertcontrol(4, 255, 5)`` (off, every
 assertion type, assert and assume directives) and control 3. Verilator applies
 this to the whole model and ignores a scope, but leaves the cover directives
-running, so the covers count what the flips set off. ``$assertoff`` would stop
+running, and the covers count what the flips set off. ``$assertoff`` would stop
 the covers too. For the same reason the scoped pause of ``a_cnt_corr_step`` in
 ``unit-apb_regs`` pauses every assertion of that testbench for two cycles.
 
 Review tests
 ------------
 
-The review tests aim at the design review cases and at register outcomes of
-the interface document that ordinary traffic reaches only by chance. They run
-in mode ``review`` with ``+review=<name>`` and take their widths from the
-top's ports, so the same tasks serve the DP twins ``dp_review_*``.
+The review tests aim at the design review cases and at register outcomes of the
+interface document that ordinary traffic reaches only by chance. They run in
+mode ``review`` with ``+review=<name>`` and take their widths from the top's
+ports, and the same tasks serve the DP twins ``dp_review_*``.
 
 =======================  ==========================================================================================
 Test                     Stimulus and checks
@@ -580,35 +580,35 @@ Unit            Stimulus and checks
 
 In ``unit-stage`` the record tree has a padded leaf and the A slice is not the
 first. ``gen_stage.py`` gives lane 0 the corners and SoftFloat reference of
-``gen_cell_dp.py`` and the other lanes random B and C with the same A, over
-the directed corners and 3,000 random rows (``+count``). The testbench puts
-faults on the ports and predicts what the stage must do with them: sideband
-parity (rows and bubbles), a wrong B tag or tag parity, A parity inside and
-outside the stage's slice, B parity in the selected bank, partial and flags
-parity, and the failed bit coming in. The other bank holds noise with random
-parity and tag. Every cycle it compares the sideband, the A skew and the record
-of every step (lowest lane, lowest type), and for every row the lane results
-and their parity, the flags, the failed bit and the flags parity. The checkers
-of the stage and the DP cell are compiled in, and a fault class never injected
-fails the run. Nothing inside the stage is flipped, so the control parity
-check and the cell's residue checks raise nothing here.
+``gen_cell_dp.py`` and the other lanes random B and C with the same A, over the
+directed corners and 3,000 random rows (``+count``). The testbench puts faults
+on the ports and predicts what the stage must do with them: sideband parity
+(rows and bubbles), a wrong B tag or tag parity, A parity inside and outside
+the stage's slice, B parity in the selected bank, partial and flags parity, and
+the failed bit coming in. The other bank holds noise with random parity and
+tag. Every cycle it compares the sideband, the A skew and the record of every
+step (lowest lane, lowest type), and for every row the lane results and their
+parity, the flags, the failed bit and the flags parity. The checkers of the
+stage and the DP cell are compiled in, and a fault class never injected fails
+the run. Nothing inside the stage is flipped, and the control parity check and
+the cell's residue checks raise nothing here.
 
 Sampled sweeps
 ~~~~~~~~~~~~~~
 
-The sweeps of four unit tests are sized by plusargs. ``make test`` samples
-them on a fixed seed and ``make soak`` runs them in full, every check made in
-both. A sweep point (register, bit, cycle or operand set, and row) runs when a
-hash of ``+sample_seed`` and its coordinates falls below ``+sample`` (per
-mille, 1000 by default), so ``+sample=1000`` is the full sweep and sampling
-draws nothing from the testbench's random streams. Each register keeps one
-fixed point per row, so none drops out, and the exhaustive pairs of ``mul_lp``
+The sweeps of four unit tests are sized by plusargs. ``make test`` samples them
+on a fixed seed and ``make soak`` runs them in full, every check made in both.
+A sweep point (register, bit, cycle or operand set, and row) runs when a hash
+of ``+sample_seed`` and its coordinates falls below ``+sample`` (per mille,
+1000 by default), so ``+sample=1000`` is the full sweep and sampling draws
+nothing from the testbench's random streams. Each register keeps one fixed
+point per row to keep every register in, and the exhaustive pairs of ``mul_lp``
 follow ``+sample`` too. A testbench requires every requested row or product to
 be checked, a count above zero and a hold floor scaled with the product count,
 and fails on a sweep with no flip or a ``+sample`` outside 1 to 1000
-(``dv/unit/erm_sample.svh``). The seed is ``+sample_seed=1``
-(``SAMPLE_SEED``), the arguments are in ``dv/unit/unit.mk``, and the other
-units run in full in both targets.
+(``dv/unit/erm_sample.svh``). The seed is ``+sample_seed=1`` (``SAMPLE_SEED``),
+the arguments are in ``dv/unit/unit.mk``, and the other units run in full in
+both targets.
 
 ==============  =================================================  =================================================
 Unit            ``make test`` (``UNIT_ARGS_<unit>``)               ``make soak`` (``SOAK_ARGS_<unit>``)
@@ -660,10 +660,10 @@ window is flipped while a row copy is in it, any other at a cycle drawn over
 the workload. In trials 2, 6, 10 and so on TREADY is low in half the cycles
 (``+stallevery=4 +stallpct=50``), so rows wait in the result FIFO and on the
 port, and the cycle is drawn over the stalled workload. These trials take
-nothing from the random generator, so the ready trials flip the same bits at
-the same cycles as a campaign without stalls. Trial 0 runs without a flip,
-once ready and once stalled, and both must be exact. Every beat is compared
-with the fault-free beat, the sink checks its parity, and ``CNT_CORR`` and
+nothing from the random generator, and the ready trials flip the same bits at
+the same cycles as a campaign without stalls. Trial 0 runs without a flip, once
+ready and once stalled, and both must be exact. Every beat is compared with the
+fault-free beat, the sink checks its parity, and ``CNT_CORR`` and
 ``CNT_UNCORR`` are read afterwards.
 
 ==============  ==========================================================================================
@@ -716,9 +716,9 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, and every task
 must end in PASS. An undecided prove task fails, and a cover task fails on any
-unreached cover, so a vacuous assumption set fails too. The Makefile reads
-each task's ``status`` file. Depth is in cycles, and
-a bounded proof holds from reset up to its depth only. The targets are ``make
+unreached cover, which also catches a vacuous assumption set. The Makefile
+reads each task's ``status`` file. Depth is in cycles, and a bounded proof
+holds from reset up to its depth only. The targets are ``make
 formal-mul-<proof>`` (four LP multiplier proofs), ``make formal-mul8-<proof>``
 (five DP ones), ``make formal-port``, ``make formal-drain``, ``make
 formal-seq`` and ``make formal-sym``.
@@ -762,24 +762,24 @@ tree's proof does not finish in useful time from 4 bits up, so it is proved at
 already, and every counter row is proved at 106 bits. The pair residue against
 the 212-bit ``erm_mod3`` is left to the bound checker (``a_pair_res``).
 
-The drain and sequencer proofs check order and content with a watched item.
-The solver picks one accepted beat or command, the harness records its number
-and contents, and when that number leaves it must carry the recorded row,
-slot, tag and data. The choice is free, so this holds for every beat, and with
-the beat counts it shows that nothing is lost, duplicated or reordered. The
-port proof compares every write with the beat taken in the cycle before,
-against a reference framing that numbers the beats of each packet from zero.
-With a pointer of three beats and tag 5, for example, a packet of tag 5 and
-five beats writes beats 0 to 2 to the pointer's slot, drops the other two and
-ends with ``port_long``.
+The drain and sequencer proofs check order and content with a watched item. The
+solver picks one accepted beat or command, the harness records its number and
+contents, and when that number leaves it must carry the recorded row, slot, tag
+and data. The choice is free, and the property therefore holds for every beat.
+Together with the beat counts it shows that nothing is lost, duplicated or
+reordered. The port proof compares every write with the beat taken in the cycle
+before, against a reference framing that numbers the beats of each packet from
+zero. With a pointer of three beats and tag 5, for example, a packet of tag 5
+and five beats writes beats 0 to 2 to the pointer's slot, drops the other two
+and ends with ``port_long``.
 
 Each task's properties are also concurrent assertions (twins) in the bound
-checkers, so the unit tests and both top-level builds check them as well. The
+checkers, which the unit tests and both top-level builds check as well. The
 table gives each task's depth and twins, in ``erm_stage_buf_sva`` for the port,
 ``erm_drain_sva`` for the drain and ``erm_seq_sva`` for the sequencer. The
 tasks ``full_acc``, ``full_count``, ``full_own`` and ``full_order`` repeat the
-``small_*`` task of the same name at depth 10 with ten slots (and for the
-drain 64 FIFO rows).
+``small_*`` task of the same name at depth 10 with ten slots (and for the drain
+64 FIFO rows).
 
 ==================  ===============================================================  =====  =========================================
 Task                Property                                                         Depth  Twins
@@ -810,13 +810,12 @@ Task                Property                                                    
                     ``seq_vote_fix`` low
 ==================  ===============================================================  =====  =========================================
 
-The multiplier proofs have their twins in the multiplier
-checkers (for example ``a_rows``, ``a_pair_offset``, ``a_rows_m1``,
-``a_cut_m1``, ``a_pair_m2`` and ``a_wrap``), and the symmetry checker runs
-unchanged in ``unit-sym``. The order and progress twins keep a reference
-pointer at the row after the last one issued, or at the row of a checker
-restart, because the proof has no restarts, and a restart clears the progress
-count.
+The multiplier proofs have their twins in the multiplier checkers (for example
+``a_rows``, ``a_pair_offset``, ``a_rows_m1``, ``a_cut_m1``, ``a_pair_m2`` and
+``a_wrap``), and the symmetry checker runs unchanged in ``unit-sym``. The order
+and progress twins keep a reference pointer at the row after the last one
+issued, or at the row of a checker restart, because the proof has no restarts,
+and a restart clears the progress count.
 
 The vote twins (``a_vote_agree``, ``a_vote_quiet``) assert that the copies
 never disagree and no repair is made, so they hold only without an upset, and
@@ -977,7 +976,7 @@ Coverage
 --------
 
 Coverage is counted by the builds and runs of ``make test``, with the flags of
-``dv/coverage/coverage.mk`` added to every build and run, so each run leaves
+``dv/coverage/coverage.mk`` added to every build and run, and each run leaves
 ``coverage.dat`` in its run folder. ``make coverage`` merges them per group
 (unit tests, LP top level, DP top level) with ``verilator_coverage --write``,
 writes annotated sources to ``$(BUILD)/coverage/annotate`` and the report to
@@ -1047,15 +1046,14 @@ Operator        Fault                                             Operator      
 ==============  ================================================  ==============  ==================================================
 
 Each draw has a seed of its own, named in the header of ``mutants.tsv``, and
-only adds rows. The first took 15 lines from the control files and 15 from the
-datapath files, and later draws replaced rows whose lines were removed and
-added the residue lines of the LP cell, the DP cell files, and 4 lines of
-``erm_stage.v`` beside 4 of ``erm_mul_dp.v``, ``erm_booth8_enc.v``,
-``erm_booth8_pp.v`` and ``erm_fma_dp_add.v``. ``erm_dpas.v``, ``erm_ctl.v``
-(wiring and instances only) and the RAM and reset wrappers are not drawn. The
-first draw (seed ``ermine``) cannot be repeated from the repository, because
-its script is not there and the candidate rules have changed since. The
-``erm_stage.v`` rows run against ``unit-stage``, because the stage is
+only adds rows. The rows cover the control and datapath files (15 lines each
+in the seed ``ermine`` draw), the residue lines of the LP cell, the DP cell
+files, 4 lines of ``erm_stage.v`` and 4 of ``erm_mul_dp.v``,
+``erm_booth8_enc.v``, ``erm_booth8_pp.v`` and ``erm_fma_dp_add.v``.
+``erm_dpas.v``, ``erm_ctl.v`` (wiring and instances only) and the RAM and
+reset wrappers are not drawn. The ``ermine`` draw cannot be repeated from the
+repository, because its script is not in it and the candidate rules differ.
+The ``erm_stage.v`` rows run against ``unit-stage``, because the stage is
 otherwise reached only by the top-level tests.
 
 ``make mutants`` (``dv/mutants/mutate.sh``) builds and runs an unchanged copy
@@ -1190,14 +1188,13 @@ known, and checks every output of ``erm_ctl`` for 32 cycles after
 ``rst_n_sync``, ``sbuf_bwr_valid``, ``sbuf_bwr_slot``, ``sbuf_bwr_beat``,
 ``seq_sb``) must be known in every checked cycle. ``m_r_tuser`` and
 ``m_r_tlast`` count as control because the interface document (section "Clock
-and reset") has them at zero out of reset. The data outputs come from
-registers and RAMs without reset, which a valid row or beat always loads before
-use, so they must be known only with their valid: ``m_r_tdata`` with
-``m_r_tvalid``, ``sbuf_bwr_data`` and ``sbuf_bwr_par`` with
-``sbuf_bwr_valid``, and ``sbuf_a_row``, ``sbuf_apar_row``, ``sbuf_c_row`` and
-``sbuf_cpar_row`` with ``seq_sb[0]`` (row valid). The target first compares
-the netlist's output ports with the testbench's list, so a new port cannot be
-left out.
+and reset") has them at zero out of reset. The data outputs come from registers
+and RAMs without reset, which a valid row or beat always loads before use, so
+they must be known only with their valid: ``m_r_tdata`` with ``m_r_tvalid``,
+``sbuf_bwr_data`` and ``sbuf_bwr_par`` with ``sbuf_bwr_valid``, and
+``sbuf_a_row``, ``sbuf_apar_row``, ``sbuf_c_row`` and ``sbuf_cpar_row`` with
+``seq_sb[0]`` (row valid). The target first compares the netlist's output ports
+with the testbench's list, and a new port cannot be left out.
 
 ``make gate-ctl`` synthesizes the control part of the DP build (VARIANT 1,
 LANES 4) and places its netlist beside the RTL ``erm_ctl`` in the DP top-level
