@@ -23,27 +23,27 @@ stage chain: the stage 0 inputs (sideband, A row and C row), the stage 7
 outputs, the held B write, the detection records and the synchronized reset
 ``rst_n_sync``, which ``erm_ctl`` drives into the array.
 
-==================  ========================================================================
+==================  ==============================================================
 Module              Contents
-==================  ========================================================================
-``erm_ctl``         Control part, with the reset synchronizer and the units below up
-                    to ``erm_apb_regs``
-``erm_seq``         Command queue, decode, slot queue, credits, issue, segments and preload
-                    marks, restart, retire (slot records in ``erm_seq_slots``)
-``erm_stage_buf``   Operand register slices, byte parity, TID and TLAST framing, A and C
-                    hold RAMs, routing of B beats
-``erm_chk``         Issue history, record filtering, restart and poison, error log events
-``erm_drain``       Arrival check, acceptance, result FIFO, output register and result
+==================  ==============================================================
+``erm_ctl``         Control part, with the reset synchronizer and the units below
+``erm_seq``         Command queue and decode, slot queue, credits, issue, segments
+                    and preload marks, restart, retire
+``erm_seq_slots``   Slot records and operand fill pointers
+``erm_stage_buf``   Register slices, byte parity, TID and TLAST framing, hold RAMs,
+                    routing of B beats
+``erm_chk``         Issue history, record filtering, restart and poison, error log
+``erm_drain``       Arrival check, acceptance, result FIFO, output register, result
                     parity, credits, retire, bounded wait
 ``erm_apb_regs``    Registers, counters, error log, interrupt
-``erm_stage``       One stage across all lanes, with A skew, sideband pipeline and parity, bank
+``erm_stage``       One stage across all lanes, with A skew, sideband pipeline, bank
                     select and tag check, step controls, detection records
 ``erm_bhold``       Held B store of one stage and its two banks
 ``erm_cell_lp``     One LP lane of one stage (``erm_cell_dp`` for DP)
-``erm_mod3``        Residue tree (``erm_mod3_prefix_dp`` gives the residue of every low part)
+``erm_mod3``        Residue tree (``erm_mod3_prefix_dp`` for every low part)
 ``erm_ram_1r1w``    RAM wrapper, flops or ASAP7 register-file macros
 ``erm_rst_sync``    Reset synchronizer
-==================  ========================================================================
+==================  ==============================================================
 
 Signals carry the prefix of their unit: ``seq_``, ``slt_`` (slot records),
 ``sbuf_`` (staging), ``stg_``, ``chk_`` and ``drn_``. A register that holds a
@@ -56,8 +56,8 @@ Cycle numbering
 
 Timing counts from the issue cycle t0 of a row copy, in which the sequencer
 presents the row's hold RAM address on ``seq_iss_*``. X is t0 + 2. M_LAT is 2
-in LP and 3 in DP. Step j counts from M0 = 0, through M0, M1, P0 to P3 in LP
-and M0, M1, M2, P0 to P3 in DP.
+in LP and 3 in DP. Steps are numbered j = 0, 1 and so on from M0 (M0, M1, P0
+to P3 in LP, and M0, M1, M2, P0 to P3 in DP).
 
 ===========  ===========  ==============================================================
 LP           DP           Event
@@ -92,19 +92,19 @@ the drain. A sideband that fails parity is never trusted, because the checker
 names the row from the issue history. The preload mark is independent of the
 row fields.
 
-==========  ==========================================================  =====================
-Bits        Field                                                       Meaning
-==========  ==========================================================  =====================
-0           ``valid``                                                   A row is present
-7:1         ``slot`` 4:1, ``row`` 7:5                                   Row identity
-15:8        ``isn``                                                     Issued copies mod 256
-23:16       ``fmt`` 19:16, ``in_flush``, ``out_flush``, ``a_signed``,   Command modes
-            ``b_signed``
-24          ``bsel``                                                    B bank of the segment
-26:25       ``first``, ``last``                                         Ends of the instruction
-32:27       ``pre_valid``, ``pre_slot`` 31:28, ``pre_bank``             Preload mark
-33          ``par``                                                     Even parity over 32:0
-==========  ==========================================================  =====================
+==========  ======================================================  =====================
+Bits        Field                                                   Meaning
+==========  ======================================================  =====================
+0           ``valid``                                               A row is present
+7:1         ``slot`` 4:1, ``row`` 7:5                               Row identity
+15:8        ``isn``                                                 Issued copies mod 256
+23:16       ``fmt`` 19:16, ``in_flush`` 20, ``out_flush`` 21,       Command modes
+            ``a_signed`` 22, ``b_signed`` 23
+24          ``bsel``                                                B bank of the segment
+26:25       ``first`` 25, ``last`` 26                               Ends of the instruction
+32:27       ``pre_valid`` 27, ``pre_slot`` 31:28, ``pre_bank`` 32   Preload mark
+33          ``par``                                                 Even parity over 32:0
+==========  ======================================================  =====================
 
 Sequencer
 ---------
@@ -325,9 +325,9 @@ Registers           Single flip                             Flip beside an earli
 ==================  ======================================  =====================================
 
 The drain makes a ``LOST`` record for a live, unpoisoned row that arrives
-failed. Normally the stage's record for the row has already acted, so the drain's record
-finds the entry dead or poisoned and is ignored. The checker passes the poison
-bit of the arrival tap to the drain on ``chk_harr_poison`` for this.
+failed. Normally the stage's record has already acted on the entry, so the
+drain's record finds it dead or poisoned and is ignored. The checker passes the
+poison bit of the arrival tap to the drain on ``chk_harr_poison`` for this.
 
 Arithmetic
 ----------
@@ -365,10 +365,10 @@ zero addend.
 
 Window. With E the largest T over the non-zero addends, every non-zero addend
 is scaled to units of 2^(E-48), a window of ``ERM_LP_WIN`` = 48 bits. The
-scaled magnitude v is truncated to t = floor(v), the addend's sticky bit s is set
-when v is not an integer, and it enters the sum as t OR s (the sticky bit ORed
-into bit 0). The signed sum S' of the n+1 terms is exact (``ERM_LP_SUM_W`` = 52
-bits).
+scaled magnitude v is truncated to t = floor(v), the addend's sticky bit s is
+set when v is not an integer, and it enters the sum as t OR s (the sticky bit
+ORed into bit 0). The signed sum S' of the n+1 terms is exact (``ERM_LP_SUM_W``
+= 52 bits).
 
 Rounding. S' * 2^(E-48) is rounded to FP32, nearest even, with unbounded
 exponent range first. A result above the FP32 range is infinity of the sum's
@@ -427,8 +427,8 @@ disagrees or the register holds the unused code 3, and the cell masks these
 bits with the row's valid and the slices in use.
 
 A flip of bit i in the four M1 rows or the pair moves the sum by 2^i, which is
-not 0 mod 3, so it is detected. The one carry the M1 counters can drop, at bit 24,
-moves the sum by 2^24 - 2^25, which is 2 mod 3.
+not 0 mod 3, so it is detected. The one carry the M1 counters can drop, at bit
+24, moves the sum by 2^24 - 2^25, which is 2 mod 3.
 
 LP residue checks
 ~~~~~~~~~~~~~~~~~
