@@ -681,10 +681,9 @@ passes. A flip in a stored beat therefore poisons that beat only, and cannot
 cut an instruction short, retire it twice or free another slot.
 
 The FIFO holds the flags of each row alone (zero for a row poisoned at
-acceptance).
-The instruction's flags are accumulated as beats enter the output register,
-after the read check, so a beat poisoned at the read adds nothing to later
-beats.
+acceptance). The instruction's flags are accumulated as beats enter the output
+register, after the read check, so a beat poisoned at the read adds nothing to
+later beats.
 
 The slot table (``drn_slot_tab``) holds every entry (last row and tag) three
 times, each copy with a parity bit. A parity error in any copy, or any
@@ -844,10 +843,9 @@ Synthesis
 ---------
 
 Every part runs the stock OpenROAD flow for ASAP7 from ``syn/config.mk``, which
-names the part by ``ERM_PART`` and gives the reason for each setting. ``make
-synth`` runs the parts in the order below and ``make synth-PART`` runs one.
-Synthesis reads the RTL modules themselves, and only the stage parts have a
-wrapper (``syn/erm_syn_stage.v``).
+selects the part by ``ERM_PART``. ``make synth`` runs the parts in the order
+below and ``make synth-PART`` runs one. Synthesis reads the RTL modules
+themselves, and only the stage parts have a wrapper (``syn/erm_syn_stage.v``).
 
 ==============  ===================  ==========================================================
 Part            Top                  Contents
@@ -871,10 +869,10 @@ a voted copy has lost a flop.
 
 Synthesis is hierarchical. Modules below 1,000 NAND2 equivalents are merged
 into their parent (100 in ``dp_stage``, to count ``erm_fma_dp_triple``), so the
-residue trees are counted in the unit that contains them. ``SYNTH_ARGS =
--noabc`` removes only the generic ABC pass, and every module is still mapped by
-the flow's ABC speed script at the SDC period, with the Kogge-Stone carry map
-for adders. ``ADDER_MAP_FILE`` is empty to keep full adders off the library's
+residue trees are counted in the unit that contains them.
+``SYNTH_ARGS = -noabc`` removes only the generic ABC pass, and every module is
+still mapped by the flow's ABC speed script at the SDC period, with the
+Kogge-Stone carry map for adders. ``ADDER_MAP_FILE`` is empty to keep full adders off the library's
 slow FA cells. Timing uses the slow corner (``CORNER = WC``) and the fast
 corner for hold.
 
@@ -898,8 +896,8 @@ Constraints
 ~~~~~~~~~~~
 
 ``syn/erm_syn.sdc`` is shared by all parts. The interface gives no port timing,
-so the port delays are our budget, for the block ports and the cuts
-between parts alike.
+so the port delays are our budget, for the block ports and the cuts between
+parts alike.
 
 ==========================  ==========  ==================================================
 Constraint                  Value (ps)  Reason
@@ -938,8 +936,8 @@ report finds the voted registers of the RTL by name (``X_a_Y``, ``X_b_Y`` and
 the mapped netlist lacks a flop for any bit of any copy, or, for ``ctl``, if it
 finds no voted register. The reset chains, the stage's failed bits and the DP
 sum sign have other names and are not counted. ``make synth-keep-check``
-synthesizes ``ctl`` from a copy of ``rtl/`` and ``syn/`` without its ``(*
-keep *)`` lines and passes only if the report fails on merged copies.
+synthesizes ``ctl`` from a copy of ``rtl/`` and ``syn/`` without its
+``(* keep *)`` lines and passes only if the report fails on merged copies.
 
 Layout
 ------
