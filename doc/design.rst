@@ -867,9 +867,11 @@ and into or out of a cell up to its first or from its last register.
 cannot be parsed, an endpoint misses 2.5 ns, a named port path misses hold, or
 a voted copy has lost a flop.
 
-Synthesis is hierarchical. Modules below 1,000 NAND2 equivalents are merged
-into their parent (100 in ``dp_stage``, to count ``erm_fma_dp_triple``), so the
-residue trees are counted in the unit that contains them.
+The flow reads the RTL with slang and synthesizes hierarchically. Modules below
+1,000 NAND2 equivalents are merged into their parent (100 in ``dp_stage``, to
+count ``erm_fma_dp_triple``), so the residue trees are counted in the unit that
+contains them. A kept module is optimized alone, so a lower limit gives a
+higher count.
 ``SYNTH_ARGS = -noabc`` removes only the generic ABC pass, and every module is
 still mapped by the flow's ABC speed script at the SDC period, with the
 Kogge-Stone carry map for adders. ``ADDER_MAP_FILE`` is empty to keep full adders off the library's
@@ -889,7 +891,7 @@ Array          LP rows x bits  DP rows x bits  Macro
 =============  ==============  ==============  ===========================
 A hold RAM     80 x 288        80 x 576        ``fakeregfile_128x64``
 C hold RAM     80 x 576        80 x 288        ``fakeregfile_128x64``
-Result FIFO    64 x 598        64 x 598        ``fakeregfile_64x64``
+Result FIFO    64 x 598        64 x 310        ``fakeregfile_64x64``
 =============  ==============  ==============  ===========================
 
 Constraints
