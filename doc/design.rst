@@ -12,7 +12,8 @@ parity, so the receiver can check it end to end.
 The binary64 (DP) build differs only in the lane cell and the port widths.
 Shared constants are in ``rtl/erm_dpas_defs.vh``, which each module includes
 inside its body. The ports and registers are specified in "Ermine-DPAS
-interface", and measured figures are in the results table of the README.
+interface", and measured figures are in the README, section "Measured
+results".
 
 Units
 -----
@@ -124,7 +125,7 @@ For each operand port the sequencer points at the oldest allocated slot that
 lacks the operand (``seq_afill_*``, ``seq_bfill_*``, ``seq_cfill_*``, with the
 beat count and tag), and the C pointer skips slots with C = 0. The staging
 answers with ``sbuf_Xdone`` when the packet is taken, or ``sbuf_Xbad`` when it
-was short or long, which sets the slot's poison bit.
+was short or long, which sets the slot poison bit.
 
 An instruction issues when its slot holds A, B and C, it is the oldest
 instruction not yet fully issued, and the drain shows at least M free credits
@@ -201,7 +202,7 @@ Each port frames a beat in the cycle it takes it, then holds it for one cycle
 in a one-entry register slice from which it is written. Byte parity is made at
 the port input (bit k over data bits 8k+7:8k, as for every byte parity in the
 block). ``TREADY`` is high when the fill pointer is valid and the block is out
-of reset. The first beat of a packet is compared with the slot's tag, and a
+of reset. The first beat of a packet is compared with the slot tag, and a
 stray packet is dropped up to its TLAST and reported on ``sbuf_pe_evt``. A
 matching packet is written to the hold RAM at address slot * 8 + row (A, C) or
 passed to the held B stores with the slot and beat number (B). An early TLAST,
@@ -558,9 +559,9 @@ of the register.
 
 The side registers carry parity, and the sum sign is kept twice, once inverted
 (``add_sign_inv_p2``) so that synthesis cannot merge the copies. Every check is
-masked with its step's valid. The result register and its byte parity, with
-the flags parity folded into byte 0, are checked as the partial parity (type 4)
-of the next stage or the drain.
+masked with the valid bit of its step. The result register and its byte parity,
+with the flags parity folded into byte 0, are checked as the partial parity
+(type 4) of the next stage or the drain.
 
 Residue trees
 ~~~~~~~~~~~~~
@@ -601,7 +602,7 @@ failing live rows of one cycle:
    the sequencer had already presented it.
 
 Poisoning sets the entry's poison bit, raises ``chk_uncorr_evt`` and makes an
-error log event with the row, stage, lane, type and the slot's tag. The
+error log event with the row, stage, lane, type and the slot tag. The
 replayed bits clear when the slot is allocated again.
 
 A parity error in a history entry at any tap (type 14) means the row cannot be
@@ -661,8 +662,8 @@ At acceptance (tap 38) the row is written when the history entry is valid, live
 and the drain's expected (slot, row), and either the row did not fail (its
 ``failed`` bit and the arrival check are clear) or the entry is poisoned.
 Anything else is dropped. A poisoned beat has zero data and adds no flags, so a
-row lost in flight after its slot's replay still leaves as a poisoned beat in
-its place.
+row lost in flight after the replay of its slot still leaves as a poisoned beat
+in its place.
 
 Accepted rows go to the 64-row result FIFO (data, byte parity and TUSER
 fields), or straight to the output register when the FIFO is empty and the
@@ -871,12 +872,11 @@ The flow reads the RTL with slang and synthesizes hierarchically. Modules below
 1,000 NAND2 equivalents are merged into their parent (100 in ``dp_stage``, to
 count ``erm_fma_dp_triple``), so the residue trees are counted in the unit that
 contains them. A kept module is optimized alone, so a lower limit gives a
-higher count.
-``SYNTH_ARGS = -noabc`` removes only the generic ABC pass, and every module is
-still mapped by the flow's ABC speed script at the SDC period, with the
-Kogge-Stone carry map for adders. ``ADDER_MAP_FILE`` is empty to keep full adders off the library's
-slow FA cells. Timing uses the slow corner (``CORNER = WC``) and the fast
-corner for hold.
+higher count. ``SYNTH_ARGS = -noabc`` removes only the generic ABC pass, and
+every module is still mapped by the flow's ABC speed script at the SDC period,
+with the Kogge-Stone carry map for adders. ``ADDER_MAP_FILE`` is empty to keep
+full adders off the library's slow FA cells. Timing uses the slow corner
+(``CORNER = WC``) and the fast corner for hold.
 
 With ``ERM_RAM_MACRO`` defined, ``erm_ram_1r1w`` builds every array over 4,096
 bits from the smallest ASAP7 register-file macro deep enough, with copies side
