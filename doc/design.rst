@@ -271,8 +271,7 @@ M0    Bank select, unpack of A and B, Booth encoding, partial     A (1) and B (2
       products, first compressor levels                           (3), sideband parity (5)
 M1    Remaining compressor levels, carry-save product             Side parity (7)
 P0    Unpack of the partial, product resolve, exponents, largest  Partial (4) and flags (11) parity,
-                                                                  multiplier residue (6), side (7)
-      exponent
+      exponent                                                    multiplier residue (6), side (7)
 P1    Alignment with sticky                                       Product residue, side parity (7)
 P2    Carry-save adder tree, carry-propagate add, leading zeros   Term residue, side parity (7)
 P3    Normalize, round, flush, flags, pack, parity                Magnitude residue and parity (8),
