@@ -214,12 +214,16 @@ top-build-dp: $(TOP_BIN_DP)
 TOP_MODEL := $(TOP_DIR)/obj/Verm_tb_top.mk
 TOP_MODEL_DP := $(TOP_DIR_DP)/obj/Verm_tb_top.mk
 
+# Verilator writes the C++ files in threads, and they are the same files as
+# from one thread
+TOP_VFLAGS := --verilate-jobs $(JOBS)
+
 $(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
 		$(filter %.vlt,$(COV_VFLAGS_TOP_LP))
 	@mkdir -p $(TOP_DIR)
 	start=$$(date +%s); \
-	$(call VERILATE,$(TOP_DIR),erm_tb_top,$(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) \
-		$(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top) \
+	$(call VERILATE,$(TOP_DIR),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) \
+		$(TOP_CTL_FLAGS) $(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top) \
 		&& echo "Verilator step $$(($$(date +%s) - start)) s" >> $(TOP_DIR)/build.log \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
@@ -228,7 +232,7 @@ $(TOP_MODEL_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) \
 		dv/fault/erm_campaign.svh $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
 	@mkdir -p $(TOP_DIR_DP)
 	start=$$(date +%s); \
-	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
+	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
 		$(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
 		--top-module erm_tb_top $(DP_PARAMS)) \
 		&& echo "Verilator step $$(($$(date +%s) - start)) s" >> $(TOP_DIR_DP)/build.log \
