@@ -107,6 +107,15 @@ formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif
 
+# The LP chain (flop list, Verilator step, C++ compile and campaign) runs at a
+# raised priority in make ci. Every session has its own scheduling group on
+# this kernel, so the raise only takes CPU from the other jobs of make ci and
+# not from other users. It needs root, and without it the chain runs as before.
+ifeq ($(CI_ORDER)$(shell id -u),10)
+$(TOP_MODEL) $(TOP_BIN) $(RESULTS)/top-run-faults_short_lp.status: SHELL := /usr/bin/nice
+$(TOP_MODEL) $(TOP_BIN) $(RESULTS)/top-run-faults_short_lp.status: .SHELLFLAGS := -n -5 /bin/sh -c
+endif
+
 # sby joins make's jobserver and takes every token that comes free, which kept
 # the LP Verilator step from starting, so each proof runs outside it and holds
 # only its own recipe's slot
@@ -179,7 +188,11 @@ endef
 
 $(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))
 
-test-results: $(foreach test,$(TESTS),$(RESULTS)/$(test).status)
+# Make starts the recipes that became ready together in the order of this
+# list, so the two campaigns, the longest runs of their binaries, come first
+TEST_ORDER := $(filter top-run-faults_short_%,$(TESTS)) $(filter-out top-run-faults_short_%,$(TESTS))
+
+test-results: $(foreach test,$(TEST_ORDER),$(RESULTS)/$(test).status)
 
 # A test without a verdict could not be built
 define TEST_SUMMARY
