@@ -189,8 +189,13 @@ endef
 $(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))
 
 # Make starts the recipes that became ready together in the order of this
-# list, so the two campaigns, the longest runs of their binaries, come first
-TEST_ORDER := $(filter top-run-faults_short_%,$(TESTS)) $(filter-out top-run-faults_short_%,$(TESTS))
+# list, so the longest runs of each binary come first: the DP runs by their
+# measured times, the LP campaign (the longest LP run) and then the LP twins
+# of the long DP runs in the same order
+TEST_FIRST := $(addprefix top-run-,faults_short_lp review_retire review_ctl_state fault_cell \
+	fault_cell_double dp_review_retire faults_short_dp dp_review_ctl_state dp_fault_cell \
+	dp_fault_cell_double)
+TEST_ORDER := $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test-results: $(foreach test,$(TEST_ORDER),$(RESULTS)/$(test).status)
 
