@@ -107,6 +107,15 @@ formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif
 
+# The LP chain (flop list, Verilator step, C++ compile and campaign) runs at a
+# raised priority in make ci. With the kernel's autogroup scheduling, which is
+# on for this machine, the raise only takes CPU from the other jobs of make ci
+# and not from other sessions. It needs root, so only a root run makes it.
+ifeq ($(CI_ORDER) $(shell id -u),1 0)
+$(TOP_MODEL) $(TOP_BIN) $(RESULTS)/top-run-faults_short_lp.status: SHELL := /usr/bin/nice
+$(TOP_MODEL) $(TOP_BIN) $(RESULTS)/top-run-faults_short_lp.status: .SHELLFLAGS := -n -5 /bin/sh -c
+endif
+
 # sby joins make's jobserver and takes every token that comes free, which kept
 # the LP Verilator step from starting, so each proof runs outside it and holds
 # only its own recipe's slot
@@ -179,7 +188,16 @@ endef
 
 $(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))
 
-test-results: $(foreach test,$(TESTS),$(RESULTS)/$(test).status)
+# Make starts the recipes that became ready together in the order of this
+# list, so the longest runs of each binary come first: the DP runs by their
+# measured times, the LP campaign (the longest LP run) and then the LP twins
+# of the long DP runs in the same order
+TEST_FIRST := $(addprefix top-run-,faults_short_lp review_retire review_ctl_state fault_cell \
+	fault_cell_double dp_review_retire faults_short_dp dp_review_ctl_state dp_fault_cell \
+	dp_fault_cell_double)
+TEST_ORDER := $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
+
+test-results: $(foreach test,$(TEST_ORDER),$(RESULTS)/$(test).status)
 
 # A test without a verdict could not be built
 define TEST_SUMMARY
