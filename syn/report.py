@@ -19,7 +19,6 @@ COPY = re.compile(r"^(.*_)([abc])(_[A-Za-z]\w*)$")
 UNITS = {"u_mul": "multiplier", "u_triple": "multiplier", "u_unpack": "unpack",
          "u_unpack_a": "unpack", "u_unpack_b": "unpack", "u_align": "alignment",
          "u_add": "adder", "u_norm": "normalize", "u_round": "rounding", "": "cell side data"}
-RESIDUE_MODULES = {"erm_mod3", "erm_mod3_prefix_dp"}
 
 
 class ReportError(Exception):
@@ -35,14 +34,15 @@ def read(path):
 def instance_path(module):
     """Slang names every module after its instance (erm_seq$erm_ctl.u_seq), the top has no path."""
     module = module.lstrip("\\")
-    if "$" not in module:
-        return None
-    path = module.split("$", 1)[1]
-    return path.split(".", 1)[1] if "." in path else ""
+    return module.split("$", 1)[1].partition(".")[2] if "$" in module else None
 
 
-def full_name(path, name):
+def joined(path, name):
     return f"{path}.{name}" if path else name
+
+
+def short(name, width):
+    return name if len(name) <= width else "..." + name[-(width - 3):]
 
 
 def flops(types):
@@ -54,38 +54,26 @@ def parse_stat(path):
     modules, module, listing = {}, None, False
     for line in read(path).splitlines():
         header = re.match(r"^=== (.+) ===$", line)
+        row = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
         if header:
-            module = None if header.group(1) == "design hierarchy" else header.group(1)
+            module, listing = (None if header.group(1) == "design hierarchy" else header.group(1)), False
             modules.update({module: [0, Counter()]} if module else {})
+        elif module and row and row.group(2) == "cells":
+            modules[module][0], listing = int(row.group(1)), True
+        elif module and listing and row:
+            modules[module][1][row.group(2)] += int(row.group(1))
+        elif module and listing and (not line.strip() or line.strip().startswith("Chip area")):
             listing = False
-            continue
-        total = re.match(r"^\s+(\d+)\s+\S+\s+cells$", line)
-        kind = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
-        if module is None:
-            continue
-        if total:
-            modules[module][0], listing = int(total.group(1)), True
-        elif listing and kind:
-            modules[module][1][kind.group(2)] += int(kind.group(1))
-        elif listing and (not line.strip() or line.strip().startswith("Chip area")):
-            listing = False
-        elif listing and not re.match(r"^\s+\d+\s+\S+\s+\S+", line):
+        elif module and listing and not re.match(r"^\s+\d+\s+\S+\s+\S+", line):
             raise ReportError(f"{path}: cannot parse '{line.strip()}'")
     if not modules:
         raise ReportError(f"{path}: no module statistics")
     for name, (cells, types) in modules.items():
         for kind in [kind for kind in types if kind in modules or kind == "submodules"]:
-            types.pop(kind)
+            del types[kind]
         if sum(types.values()) != cells:
             raise ReportError(f"{path}: cell types of {name} do not add up")
-    return {name: types for name, (cells, types) in modules.items()}
-
-
-def section(path, text, pattern):
-    match = re.search(pattern, text, re.M | re.S)
-    if not match:
-        raise ReportError(f"{path}: section '{pattern.split(' ')[0].strip('^')}' missing")
-    return match, text.replace(match.group(0), "")
+    return {name: types for name, (_, types) in modules.items()}
 
 
 def parse_paths(path, text):
@@ -99,9 +87,9 @@ def parse_paths(path, text):
             raise ReportError(f"{path}: cannot parse the path from {start}")
         kinds = [cell.group(1) for row in block.splitlines() if re.match(r"^\s+\d+\s", row)
                  and (cell := re.search(r"/\S+ \((\S+)\)$", row))]
-        kinds = [kind for kind in kinds if not (FLOP.match(kind) or MACRO.match(kind))]
         paths.append({"start": start, "end": end.group(1), "arrival": float(arrival.group(1)),
-                      "slack": float(slack.group(1)), "levels": len(kinds)})
+                      "slack": float(slack.group(1)),
+                      "levels": sum(not (FLOP.match(kind) or MACRO.match(kind)) for kind in kinds)})
     if not paths:
         raise ReportError(f"{path}: no timing paths")
     return paths
@@ -113,60 +101,58 @@ def parse_sta(path):
                for name in ("worst slack max", "tns max", "violating endpoints")]
     if not all(figures):
         raise ReportError(f"{path}: worst slack, tns or violator count missing")
-    setup, text = section(path, text, r"^check_setup begin$(.*?)^check_setup end$")
-    if setup.group(1).strip():
-        raise ReportError(f"{path}: check_setup reports {setup.group(1).strip()}")
-    reset, text = section(path, text,
-                          r"^reset begin, (\d+) asynchronous pins, (\d+) ports$(.*?)^reset end$")
+
+    # Each section is cut out, and the paths left over are the worst ones
+    def take(pattern, needed=True):
+        nonlocal text
+        found = list(re.finditer(pattern, text, re.M | re.S))
+        if needed and not found:
+            raise ReportError(f"{path}: section '{pattern.split(' ')[0].strip('^')}' missing")
+        text = re.sub(pattern, "", text, flags=re.M | re.S)
+        return found[0] if needed else found
+
+    setup = take(r"^check_setup begin$(.*?)^check_setup end$").group(1).strip()
+    if setup:
+        raise ReportError(f"{path}: check_setup reports {setup}")
+    reset = take(r"^reset begin, (\d+) asynchronous pins, (\d+) ports$(.*?)^reset end$")
     recovery = re.search(r"^asynchronous\s+(-?[\d.]+)$", reset.group(3), re.M)
     port = re.search(r"^clk\s+(-?[\d.]+)$", reset.group(3), re.M)
     if (not recovery and "No paths found." not in reset.group(3)) or \
             (port is None) != (reset.group(2) == "0"):
         raise ReportError(f"{path}: reset section not understood")
-    internal, text = section(path, text, r"^reg2reg begin$(.*?)^reg2reg end$")
-    ports = []
-    for match in re.finditer(r"^port (max|min) (\S+) (\S+) begin$(.*?)^port \1 \2 \3 end$",
-                             text, re.M | re.S):
-        ports.append((*match.group(1, 2, 3), parse_paths(path, match.group(4))[0]))
-    text = re.sub(r"^port (max|min) (\S+) (\S+) begin$.*?^port \1 \2 \3 end$", "", text,
-                  flags=re.M | re.S)
-    through = {}
-    for match in re.finditer(r"^through (\S+) begin, (\d+) cells$(.*?)^through \1 end$",
-                             text, re.M | re.S):
-        through[match.group(1)] = (int(match.group(2)), parse_paths(path, match.group(3))[0])
-    text = re.sub(r"^through (\S+) begin, \d+ cells$.*?^through \1 end$", "", text,
-                  flags=re.M | re.S)
+    internal = take(r"^reg2reg begin$(.*?)^reg2reg end$").group(1)
+    ports = [(*match.group(1, 2, 3), parse_paths(path, match.group(4))[0]) for match in
+             take(r"^port (max|min) (\S+) (\S+) begin$(.*?)^port \1 \2 \3 end$", False)]
+    through = {match.group(1): (int(match.group(2)), parse_paths(path, match.group(3))[0]) for match in
+               take(r"^through (\S+) begin, (\d+) cells$(.*?)^through \1 end$", False)}
     return {"worst": float(figures[0].group(1)), "tns": float(figures[1].group(1)),
             "failing": int(figures[2].group(1)), "paths": parse_paths(path, text),
-            "reg2reg": parse_paths(path, internal.group(1)), "ports": ports, "through": through,
+            "reg2reg": parse_paths(path, internal), "ports": ports, "through": through,
             "reset": (int(reset.group(1)), recovery and float(recovery.group(1)),
                       int(reset.group(2)), port and float(port.group(1)))}
 
 
 def netlist_flops(netlist):
     """Flops per (module, register) and the bit indices of every register by full path."""
-    classes, bits, tops = Counter(), defaultdict(set), set()
-    module, path = None, ""
+    groups, bits, tops, module, path = Counter(), defaultdict(set), set(), None, ""
     for line in read(netlist).splitlines():
         start = re.match(r"^module\s+(\\\S+|\w+)", line)
+        cell = re.match(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\($", line)
         if start:
-            module = start.group(1).lstrip("\\").split("$")[0]
-            path = instance_path(start.group(1))
+            module, path = start.group(1).lstrip("\\").split("$")[0], instance_path(start.group(1))
             if path is None:
                 tops.add(start.group(1))
                 path = ""
-            continue
-        cell = re.match(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\($", line)
-        if cell and FLOP.match(cell.group(1)):
+        elif cell and FLOP.match(cell.group(1)):
             name = cell.group(2).lstrip("\\")
-            classes[(module, re.sub(r"\[\d+\]$", "", re.sub(r"\$.*$", "", name)).split(".")[-1])] += 1
+            groups[module, re.sub(r"\[\d+\]$", "", re.sub(r"\$.*$", "", name)).split(".")[-1]] += 1
             name = re.sub(r"\$_[A-Z0-9_]+_$", "", name)
             index = re.match(r"^(.*)\[(\d+)\]$", name)
             register, bit = (index.group(1), int(index.group(2))) if index else (name, 0)
-            bits[full_name(path, register)].add(bit)
+            bits[joined(path, register)].add(bit)
     if len(tops) != 1:
         raise ReportError(f"{netlist}: {len(tops)} modules not named after an instance")
-    return classes, bits
+    return groups, bits
 
 
 def rtl_registers(path):
@@ -174,9 +160,7 @@ def rtl_registers(path):
     registers, tops = {}, 0
     for module_name, module in json.loads(read(path))["modules"].items():
         module_path = instance_path(module_name)
-        if module_path is None:
-            tops += 1
-            module_path = ""
+        tops += module_path is None
         wires = {}
         for name, net in module["netnames"].items():
             for bit in net["bits"]:
@@ -190,14 +174,10 @@ def rtl_registers(path):
                 name, net = wires.get(q[0], (None, None))
             if net is None:
                 raise ReportError(f"{path}: flop {cell_name} in {module_name} has no register")
-            registers[full_name(module_path, name)] = (len(net["bits"]), net.get("offset", 0))
+            registers[joined(module_path or "", name)] = (len(net["bits"]), net.get("offset", 0))
     if tops > 1:
         raise ReportError(f"{path}: {tops} modules with flops not named after an instance")
     return registers
-
-
-def short(name, width=58):
-    return name if len(name) <= width else "..." + name[-(width - 3):]
 
 
 def check_copies(part, registers, bits):
@@ -208,23 +188,20 @@ def check_copies(part, registers, bits):
         if match:
             groups[match.group(1) + "*" + match.group(3)][match.group(2)] = (name, shape)
     triples = sorted((key, copies) for key, copies in groups.items() if len(copies) == 3)
+    if not triples and part in VOTED_PARTS:
+        raise ReportError(f"{part}: no voted register found in the RTL")
     if not triples:
-        if part in VOTED_PARTS:
-            raise ReportError(f"{part}: no voted register found in the RTL")
-        print("voted copies: none in the RTL of this part")
-        return
+        return print("voted copies: none in the RTL of this part")
     rows, merged = [], []
     for key, copies in triples:
-        shapes = {shape for _, shape in copies.values()}
-        if len(shapes) != 1:
+        if len({shape for _, shape in copies.values()}) != 1:
             raise ReportError(f"{part}: the copies of {key} differ in the RTL")
-        width, offset = shapes.pop()
+        width, offset = copies["a"][1]
         expected = set(range(offset, offset + width))
-        counts = [len(bits.get(copies[letter][0], set()) & expected) for letter in "abc"]
-        merged += [f"{copies[letter][0]} keeps {count} of {width} bits"
-                   for letter, count in zip("abc", counts)
-                   if bits.get(copies[letter][0], set()) != expected]
-        rows.append((key, width, counts))
+        kept = {letter: bits.get(copies[letter][0], set()) for letter in "abc"}
+        merged += [f"{copies[letter][0]} keeps {len(kept[letter] & expected)} of {width} bits"
+                   for letter in "abc" if kept[letter] != expected]
+        rows.append((key, width, [len(kept[letter] & expected) for letter in "abc"]))
     print(f"voted copies: {len(rows)} registers of {sum(row[1] for row in rows)} bits, "
           "netlist flops per copy")
     print(f"{'register':<52} {'bits':>5} {'a':>5} {'b':>5} {'c':>5}")
@@ -242,7 +219,7 @@ def cell_units(part, modules):
         path = instance_path(name) or ""
         if not part.startswith("cell_") and "u_cell" not in path.split("."):
             unit = "stage and held B"
-        elif name.lstrip("\\").split("$")[0] in RESIDUE_MODULES:
+        elif name.lstrip("\\").split("$")[0] in ("erm_mod3", "erm_mod3_prefix_dp"):
             unit = "residue trees"
         else:
             unit = UNITS.get(path.split("u_cell", 1)[-1].lstrip(".").split(".", 1)[0])
@@ -254,8 +231,7 @@ def cell_units(part, modules):
     units["total"] = [sum(entry[i] for entry in units.values()) for i in (0, 1)]
     print(f"{'lane cell unit, per lane':<28} {'cells':>8} {'flops':>7} {'logic':>8}")
     for unit, (cells, count) in sorted(units.items(), key=lambda item: -item[1][0]):
-        print(f"{unit:<28} {cells / lanes:>8.0f} {count / lanes:>7.0f} "
-              f"{(cells - count) / lanes:>8.0f}")
+        print(f"{unit:<28} {cells / lanes:>8.0f} {count / lanes:>7.0f} {(cells - count) / lanes:>8.0f}")
     cell = units["total"][0] - units.get("stage and held B", [0])[0]
     print(f"lane cell {cell / lanes:.0f} cells, plan {PLAN_CELLS['dp' if 'dp' in part else 'lp']}")
 
@@ -270,13 +246,13 @@ def report_part(synth_dir, part):
     reports, results = synth_dir / part / "reports" / leaf, synth_dir / part / "results" / leaf
     modules = parse_stat(reports / "synth_stat.txt")
     sta = parse_sta(reports / "erm_sta.rpt")
-    classes, bits = netlist_flops(results / "1_2_yosys.v")
-
+    groups, bits = netlist_flops(results / "1_2_yosys.v")
     types = sum(modules.values(), Counter())
     cells = sum(types.values())
-    if sum(classes.values()) != flops(types):
-        raise ReportError(f"{part}: {sum(classes.values())} flops in the netlist, "
+    if sum(groups.values()) != flops(types):
+        raise ReportError(f"{part}: {sum(groups.values())} flops in the netlist, "
                           f"{flops(types)} in the stat")
+
     print(f"== {part}: {cells} cells, {flops(types)} flops, "
           f"{sum(n for k, n in types.items() if MACRO.match(k))} macros, "
           f"worst slack {sta['worst']:.1f} ps, TNS {sta['tns']:.1f} ps, "
@@ -290,25 +266,21 @@ def report_part(synth_dir, part):
         cell_part, cell_name = MODEL_CELLS[part]
         if types[cell_name] == 0:
             raise ReportError(f"{part}: no {cell_name} timing model in the netlist")
-        cell_cells = sum(sum(t.values()) for t in
-                         parse_stat(synth_dir / cell_part / "reports" / "asap7" / f"erm_{cell_part}"
-                                    / "base" / "synth_stat.txt").values())
+        cell_cells = sum(sum(t.values()) for t in parse_stat(
+            synth_dir / cell_part / "reports" / "asap7" / f"erm_{cell_part}" / "base"
+            / "synth_stat.txt").values())
         print(f"{types[cell_name]} instances of {cell_name} timed by its model; with {cell_cells} "
-              f"cells each from {cell_part}: "
-              f"{cells - types[cell_name] + types[cell_name] * cell_cells} cells")
+              f"cells each from {cell_part}: {cells - types[cell_name] + types[cell_name] * cell_cells} cells")
 
     per_module = defaultdict(lambda: [0, 0, 0])
     for name, module_types in modules.items():
         entry = per_module[name.split("$")[0]]
-        entry[0] += 1
-        entry[1] += sum(module_types.values())
-        entry[2] += flops(module_types)
+        entry[:] = entry[0] + 1, entry[1] + sum(module_types.values()), entry[2] + flops(module_types)
     print(f"{'module':<24} {'inst':>4} {'cells':>8} {'flops':>7}")
-    for name, (count, module_cells, module_flops) in sorted(per_module.items(),
-                                                            key=lambda item: -item[1][1]):
+    for name, (count, module_cells, module_flops) in sorted(per_module.items(), key=lambda item: -item[1][1]):
         print(f"{name:<24} {count:>4} {module_cells:>8} {module_flops:>7}")
     print(f"{'largest register groups (module, register)':<62} {'flops':>6}")
-    for (module, name), count in classes.most_common(12):
+    for (module, name), count in groups.most_common(12):
         print(f"{short(module + ' ' + name, 62):<62} {count:>6}")
     if part in LANES:
         cell_units(part, modules)
@@ -317,12 +289,8 @@ def report_part(synth_dir, part):
     for entry in sta["paths"][:WORST_PATHS]:
         print(f"{'':<4} {entry['slack']:>7.1f} {entry['arrival']:>8.1f} {entry['levels']:>4}  "
               f"{short(entry['start'], 50)} -> {short(entry['end'], 72)}")
-    hold_failing = []
-    for delay, ports, net, entry in sta["ports"]:
-        print(f"{ports} through {net}, {'setup' if delay == 'max' else 'hold'}: "
-              f"{describe(entry, 30)}")
-        if delay == "min" and entry["slack"] < 0:
-            hold_failing.append(f"{ports} through {net}")
+    for delay, names, net, entry in sta["ports"]:
+        print(f"{names} through {net}, {'setup' if delay == 'max' else 'hold'}: {describe(entry, 30)}")
     for entry in sta["reg2reg"]:
         print(f"register to register: {describe(entry, 60)}")
     for name, (count, entry) in sorted(sta["through"].items()):
@@ -331,6 +299,8 @@ def report_part(synth_dir, part):
         raise ReportError(f"{part}: {len(sta['paths'])} paths reported, expected {WORST_PATHS}")
 
     check_copies(part, rtl_registers(synth_dir / part / "rtl_flops.json"), bits)
+    hold_failing = [f"{names} through {net}" for delay, names, net, entry in sta["ports"]
+                    if delay == "min" and entry["slack"] < 0]
     if hold_failing:
         raise ReportError(f"{part}: hold fails from " + ", ".join(hold_failing))
     print()
@@ -341,17 +311,14 @@ def main():
     if len(sys.argv) < 3:
         print("usage: report.py SYNTH_DIR PART...", file=sys.stderr)
         return 2
-    failing = 0
     try:
-        for part in sys.argv[2:]:
-            failing += report_part(Path(sys.argv[1]), part)
+        failing = sum(report_part(Path(sys.argv[1]), part) for part in sys.argv[2:])
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
     if failing:
         print(f"report: {failing} endpoints fail 2.5 ns at the slow corner")
-        return 1
-    return 0
+    return 1 if failing else 0
 
 
 if __name__ == "__main__":
