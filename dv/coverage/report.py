@@ -10,8 +10,11 @@ from collections import defaultdict
 from pathlib import Path
 
 LIMIT = 90.0
+HOLES = 12
 GROUPS = ("unit", "lp", "dp")
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else", "block"}
+SECTIONS = ("Runs", "Files", "Uncovered points", "Exclusions", "Cover points", "Assertion covers")
+POINT = re.compile(r"C '(.*)' (\d+)")
 
 
 def read_points(path):
@@ -19,17 +22,16 @@ def read_points(path):
     points = {}
     for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
         if raw and not raw.startswith("#"):
-            match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+            match = POINT.fullmatch(raw)
             if not match:
                 raise ValueError(f"{path}:{number}: unparsed line")
             f = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
             key = (f.get("f", ""), int(f.get("l", "0")), f.get("n", ""), f.get("t", ""), f.get("o", ""))
             span = {n for part in filter(None, f.get("S", "").split(","))
                     for low, _, high in [part.partition("-")] for n in range(int(low), int(high or low) + 1)}
-            old = points.get(key, {"count": 0})
             points[key] = {"file": key[0], "line": key[1], "kind": key[3], "arm": key[4],
                            "span": span or ({key[1]} if key[3] == "line" else set()),
-                           "count": old["count"] + int(match.group(2))}
+                           "count": points.get(key, {"count": 0})["count"] + int(match.group(2))}
     return points
 
 
@@ -61,8 +63,6 @@ def main():
     parser.add_argument("--rtl", nargs="+", required=True)
     for name in ("--dir", "--exclusions", "--cover-points", "--known-failures", "--lp-top-off"):
         parser.add_argument(name, required=True)
-    parser.add_argument("--tool", default="verilator_coverage")
-    parser.add_argument("--holes", type=int, default=12)
     args = parser.parse_args()
     out, problems, misses, rows = [], [], [], defaultdict(int)
     section = ""
@@ -96,11 +96,10 @@ def main():
             if dat.is_file() and dat.stat().st_mtime < built:
                 problems.append(f"{name}: coverage data older than its binary")
             elif dat.is_file():
-                data.append(str(dat))
                 # verilator_coverage skips a line it cannot read, so each file is read here too
-                with dat.open(errors="replace") as lines:
-                    bad = next((number for number, raw in enumerate(lines, 1) if raw.strip()
-                                and not raw.startswith("#") and not re.fullmatch(r"C '.*' \d+", raw.rstrip("\n"))), 0)
+                data.append(str(dat))
+                bad = next((number for number, raw in enumerate(dat.open(errors="replace"), 1) if raw.strip()
+                            and not raw.startswith("#") and not POINT.fullmatch(raw.rstrip("\n"))), 0)
                 if bad:
                     problems.append(f"{dat}:{bad}: unparsed line")
             elif name in known:
@@ -110,8 +109,8 @@ def main():
         say(f"  {group:5} {len(data):3} of {len(runs[group]):3} runs with coverage data")
         merged, points[group] = Path(args.dir) / f"{group}.dat", {}
         try:
-            if data and subprocess.run([args.tool, "--write", str(merged)] + data).returncode:
-                raise ValueError(f"{args.tool} --write {merged.name} failed")
+            if data and subprocess.run(["verilator_coverage", "--write", str(merged)] + data).returncode:
+                raise ValueError(f"verilator_coverage --write {merged.name} failed")
             points[group] = read_points(merged) if data else {}
         except (ValueError, OSError) as error:
             problems.append(str(error))
@@ -183,10 +182,10 @@ def main():
     section = "Uncovered points"
     say(f"\n{section}", False)
     for name, missed in holes.items():
-        for point in missed[:args.holes]:
+        for point in missed[:HOLES]:
             say(f"  {name}:{point['line']} {point['arm']:9} {source[name][point['line'] - 1].strip()[:60]}")
-        if len(missed) > args.holes:
-            say(f"  {name}: {len(missed) - args.holes} more")
+        if len(missed) > HOLES:
+            say(f"  {name}: {len(missed) - HOLES} more")
     if not any(holes.values()):
         say("  none")
 
@@ -225,10 +224,10 @@ def main():
     say(f"\n{section}", False)
     say(f"  {'Testbench count':48} {'LP':>8} {'DP':>8}")
     for name in (name for pattern, names in shapes for name in names):
-        notes = [f"{group.upper()} zero: {waived[name, group]}" for group in counts
-                 if counts[group][name] == 0 and (name, group) in waived]
-        misses += [f"cover point {name} not hit in the {group.upper()} build" for group in counts
-                   if counts[group][name] == 0 and (name, group) not in waived]
+        zero = [group for group in counts if counts[group][name] == 0]
+        notes = [f"{group.upper()} zero: {waived[name, group]}" for group in zero if (name, group) in waived]
+        misses += [f"cover point {name} not hit in the {group.upper()} build" for group in zero
+                   if (name, group) not in waived]
         say(f"  {name:48} {counts['lp'][name]:>8} {counts['dp'][name]:>8}  {'; '.join(notes)}")
     problems += [f"cover point {name} is waived in the {group.upper()} build but was hit"
                  for name, group in waived if group in counts and counts[group][name]]
@@ -251,9 +250,7 @@ def main():
                 problems.append(f"assertion cover {checker} {name} is waived but was hit")
 
     # A missed target is exit 1, a report that could not be made whole exit 2
-    problems += [f"report section {name} is empty" for name in
-                 ("Runs", "Files", "Uncovered points", "Exclusions", "Cover points", "Assertion covers")
-                 if not rows[name]]
+    problems += [f"report section {name} is empty" for name in SECTIONS if not rows[name]]
     for line in [""] + [f"FAIL: {p}" for p in problems] + [f"MISS: {m}" for m in misses] + \
             ["COVERAGE FAILED" if problems else "COVERAGE TARGET MISSED" if misses else "COVERAGE PASSED"]:
         say(line, False)
