@@ -5,78 +5,65 @@ import argparse
 import re
 import sys
 
-POPULATIONS = ("datapath", "control", "none")
-STATES = ("checked", "gap")
 STAGES = 8
 M_LAT = {"lp": 2, "dp": 3}
-STAGE_SCOPE = re.compile(r"^g_stage\[(\d+)\]\.")
-STEP_NAME = re.compile(r"_(m|p)(\d)(\[\d+\])*$")
 
 
 def fail(text):
-    print(f"erm_targets.py: {text}", file=sys.stderr)
-    sys.exit(1)
-
-
-def pattern_regex(pattern):
-    # Only * is a wildcard and it stays inside one scope, brackets are literal
-    return re.compile("^" + "[^.]*".join(re.escape(part) for part in pattern.split("*")) + "$")
+    sys.exit(f"erm_targets.py: {text}")
 
 
 def read_classes(path, build):
-    classes = {}
-    rules = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            if line.startswith("class "):
-                fields = line.split(None, 4)
-                if len(fields) < 5:
-                    fail(f"{path}:{number}: expected class, name, population, state, check")
-                _, name, population, state, check = fields
-                if population not in POPULATIONS:
-                    fail(f"{path}:{number}: population {population} unknown")
-                if state not in STATES:
-                    fail(f"{path}:{number}: state {state} is neither checked nor gap")
-                if population == "none" and state != "gap":
-                    fail(f"{path}:{number}: a class outside both populations must be a gap")
-                if name in classes:
-                    fail(f"{path}:{number}: class {name} defined twice")
-                classes[name] = {"population": population, "state": state, "check": check}
-                continue
-            fields = line.split()
-            if len(fields) != 3:
-                fail(f"{path}:{number}: expected builds, pattern, class")
-            builds, pattern, name = fields
-            if name not in classes:
-                fail(f"{path}:{number}: class {name} not defined above")
-            if build not in builds.split(","):
-                continue
-            rules.append({"line": number, "pattern": pattern, "regex": pattern_regex(pattern),
-                          "class": name, **classes[name]})
+    classes, rules = {}, []
+    for number, line in enumerate(open(path), 1):
+        line, where = line.strip(), f"{path}:{number}"
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("class "):
+            fields = line.split(None, 4)
+            if len(fields) < 5:
+                fail(f"{where}: expected class, name, population, state, check")
+            _, name, population, state, check = fields
+            if population not in ("datapath", "control", "none"):
+                fail(f"{where}: population {population} unknown")
+            if state not in ("checked", "gap"):
+                fail(f"{where}: state {state} is neither checked nor gap")
+            if population == "none" and state != "gap":
+                fail(f"{where}: a class outside both populations must be a gap")
+            if name in classes:
+                fail(f"{where}: class {name} defined twice")
+            classes[name] = {"population": population, "state": state, "check": check}
+            continue
+        fields = line.split()
+        if len(fields) != 3:
+            fail(f"{where}: expected builds, pattern, class")
+        builds, pattern, name = fields
+        if name not in classes:
+            fail(f"{where}: class {name} not defined above")
+        if build in builds.split(","):
+            # Only * is a wildcard and it stays inside one scope
+            regex = re.compile("^" + "[^.]*".join(map(re.escape, pattern.split("*"))) + "$")
+            rules.append({"line": number, "pattern": pattern, "regex": regex, "class": name,
+                          **classes[name]})
     if not rules:
         fail(f"{path}: no pattern for build {build}")
     return rules
 
 
 def live_window(path, build):
-    """Cycles after its issue in which a row is in the register, or any."""
+    """Cycles after its issue in which a row is in the register, or None for any."""
     m_lat = M_LAT[build]
     arrival = 2 + 4 * (STAGES - 1) + m_lat + 4
     base = re.sub(r"\[\d+\]$", "", path)
 
     # Stage s starts at t0 + 2 + 4s. A register named for a step holds the
     # row in that step, the others are drawn over the whole stage.
-    stage = STAGE_SCOPE.match(path)
+    stage = re.match(r"^g_stage\[(\d+)\]\.", path)
     if stage:
         start = 2 + 4 * int(stage.group(1))
         if ".u_bhold." in path:
-            if ".bh_rd_" in path:
-                return start - 2, start + 1
-            return None
-        step = STEP_NAME.search(base)
+            return (start - 2, start + 1) if ".bh_rd_" in path else None
+        step = re.search(r"_(m|p)(\d)(\[\d+\])*$", base)
         if step and ".u_cell." in path:
             index = int(step.group(2)) + (m_lat if step.group(1) == "p" else 0)
             return start + index - 1, start + index + 1
@@ -90,7 +77,6 @@ def live_window(path, build):
     history = re.match(r"^u_ctl\.u_chk\.chk_hist_q\[(\d+)\]$", path)
     if history:
         return int(history.group(1)), int(history.group(1)) + 1
-
     if re.match(r"^u_ctl\.u_stage_buf\.(u_a_ram\.ram_q|sbuf_a_row_q)$", base):
         return 0, 3
     if re.match(r"^u_ctl\.u_stage_buf\.(u_c_ram\.ram_q|sbuf_c_\w+)$", base):
@@ -104,14 +90,13 @@ def live_window(path, build):
 
 def read_flops(path):
     flops = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            if not line.strip() or line.startswith("#"):
-                continue
-            fields = line.split()
-            if len(fields) != 3 or not fields[1].isdigit() or fields[2] not in ("flop", "mem"):
-                fail(f"{path}:{number}: unparsed line {line.strip()}")
-            flops.append((fields[0], int(fields[1]), fields[2]))
+    for number, line in enumerate(open(path), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 3 or not fields[1].isdigit() or fields[2] not in ("flop", "mem"):
+            fail(f"{path}:{number}: unparsed line {line.strip()}")
+        flops.append((fields[0], int(fields[1]), fields[2]))
     if not flops:
         fail(f"{path}: empty flop list")
     return flops
@@ -123,33 +108,27 @@ def main():
     parser.add_argument("--classes", required=True)
     parser.add_argument("--build", required=True, choices=("lp", "dp"))
     parser.add_argument("--out", required=True)
-    parser.add_argument("--vlt", help="also write a Verilator file making the targets public")
     args = parser.parse_args()
-
     rules = read_classes(args.classes, args.build)
-    flops = read_flops(args.flops)
 
-    # Every register matches exactly one pattern, every pattern matches something
+    # Every register matches exactly one pattern, every pattern matches something.
+    # Memory words and array elements share their array's class.
     used = {rule["line"]: 0 for rule in rules}
-    errors = []
-    lines = []
-    for path, width, kind in flops:
-        # Memory words and unpacked array elements share their array's class
-        base = re.sub(r"\[\d+\]$", "", path)
-        hits = [rule for rule in rules if rule["regex"].match(base)]
+    errors, lines, totals, live = [], [], {}, 0
+    for path, width, kind in read_flops(args.flops):
+        hits = [rule for rule in rules if rule["regex"].match(re.sub(r"\[\d+\]$", "", path))]
         if len(hits) != 1:
-            names = ", ".join(rule["pattern"] for rule in hits) or "no pattern"
-            errors.append(f"{path} matches {names}")
+            errors.append(f"{path} matches {', '.join(rule['pattern'] for rule in hits) or 'no pattern'}")
             continue
         rule = hits[0]
         used[rule["line"]] += 1
         window = live_window(path, args.build) if rule["population"] == "datapath" else None
-        window_text = f"{window[0]}:{window[1]}" if window else "any"
         lines.append(f"{path} {width} {kind} {rule['population']} {rule['class']} {rule['state']} "
-                     f"{window_text}")
-    for rule in rules:
-        if used[rule["line"]] == 0:
-            errors.append(f"pattern {rule['pattern']} (line {rule['line']}) matches no register")
+                     + (f"{window[0]}:{window[1]}" if window else "any"))
+        totals[rule["population"]] = totals.get(rule["population"], 0) + width
+        live += width if window else 0
+    errors += [f"pattern {rule['pattern']} (line {rule['line']}) matches no register"
+               for rule in rules if used[rule["line"]] == 0]
     if errors:
         for error in errors[:40]:
             print(f"erm_targets.py: {error}", file=sys.stderr)
@@ -158,32 +137,6 @@ def main():
     with open(args.out, "w") as handle:
         handle.write(f"# path width kind population class state window, build {args.build}\n")
         handle.write("\n".join(lines) + "\n")
-
-    # Making only the flop names public keeps the rest of the model optimized.
-    # The file is rewritten only when a name changes, because the simulator
-    # depends on it and takes long to build, while a class change does not
-    # touch the simulator.
-    if args.vlt:
-        names = sorted({re.sub(r"\[\d+\]$", "", line.split()[0]).split(".")[-1]
-                        for line in lines if line.split()[3] != "none"})
-        text = "`verilator_config\n" + "".join(
-            f'public_flat_rw -module "*" -var "{name}"\n' for name in names)
-        try:
-            with open(args.vlt) as handle:
-                old = handle.read()
-        except OSError:
-            old = None
-        if old != text:
-            with open(args.vlt, "w") as handle:
-                handle.write(text)
-
-    totals = {}
-    live = 0
-    for line in lines:
-        _, width, _, population, _, _, window = line.split()
-        totals[population] = totals.get(population, 0) + int(width)
-        if window != "any":
-            live += int(width)
     summary = ", ".join(f"{name} {bits} bits" for name, bits in sorted(totals.items()))
     print(f"{args.out}: {len(lines)} targets, {summary}, {live} datapath bits aimed at live rows")
 
