@@ -9,115 +9,82 @@ import sys
 OUTCOMES = ("none", "corrected", "poisoned", "received", "silent")
 REPLAY_LIMIT = 48
 CONFIDENCE = 0.95
-TRIAL = re.compile(
-    r"^TRIAL (\d+) (?:(bit|class) )?(?:(ready|stall) )?(\S+) (\d+) (-?\d+) (\w+) (-?\d+) (-?\d+) ?(.*)$")
+TRIAL = re.compile(r"^TRIAL (\d+) (?:(bit|class) )?(?:(ready|stall) )?(\S+) (\d+) (-?\d+) (\w+) "
+                   r"(-?\d+) (-?\d+) ?(.*)$")
 BACKPRESSURE = re.compile(r"^CAMPAIGN backpressure in every (\d+) trials, TREADY low (\d+)%")
-FIFO_CLASS = "result_fifo"
-OUTPUT_CLASS = "output_register"
-
-
-def binomial_tail(successes, trials, p):
-    """P(X >= successes) for X ~ Binomial(trials, p)."""
-    if successes <= 0:
-        return 1.0
-    if p <= 0.0:
-        return 0.0
-    if p >= 1.0:
-        return 1.0
-    total = 0.0
-    for k in range(successes, trials + 1):
-        log_term = (math.lgamma(trials + 1) - math.lgamma(k + 1) - math.lgamma(trials - k + 1)
-                    + k * math.log(p) + (trials - k) * math.log1p(-p))
-        total += math.exp(log_term)
-    return min(total, 1.0)
+FIELDS = ("number", "sampling", "port", "path", "bit", "cycle", "outcome", "latency", "row", "detail")
 
 
 def lower_bound(successes, trials):
-    """One-sided Clopper-Pearson lower bound at CONFIDENCE."""
+    """One-sided Clopper-Pearson lower bound at CONFIDENCE, by bisection on the binomial tail."""
     if trials == 0 or successes == 0:
         return 0.0
+
+    def tail(p):
+        return min(1.0, sum(math.exp(math.lgamma(trials + 1) - math.lgamma(k + 1)
+                                     - math.lgamma(trials - k + 1) + k * math.log(p)
+                                     + (trials - k) * math.log1p(-p))
+                            for k in range(successes, trials + 1))) if p > 0.0 else 0.0
+
     low, high = 0.0, successes / trials
     for _ in range(60):
         middle = (low + high) / 2
-        if binomial_tail(successes, trials, middle) < 1.0 - CONFIDENCE:
-            low = middle
-        else:
-            high = middle
+        low, high = (middle, high) if tail(middle) < 1.0 - CONFIDENCE else (low, middle)
     return low
 
 
-def read_targets(path):
-    targets = {}
-    with open(path) as handle:
-        for line in handle:
-            if line.startswith("#") or not line.strip():
-                continue
-            name, _, _, population, class_name, state, _ = line.split()
-            targets[name] = (population, class_name, state)
-    return targets
+def tally(trials):
+    return {"hits": len(trials), **{outcome: sum(trial["outcome"] == outcome for trial in trials)
+                                    for outcome in OUTCOMES}}
 
 
-def read_checks(path):
-    checks = {}
-    with open(path) as handle:
-        for line in handle:
-            if line.startswith("class "):
-                _, name, _, _, check = line.strip().split(None, 4)
-                checks[name] = check
-    return checks
+def row_text(name, counts, note=""):
+    return (f"{name:<18} {counts['hits']:>6} {counts['none']:>9} {counts['corrected']:>9} "
+            f"{counts['poisoned']:>8} {counts['received']:>8} {counts['silent']:>6}  {note}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--log", required=True)
-    parser.add_argument("--targets", required=True)
-    parser.add_argument("--classes", required=True)
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--trials", type=int, required=True)
-    parser.add_argument("--ci", action="store_true",
-                        help="fail on a late replay or a silent flip in a checked class")
+    for name in ("--log", "--targets", "--classes", "--build"):
+        parser.add_argument(name, required=True)
+    for name in ("--trials", "--stall-every"):
+        parser.add_argument(name, type=int, required=True)
     parser.add_argument("--target", type=float, help="detection target in percent")
-    parser.add_argument("--stall-every", type=int, default=0,
-                        help="backpressure expected in every N trials")
     args = parser.parse_args()
-
-    problems = []
+    build = args.build.upper()
     try:
-        targets = read_targets(args.targets)
-        checks = read_checks(args.classes)
-        with open(args.log) as handle:
-            log = handle.read().splitlines()
+        targets, checks = {}, {}
+        for line in open(args.targets):
+            if line.strip() and not line.startswith("#"):
+                name, _, _, population, class_name, state, _ = line.split()
+                targets[name] = (population, class_name, state)
+        for line in open(args.classes):
+            if line.startswith("class "):
+                _, name, _, _, checks[name] = line.strip().split(None, 4)
+        log = open(args.log).read().splitlines()
     except (OSError, ValueError) as error:
         print(f"FAULT CAMPAIGN {args.build}: cannot run: {error}")
         return 1
 
-    trials = []
-    done = False
-    passed = False
-    exit_status = None
-    workload = ""
-    run_time = "not recorded"
-    stall_every = 0
-    stall_percent = 0
+    # Trials and the campaign lines around them
+    problems, trials, done, passed, exit_status = [], [], False, False, None
+    workload, run_time, stall_every, stall_percent = "", "not recorded", 0, 0
     for line in log:
-        if line.startswith("TRIAL "):
-            match = TRIAL.match(line)
-            if not match or match.group(4) not in targets or match.group(7) not in OUTCOMES:
-                problems.append(f"unparsed trial line: {line}")
-                continue
-            number, sampling, port, path, bit, cycle, outcome, latency, row, detail = match.groups()
-            population, class_name, state = targets[path]
-            trials.append({
-                "number": int(number), "sampling": sampling or "bit", "port": port or "ready",
-                "path": path, "bit": int(bit), "cycle": int(cycle),
-                "outcome": outcome, "latency": int(latency), "row": int(row), "detail": detail,
-                "population": population, "class": class_name, "state": state,
-            })
+        match = TRIAL.match(line)
+        backpressure = BACKPRESSURE.match(line)
+        if line.startswith("TRIAL ") and (not match or match.group(4) not in targets
+                                          or match.group(7) not in OUTCOMES):
+            problems.append(f"unparsed trial line: {line}")
+        elif line.startswith("TRIAL "):
+            trial = dict(zip(FIELDS, match.groups()))
+            trial.update({key: int(trial[key]) for key in ("number", "bit", "cycle", "latency", "row")},
+                         sampling=trial["sampling"] or "bit", port=trial["port"] or "ready")
+            trial.update(zip(("population", "class", "state"), targets[trial["path"]]))
+            trials.append(trial)
         elif line.startswith("CAMPAIGN DONE"):
             done = True
-        elif BACKPRESSURE.match(line):
-            stall_every = int(BACKPRESSURE.match(line).group(1))
-            stall_percent = int(BACKPRESSURE.match(line).group(2))
+        elif backpressure:
+            stall_every, stall_percent = int(backpressure.group(1)), int(backpressure.group(2))
         elif line.startswith("CAMPAIGN workload"):
             workload = line[len("CAMPAIGN "):]
         elif line == "TEST PASSED":
@@ -126,7 +93,6 @@ def main():
             exit_status = int(line.split()[-1])
         elif line.startswith("run time "):
             run_time = line[len("run time "):]
-
     if exit_status != 0:
         problems.append(f"simulator exit status {exit_status}")
     if not done:
@@ -135,106 +101,73 @@ def main():
         problems.append("the testbench did not end with TEST PASSED")
     if len(trials) != args.trials:
         problems.append(f"{len(trials)} trials in the log, {args.trials} asked for")
-    if args.stall_every and stall_every != args.stall_every:
+    if stall_every != args.stall_every:
         problems.append(f"backpressure in every {stall_every or 'no'} trials in the log, "
                         f"every {args.stall_every} asked for")
     for trial in trials:
-        wanted = bool(stall_every) and trial["number"] % stall_every == stall_every // 2
-        if wanted != (trial["port"] == "stall"):
+        if (bool(stall_every) and trial["number"] % stall_every == stall_every // 2) != \
+                (trial["port"] == "stall"):
             problems.append(f"trial {trial['number']} ran with the port {trial['port']}")
             break
 
-    print(f"Fault campaign, {args.build.upper()} build, {len(trials)} trials, {workload}")
-    print(f"Run time {run_time}")
-    print()
+    print(f"Fault campaign, {build} build, {len(trials)} trials, {workload}")
+    print(f"Run time {run_time}\n")
 
-    # Populations and classes
     # Populations count only the trials drawn uniformly over their bits, the
     # classes count every trial
-    table = {}
-    for trial in trials:
-        keys = [("class", trial["class"])]
-        if trial["sampling"] == "bit":
-            keys.append(("population", trial["population"]))
-        for key in keys:
-            counts = table.setdefault(key, dict.fromkeys(("hits",) + OUTCOMES, 0))
-            counts["hits"] += 1
-            counts[trial["outcome"]] += 1
-
-    def row_text(name, counts, note=""):
-        return (f"{name:<18} {counts['hits']:>6} {counts['none']:>9} {counts['corrected']:>9} "
-                f"{counts['poisoned']:>8} {counts['received']:>8} {counts['silent']:>6}  {note}")
-
     header = (f"{'':<18} {'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} "
               f"{'receiver':>8} {'silent':>6}")
     figures = {}
     print("Trials drawn uniformly over the bits of a population")
     print(header.replace(" " * 18, "population".ljust(18), 1))
     for population in ("datapath", "control"):
-        counts = table.get(("population", population), dict.fromkeys(("hits",) + OUTCOMES, 0))
+        counts = tally([trial for trial in trials
+                        if trial["sampling"] == "bit" and trial["population"] == population])
         print(row_text(population, counts))
         detected = counts["corrected"] + counts["poisoned"] + counts["received"]
-        altering = detected + counts["silent"]
-        figures[population] = (detected, altering)
-    print()
-
-    print("Every trial, by register class")
+        figures[population] = (detected, detected + counts["silent"])
+    print("\nEvery trial, by register class")
     print(header.replace(" " * 18, "class".ljust(18), 1))
-    all_classes = sorted({(population, name) for population, name, _ in targets.values()
-                          if population != "none"})
-    for population, name in all_classes:
-        counts = table.get(("class", name))
-        state = next(state for pop, cls, state in targets.values() if cls == name)
-        if counts is None:
-            print(f"{name:<18} {'not hit':>6}  {state}, {population}")
-        else:
-            print(row_text(name, counts, f"{state}, {population}"))
-    skipped = sorted({name for population, name, _ in targets.values() if population == "none"})
-    for name in skipped:
+    for population, name in sorted({(population, name) for population, name, _ in targets.values()
+                                    if population != "none"}):
+        state = next(state for _, cls, state in targets.values() if cls == name)
+        subset = [trial for trial in trials if trial["class"] == name]
+        print(row_text(name, tally(subset), f"{state}, {population}") if subset
+              else f"{name:<18} {'not hit':>6}  {state}, {population}")
+    for name in sorted({name for population, name, _ in targets.values() if population == "none"}):
         print(f"{name:<18} not flipped: {checks.get(name, '')}")
     print()
 
-    # Detection figures
-    for population in ("datapath", "control"):
-        detected, altering = figures[population]
-        if altering:
-            bound = lower_bound(detected, altering)
-            print(f"{population} detection: {detected} of {altering} result-altering flips, "
-                  f"{100.0 * detected / altering:.2f}%, one-sided {100 * CONFIDENCE:.0f}% "
-                  f"lower bound {100.0 * bound:.2f}%")
-        else:
-            print(f"{population} detection: no result-altering flip")
+    for population, (detected, altering) in figures.items():
+        print(f"{population} detection: {detected} of {altering} result-altering flips, "
+              f"{100.0 * detected / altering:.2f}%, one-sided {100 * CONFIDENCE:.0f}% lower bound "
+              f"{100.0 * lower_bound(detected, altering):.2f}%" if altering
+              else f"{population} detection: no result-altering flip")
     print()
 
     # Misses
     misses = [trial for trial in trials if trial["outcome"] == "silent"]
     datapath_misses = [trial for trial in misses if trial["population"] == "datapath"]
-    output_misses = [trial for trial in datapath_misses if trial["class"] == "output_register"]
     print(f"Miss list: {len(misses)} silent flips ({len(datapath_misses)} datapath, "
-          f"{len(output_misses)} of them in the output register)")
+          f"{sum(trial['class'] == 'output_register' for trial in datapath_misses)} of them in the "
+          "output register)")
     for trial in misses:
         print(f"  {trial['path']} bit {trial['bit']} cycle {trial['cycle']} row {trial['row']} "
               f"[{trial['class']}, {trial['state']}]: {trial['detail']}")
     print()
 
-    # Replay latency
-    # Result FIFO and output register, which only backpressure fills
+    # Result FIFO and output register, which only backpressure fills. An
+    # output register flip is detected only by the receiver's parity check.
     stalled = [trial for trial in trials if trial["port"] == "stall"]
     print(f"Result backpressure: {len(stalled)} of {len(trials)} trials with TREADY low "
-          f"{stall_percent}% of cycles" if stalled else
-          f"Result backpressure: none of {len(trials)} trials")
-    for class_name in (FIFO_CLASS, OUTPUT_CLASS):
-        for port in ("ready", "stall"):
-            subset = [trial for trial in trials
-                      if trial["class"] == class_name and trial["port"] == port]
-            counts = {outcome: sum(trial["outcome"] == outcome for trial in subset)
-                      for outcome in OUTCOMES}
+          f"{stall_percent}% of cycles" if stalled else f"Result backpressure: none of {len(trials)} trials")
+    for class_name in ("result_fifo", "output_register"):
+        for port, setting in (("ready", "port ready"), ("stall", "port stalled")):
+            subset = [trial for trial in trials if trial["class"] == class_name and trial["port"] == port]
             share = f"{100.0 * len(subset) / len(trials):.1f}%" if trials else "-"
-            setting = "port ready" if port == "ready" else "port stalled"
             print(f"  {class_name}, {setting}: {len(subset)} trials ({share} of all), "
-                  + ", ".join(f"{counts[outcome]} {outcome}" for outcome in OUTCOMES))
-    # An output register flip is detected only by the receiver's parity check
-    output_other = [trial for trial in trials if trial["class"] == OUTPUT_CLASS
+                  + ", ".join(f"{count} {outcome}" for outcome, count in list(tally(subset).items())[1:]))
+    output_other = [trial for trial in trials if trial["class"] == "output_register"
                     and trial["outcome"] not in ("none", "received")]
     for trial in output_other:
         print(f"  output register flip not caught by the receiver: trial {trial['number']} "
@@ -245,22 +178,17 @@ def main():
     # shown apart and not held to it
     corrected = [trial for trial in trials if trial["outcome"] == "corrected"]
     unmeasured = [trial for trial in corrected if trial["latency"] < 0]
-    measured = [trial for trial in corrected if trial["latency"] >= 0 and trial["port"] == "ready"]
-    stalled_measured = [trial for trial in corrected
-                        if trial["latency"] >= 0 and trial["port"] == "stall"]
-    if measured:
-        worst = max(measured, key=lambda trial: trial["latency"])
-        print(f"Replay latency: worst {worst['latency']} cycles over {len(measured)} corrected "
-              f"trials with the port ready (limit {REPLAY_LIMIT}), {worst['path']} bit "
-              f"{worst['bit']}")
-    else:
-        print("Replay latency: no corrected trial with the port ready")
-    if stalled_measured:
-        worst = max(stalled_measured, key=lambda trial: trial["latency"])
-        print(f"Replay latency with backpressure: worst {worst['latency']} cycles over "
-              f"{len(stalled_measured)} corrected trials (no limit), {worst['path']} bit "
-              f"{worst['bit']}")
-    late = [trial for trial in measured if trial["latency"] > REPLAY_LIMIT]
+    measured = {port: [trial for trial in corrected if trial["latency"] >= 0 and trial["port"] == port]
+                for port in ("ready", "stall")}
+    for port, text, limit in (("ready", "Replay latency", f"with the port ready (limit {REPLAY_LIMIT})"),
+                              ("stall", "Replay latency with backpressure", "(no limit)")):
+        worst = max(measured[port], key=lambda trial: trial["latency"], default=None)
+        if worst:
+            print(f"{text}: worst {worst['latency']} cycles over {len(measured[port])} corrected trials "
+                  f"{limit}, {worst['path']} bit {worst['bit']}")
+        elif port == "ready":
+            print("Replay latency: no corrected trial with the port ready")
+    late = [trial for trial in measured["ready"] if trial["latency"] > REPLAY_LIMIT]
     for trial in late:
         print(f"  late replay: trial {trial['number']} {trial['path']} bit {trial['bit']} "
               f"{trial['latency']} cycles")
@@ -268,41 +196,30 @@ def main():
         print(f"  latency not measured: trial {trial['number']} {trial['path']} bit {trial['bit']}")
     print()
 
-    verdict = []
-    if args.ci:
-        checked_misses = [trial for trial in misses if trial["state"] == "checked"]
-        if checked_misses:
-            names = sorted({trial["class"] for trial in checked_misses})
-            verdict.append(f"{len(checked_misses)} silent flips in checked classes "
-                           f"({', '.join(names)})")
-        if output_other:
-            verdict.append(f"{len(output_other)} output register flips ended other than "
-                           f"received or without effect")
-        if late:
-            verdict.append(f"{len(late)} replays above {REPLAY_LIMIT} cycles")
-        if unmeasured:
-            verdict.append(f"{len(unmeasured)} corrected trials without a latency")
-        if not measured:
-            verdict.append("no corrected trial, so the replay latency was not measured")
+    # Checks of every campaign, and the detection target of the full ones
+    checked_misses = [trial for trial in misses if trial["state"] == "checked"]
+    verdict = [text for found, text in (
+        (checked_misses, f"{len(checked_misses)} silent flips in checked classes "
+                         f"({', '.join(sorted({trial['class'] for trial in checked_misses}))})"),
+        (output_other, f"{len(output_other)} output register flips ended other than received or without effect"),
+        (late, f"{len(late)} replays above {REPLAY_LIMIT} cycles"),
+        (unmeasured, f"{len(unmeasured)} corrected trials without a latency"),
+        (not measured["ready"], "no corrected trial, so the replay latency was not measured")) if found]
     if args.target is not None:
-        detected, altering = figures["datapath"]
-        bound = lower_bound(detected, altering)
-        if altering == 0 or 100.0 * bound < args.target:
+        bound = lower_bound(*figures["datapath"])
+        if figures["datapath"][1] == 0 or 100.0 * bound < args.target:
             verdict.append(f"datapath detection lower bound {100.0 * bound:.2f}% "
                            f"below the {args.target:g}% target")
 
     for problem in problems[:20]:
         print(f"cannot run: {problem}")
     if problems:
-        print(f"FAULT CAMPAIGN {args.build.upper()} FAILED: the campaign did not run cleanly")
+        print(f"FAULT CAMPAIGN {build} FAILED: the campaign did not run cleanly")
         return 1
     for text in verdict:
         print(f"unmet: {text}")
-    if verdict:
-        print(f"FAULT CAMPAIGN {args.build.upper()} FAILED")
-        return 1
-    print(f"FAULT CAMPAIGN {args.build.upper()} PASSED")
-    return 0
+    print(f"FAULT CAMPAIGN {build} FAILED" if verdict else f"FAULT CAMPAIGN {build} PASSED")
+    return 1 if verdict else 0
 
 
 if __name__ == "__main__":

@@ -88,10 +88,10 @@ TEST_NEEDS_top-run-faults_short_$(1) := $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targ
 	$(BUILD)/vectors/$(FAULT_VEC_$(1)).vec
 
 top-run-faults_short_$(1): $$(TEST_NEEDS_top-run-faults_short_$(1))
-	$(call FAULT_RUN,$(1),short,$(FAULT_SHORT_TRIALS),$(FAULT_SHORT_SEED),--ci)
+	$(call FAULT_RUN,$(1),short,$(FAULT_SHORT_TRIALS),$(FAULT_SHORT_SEED))
 
 fault-full-$(1): $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targets $(BUILD)/vectors/$(FAULT_VEC_$(1)).vec
-	$(call FAULT_RUN,$(1),full,$(FAULT_FULL_TRIALS),$(FAULT_FULL_SEED),--ci --target 99)
+	$(call FAULT_RUN,$(1),full,$(FAULT_FULL_TRIALS),$(FAULT_FULL_SEED),--target 99)
 endef
 
 $(foreach build,lp dp,$(eval $(call FAULT_RUN_RULES,$(build))))
