@@ -5,6 +5,8 @@ import argparse
 import re
 import sys
 
+from erm_targets import read_flops
+
 # Unit registers go by their unit, the cell's own registers by the step they
 # are read in. The stage partial output and its parity (rnd_r_*, rnd_rpar_*)
 # are left out, because the stage partial target already flips them and their
@@ -49,18 +51,11 @@ def main():
     parser.add_argument("--out", required=True, help="folder of the two include files")
     args = parser.parse_args()
 
-    flops = []
-    for number, line in enumerate(open(args.flops), 1):
-        if line.startswith("#") or not line.strip():
-            continue
-        fields = line.split()
-        if len(fields) != 3:
-            fail(f"{args.flops}:{number}: line not understood: {line.rstrip()}")
-        if fields[2] != "flop":
-            fail(f"{args.flops}:{number}: the cell has a memory: {line.rstrip()}")
-        flops.append((fields[0], int(fields[1])))
-    if not flops:
-        fail(f"{args.flops}: no register of the cell")
+    flops = read_flops(args.flops)
+    memories = [name for name, _, kind in flops if kind != "flop"]
+    if memories:
+        fail(f"{args.flops}: the cell has a memory: {memories[0]}")
+    flops = [(name, width) for name, width, _ in flops]
 
     # Class, name, base name, lowest bit, width, step
     targets = []

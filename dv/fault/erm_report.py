@@ -6,6 +6,8 @@ import math
 import re
 import sys
 
+from erm_targets import read_classes
+
 OUTCOMES = ("none", "corrected", "poisoned", "received", "silent")
 REPLAY_LIMIT = 48
 CONFIDENCE = 0.95
@@ -53,14 +55,12 @@ def main():
     args = parser.parse_args()
     build = args.build.upper()
     try:
-        targets, checks = {}, {}
+        targets = {}
         for line in open(args.targets):
             if line.strip() and not line.startswith("#"):
                 name, _, _, population, class_name, state, _ = line.split()
                 targets[name] = (population, class_name, state)
-        for line in open(args.classes):
-            if line.startswith("class "):
-                _, name, _, _, checks[name] = line.strip().split(None, 4)
+        checks = {rule["class"]: rule["check"] for rule in read_classes(args.classes, args.build)}
         log = open(args.log).read().splitlines()
     except (OSError, ValueError) as error:
         print(f"FAULT CAMPAIGN {args.build}: cannot run: {error}")
