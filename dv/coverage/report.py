@@ -98,10 +98,10 @@ def main():
             elif dat.is_file():
                 # verilator_coverage skips a line it cannot read, so each file is read here too
                 data.append(str(dat))
-                bad = next((number for number, raw in enumerate(dat.open(errors="replace"), 1) if raw.strip()
-                            and not raw.startswith("#") and not POINT.fullmatch(raw.rstrip("\n"))), 0)
-                if bad:
-                    problems.append(f"{dat}:{bad}: unparsed line")
+                try:
+                    read_points(dat)
+                except ValueError as error:
+                    problems.append(str(error))
             elif name in known:
                 say(f"  {name}: known failure without coverage data")
             else:
