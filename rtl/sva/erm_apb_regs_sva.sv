@@ -202,6 +202,21 @@ module erm_apb_regs_sva (
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
+  // Reset at the start of a run (S1)
+  bit run_started;
+
+  initial run_started = 1'b0;
+
+  always @(posedge clk) run_started <= 1'b1;
+
+  a_reset_first :
+  assert property (@(posedge clk) !run_started |-> !rst_n);
+
+  wire block_idle = !pready && !pslverr && !irq && reg_int_status_q == 3'd0 && !reg_log_valid_q;
+
+  c_reset_idle :
+  cover property (@(posedge clk) $rose(rst_n) && block_idle);
+
 endmodule
 
 bind erm_apb_regs erm_apb_regs_sva u_erm_apb_regs_sva (

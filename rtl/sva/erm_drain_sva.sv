@@ -542,6 +542,23 @@ module erm_drain_sva #(
   a_vote_quiet :
   assert property (disable iff (!rst_n || upsets) !drn_ctl_err && !drn_vote_fix);
 
+  // Reset at the start of a run (A4, S1)
+  bit run_started;
+
+  initial run_started = 1'b0;
+
+  always @(posedge clk) run_started <= 1'b1;
+
+  // These two look at the reset itself, so they are never disabled
+  a_reset_first :
+  assert property (disable iff (1'b0) !run_started |-> !rst_n);
+
+  wire block_idle = !m_r_tvalid && !drn_rd_valid && drn_ram_cnt == 7'd0 && drn_open_cnt == 4'd0 &&
+      drn_live_cnt == 4'd0 && drn_cred_avail == FIFO_ROWS && !drn_retire_valid;
+
+  c_reset_idle :
+  cover property (disable iff (1'b0) $rose(rst_n) && block_idle);
+
 endmodule
 
 bind erm_drain erm_drain_sva #(

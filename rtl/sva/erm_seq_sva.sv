@@ -513,6 +513,23 @@ module erm_seq_sva (
   a_vote_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || upsets) !seq_vote_fix);
 
+  // Reset at the start of a run (A4, S1)
+  bit run_started;
+
+  initial run_started = 1'b0;
+
+  always @(posedge clk) run_started <= 1'b1;
+
+  a_reset_first :
+  assert property (@(posedge clk) !run_started |-> !rst_n);
+
+  wire block_idle = seq_slots_used == 4'd0 && seq_cq_cnt_q == 3'd0 && !seq_iss_valid &&
+      !seq_alloc_valid && !seq_afill_valid && !seq_bfill_valid && !seq_cfill_valid &&
+      !seq_cred_take;
+
+  c_reset_idle :
+  cover property (@(posedge clk) $rose(rst_n) && block_idle);
+
 endmodule
 
 bind erm_seq erm_seq_sva u_erm_seq_sva (.*);

@@ -593,6 +593,24 @@ module erm_stage_buf_sva #(
   a_vote_quiet :
   assert property (disable iff (!rst_n || upsets) !sbuf_vote_any && !sbuf_vote_fix);
 
+  // Reset at the start of a run (A4, S1)
+  bit run_started;
+
+  initial run_started = 1'b0;
+
+  always @(posedge clk) run_started <= 1'b1;
+
+  // These two look at the reset itself, so they are never disabled
+  a_reset_first :
+  assert property (disable iff (1'b0) !run_started |-> !rst_n);
+
+  wire block_idle = !s_a_tready && !s_b_tready && !s_c_tready && !sbuf_a_write && !sbuf_b_write &&
+      !sbuf_c_write && !sbuf_bwr_valid && sbuf_c_valid == '0 && !sbuf_adone && !sbuf_bdone &&
+      !sbuf_cdone;
+
+  c_reset_idle :
+  cover property (disable iff (1'b0) $rose(rst_n) && block_idle);
+
 endmodule
 
 bind erm_stage_buf erm_stage_buf_sva #(
