@@ -29,7 +29,16 @@ module fv_sym #(
     input wire [              63:0] fv_cmd_in,
     input wire [      8*A_USED-1:0] fv_a_in,
     input wire [STAGES*B_USED-1:0] fv_b_in,
-    input wire [      8*C_USED-1:0] fv_c_in
+    input wire [      8*C_USED-1:0] fv_c_in,
+
+    // APB, free in every cycle and the same for both copies
+    input wire        fv_psel,
+    input wire        fv_penable,
+    input wire        fv_pwrite,
+    input wire [11:0] fv_paddr,
+    input wire [31:0] fv_pwdata,
+    input wire [ 3:0] fv_pstrb,
+    input wire [ 2:0] fv_pprot
 );
 
   `include "erm_dpas_defs.vh"
@@ -93,6 +102,7 @@ module fv_sym #(
   wire [511:0] one_r_data;
   wire [80:0] one_r_user;
   wire one_r_last;
+  wire one_pready;
 
   // Copy 2 outputs
   wire two_cmd_ready;
@@ -231,15 +241,15 @@ module fv_sym #(
       .m_r_tdata  (one_r_data),
       .m_r_tuser  (one_r_user),
       .m_r_tlast  (one_r_last),
-      .psel       (1'b0),
-      .penable    (1'b0),
-      .pwrite     (1'b0),
-      .paddr      (12'd0),
-      .pwdata     (32'd0),
-      .pstrb      (4'd0),
-      .pprot      (3'd0),
+      .psel       (fv_psel),
+      .penable    (fv_penable),
+      .pwrite     (fv_pwrite),
+      .paddr      (fv_paddr),
+      .pwdata     (fv_pwdata),
+      .pstrb      (fv_pstrb),
+      .pprot      (fv_pprot),
       .prdata     (),
-      .pready     (),
+      .pready     (one_pready),
       .pslverr    (),
       .irq        ()
   );
@@ -274,13 +284,13 @@ module fv_sym #(
       .m_r_tdata  (two_r_data),
       .m_r_tuser  (two_r_user),
       .m_r_tlast  (two_r_last),
-      .psel       (1'b0),
-      .penable    (1'b0),
-      .pwrite     (1'b0),
-      .paddr      (12'd0),
-      .pwdata     (32'd0),
-      .pstrb      (4'd0),
-      .pprot      (3'd0),
+      .psel       (fv_psel),
+      .penable    (fv_penable),
+      .pwrite     (fv_pwrite),
+      .paddr      (fv_paddr),
+      .pwdata     (fv_pwdata),
+      .pstrb      (fv_pstrb),
+      .pprot      (fv_pprot),
       .prdata     (),
       .pready     (),
       .pslverr    (),
@@ -320,10 +330,20 @@ module fv_sym #(
       fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] <= ERM_FMT_INT8;
   wire poison = one_r_user[ERM_RU_POISON_BIT];
 
+  // Write to CTRL seen
+  reg fv_ctrl_written;
+
+  always @(posedge clk) begin
+    if (fv_first) fv_ctrl_written <= 1'b0;
+    else if (fv_psel && fv_penable && fv_pwrite && one_pready && fv_paddr == ERM_REG_CTRL)
+      fv_ctrl_written <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (!fv_first) begin
       cover (r_last_take);
       cover (r_last_take && legal && !poison && !c_zero && fv_rep == ROWS - 1);
+      cover (r_last_take && fv_ctrl_written);
       if (MODE == MODE_COLUMN) begin
         cover (r_last_take && legal && !poison && !c_zero && fv_lane1 != fv_lane2 &&
                one_r_data[2*LANE_W-1:0] != two_r_data[2*LANE_W-1:0]);

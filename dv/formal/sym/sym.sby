@@ -2,7 +2,8 @@
 # stages, from reset through one instruction of one or two rows. The last
 # beat of a two-row instruction with no stall leaves in cycle 29 with one
 # stage and in cycle 33 with two. Both copies read the abstract lane cell
-# of erm_cell_lp_abs.sv in place of erm_cell_lp.
+# of erm_cell_lp_abs.sv in place of erm_cell_lp, and both see the same free
+# APB inputs in every cycle.
 [tasks]
 column_prove column col1 prove one
 row_prove row row1 prove one
