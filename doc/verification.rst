@@ -854,9 +854,10 @@ A2        A digit selects at most one   ``erm_mul_dp_sva.a_digits_m1``,       ``
                                                                               ``c_negative_zero``
 A3        The triple input is 3y        ``erm_mul_dp_sva.a_y3_triple``        ``pair_dp`` cover,
                                                                               ``c_three_row``
-A4        Reset is asserted in the      Not asserted. It sets the start of    Every cover task starts from
-          first cycle only              the proof, and every test resets at   it
-                                        its start.
+A4        Reset is asserted in the      ``a_reset_first`` in                  Every cover task starts from
+          first cycle only              ``erm_stage_buf_sva``,                it, ``c_reset_idle`` in the
+                                        ``erm_drain_sva`` and                 same checkers
+                                        ``erm_seq_sva``
 A5        A valid fill pointer has 1    ``erm_stage_buf_sva.a_a_fill_legal``  ``port`` cover,
           to 8 beats                    and its B and C twins                 ``c_a_exact``
 A6        The fill pointer does not     ``erm_stage_buf_sva.a_a_fill_held``   ``port`` cover,
@@ -878,8 +879,9 @@ A12       Returned credits never        ``erm_seq_sva.a_cred_avail_bound``    ``
 A13       The drain retires only the    ``erm_seq_sva.a_retire_oldest``,      ``small_cover``,
           oldest slot, once all its     ``a_retire_issued``                   ``c_retire_realloc``
           rows have issued
-S1        Reset in the first cycle      Not asserted, as A4                   Every ``sym`` cover task
-          only, no APB access                                                 starts from it
+S1        Reset in the first cycle      ``a_reset_first`` in the checkers of  Every ``sym`` cover task
+          only                          A4 and in ``erm_apb_regs_sva``        starts from it,
+                                                                              ``c_reset_idle``
 S3        Operand packets are framed    ``erm_stage_buf_sva.g_twin[p]``       ``sym`` covers (a legal
           by the beat counts and        ``.a_sym_framed`` for A, B and C      two-row instruction with C),
           carry the command's tag       (p = 0 to 2)                          ``g_twin[p].c_sym_framed``
@@ -892,6 +894,21 @@ so a run whose ``PROTO_STATUS`` reads zero at the end (every clean top-level
 test checks this) kept S3 on every port. The proof gives every beat the tag,
 while the port reads TID on the first beat only, so the assertion checks the
 first beat.
+
+The reset assertion ``a_reset_first`` checks that a module sees its reset low
+at the first clock edge of a run, and it is never disabled. Every testbench
+pulls reset low before that edge, so the assertion holds in every unit and
+top-level test that compiles the checker. ``c_reset_idle`` covers the release
+of reset with the module idle (no ready, write, valid or owned slot, and the
+drain's credits at the 64 FIFO rows).
+
+Inside ``erm_dpas`` the checkers see the output of ``erm_rst_sync``, which the
+pin clears at once, so in the top-level runs and in ``unit-sym`` they check the
+pin through the synchronizer. Its flops start from random values
+(``+verilator+rand+reset+2``), so a run that never pulled the pin low would be
+caught only when the vote of the three chains starts high. The proofs also
+keep reset high after the first cycle. A reset in traffic is a scope limit of
+the proofs and is left to ``top-run-reset_mid`` and ``top-run-dp_reset_mid``.
 
 Some scope limits are not input rules and have no assertion. The drain proof
 holds the ISN at zero and builds the arrival parity from the data with single
@@ -932,8 +949,16 @@ controls`` and its byte parity with the real cell's timing, flags from the sum
 and no check ever set. The cell's arithmetic is left to ``unit-cell_lp`` and
 the multiplier proofs.
 
+The APB inputs are not constrained. Both copies read the same free ``psel``,
+``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb`` and ``pprot`` in every
+cycle from reset, so the symmetry must hold under any register traffic, legal
+APB or not. A write to CTRL that clears ``reg_enable`` holds the command back in
+both copies alike. The read data, ``pready``, ``pslverr`` and ``irq`` are not
+compared.
+
 The covers reach the last beat of an instruction, of a legal unpoisoned two-row
-instruction with C, and of a beat whose data differs between the copies. With
+instruction with C, of an instruction in a run with a completed write to CTRL,
+and of a beat whose data differs between the copies. With
 no stall a one-row instruction leaves its last beat in cycle 28 and a two-row
 one in cycle 29 with one stage (32 and 33 with two), so the depths of 30 and
 34 take in one whole instruction without stalls. An instruction slowed by
@@ -958,7 +983,7 @@ Symmetry assumptions
 
 The assumptions of the symmetry proof are all in ``fv_sym.sv``.
 
-* S1. ``rst_n`` is low in the first cycle only, and no APB access is made.
+* S1. ``rst_n`` is low in the first cycle only.
 * S2. One command is accepted. Its word is free except ``rep``, which is at
   most 1.
 * S3. Operand packets are framed by the beat counts and carry the command's tag.
@@ -968,9 +993,8 @@ The assumptions of the symmetry proof are all in ``fv_sym.sv``.
 * S6. Registers and RAM rows without reset start at zero in both copies
   (``setundef -init -zero``), so the copies stay alike bit for bit.
 
-Only S3 is a rule that a requester must keep, and it is asserted in the
-staging checker (see "Assumptions"). S1 is the start of every proof, and S2,
-S4, S5 and S6 limit the proof's scope and have no assertion.
+S1 and S3 are asserted in the bound checkers (see "Assumptions"). S2, S4, S5
+and S6 limit the proof's scope and have no assertion.
 
 Coverage
 --------
