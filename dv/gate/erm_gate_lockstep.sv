@@ -63,8 +63,22 @@ module erm_gate_lockstep #(
     input wire                      drn_fpar_in,
     input wire [  STAGES*STEPS-1:0] stg_rec_det,
     input wire [STAGES*STEPS*4-1:0] stg_rec_lane,
-    input wire [STAGES*STEPS*4-1:0] stg_rec_type
+    input wire [STAGES*STEPS*4-1:0] stg_rec_type,
+
+    // Issue side of the sequencer
+    input wire        seq_iss_valid,
+    input wire [ 3:0] seq_iss_slot,
+    input wire [ 2:0] seq_iss_row,
+    input wire        seq_iss_czero,
+    input wire [79:0] seq_slot_tags
 );
+
+  // verilator lint_off UNUSEDPARAM
+  `include "erm_dpas_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam integer C_ROW_W = LANES * LANE_W;
 
   wire                      gate_s_cmd_ready;
   wire                      gate_s_a_tready;
@@ -168,11 +182,133 @@ module erm_gate_lockstep #(
       assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
               {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
       else $error("gate: held B write differs from the RTL");
-    if (seq_sb[0])
+    if (seq_sb[0]) begin
+      if ({gate_a_row, gate_apar_row, gate_c_row, gate_cpar_row} !=
+          {sbuf_a_row, sbuf_apar_row, sbuf_c_row, sbuf_cpar_row})
+        report_rows();
       assert ({gate_a_row, gate_apar_row, gate_c_row, gate_cpar_row} ==
               {sbuf_a_row, sbuf_apar_row, sbuf_c_row, sbuf_cpar_row})
       else $error("gate: stage 0 row differs from the RTL");
+    end
   end
+
+  // Where the stage 0 rows came from
+  typedef struct packed {
+    logic       valid;
+    logic [3:0] slot;
+    logic [2:0] row;
+    logic       czero;
+    logic [7:0] tag;
+    logic       a_written;
+    logic       c_written;
+  } issue_t;
+
+  localparam integer HIST = M_LAT + 2;
+
+  longint                     cycle = 0;
+  logic   [ERM_HOLD_ROWS-1:0] a_written = '0;
+  logic   [ERM_HOLD_ROWS-1:0] c_written = '0;
+  issue_t                     issue_hist                               [0:HIST-1];
+  issue_t                     a_source;
+  issue_t                     c_source;
+  logic                       a_loaded = 1'b0;
+  logic                       c_loaded = 1'b0;
+  longint                     a_load_cycle = 0;
+  longint                     c_load_cycle = 0;
+  wire    [  ERM_HOLD_AW-1:0] issue_addr = {seq_iss_slot, seq_iss_row};
+
+  initial for (int depth = 0; depth < HIST; depth++) issue_hist[depth] = '0;
+
+  // The hold RAMs are not reset, so a word counts as written from its first
+  // write after power-up
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_write)
+      a_written[erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_waddr] <= 1'b1;
+    if (erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_write)
+      c_written[erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_waddr] <= 1'b1;
+
+    issue_hist[0] <= '{
+        valid: seq_iss_valid,
+        slot: seq_iss_slot,
+        row: seq_iss_row,
+        czero: seq_iss_czero,
+        tag: seq_slot_tags[seq_iss_slot*8+:8],
+        a_written: a_written[issue_addr],
+        c_written: c_written[issue_addr]
+    };
+    for (int depth = 1; depth < HIST; depth++) issue_hist[depth] <= issue_hist[depth-1];
+
+    if (issue_hist[0].valid) begin
+      a_source <= issue_hist[0];
+      a_loaded <= 1'b1;
+      a_load_cycle <= cycle + 1;
+    end
+    if (issue_hist[M_LAT].valid) begin
+      c_source <= issue_hist[M_LAT];
+      c_loaded <= 1'b1;
+      c_load_cycle <= cycle + 1;
+    end
+  end
+
+  function automatic string source_text(input logic loaded, input issue_t source,
+                                        input longint load_cycle, input logic is_c);
+    string text;
+    logic [ERM_HOLD_AW-1:0] word;
+    logic written;
+    if (!loaded) return "never loaded since power-up";
+    text = $sformatf(
+        "loaded in cycle %0d for tag %02h slot %0d row %0d",
+        load_cycle,
+        source.tag,
+        source.slot,
+        source.row
+    );
+    if (is_c && source.czero) return {text, ", C = 0 instruction, so zero"};
+    written = is_c ? source.c_written : source.a_written;
+    word = {source.slot, source.row};
+    text = {text, $sformatf(", hold word %0d", word)};
+    return {text, written ? " written" : " never written"};
+  endfunction
+
+  function automatic string byte_list(input logic [1023:0] left, input logic [1023:0] right,
+                                      input int count);
+    string text = "";
+    for (int idx = 0; idx < count; idx++) begin
+      if (left[8*idx+:8] != right[8*idx+:8]) text = {text, $sformatf(" %0d", idx)};
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  function automatic string bit_list(input logic [127:0] left, input logic [127:0] right,
+                                     input int count);
+    string text = "";
+    for (int idx = 0; idx < count; idx++) begin
+      if (left[idx] != right[idx]) text = {text, $sformatf(" %0d", idx)};
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  task automatic report_rows();
+    issue_t row_issue = issue_hist[1];
+    string  a_text = source_text(a_loaded, a_source, a_load_cycle, 1'b0);
+    string  c_text = source_text(c_loaded, c_source, c_load_cycle, 1'b1);
+    $display("gate: stage 0 rows in cycle %0d (time %0t), row of tag %02h slot %0d row %0d", cycle,
+             $time, row_issue.tag, row_issue.slot, row_issue.row);
+    $display("gate:   A row %s", a_text);
+    $display("gate:   A bytes differing:%s", byte_list(
+             1024'(gate_a_row), 1024'(sbuf_a_row), A_W / 8));
+    $display("gate:   A parity bits differing:%s", bit_list(128'(gate_apar_row),
+                                                            128'(sbuf_apar_row), A_W / 8));
+    $display("gate:   C row %s", c_text);
+    $display("gate:   C bytes differing:%s", byte_list(1024'(gate_c_row), 1024'(sbuf_c_row),
+                                                       C_ROW_W / 8));
+    $display("gate:   C parity bits differing:%s", bit_list(128'(gate_cpar_row),
+                                                            128'(sbuf_cpar_row), C_ROW_W / 8));
+    $display("gate:   C row netlist %h", gate_c_row);
+    $display("gate:   C row RTL     %h", sbuf_c_row);
+  endtask
 
 endmodule
 
