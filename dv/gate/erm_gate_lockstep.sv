@@ -182,17 +182,16 @@ module erm_gate_lockstep #(
       assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
               {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
       else $error("gate: held B write differs from the RTL");
-    if (seq_sb[0]) begin
-      if ({gate_a_row, gate_apar_row, gate_c_row, gate_cpar_row} !=
-          {sbuf_a_row, sbuf_apar_row, sbuf_c_row, sbuf_cpar_row})
-        report_rows();
-      assert ({gate_a_row, gate_apar_row, gate_c_row, gate_cpar_row} ==
-              {sbuf_a_row, sbuf_apar_row, sbuf_c_row, sbuf_cpar_row})
-      else $error("gate: stage 0 row differs from the RTL");
-    end
   end
 
-  // Where the stage 0 rows came from
+  // Stage 0 rows
+  //
+  // The A row is at stage 0 with the row sideband (M0, t0 + 2) and the C row
+  // M_LAT cycles later (P0), as the design document's cycle numbering gives
+  // them. So C is compared at P0 only. At M0 its register still holds the
+  // previous row's C, or its power-up value before the first row.
+  localparam integer HIST = M_LAT + 2;
+
   typedef struct packed {
     logic       valid;
     logic [3:0] slot;
@@ -203,24 +202,72 @@ module erm_gate_lockstep #(
     logic       c_written;
   } issue_t;
 
-  localparam integer HIST = M_LAT + 2;
+  wire a_due = seq_sb[ERM_SB_VALID];
+  logic [M_LAT-1:0] c_due_pipe;
+  wire c_due = c_due_pipe[M_LAT-1];
+  wire stage0_c_used = erm_tb_top.u_dpas.g_stage[0].u_stage.stg_valid_p0;
+  wire a_differs;
+  wire c_differs;
 
-  longint                     cycle = 0;
-  logic   [ERM_HOLD_ROWS-1:0] a_written = '0;
-  logic   [ERM_HOLD_ROWS-1:0] c_written = '0;
-  issue_t                     issue_hist                               [0:HIST-1];
-  issue_t                     a_source;
-  issue_t                     c_source;
-  logic                       a_loaded = 1'b0;
-  logic                       c_loaded = 1'b0;
-  longint                     a_load_cycle = 0;
-  longint                     c_load_cycle = 0;
-  wire    [  ERM_HOLD_AW-1:0] issue_addr = {seq_iss_slot, seq_iss_row};
+  longint cycle = 0;
+  logic [ERM_HOLD_ROWS-1:0] a_written = '0;
+  logic [ERM_HOLD_ROWS-1:0] c_written = '0;
+  issue_t issue_hist[0:HIST-1];
+  issue_t a_source;
+  issue_t c_source;
+  logic a_loaded = 1'b0;
+  logic c_loaded = 1'b0;
+  logic c_idle_noted = 1'b0;
+  longint a_load_cycle = 0;
+  longint c_load_cycle = 0;
+  wire [ERM_HOLD_AW-1:0] issue_addr = {seq_iss_slot, seq_iss_row};
 
-  initial for (int depth = 0; depth < HIST; depth++) issue_hist[depth] = '0;
+  assign a_differs = {gate_a_row, gate_apar_row} != {sbuf_a_row, sbuf_apar_row};
+  assign c_differs = {gate_c_row, gate_cpar_row} != {sbuf_c_row, sbuf_cpar_row};
 
-  // The hold RAMs are not reset, so a word counts as written from its first
-  // write after power-up
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_due_pipe <= '0;
+    end else begin
+      c_due_pipe <= {c_due_pipe[M_LAT-2:0], a_due};
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((a_due && a_differs) || (c_due && c_differs)) report_rows();
+
+    // The first difference of the unread C register at M0 is printed once, to
+    // show where its value came from
+    if (a_due && c_differs && !c_idle_noted) begin
+      report_rows();
+      c_idle_noted <= 1'b1;
+    end
+
+    if (a_due)
+      assert (!a_differs)
+      else $error("gate: stage 0 A row differs from the RTL");
+    if (c_due)
+      assert (!c_differs)
+      else $error("gate: stage 0 C row differs from the RTL");
+
+    assert (!stage0_c_used || c_due)
+    else $error("gate: stage 0 takes a C row in a cycle the lockstep does not compare");
+
+    // Both copies would agree on a row from a word never written only by chance
+    if (a_due)
+      assert (a_loaded && a_source.a_written)
+      else $error("gate: stage 0 A row read from a hold word never written");
+    if (c_due)
+      assert (c_loaded && (c_source.czero || c_source.c_written))
+      else $error("gate: stage 0 C row read from a hold word never written");
+  end
+
+  // Source of each row register. The hold RAMs are not reset, so a word counts
+  // as written from its first write after power-up.
+  initial begin
+    for (int depth = 0; depth < HIST; depth++) issue_hist[depth] = '0;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
@@ -252,6 +299,7 @@ module erm_gate_lockstep #(
     end
   end
 
+  // Mismatch report
   function automatic string source_text(input logic loaded, input issue_t source,
                                         input longint load_cycle, input logic is_c);
     string text;
@@ -291,11 +339,10 @@ module erm_gate_lockstep #(
   endfunction
 
   task automatic report_rows();
-    issue_t row_issue = issue_hist[1];
-    string  a_text = source_text(a_loaded, a_source, a_load_cycle, 1'b0);
-    string  c_text = source_text(c_loaded, c_source, c_load_cycle, 1'b1);
-    $display("gate: stage 0 rows in cycle %0d (time %0t), row of tag %02h slot %0d row %0d", cycle,
-             $time, row_issue.tag, row_issue.slot, row_issue.row);
+    string a_text = source_text(a_loaded, a_source, a_load_cycle, 1'b0);
+    string c_text = source_text(c_loaded, c_source, c_load_cycle, 1'b1);
+    $display("gate: stage 0 rows in cycle %0d (time %0t), A %s, C %s", cycle, $time,
+             a_due ? "at M0" : "not read", c_due ? "at P0" : "not read");
     $display("gate:   A row %s", a_text);
     $display("gate:   A bytes differing:%s", byte_list(
              1024'(gate_a_row), 1024'(sbuf_a_row), A_W / 8));
