@@ -45,7 +45,7 @@ GATE_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk ERM_PART=ctl NUM_CORES=$(PNR_CORES)
 GATE_NETLIST = $(1)/results/asap7/erm_ctl/base/1_2_yosys.v
 
-.PHONY: gate-reset gate-ctl gate-check-flow
+.PHONY: gate-reset gate-ctl gate-ctl-lp gate-check-flow
 
 gate-check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -71,27 +71,41 @@ gate-reset: gate-check-flow
 	cd $(GATE_DIR)/reset && vvp -n tb_gate_reset > run.log 2>&1; status=$$?; tail -5 run.log; \
 		[ $$status -eq 0 ] && [ "$$(grep -v 'finish called' run.log | tail -1)" = "TEST PASSED" ]
 
-# The DP build's netlist beside its RTL in the DP top-level testbench. The
-# platform's cell models are UDP tables, which Verilator does not read, so
-# the cells are modelled from their Liberty functions by Yosys.
-GATE_TOP := $(GATE_DIR)/top_dp
-GATE_TEST ?= dp_directed
-
-gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
-	@mkdir -p $(GATE_TOP)/run
-	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
-		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
-	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(GATE_DIR)/ctl_dp) \
-		> $(GATE_TOP)/erm_ctl_netlist.v
-	grep -q '^module erm_ctl_netlist(' $(GATE_TOP)/erm_ctl_netlist.v
-	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $(GATE_TOP)/asap7_cells.v'
-	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
-		dv/gate/erm_gate_lockstep.sv $(GATE_TOP)/erm_ctl_netlist.v $(GATE_TOP)/asap7_cells.v \
-		$(wildcard syn/models/*.v) --top-module erm_tb_top $(DP_PARAMS) \
-		-Mdir $(GATE_TOP)/obj -o erm_tb_top > $(GATE_TOP)/build.log 2>&1 \
-		|| (tail -40 $(GATE_TOP)/build.log; exit 1)
-	@cd $(GATE_TOP)/run && ../obj/erm_tb_top $(RUN_FLAGS) \
-		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec) $(TOP_ARGS_$(GATE_TEST)) \
+# The netlist beside its RTL in the top-level testbench of its build. The
+# platform's cell models are UDP tables, which Verilator does not read, so the
+# cells are modelled from their Liberty functions by Yosys. Arguments: build
+# folder, synthesis work folder, file lists, parameters, test.
+define GATE_LOCKSTEP
+	@mkdir -p $(1)/run
+	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(2)) > $(1)/erm_ctl_netlist.v
+	grep -q '^module erm_ctl_netlist(' $(1)/erm_ctl_netlist.v
+	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $(1)/asap7_cells.v'
+	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style $(addprefix -f ,$(3)) \
+		dv/gate/erm_gate_lockstep.sv $(1)/erm_ctl_netlist.v $(1)/asap7_cells.v \
+		$(wildcard syn/models/*.v) --top-module erm_tb_top $(4) \
+		-Mdir $(1)/obj -o erm_tb_top > $(1)/build.log 2>&1 \
+		|| (tail -40 $(1)/build.log; exit 1)
+	@cd $(1)/run && ../obj/erm_tb_top $(RUN_FLAGS) \
+		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(5)).vec) $(TOP_ARGS_$(5)) \
 		> run.log 2>&1; status=$$?; \
 		grep -v '^- ' run.log | tail -5; $(SVA_VERDICT); \
 		[ $$status -eq 0 ] && [ "$$(grep -v '^- ' run.log | tail -1)" = "TEST PASSED" ]
+endef
+
+# DP control part at 4 lanes
+GATE_TEST ?= dp_directed
+
+gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
+	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
+		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
+	$(call GATE_LOCKSTEP,$(GATE_DIR)/top_dp,$(GATE_DIR)/ctl_dp,$(TOP_FILE_LISTS_DP),$(DP_PARAMS),$(GATE_TEST))
+
+# LP control part at 16 lanes, the netlist of make gate-reset. Its Verilator
+# step is the LP top's and needs as much memory.
+GATE_TEST_LP ?= bf16_directed
+
+gate-ctl-lp: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST_LP)).vec
+	@mkdir -p $(GATE_DIR)
+	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
+		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
+	$(call GATE_LOCKSTEP,$(GATE_DIR)/top_lp,$(abspath $(BUILD))/synth/ctl,$(TOP_FILE_LISTS),,$(GATE_TEST_LP))
