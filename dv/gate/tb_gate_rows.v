@@ -1,0 +1,322 @@
+// DP control part netlist beside its RTL in Icarus, stage 0 rows of two instructions
+`timescale 1ns / 1ps
+
+module tb_gate_rows;
+
+  localparam integer A_W = 512;
+  localparam integer B_W = 512;
+  localparam integer C_W = 256;
+  localparam integer ROW_W = 256 + 32;
+  localparam integer M_LAT = 3;
+  localparam integer ROWS_EXPECTED = 5;
+
+  reg              clk = 1'b0;
+  reg              rst_n = 1'b1;
+
+  reg              s_cmd_valid = 1'b0;
+  reg  [     63:0] s_cmd_data = 64'd0;
+  reg              s_a_tvalid = 1'b0;
+  reg  [  A_W-1:0] s_a_tdata = {A_W{1'b0}};
+  reg              s_a_tlast = 1'b0;
+  reg              s_b_tvalid = 1'b0;
+  reg  [  B_W-1:0] s_b_tdata = {B_W{1'b0}};
+  reg              s_b_tlast = 1'b0;
+  reg              s_c_tvalid = 1'b0;
+  reg  [  C_W-1:0] s_c_tdata = {C_W{1'b0}};
+  reg              s_c_tlast = 1'b0;
+  reg  [      7:0] s_tid = 8'h00;
+
+  wire             rtl_cmd_ready;
+  wire             rtl_a_ready;
+  wire             rtl_b_ready;
+  wire             rtl_c_ready;
+  wire [     33:0] rtl_sb;
+  wire [  A_W-1:0] rtl_a_row;
+  wire [A_W/8-1:0] rtl_apar_row;
+  wire [    255:0] rtl_c_row;
+  wire [     31:0] rtl_cpar_row;
+  wire             gate_cmd_ready;
+  wire             gate_a_ready;
+  wire             gate_b_ready;
+  wire             gate_c_ready;
+  wire [     33:0] gate_sb;
+  wire [  A_W-1:0] gate_a_row;
+  wire [A_W/8-1:0] gate_apar_row;
+  wire [    255:0] gate_c_row;
+  wire [     31:0] gate_cpar_row;
+
+  always #5 clk = ~clk;
+
+  erm_ctl #(
+      .VARIANT(1),
+      .LANES  (4)
+  ) u_rtl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_valid   (s_cmd_valid),
+      .s_cmd_ready   (rtl_cmd_ready),
+      .s_cmd_data    (s_cmd_data),
+      .s_a_tvalid    (s_a_tvalid),
+      .s_a_tready    (rtl_a_ready),
+      .s_a_tdata     (s_a_tdata),
+      .s_a_tlast     (s_a_tlast),
+      .s_a_tid       (s_tid),
+      .s_b_tvalid    (s_b_tvalid),
+      .s_b_tready    (rtl_b_ready),
+      .s_b_tdata     (s_b_tdata),
+      .s_b_tlast     (s_b_tlast),
+      .s_b_tid       (s_tid),
+      .s_c_tvalid    (s_c_tvalid),
+      .s_c_tready    (rtl_c_ready),
+      .s_c_tdata     (s_c_tdata),
+      .s_c_tlast     (s_c_tlast),
+      .s_c_tid       (s_tid),
+      .m_r_tvalid    (),
+      .m_r_tready    (1'b1),
+      .m_r_tdata     (),
+      .m_r_tuser     (),
+      .m_r_tlast     (),
+      .psel          (1'b0),
+      .penable       (1'b0),
+      .pwrite        (1'b0),
+      .paddr         (12'd0),
+      .pwdata        (32'd0),
+      .pstrb         (4'd0),
+      .prdata        (),
+      .pready        (),
+      .pslverr       (),
+      .irq           (),
+      .rst_n_sync    (),
+      .sbuf_bwr_valid(),
+      .sbuf_bwr_slot (),
+      .sbuf_bwr_beat (),
+      .sbuf_bwr_data (),
+      .sbuf_bwr_par  (),
+      .seq_sb        (rtl_sb),
+      .sbuf_a_row    (rtl_a_row),
+      .sbuf_apar_row (rtl_apar_row),
+      .sbuf_c_row    (rtl_c_row),
+      .sbuf_cpar_row (rtl_cpar_row),
+      .drn_sb_in     (34'd0),
+      .drn_p_in      (256'd0),
+      .drn_ppar_in   (32'd0),
+      .drn_flags_in  (4'd0),
+      .drn_failed_in (1'b0),
+      .drn_fpar_in   (1'b0),
+      .stg_rec_det   (56'd0),
+      .stg_rec_lane  (224'd0),
+      .stg_rec_type  (224'd0)
+  );
+
+  erm_ctl_netlist u_gate (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_valid   (s_cmd_valid),
+      .s_cmd_ready   (gate_cmd_ready),
+      .s_cmd_data    (s_cmd_data),
+      .s_a_tvalid    (s_a_tvalid),
+      .s_a_tready    (gate_a_ready),
+      .s_a_tdata     (s_a_tdata),
+      .s_a_tlast     (s_a_tlast),
+      .s_a_tid       (s_tid),
+      .s_b_tvalid    (s_b_tvalid),
+      .s_b_tready    (gate_b_ready),
+      .s_b_tdata     (s_b_tdata),
+      .s_b_tlast     (s_b_tlast),
+      .s_b_tid       (s_tid),
+      .s_c_tvalid    (s_c_tvalid),
+      .s_c_tready    (gate_c_ready),
+      .s_c_tdata     (s_c_tdata),
+      .s_c_tlast     (s_c_tlast),
+      .s_c_tid       (s_tid),
+      .m_r_tvalid    (),
+      .m_r_tready    (1'b1),
+      .m_r_tdata     (),
+      .m_r_tuser     (),
+      .m_r_tlast     (),
+      .psel          (1'b0),
+      .penable       (1'b0),
+      .pwrite        (1'b0),
+      .paddr         (12'd0),
+      .pwdata        (32'd0),
+      .pstrb         (4'd0),
+      .prdata        (),
+      .pready        (),
+      .pslverr       (),
+      .irq           (),
+      .rst_n_sync    (),
+      .sbuf_bwr_valid(),
+      .sbuf_bwr_slot (),
+      .sbuf_bwr_beat (),
+      .sbuf_bwr_data (),
+      .sbuf_bwr_par  (),
+      .seq_sb        (gate_sb),
+      .sbuf_a_row    (gate_a_row),
+      .sbuf_apar_row (gate_apar_row),
+      .sbuf_c_row    (gate_c_row),
+      .sbuf_cpar_row (gate_cpar_row),
+      .drn_sb_in     (34'd0),
+      .drn_p_in      (256'd0),
+      .drn_ppar_in   (32'd0),
+      .drn_flags_in  (4'd0),
+      .drn_failed_in (1'b0),
+      .drn_fpar_in   (1'b0),
+      .stg_rec_det   (56'd0),
+      .stg_rec_lane  (224'd0),
+      .stg_rec_type  (224'd0)
+  );
+
+  function integer count_x;
+    input [ROW_W-1:0] value;
+    integer idx;
+    begin
+      count_x = 0;
+      for (idx = 0; idx < ROW_W; idx = idx + 1) begin
+        if (value[idx] === 1'bx) count_x = count_x + 1;
+      end
+    end
+  endfunction
+
+  // Row checks, A at M0 and C at P0
+  integer cycle = 0;
+  integer errors = 0;
+  integer rows_seen = 0;
+  reg [M_LAT-1:0] c_due = {M_LAT{1'b0}};
+  reg [M_LAT-1:0] c_zero_due = {M_LAT{1'b0}};
+  reg czero_now = 1'b0;
+  integer wait_cycles;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    c_due <= {c_due[M_LAT-2:0], rtl_sb[0]};
+    c_zero_due <= {c_zero_due[M_LAT-2:0], czero_now};
+
+    if (rst_n && rtl_sb !== gate_sb) begin
+      $display("cycle %0d: seq_sb differs", cycle);
+      errors = errors + 1;
+    end
+
+    if (rtl_sb[0]) begin
+      $display("cycle %0d, M0: A row %0s, C register holds %0d X bits (RTL) and %0d (netlist)",
+               cycle,
+               {rtl_a_row, rtl_apar_row} === {gate_a_row, gate_apar_row} ? "equal" : "differs",
+               count_x({rtl_cpar_row, rtl_c_row}), count_x({gate_cpar_row, gate_c_row}));
+      if ({rtl_a_row, rtl_apar_row} !== {gate_a_row, gate_apar_row} ||
+          ^{rtl_a_row, rtl_apar_row} === 1'bx)
+        errors = errors + 1;
+    end
+
+    if (c_due[M_LAT-1]) begin
+      rows_seen = rows_seen + 1;
+      $display("cycle %0d, P0: C row %0s%0s", cycle,
+               {rtl_c_row, rtl_cpar_row} === {gate_c_row, gate_cpar_row} ? "equal" : "differs",
+               c_zero_due[M_LAT-1] ? ", C = 0" : "");
+      if ({rtl_c_row, rtl_cpar_row} !== {gate_c_row, gate_cpar_row} || count_x(
+              {rtl_cpar_row, rtl_c_row}
+          ) != 0)
+        errors = errors + 1;
+      if (c_zero_due[M_LAT-1] && {rtl_c_row, rtl_cpar_row} !== {ROW_W{1'b0}}) errors = errors + 1;
+    end
+  end
+
+  // Streams, one beat per handshake
+  task send_command;
+    input [63:0] data;
+    begin
+      s_cmd_valid <= 1'b1;
+      s_cmd_data  <= data;
+      @(posedge clk);
+      while (!rtl_cmd_ready) @(posedge clk);
+      s_cmd_valid <= 1'b0;
+    end
+  endtask
+
+  task send_a;
+    input [7:0] tag;
+    input integer beats;
+    integer beat;
+    begin
+      for (beat = 0; beat < beats; beat = beat + 1) begin
+        s_a_tvalid <= 1'b1;
+        s_a_tdata  <= {16{tag, 8'h0a, 8'h00, beat[7:0]}};
+        s_a_tlast  <= (beat == beats - 1);
+        @(posedge clk);
+        while (!rtl_a_ready) @(posedge clk);
+      end
+      s_a_tvalid <= 1'b0;
+    end
+  endtask
+
+  task send_b;
+    input [7:0] tag;
+    integer beat;
+    begin
+      for (beat = 0; beat < 4; beat = beat + 1) begin
+        s_b_tvalid <= 1'b1;
+        s_b_tdata  <= {16{tag, 8'h0b, 8'h00, beat[7:0]}};
+        s_b_tlast  <= (beat == 3);
+        @(posedge clk);
+        while (!rtl_b_ready) @(posedge clk);
+      end
+      s_b_tvalid <= 1'b0;
+    end
+  endtask
+
+  task send_c;
+    input [7:0] tag;
+    input integer beats;
+    integer beat;
+    begin
+      for (beat = 0; beat < beats; beat = beat + 1) begin
+        s_c_tvalid <= 1'b1;
+        s_c_tdata  <= {8{tag, 8'h0c, 8'h00, beat[7:0]}};
+        s_c_tlast  <= (beat == beats - 1);
+        @(posedge clk);
+        while (!rtl_c_ready) @(posedge clk);
+      end
+      s_c_tvalid <= 1'b0;
+    end
+  endtask
+
+  // The C = 0 bit of the row at M0 is taken from the issue two cycles before
+  always @(posedge clk) czero_now <= u_rtl.u_stage_buf.sbuf_c_zero[0];
+
+  initial begin
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (8) @(posedge clk);
+
+    // binary64, 3 rows, tag 05, then 2 rows with C = 0, tag 06
+    s_tid <= 8'h05;
+    send_command(64'h0000_0000_0005_0028);
+    fork
+      send_a(8'h05, 3);
+      send_b(8'h05);
+      send_c(8'h05, 3);
+    join
+    s_tid <= 8'h06;
+    send_command(64'h0000_0000_0006_1018);
+    fork
+      send_a(8'h06, 2);
+      send_b(8'h06);
+    join
+
+    // Stop before the drain's bounded wait restarts the rows, which never come
+    // back because the stage array is not here
+    wait_cycles = 0;
+    while (rows_seen < ROWS_EXPECTED && wait_cycles < 30) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    repeat (2) @(posedge clk);
+    if (rows_seen != ROWS_EXPECTED) begin
+      $display("%0d rows reached P0, expected %0d", rows_seen, ROWS_EXPECTED);
+      errors = errors + 1;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
