@@ -45,7 +45,7 @@ GATE_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk ERM_PART=ctl NUM_CORES=$(PNR_CORES)
 GATE_NETLIST = $(1)/results/asap7/erm_ctl/base/1_2_yosys.v
 
-.PHONY: gate-reset gate-rows gate-ctl gate-ctl-lp gate-check-flow
+.PHONY: gate-reset gate-rows gate-rows-lp gate-ctl gate-ctl-lp gate-check-flow
 
 gate-check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -100,22 +100,32 @@ gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
 		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
 	$(call GATE_LOCKSTEP,$(GATE_DIR)/top_dp,$(GATE_DIR)/ctl_dp,$(TOP_FILE_LISTS_DP),$(DP_PARAMS),$(GATE_TEST))
 
-# The DP netlist beside its RTL in Icarus with the platform's cell models, over
+# The netlist beside its RTL in Icarus with the platform's cell models, over
 # two instructions (one with C = 0), without the stage array. Rows are compared
 # with === so that a register never loaded shows as X in both copies.
+# Arguments: run folder, synthesis work folder, file list, parameters.
+define GATE_ROWS
+	@mkdir -p $(1)
+	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(2)) > $(1)/erm_ctl_netlist.v
+	grep -q '^module erm_ctl_netlist(' $(1)/erm_ctl_netlist.v
+	iverilog -g2005 -s tb_gate_rows $(4) -Irtl -o $(1)/tb_gate_rows dv/gate/tb_gate_rows.v \
+		$(filter-out +%,$(shell cat $(3))) $(1)/erm_ctl_netlist.v \
+		$(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) > $(1)/build.log 2>&1 || \
+		(tail -30 $(1)/build.log; exit 1)
+	cd $(1) && vvp -n tb_gate_rows > run.log 2>&1; status=$$?; tail -5 run.log; \
+		[ $$status -eq 0 ] && [ "$$(grep -v 'finish called' run.log | tail -1)" = "TEST PASSED" ]
+endef
+
 gate-rows: gate-check-flow
-	@mkdir -p $(GATE_DIR)/rows
 	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
 		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
-	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(GATE_DIR)/ctl_dp) \
-		> $(GATE_DIR)/rows/erm_ctl_netlist.v
-	grep -q '^module erm_ctl_netlist(' $(GATE_DIR)/rows/erm_ctl_netlist.v
-	iverilog -g2005 -s tb_gate_rows -Irtl -o $(GATE_DIR)/rows/tb_gate_rows dv/gate/tb_gate_rows.v \
-		$(filter-out +%,$(shell cat $(DP_FILES))) $(GATE_DIR)/rows/erm_ctl_netlist.v \
-		$(GATE_ICARUS_MODELS) $(wildcard syn/models/*.v) > $(GATE_DIR)/rows/build.log 2>&1 || \
-		(tail -30 $(GATE_DIR)/rows/build.log; exit 1)
-	cd $(GATE_DIR)/rows && vvp -n tb_gate_rows > run.log 2>&1; status=$$?; tail -5 run.log; \
-		[ $$status -eq 0 ] && [ "$$(grep -v 'finish called' run.log | tail -1)" = "TEST PASSED" ]
+	$(call GATE_ROWS,$(GATE_DIR)/rows,$(GATE_DIR)/ctl_dp,$(DP_FILES),)
+
+gate-rows-lp: gate-check-flow
+	@mkdir -p $(GATE_DIR)
+	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
+		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
+	$(call GATE_ROWS,$(GATE_DIR)/rows_lp,$(abspath $(BUILD))/synth/ctl,$(LP_FILES),-Ptb_gate_rows.VARIANT=0 -Ptb_gate_rows.LANES=16)
 
 # LP control part at 16 lanes, the netlist of make gate-reset. Its Verilator
 # step is the LP top's and needs as much memory.

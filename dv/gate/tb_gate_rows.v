@@ -1,13 +1,24 @@
-// DP control part netlist beside its RTL in Icarus, stage 0 rows of two instructions
+// Control part netlist beside its RTL in Icarus, stage 0 rows of two instructions
 `timescale 1ns / 1ps
 
 module tb_gate_rows;
 
-  localparam integer A_W = 512;
+  parameter integer VARIANT = 1;
+  parameter integer LANES = 4;
+
+  localparam integer DP = (VARIANT == 1);
+  localparam integer A_W = DP ? 512 : 256;
   localparam integer B_W = 512;
-  localparam integer C_W = 256;
-  localparam integer ROW_W = 256 + 32;
-  localparam integer M_LAT = 3;
+  localparam integer C_W = DP ? 256 : 512;
+  localparam integer P_W = LANES * (DP ? 64 : 32);
+  localparam integer ROW_W = P_W + P_W / 8;
+  localparam integer M_LAT = DP ? 3 : 2;
+  localparam integer STEPS = DP ? 7 : 6;
+  localparam integer REC_W = 8 * STEPS;
+  localparam integer B_BEATS = DP ? 4 : 8;
+  // binary64 or BF16, 3 rows, tag 05, then 2 rows with C = 0, tag 06
+  localparam [63:0] CMD_FIRST = DP ? 64'h0005_0028 : 64'h0005_0020;
+  localparam [63:0] CMD_CZERO = DP ? 64'h0006_1018 : 64'h0006_1010;
   localparam integer ROWS_EXPECTED = 5;
 
   reg              clk = 1'b0;
@@ -33,8 +44,8 @@ module tb_gate_rows;
   wire [     33:0] rtl_sb;
   wire [  A_W-1:0] rtl_a_row;
   wire [A_W/8-1:0] rtl_apar_row;
-  wire [    255:0] rtl_c_row;
-  wire [     31:0] rtl_cpar_row;
+  wire [  P_W-1:0] rtl_c_row;
+  wire [P_W/8-1:0] rtl_cpar_row;
   wire             gate_cmd_ready;
   wire             gate_a_ready;
   wire             gate_b_ready;
@@ -42,14 +53,14 @@ module tb_gate_rows;
   wire [     33:0] gate_sb;
   wire [  A_W-1:0] gate_a_row;
   wire [A_W/8-1:0] gate_apar_row;
-  wire [    255:0] gate_c_row;
-  wire [     31:0] gate_cpar_row;
+  wire [  P_W-1:0] gate_c_row;
+  wire [P_W/8-1:0] gate_cpar_row;
 
   always #5 clk = ~clk;
 
   erm_ctl #(
-      .VARIANT(1),
-      .LANES  (4)
+      .VARIANT(VARIANT),
+      .LANES  (LANES)
   ) u_rtl (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -98,14 +109,14 @@ module tb_gate_rows;
       .sbuf_c_row    (rtl_c_row),
       .sbuf_cpar_row (rtl_cpar_row),
       .drn_sb_in     (34'd0),
-      .drn_p_in      (256'd0),
-      .drn_ppar_in   (32'd0),
+      .drn_p_in      ({P_W{1'b0}}),
+      .drn_ppar_in   ({P_W / 8{1'b0}}),
       .drn_flags_in  (4'd0),
       .drn_failed_in (1'b0),
       .drn_fpar_in   (1'b0),
-      .stg_rec_det   (56'd0),
-      .stg_rec_lane  (224'd0),
-      .stg_rec_type  (224'd0)
+      .stg_rec_det   ({REC_W{1'b0}}),
+      .stg_rec_lane  ({4 * REC_W{1'b0}}),
+      .stg_rec_type  ({4 * REC_W{1'b0}})
   );
 
   erm_ctl_netlist u_gate (
@@ -156,14 +167,14 @@ module tb_gate_rows;
       .sbuf_c_row    (gate_c_row),
       .sbuf_cpar_row (gate_cpar_row),
       .drn_sb_in     (34'd0),
-      .drn_p_in      (256'd0),
-      .drn_ppar_in   (32'd0),
+      .drn_p_in      ({P_W{1'b0}}),
+      .drn_ppar_in   ({P_W / 8{1'b0}}),
       .drn_flags_in  (4'd0),
       .drn_failed_in (1'b0),
       .drn_fpar_in   (1'b0),
-      .stg_rec_det   (56'd0),
-      .stg_rec_lane  (224'd0),
-      .stg_rec_type  (224'd0)
+      .stg_rec_det   ({REC_W{1'b0}}),
+      .stg_rec_lane  ({4 * REC_W{1'b0}}),
+      .stg_rec_type  ({4 * REC_W{1'b0}})
   );
 
   function integer count_x;
@@ -238,7 +249,7 @@ module tb_gate_rows;
     begin
       for (beat = 0; beat < beats; beat = beat + 1) begin
         s_a_tvalid <= 1'b1;
-        s_a_tdata  <= {16{tag, 8'h0a, 8'h00, beat[7:0]}};
+        s_a_tdata  <= {A_W / 32{tag, 8'h0a, 8'h00, beat[7:0]}};
         s_a_tlast  <= (beat == beats - 1);
         @(posedge clk);
         while (!rtl_a_ready) @(posedge clk);
@@ -251,10 +262,10 @@ module tb_gate_rows;
     input [7:0] tag;
     integer beat;
     begin
-      for (beat = 0; beat < 4; beat = beat + 1) begin
+      for (beat = 0; beat < B_BEATS; beat = beat + 1) begin
         s_b_tvalid <= 1'b1;
         s_b_tdata  <= {16{tag, 8'h0b, 8'h00, beat[7:0]}};
-        s_b_tlast  <= (beat == 3);
+        s_b_tlast  <= (beat == B_BEATS - 1);
         @(posedge clk);
         while (!rtl_b_ready) @(posedge clk);
       end
@@ -269,7 +280,7 @@ module tb_gate_rows;
     begin
       for (beat = 0; beat < beats; beat = beat + 1) begin
         s_c_tvalid <= 1'b1;
-        s_c_tdata  <= {8{tag, 8'h0c, 8'h00, beat[7:0]}};
+        s_c_tdata  <= {C_W / 32{tag, 8'h0c, 8'h00, beat[7:0]}};
         s_c_tlast  <= (beat == beats - 1);
         @(posedge clk);
         while (!rtl_c_ready) @(posedge clk);
@@ -287,16 +298,15 @@ module tb_gate_rows;
     rst_n <= 1'b1;
     repeat (8) @(posedge clk);
 
-    // binary64, 3 rows, tag 05, then 2 rows with C = 0, tag 06
     s_tid <= 8'h05;
-    send_command(64'h0000_0000_0005_0028);
+    send_command(CMD_FIRST);
     fork
       send_a(8'h05, 3);
       send_b(8'h05);
       send_c(8'h05, 3);
     join
     s_tid <= 8'h06;
-    send_command(64'h0000_0000_0006_1018);
+    send_command(CMD_CZERO);
     fork
       send_a(8'h06, 2);
       send_b(8'h06);
