@@ -186,10 +186,11 @@ module erm_gate_lockstep #(
 
   // Stage 0 rows
   //
-  // The A row is at stage 0 with the row sideband (M0, t0 + 2) and the C row
-  // M_LAT cycles later (P0), as the design document's cycle numbering gives
-  // them. So C is compared at P0 only. At M0 its register still holds the
-  // previous row's C, or its power-up value before the first row.
+  // The design document (section "Cycle numbering") puts the A row at stage 0
+  // with the row sideband (M0, t0 + 2) and the C row, or zero for C = 0, at
+  // P0, M_LAT cycles later. C is compared at P0 only, because at M0 its
+  // register still holds the previous row's C or, before the first row, its
+  // power-up value, which differs between the two copies.
   localparam integer HIST = M_LAT + 2;
 
   typedef struct packed {
