@@ -38,6 +38,13 @@ else ifeq ($(ERM_PART),ctl)
   export CORE_UTILIZATION = 25
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
+  # The register files have about 100 M4 pins on each side edge. With 2 um
+  # halos the channel between two of them overflowed M5 in global routing,
+  # so the channels are wider. A last overflow is left to the detailed
+  # router, and the check after routing fails on any unrouted net or DRC.
+  export MACRO_PLACE_HALO = 6 4
+  export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -allow_congestion
+  export SKIP_INCREMENTAL_REPAIR = 1
 else ifeq ($(ERM_PART),cell_lp)
   export DESIGN_NAME = erm_cell_lp
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f
@@ -81,7 +88,7 @@ ERM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(ERM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ERM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Slow corner for synthesis and timing, fast corner kept for hold
 export CORNER = WC
