@@ -1224,10 +1224,28 @@ with the testbench's list, and a new port cannot be left out.
 LANES 4) and places its netlist beside the RTL ``erm_ctl`` in the DP top-level
 testbench (``dv/gate/erm_gate_lockstep.sv``), both with the same inputs in
 every cycle. The control outputs must match in every cycle, and a data word
-whenever its valid is set. The test is ``dp_directed`` by default
-(``GATE_TEST``). The platform's Verilog cell models are UDP tables, which
-Verilator does not read, so Yosys models the cells from their Liberty
-functions for this build.
+whenever its valid is set. The stage 0 rows are compared in the cycle stage 0
+reads them: the A row at M0 (``seq_sb[0]``) and the C row at P0, M_LAT cycles
+later (design document, section "Cycle numbering"). Before P0 the C register
+still holds the previous row, or its power-up value before the first row,
+which differs between the two copies and is never used. Two assertions keep
+this compare honest: stage 0 never has ``stg_valid_p0`` high in a cycle that
+is not compared, and every A or C row that the stage reads comes from a hold
+RAM word that was written, or is the zero row of a C = 0 instruction. The test
+is ``dp_directed`` by default (``GATE_TEST``). The platform's Verilog cell
+models are UDP tables, which Verilator does not read, so Yosys models the
+cells from their Liberty functions for this build. ``make gate-ctl-lp`` does
+the same with the LP netlist at 16 lanes in ``bf16_directed``
+(``GATE_TEST_LP``). Its Verilator step is as large as the LP top's.
+
+``make gate-rows`` (DP, 4 lanes) and ``make gate-rows-lp`` (LP, 16 lanes) run
+the netlist beside the RTL ``erm_ctl`` in Icarus with the platform's cell
+models and without the stage array (``dv/gate/tb_gate_rows.v``), over one
+instruction with C and one with C = 0. The A rows at M0 and the C rows at P0
+must be equal with ``===`` and fully known, and the rows of the C = 0
+instruction zero. Icarus starts every register at X, so these checks find a
+row that was never loaded in the cycle the stage reads it, which the
+Verilator lockstep, with its random start values, could miss.
 
 Scope limits
 ------------

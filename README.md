@@ -146,6 +146,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make coverage` | Read again on the data of all 69 test runs of the run above (11 unit, 30 LP, 28 DP), with the cover lines of the two new review tests added to the test plan's cover points: passed. 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped`, which is listed as unreachable with one upset |
 | `make synth` | Every part passes its report at the slow corner against 2.5 ns. LP lane cell 24,350 cells, 1,169 flops, worst slack 442 ps. DP lane cell 38,171 cells, 1,816 flops, 268 ps. LP stage at 4 lanes 112,105 cells, 492 ps. DP stage at 1 lane 51,449 cells, 557 ps. Control part 33,988 cells and 24 macros, 1,081 ps on data pins. Full-size LP top 351,737 cells beside 128 cell models (3,468,409 with the cells), 719 ps. Full-size DP top 239,776 cells beside 32 cell models (1,461,216 with the cells), 708 ps |
 | `make pnr-lp_stage` | LP stage at 1 lane routed: 30,445 cells at 35% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 318 ps (WC) and 1,320 ps (BC), hold 24 ps and 14 ps, reset recovery 1,654 ps and 1,821 ps, removal 27 ps and 35 ps. 1.5 hours, peak 10.4 GB |
+| `make pnr-dp_stage` | DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB |
 | `make gate-reset` | The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
 
 ## Known issues
