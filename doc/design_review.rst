@@ -113,7 +113,8 @@ known-issues list of the README.
      - Medium
      - Lay out the control part ``erm_ctl`` at full size and the LP and DP
        stage parts at one lane each, from one configuration and SDC.
-     - ``make pnr``. No part has been routed yet.
+     - ``make pnr-lp_stage`` and ``make pnr-dp_stage`` (both stage parts
+       routed at one lane) and ``make pnr-ctl``.
    * - 12
      - The result port register sits after the last check.
      - Low
@@ -354,8 +355,9 @@ known-issues list of the README.
        ``erm_dpas`` as ``u_ctl`` beside the stage array, and used directly by
        the ``ctl`` synthesis and layout part.
      - Every test of ``erm_dpas`` runs ``erm_ctl``. ``make gate-reset``
-       resets its netlist from an unknown state, and ``make gate-ctl`` runs
-       the DP netlist beside the RTL in ``dp_directed``.
+       resets its netlist from an unknown state, ``make gate-ctl`` runs
+       the DP netlist beside the RTL in ``dp_directed``, and ``make
+       gate-rows`` compares the stage 0 rows of both in Icarus.
    * - 35
      - The beat parity in TUSER left TLAST out, and the retire read TLAST and
        the slot from the output register. One flip of TLAST misframed an
