@@ -408,6 +408,16 @@ outcome is not guaranteed.
 A replayed row's beat leaves within 48 cycles of the cycle the check fired,
 provided the result port is ready.
 
+The output register follows the last check of the block, so a flip there while
+a beat waits on the port is seen only by the receiver, through the beat's
+``dpar`` or ``upar``. When the waiting beat carries TLAST, the retire reads the
+same poison and flag bits. A flag bit flipped from 0 to 1 is then added to
+``FLAGS``, and a flipped poison bit of a replayed instruction can decide whether
+it is counted in ``CNT_CORR``. The beat, its slot and the other instructions
+are not changed. A receiver that sees a parity error on an instruction's beat
+must therefore treat that instruction's contribution to ``FLAGS`` and
+``CNT_CORR`` as unknown.
+
 The drain waits a bounded time for every issued row. It counts the cycles in
 which its expected row is neither accepted nor the next row the sequencer
 will issue, and the count restarts whenever the expected row changes. In the
