@@ -115,7 +115,7 @@ missing.
 | `make faults`, `make faults-short` | The full fault campaign of both builds (3,000 trials each) and the short ones again |
 | `make synth` | The flow's synthesis and pre-placement timing of the lane cells, the layout parts and the full-size tops |
 | `make pnr` | Layout of the control part, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
-| `make gate-reset`, `make gate-ctl` | The control part's netlist out of reset from X in Icarus, and beside its RTL in a DP top-level test |
+| `make gate-reset`, `make gate-ctl`, `make gate-rows` | The control part's netlist out of reset from X in Icarus, beside its RTL in a DP top-level test, and beside its RTL in Icarus for the stage 0 rows (`gate-ctl-lp` and `gate-rows-lp` for the LP netlist). `gate-ctl` needs about 3.3 GB |
 | `make probes` | Every check point of both lane cells tied off on a copy of the RTL, each run against the unit tests of `make test` |
 
 ## Measured results
@@ -126,86 +126,88 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | Not measured to the end on this RTL. The last run on a clean clone with an empty HOME on this 8-core machine, beside two layout runs, took 50 minutes (3,016 s for `make ci`: LP Verilator step 1,189 s, LP C++ compile 701 s, DP 390 s and 596 s, the flop lists about a minute each). A make query in its tree removed its result folder near the end, so its closing summary and exit status are not valid, and its coverage was read again afterwards (below). The proofs were moved after it to start at the end of the DP Verilator step, and that order has not been measured |
-| `make test` | 72 tests: the model's self-checks, 11 unit testbenches with sampled sweeps, 30 LP and 28 DP top-level tests and the two short campaigns. In the run above 71 passed and `review_ctl_state` failed, because its 18 passes ended one bit short of flipping every bit of the larger voted drain word. `review_ctl_state` now runs 20 passes and passed alone on the same binary. No test of `make test` is on `dv/known_failures.txt`. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
+| `.ci/run` (`make ci`) | 28 min 55 s on a clean clone with an empty HOME, run alone on this 8-core machine (1,733 s for `make ci`), against a limit of 45 minutes and an aim of 30. LP Verilator step 547 s and C++ compile 404 s, DP 196 s and 1,067 s. Every target below marked "in the run above" passed in it |
+| `make test` | 72 tests, all passed in the run above: the model's self-checks, 11 unit testbenches with sampled sweeps, 30 LP and 28 DP top-level tests and the two short campaigns. No test of `make test` is on `dv/known_failures.txt`. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in both builds (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-bf16_stall`, `top-run-dp_stall`) | Every result correct with 30% random stall on every port at once |
 | `make test` (`top-run-fault_transient`, `top-run-fault_cell` and their DP twins) | Single-bit flips of live rows in the A skew, sideband, B bank, cell result, flags path and every cell step, each corrected with no wrong beat. Worst replay latency 42 cycles (LP) and 43 cycles (DP) against a limit of 48 |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
-| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 50 of 50 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip caught by the receiver, 15 result FIFO trials all without effect, worst replay 43 cycles with the port ready (47 stalled), no silent flip |
-| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101, 75 stalled: 66 of 66 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip without effect, 24 result FIFO trials all without effect, worst replay 42 cycles with the port ready (45 stalled), no silent flip, 502 s |
+| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 50 of 50 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip caught by the receiver, 15 result FIFO trials all without effect, worst replay 43 cycles with the port ready (47 stalled), no silent flip. 34 s in the run above |
+| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101, 75 stalled: 66 of 66 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip without effect, 24 result FIFO trials all without effect, worst replay 42 cycles with the port ready (45 stalled), no silent flip. 168 s in the run above |
 | `make fault-full-dp` | 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
 | `make test` (`unit-drain`, `unit-drain_wait`) | Every bit of every copy of the retire fields flipped at three places in traffic (108 flips in `unit-drain`, 72 with the sequencer and registers in `unit-drain_wait`), each outvoted with no change at the ports |
 | `make test` (`unit-sym`) | Three copies of the LP block (2 lanes, 1 stage) over 300 random instructions of every format, each beat equal to its exchanged twin |
 | `make probes` | 39 check points of both lane cells tied off on copies: 34 killed by a test of `make test`, 5 survive with the reason that another check always sees the same single fault |
-| `make formal` | 72 tasks pass in the run above: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34). The longest task took 681 s in an earlier run at a load near 30 |
+| `make formal` | 72 tasks pass in the run above: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies. The longest task, `mul_slice_prove_w8`, took 664 s |
 | `make mutants` | 46 planted faults (deliberate test bugs on copies) in the run above: 44 killed, m18 proved equivalent by eqy, m47 waived. The 8 newest rows (m50 to m57) are in `erm_stage.v`, the DP multiplier and the DP adder, half of them in control logic |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
-| `make coverage` | Read again on the data of all 69 test runs of the run above (11 unit, 30 LP, 28 DP), with the cover lines of the two new review tests added to the test plan's cover points: passed. 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped`, which is listed as unreachable with one upset |
+| `make coverage` | Passed in the run above on the data of its 69 test runs (11 unit, 30 LP, 28 DP): 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped`, which is listed as unreachable with one upset |
 | `make synth` | Every part passes its report at the slow corner against 2.5 ns. LP lane cell 24,350 cells, 1,169 flops, worst slack 442 ps. DP lane cell 38,171 cells, 1,816 flops, 268 ps. LP stage at 4 lanes 112,105 cells, 492 ps. DP stage at 1 lane 51,449 cells, 557 ps. Control part 33,988 cells and 24 macros, 1,081 ps on data pins. Full-size LP top 351,737 cells beside 128 cell models (3,468,409 with the cells), 719 ps. Full-size DP top 239,776 cells beside 32 cell models (1,461,216 with the cells), 708 ps |
 | `make pnr-lp_stage` | LP stage at 1 lane routed: 30,445 cells at 35% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 318 ps (WC) and 1,320 ps (BC), hold 24 ps and 14 ps, reset recovery 1,654 ps and 1,821 ps, removal 27 ps and 35 ps. 1.5 hours, peak 10.4 GB |
 | `make pnr-dp_stage` | DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB |
 | `make gate-reset` | The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
+| `make gate-ctl` | The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, no mismatch and no assertion failure. About 13 minutes and 3.3 GB |
+| `make gate-rows`, `make gate-rows-lp` | The DP (4 lanes) and LP (16 lanes) control netlists beside their RTL in Icarus over an instruction with C and one with C = 0: every stage 0 row equal and known in the cycle the stage reads it |
 
 ## Known issues
 
 Each line is an open item with its reason. A release has every feature and no
-known data corruption or hang. The layouts that have not routed and the
-failing gate-level lockstep test keep this block from a release.
+known data corruption or hang. The control part's layout keeps this block
+from a release.
 
-- Layout (`make pnr`). The LP stage at 1 lane routes and passes its check (results above). The
-  control part does not route. With its 4,594 port bits on two layers a side
-  (M4 and M6, M5 and M7) and the die at 25% utilization (220 um square, 24
-  macros), it places and passes clock tree synthesis with no setup violation
-  (worst 662 ps at WC) after 7,577 hold buffers, and global routing ends with
-  one overflowed gcell on M5 in the core beside the C hold RAM's pins (at 35%
-  with pins on one layer a side it ended with 101, mostly at the die edge). A
-  second run that let global routing end with congestion was stopped by the
-  flow's incremental global route after timing repair, with 6 overflows
-  (`make pnr-ctl`, both runs). That is two attempts, so the miss is listed
-  with the better figure, one overflow. The DP stage at 1 lane (51,439
-  instances) has been taken through clock tree synthesis only (the flow's
-  `cts` step with the `dp_stage` settings of `syn/config.mk`), because its
-  routing could not finish beside the other runs: 35% utilization, no setup
-  violation (worst 220 ps at WC) and no hold violation after clock tree
-  synthesis. It has not been routed. The LP stage at 4 lanes (112,105 cells in
-  `make synth-lp_stage`) is past the about 60,000 cells that fit the 24 GB
-  machine, so the LP stage is laid out at 1 lane.
-- `make gate-ctl` fails and is on `dv/known_failures.txt`. In `dp_directed`
-  the DP control part's netlist and its RTL give different stage 0 rows
-  (`sbuf_a_row`, `sbuf_c_row` or their parity) in a cycle with the row valid
-  (time 245 of the run). It is not known yet whether the netlist differs from
-  the RTL or the lockstep compares bytes that are don't-care in that row, such
-  as the C row of a C = 0 instruction read from hold RAM words that were never
-  written and start from different random values in the two copies.
+- Layout (`make pnr-ctl`). The control part has not routed. In its third run,
+  with 4,594 port bits on two layers a side (M4 and M6, M5 and M7), the die at
+  25% utilization (220 um square, 24 register-file macros) and macro halos of
+  6 by 4 um, clock tree synthesis left no setup violation (worst 686 ps at WC) after 4,078
+  hold buffers, and global routing ended with no overflow. Its detailed route
+  was killed by the 24 GB memory limit 20% into the first pass, at 17 GB with
+  no violation so far, while other builds ran beside it.
+  The runs before ended global routing with one overflowed gcell (2 um halos)
+  and 101 (35% utilization, pins on one layer a side). This is past two
+  attempts, so the miss is listed with its best figure.
+- The LP stage is laid out at 1 lane, not 4. At 4 lanes it is 112,105 cells
+  (`make synth-lp_stage`), past the about 60,000 cells that fit the 24 GB
+  machine. 2 lanes (about 57,000 cells) would be at that limit and has not
+  been tried. The DP stage is laid out at 1 lane as planned.
+- `make gate-ctl-lp` (the LP control netlist beside its RTL in
+  `bf16_directed`) has not been run, because its Verilator step needs the
+  memory of the LP top build. The LP netlist passes `make gate-reset` and
+  `make gate-rows-lp`.
 - An LP lane cell is 24,350 cells (`make synth-cell_lp`) against the
   architecture's 8,000, and a DP cell 38,171 (`make synth-cell_dp`) against
   15,000, after two area passes. The byte-format multiplier slices are still
   12 bits wide.
-- `.ci/run` misses its time. Its best figure is 50 minutes on this 8-core machine (results above, with two layout runs beside it), against the 45 it must meet and the 30 it aims at. The runs before took 45 to 65 minutes. Since then the LP flop list takes about a minute instead of ten, and the proofs and the mutation campaign no longer drain make's job slots ahead of the LP Verilator step. The longest chain is now the LP Verilator step (about 20 minutes, single threaded) and the compile of about 1,400 C++ files (about 12 minutes). The LP build is not split, because hierarchical verilation of the cell would hide the cell registers that the fault tests flip by name.
 - The proofs are bounded except the operand port's. The symmetry proofs run
-  one LP instruction of at most two rows on two lanes and one stage to depth
-  30, and on two lanes and two stages to depth 34, with the lane cell replaced
-  by the same abstract function in both copies, only bit 0 of every operand
-  byte free and state without reset starting at zero. They are not DP proofs,
-  they never see a check fire or a replay, and they do not see a leak of
-  never-written contents. The DP multiplier's M1 tree is proved at 2 and 3
-  bits and the composed carry-save pair at 6 bits. The sequencer's 8-cycle
-  issue progress bound is not shown to be tight.
+  one LP instruction of at most two rows on two lanes and one or two stages
+  (depths 30 and 34) with the lane cell replaced by the same abstract function
+  in both copies, only bit 0 of every operand byte free and state without
+  reset starting at zero. They are not DP proofs, they never see a check fire,
+  a replay or a reset in traffic, they do not compare the APB read data or the
+  interrupt, and they do not see a leak of never-written contents. The DP
+  multiplier's M1 tree is proved at 2 and 3 bits and the composed carry-save
+  pair at 6 bits. The sequencer's 8-cycle issue progress bound is not shown
+  to be tight.
+- Inside `erm_dpas` the reset assertion `a_reset_first` sees the synchronized
+  reset, whose flops start at random values in Verilator, so a top-level run
+  that never pulled `rst_n` low would be caught only about half the time.
 - The vote twins (no repair without an upset) are off in `unit-seq`,
   `unit-drain` and `unit-drain_wait` (`+erm_upsets`), because those tests
   upset voted copies with their checkers on. They run in every other test.
 - A flip of the poison or flag bits of the output register while a TLAST beat
-  waits is seen by the receiver, but it can also change whether a replayed
-  instruction counts as corrected and set a bit of `FLAGS` (design document,
-  section "Result parity"). No test measures it.
+  waits reaches the retire as well as the receiver, as the interface document
+  states (section "Fault model"). It is measured by no test of `make test`.
+  A probe on the DP build, outside the repository, flipped 16 such bits on
+  instructions that were not replayed: the receiver's parity saw all 16, no
+  counter or log moved, and each of the 12 flag flips from 0 to 1 added its
+  flag to `FLAGS`. Flips on replayed instructions and flag flips from 1 to 0
+  were not measured.
 - The campaigns flip registers only, so combinational faults are in none.
-  Every fourth trial stalls the result port, but the short workload keeps the
-  result FIFO nearly empty, and every stalled FIFO flip of the DP campaigns
-  landed in an unused word, so the FIFO's read parity is not measured by a
-  campaign. `make fault-full-lp` has not been run on this RTL.
+  Every fourth trial stalls the result port, but the FIFO trials flip words at
+  random addresses, and every one so far landed in an unused word, so the
+  FIFO's read parity is measured by no campaign. `make fault-full-lp` has not
+  been run on this RTL.
 - Check-point probes (`make probes`): five checks survive their tie-off,
   because another check always sees the same single fault (verification
   document, section "Check-point probes"). Three LP and three DP residue
@@ -215,12 +217,15 @@ failing gate-level lockstep test keep this block from a release.
   check tied off, flips of `mul_y3_m1` change the product by multiples of 3,
   which the design document's list of multiplier escape classes does not
   name. `dp_add_sign` is killed by a single sampled flip.
-- Mutation campaign: m47 is waived (its saturating shift is reached, but
-  only where the result cannot change, which is argued and not proved).
-  `erm_ctl.v` has no drawn line. The first draw (seed `ermine`) cannot be
-  repeated from the repository. `unit-stage` flips nothing inside the stage,
-  and the LP stage has no unit test. m52 reads a variable before it is
-  assigned, so its kill depends on the simulator's value for it.
+- Mutation campaign: m47 is waived (its saturating shift is reached, but only
+  where the result cannot change, which is argued and not proved). The first
+  draw (seed `ermine`) was made from RTL that is in no commit, and the file
+  lists of the draws `lp-residue` and `dp-cell` were not recorded, so these
+  three draws cannot be repeated. Every row still matches its line and
+  operator. `erm_ctl.v` holds only instances and wiring, so no line is drawn
+  there. `unit-stage` flips nothing inside the stage, and the LP stage has no
+  unit test. m52 reads a variable before it is assigned, so its kill depends
+  on the simulator's value for it.
 - The flop list of the fault tests relies on the `--keep-hierarchy` and
   `--blackboxed-module` options of the Yosys slang front end, which its help
   calls experimental. A change there fails the list rather than giving a
@@ -228,6 +233,6 @@ failing gate-level lockstep test keep this block from a release.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
   of at bank load, because bank load would need the format and flush mode at
   preload.
-- The design and verification documents are over 1,100 lines each, and the
-  coverage report, the synthesis report and the mutation draw are each still
-  several hundred lines of Python.
+- The documents and scripts are still long for their content: the design
+  document is 958 lines, the verification plan about 1,250, and the ten
+  Python scripts 1,914 lines, six of them over 150.
