@@ -66,7 +66,14 @@ runs are done, prints the test summary last, and fails if any part fails. The
 elaboration waits for both Verilator steps and the Verilator lint for both
 binaries, because each reads the whole LP build in several GB. The proofs and
 mutants run under ``nice -n 10`` to give way to the builds and tests, and the
-mutants start ``MUT_JOBS`` builds outside the job server. ``.ci/run`` installs
+mutants start ``MUT_JOBS`` builds outside the job server. The LP chain (flop
+list, Verilator step, C++ compile and campaign) is the longest, so in ``make
+ci`` it runs at ``nice -n -5`` when run as root, its C++ compile runs
+``JOBS`` jobs of its own instead of waiting for job server slots, and the test
+results start with the longest runs (``TEST_FIRST``, which must be kept by
+hand when a long test is added). Both Verilator steps write their C++ in
+``JOBS`` threads (``--verilate-jobs``), which gives the same files as one
+thread. ``.ci/run`` installs
 the tools, fails if an EDA tool that ``make ci`` calls is missing from the
 PATH, and calls ``make ci``.
 
@@ -82,7 +89,8 @@ Target                         Runs
 ``make mutants``               Mutation campaign
 ``make probes``                Check-point probes
 ``make gate-reset``            Reset of the control part netlist from an unknown state
-``make gate-ctl``              DP control part netlist beside its RTL at the top level
+``make gate-ctl``              DP control part netlist beside its RTL at the top level (``gate-ctl-lp`` for LP)
+``make gate-rows``             Stage 0 rows of the control netlist beside its RTL in Icarus (``gate-rows-lp``)
 ``make lint``, ``make elab``   Lint of both builds, elaboration checks
 =============================  =============================================================================
 
