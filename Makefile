@@ -110,7 +110,8 @@ endif
 # The LP chain (flop list, Verilator step, C++ compile and campaign) runs at a
 # raised priority in make ci. With the kernel's autogroup scheduling, which is
 # on for this machine, the raise only takes CPU from the other jobs of make ci
-# and not from other sessions. It needs root, so only a root run makes it.
+# and not from other processes of the machine. It needs root, so only a root
+# run makes it.
 ifeq ($(CI_ORDER) $(shell id -u),1 0)
 $(TOP_MODEL) $(TOP_BIN) $(RESULTS)/top-run-faults_short_lp.status: SHELL := /usr/bin/nice
 $(TOP_MODEL) $(TOP_BIN) $(RESULTS)/top-run-faults_short_lp.status: .SHELLFLAGS := -n -5 /bin/sh -c
