@@ -157,16 +157,18 @@ Each line is an open item with its reason. A release has every feature and no
 known data corruption or hang. The control part's layout keeps this block
 from a release.
 
-- Layout (`make pnr-ctl`). The control part has not routed. In its third run,
-  with 4,594 port bits on two layers a side (M4 and M6, M5 and M7), the die at
-  25% utilization (220 um square, 24 register-file macros) and macro halos of
-  6 by 4 um, clock tree synthesis left no setup violation (worst 686 ps at WC) after 4,078
-  hold buffers, and global routing ended with no overflow. Its detailed route
-  was killed by the 24 GB memory limit 20% into the first pass, at 17 GB with
-  no violation so far, while other builds ran beside it.
-  The runs before ended global routing with one overflowed gcell (2 um halos)
-  and 101 (35% utilization, pins on one layer a side). This is past two
-  attempts, so the miss is listed with its best figure.
+- Layout (`make pnr-ctl`). The control part has not routed. Its third run has
+  4,594 port bits on two layers a side (M4 and M6, M5 and M7), the die at 25%
+  utilization (220 um square, 24 register-file macros) and macro halos of 6 by
+  4 um. Clock tree synthesis left no setup violation (worst 686 ps at WC) after
+  4,078 hold buffers, and global routing ended with no overflow. The detailed
+  route needs the whole 24 GB machine. Beside other builds it was killed at
+  17 GB, 20% into its first pass. Alone with 2 threads it ended the first pass
+  with 10,095 violations at 23.8 GB, and its later passes could not finish in
+  the time given to this layout, so there is no routed result. The runs before
+  ended global routing with one overflowed gcell (2 um halos) and with 101
+  (35% utilization, pins on one layer a side). This is past two attempts, so
+  the miss is listed with its best figure.
 - The LP stage is laid out at 1 lane, not 4. At 4 lanes it is 112,105 cells
   (`make synth-lp_stage`), past the about 60,000 cells that fit the 24 GB
   machine. 2 lanes (about 57,000 cells) would be at that limit and has not
