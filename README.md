@@ -236,5 +236,5 @@ from a release.
   of at bank load, because bank load would need the format and flush mode at
   preload.
 - The documents and scripts are still long for their content: the design
-  document is 958 lines, the verification plan about 1,250, and the ten
+  document is 958 lines, the verification plan 1,273, and the ten
   Python scripts 1,914 lines, six of them over 150.
