@@ -3,23 +3,20 @@ Ermine-DPAS design
 
 Ermine-DPAS keeps B stationary in an array of 8 stages by 16 lanes and streams
 rows of A and C through it, one row per cycle, and the array never stalls.
-Every row travels with a sideband that names it. A check that fails marks the
-row as failed and sends a record to the checker, which restarts the instruction
-from its held operands or poisons the row. The drain puts rows back into
-command order, waits for each row's last verdict and writes each beat with
-parity, so the receiver can check it end to end.
-
-The binary64 (DP) build differs only in the lane cell and the port widths.
-Shared constants are in ``rtl/erm_dpas_defs.vh``, which each module includes
-inside its body. The ports and registers are specified in "Ermine-DPAS
-interface", and measured figures are in the README, section "Measured
-results".
+Every row travels with a sideband that names it. A failed check marks the row
+and sends a record to the checker, which restarts the instruction from its held
+operands or poisons the row. The drain puts rows back into command order, waits
+for the last verdict on each row and writes each beat with parity for the
+receiver to check. The binary64 (DP) build differs only in the lane cell and
+the port widths. Shared constants are in ``rtl/erm_dpas_defs.vh``, which each
+module includes inside its body. The ports and registers are specified in
+"Ermine-DPAS interface".
 
 Units
 -----
 
 ``erm_dpas`` holds the control part ``erm_ctl`` (instance ``u_ctl``) beside the
-stage array (``g_stage[s].u_stage``). The parts meet only at the ends of the
+stage array (``g_stage[s].u_stage``). The two meet only at the ends of the
 stage chain: the stage 0 inputs (sideband, A row and C row), the stage 7
 outputs, the held B write, the detection records and the synchronized reset
 ``rst_n_sync``, which ``erm_ctl`` drives into the array.
@@ -28,17 +25,13 @@ outputs, the held B write, the detection records and the synchronized reset
 Module              Contents
 ==================  ==============================================================
 ``erm_ctl``         Control part, with the reset synchronizer and the units below
-``erm_seq``         Command queue and decode, slot queue, credits, issue, segments
-                    and preload marks, restart, retire
+``erm_seq``         Command queue, slots, credits, issue, segments, restart, retire
 ``erm_seq_slots``   Slot records and operand fill pointers
-``erm_stage_buf``   Register slices, byte parity, TID and TLAST framing, hold RAMs,
-                    routing of B beats
+``erm_stage_buf``   Register slices, byte parity, framing, hold RAMs, B routing
 ``erm_chk``         Issue history, record filtering, restart and poison, error log
-``erm_drain``       Arrival check, acceptance, result FIFO, output register, result
-                    parity, credits, retire, bounded wait
+``erm_drain``       Arrival check, acceptance, result FIFO and port, credits, wait
 ``erm_apb_regs``    Registers, counters, error log, interrupt
-``erm_stage``       One stage across all lanes, with A skew, sideband pipeline, bank
-                    select and tag check, step controls, detection records
+``erm_stage``       One stage of all lanes, skew, sideband, banks, records
 ``erm_bhold``       Held B store of one stage and its two banks
 ``erm_cell_lp``     One LP lane of one stage (``erm_cell_dp`` for DP)
 ``erm_mod3``        Residue tree (``erm_mod3_prefix_dp`` for every low part)
@@ -89,9 +82,7 @@ Row sideband
 
 The sideband is 34 bits (``ERM_SB_*``). Its parity is checked at the input of
 every stage in every cycle, whether or not a row or preload is present, and at
-the drain. A sideband that fails parity is never trusted, because the checker
-names the row from the issue history. The preload mark is independent of the
-row fields.
+the drain. The preload mark is independent of the row fields.
 
 ==========  ======================================================  =====================
 Bits        Field                                                   Meaning
@@ -111,15 +102,15 @@ Sequencer
 ---------
 
 Commands enter a 4-entry queue. The key of each entry (``tag``, ``rep``,
-``c_zero``) is voted with the control state, and the other 52 bits are held in
-``seq_cq_data_q`` under one parity bit (``seq_cq_par_q``). The head takes the
-next free slot. Slots are allocated and retired in order, so the ten slots form
-a circular queue and a slot's age follows from the head pointer. A slot records
-the modes, M, tag, C = 0 and a poison bit, set for an illegal command or a
-command queue parity error. Because the key is voted, such a parity error can
-only hit the modes, ``fmt`` or a reserved bit, so the slot still takes its
-packets by tag and beat count and issues M poisoned rows. The allocation is
-announced to the drain and the checker on ``seq_alloc_*``.
+``c_zero``) is voted with the control state, because it cannot be recovered
+from the streams (an unexpected C packet looks like the next instruction's).
+The other 52 bits sit in ``seq_cq_data_q`` under one parity bit
+(``seq_cq_par_q``). The ten slots form a circular queue, allocated and retired
+in order. A slot records the modes, M, tag, C = 0 and a poison bit, set for an
+illegal command or a command queue parity error. Such an error can only hit
+the modes, ``fmt`` or a reserved bit, so the slot still takes its packets by
+tag and beat count and issues M poisoned rows. ``seq_alloc_*`` announces the
+allocation to the drain and the checker.
 
 For each operand port the sequencer points at the oldest allocated slot that
 lacks the operand (``seq_afill_*``, ``seq_bfill_*``, ``seq_cfill_*``, with the
@@ -131,13 +122,13 @@ An instruction issues when its slot holds A, B and C, it is the oldest
 instruction not yet fully issued, and the drain shows at least M free credits
 (``drn_cred_avail``). The credits are taken once, with the first row
 (``seq_cred_take``, ``seq_cred_num`` = M), and never by a replay. The rows then
-issue back to back, one per cycle, which the drain's wait rule relies on. Each
-row copy gets the next ISN and the slot poison bit (``seq_iss_poison``).
+issue back to back, one per cycle, and each row copy gets the next ISN and the
+slot poison bit (``seq_iss_poison``).
 
 Rows issue in command order in segments. A segment is a run of consecutive rows
-of one instruction, the whole instruction or, after a restart, its rows from
-the failing one on. Segments alternate between the two B banks (``bsel``). A
-segment's preload mark enters stage 0 ``ERM_B_LOAD`` = 2 cycles before its
+of one instruction, either the whole instruction or, after a restart, its rows
+from the failing one on. Segments alternate between the two B banks (``bsel``).
+A segment's preload mark enters stage 0 ``ERM_B_LOAD`` = 2 cycles before its
 first row, so it is on ``seq_sb`` in the cycle the first row is on
 ``seq_iss_*``. Two rules keep the banks consistent:
 
@@ -151,35 +142,25 @@ in R is dropped (the checker kills its history entry), and in R + 1 the restart
 row is presented with the new segment's preload mark. A segment counts for
 bank alternation from the cycle its preload mark is sent, even when a restart
 cuts it before its first row. ``chk_restart_poison`` sets the poison bit of the
-restart slot before its rows are reissued. Younger instructions that had
-already issued simply issue again after it.
+restart slot before its rows are reissued, and younger instructions that had
+already issued issue again after it.
 
-``drn_retire_*`` frees the oldest slot. ``seq_idle`` is high with an empty
+``drn_retire_*`` frees the oldest slot, and ``seq_idle`` is high with an empty
 queue and no slot in use. ``seq_next_slot`` and ``seq_next_row`` give the issue
-pointer to the checker and the drain. ``seq_next_valid`` says that row is not
-issued yet, and is low while a segment is open, while a row is on
-``seq_iss_*``, and when all ten slots are issued and the pointer has wrapped
-onto the oldest.
+pointer to the checker and the drain. ``seq_next_valid`` (that row is not
+issued yet) is low while a segment is open, while a row is on ``seq_iss_*``,
+and when all ten slots are issued and the pointer has wrapped onto the oldest.
 
 Sequencer control state
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The control registers (``seq_ctl_a_q`` to ``seq_ctl_c_q``) and the slot records
-(``slt_rec_a_q`` to ``slt_rec_c_q``) are kept in three copies. The copies are
-voted bit by bit every cycle and all three load the next state computed from
-the vote, so a flip in one copy is outvoted at once and overwritten at the next
-edge. A cycle in which either group disagrees raises ``seq_vote_fix`` for one
-cycle in the next cycle, however many bits differ. ``seq_state_err`` reports
-only a command queue parity error.
-
-We vote because none of these registers can be rebuilt after a flip. A wrong
-issue pointer or slot tail would skip, repeat or reorder rows, and a wrong
-credit request would hang the block or overflow the result FIFO. A slot record
-is used in the cycle it would be checked, so a flipped M would issue a
-different number of rows than the drain waits for. A queued key cannot be
-recovered from the streams either, because an unexpected C packet looks the
-same as the next instruction's. The ``keep`` attribute stops synthesis from
-merging the copies.
+(``slt_rec_a_q`` to ``slt_rec_c_q``) are kept in three copies. All three load
+the next state computed from a bit-by-bit vote, so a flip in one copy is
+outvoted at once and overwritten at the next edge. The staging, the checker and
+the drain vote their control state the same way. A disagreement in either
+group raises ``seq_vote_fix`` for one cycle in the next cycle, however many
+bits differ. ``seq_state_err`` reports only a command queue parity error.
 
 =================  ===========================================================================
 Protection         Registers
@@ -198,39 +179,34 @@ None               ``seq_up_q`` (a flip lowers ``s_cmd_ready`` for one cycle), a
 Operand staging
 ---------------
 
-Each port frames a beat in the cycle it takes it, then holds it for one cycle
-in a one-entry register slice from which it is written. Byte parity is made at
+Each port frames a beat in the cycle it takes it and holds it for one cycle in
+a one-entry register slice, from which it is written. Byte parity is made at
 the port input (bit k over data bits 8k+7:8k, as for every byte parity in the
-block). ``TREADY`` is high when the fill pointer is valid and the block is out
-of reset. The first beat of a packet is compared with the slot tag, and a
-stray packet is dropped up to its TLAST and reported on ``sbuf_pe_evt``. A
-matching packet is written to the hold RAM at address slot * 8 + row (A, C) or
-passed to the held B stores with the slot and beat number (B). An early TLAST,
-or a TLAST after beats past the count (which are dropped), ends the operand
-with ``sbuf_Xbad``.
+block) and travels with the data to stage 0. A stray first beat is reported on
+``sbuf_pe_evt``, and a short or long packet ends the operand with
+``sbuf_Xbad``. A matching packet is written to the hold RAM at address
+slot * 8 + row (A, C) or passed to the held B stores with the slot and beat
+number (B).
 
 ``sbuf_Xdone`` rises in the cycle of the TLAST handshake and the pointer has
 moved by the next cycle, so the port takes the next slot's beat without a
-bubble, or holds ``TREADY`` low when no slot needs it (for example with
-``CTRL.enable`` clear). A beat is only ever taken for the slot that owns it.
-The slice records the slot with the beat, because the pointer has usually moved
-on by the time the beat is written, and for B it drives the held B write
-``sbuf_bwr_*`` to all stages one cycle after the beat is taken. A slot's first
-row issues no earlier than two cycles after its last done pulse, so the row is
-in the RAM before it is read (``a_a_issue_unwritten`` and its C twin).
+bubble. The slice therefore records the slot with the beat, and for B it drives
+the held B write ``sbuf_bwr_*`` to all stages one cycle after the beat is
+taken. A slot's first row issues no earlier than two cycles after its last done
+pulse, so the row is in the RAM before it is read (``a_a_issue_unwritten`` and
+its C twin).
 
-The A and C hold RAMs hold 80 rows of data with byte parity. The A row is read
-at t0. The C row is read with the same address M_LAT cycles later, so only the
+The A and C hold RAMs hold 80 rows with byte parity. The A row is read at t0.
+The C row is read with the same address M_LAT cycles later, so only the
 address, the C = 0 bit and a valid bit are delayed, and its data (or zero with
 good parity for C = 0) reaches stage 0 at X + M_LAT. The late read is safe
-because a slot is never refilled before it retires. Byte parity travels with
-the data from the port to stage 0.
+because a slot is never refilled before it retires.
 
-The staging control registers are voted in three copies by
-``erm_stage_buf_vote``, and any disagreement raises ``sbuf_vote_fix`` in the
-next cycle. Parity would not do, because a flipped slot, beat or write bit
-moves good data with good parity to the wrong place, which for B is a stage or
-slot that the bank tag cannot see.
+The staging control registers are voted by ``erm_stage_buf_vote``, and a
+disagreement raises ``sbuf_vote_fix`` in the next cycle. Parity would not do
+here, because a flipped slot, beat or write bit moves good data with good
+parity to the wrong place, which for B is a stage or slot that the bank tag
+cannot see.
 
 =================  ===========================================================================
 Protection         Registers
@@ -262,7 +238,7 @@ Stage
 A stage takes the sideband and the A beat at M0 and passes both to the next
 stage four cycles later through its skew registers, which keep the byte parity.
 It takes the incoming partial at P0 and registers its output at the end of P3.
-The check types are those of the error log.
+Check types are numbered as in the error log.
 
 ====  ==========================================================  ================================
 Step  Work (LP)                                                   Checks (type)
@@ -285,12 +261,11 @@ and the idle multiplier slices of 16-bit formats are held.
 
 Each cell returns a vector of check types per step. The stage ORs every check
 of a row into the row's ``failed`` bit, which travels with the partial, and
-registers one record per step: detected, the lowest failing lane, and the
-lowest check type in that lane (lane 0 for sideband parity). A detection in a
-step without a valid row still makes a record, which the checker ignores when
-the history shows no live row. The partial between stages is the packed lane
-values with byte parity, the row's flags (OR over the lanes and earlier
-stages) and ``failed``, with one parity bit over flags and ``failed``.
+registers one record per step (detected, the lowest failing lane, and the
+lowest check type in that lane, lane 0 for sideband parity), also in a step
+without a valid row. The partial between stages is the packed lane values with
+byte parity, the row's flags (OR over the lanes and earlier stages) and
+``failed``, with one parity bit over flags and ``failed``.
 
 Failed bits and records
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,20 +289,15 @@ Registers           Single flip                             Flip beside an earli
 ==================  ======================================  =====================================
 ``stg_fail_m_q``    Flags parity (11) downstream, replay    The earlier record still restarts or
                                                             poisons the row
-``stg_pfailed_q``   Flags parity (11), replay               Flags parity (11), replay
-``stg_pflags_q``    Flags parity (11), replay               Flags parity (11), replay
-``stg_pfpar_q``     Flags parity (11), replay               Flags parity (11), replay
+``stg_pfailed_q``,  Flags parity (11), replay               Flags parity (11), replay
+``stg_pflags_q``,
+``stg_pfpar_q``
 ``stg_rec_det_q``   Replay of the live row at the tap,      Lost record, the drain makes it
                     poison if its slot was replayed,        (type 12)
                     nothing without a live row
 ``stg_rec_lane_q``  No effect                               Wrong lane in the error log
 ``stg_rec_type_q``  No effect                               Wrong type in the error log
 ==================  ======================================  =====================================
-
-The drain makes a ``LOST`` record for a live, unpoisoned row that arrives
-failed. Normally the stage's record has already acted on the entry, so the
-drain's record finds it dead or poisoned and is ignored. The checker passes the
-poison bit of the arrival tap to the drain on ``chk_harr_poison`` for this.
 
 Arithmetic
 ----------
@@ -340,20 +310,11 @@ incoming FP32 partial c, rounded once to FP32 with round to nearest even::
 
     p(s) = round( a0*b0 + ... + a(n-1)*b(n-1) + c )
 
-Element formats follow ml-dtypes (``float8_e4m3fn``, ``float8_e5m2``) and
-IEEE 754 (BF16, FP16, FP32). A NaN is signaling when its top fraction bit is
-zero (E4M3 has only the quiet one).
-
-============  ========  ==========  ====  ================================================
-Format        Exponent  Fraction F  Bias  Special values
-============  ========  ==========  ====  ================================================
-BF16          8         7           127   IEEE infinities and NaNs
-FP16          5         10          15    IEEE infinities and NaNs
-E4M3          4         3           7     No infinity. S.1111.111 is a quiet NaN, and
-                                          exponent 1111 is otherwise normal (max 448).
-E5M2          5         2           15    IEEE infinities and NaNs
-FP32 partial  8         23          127   IEEE infinities and NaNs
-============  ========  ==========  ====  ================================================
+Element formats follow IEEE 754 (BF16, FP16, FP32) and ml-dtypes
+(``float8_e4m3fn``, ``float8_e5m2``), with F = 7, 10, 23, 3 and 2 fraction
+bits. E4M3 (bias 7) has no infinity. S.1111.111 is its only NaN and is quiet,
+and exponent 1111 is otherwise normal (max 448). In the other formats a NaN is
+signaling when its top fraction bit is zero.
 
 Addends. A finite element has significand m = 2^F + fraction and exponent e =
 biased exponent when normal, and m = fraction, e = 1 when denormal. With
@@ -370,17 +331,14 @@ set when v is not an integer, and it enters the sum as t OR s (the sticky bit
 ORed into bit 0). The signed sum S' of the n+1 terms is exact (``ERM_LP_SUM_W``
 = 52 bits).
 
-Rounding. S' * 2^(E-48) is rounded to FP32, nearest even, with unbounded
-exponent range first. A result above the FP32 range is infinity of the sum's
-sign with overflow and inexact. A value below 2^-126 before rounding is tiny
-and is rounded on the denormal grid of 2^-149. Inexact is raised when rounding
-drops a non-zero bit or any addend's sticky bit is set, and underflow when the
-value is tiny and inexact. With ``out_flush`` a result that is denormal after
-rounding is written as zero of the same sign, with underflow and inexact.
-
-Zero. A zero S' gives -0 only when every addend is a zero addend and every one
-is negative (a product takes the sign sa xor sb), and +0 otherwise. Inexact
-follows the sticky rule, and underflow is never raised.
+Rounding. S' * 2^(E-48) is rounded to FP32 with unbounded exponent range first.
+Tininess is detected before rounding (below 2^-126), and a tiny value is
+rounded on the denormal grid of 2^-149. Inexact is raised when rounding drops a
+non-zero bit or any addend's sticky bit is set, and underflow when the value is
+tiny and inexact. With ``out_flush`` a result that is denormal after rounding
+is written as zero of the same sign, with underflow and inexact. A zero S'
+gives -0 only when every addend is a zero addend and every one is negative (a
+product takes the sign sa xor sb), and +0 otherwise, and raises no underflow.
 
 Special values are handled ahead of the finite path:
 
@@ -398,11 +356,8 @@ the result is (c + sum of exact products) modulo 2^32 as an INT32 pattern. INT8
 raises no flags and ignores the denormal modes.
 
 Error bound. For a finite result R without output flush, with S the exact sum
-of the addends after input flush::
-
-    |R - S| <= ulp(R)/2 + (n + 1) * 2^(E - 48)
-
-where ulp(R) is the FP32 ulp of R (2^-149 for denormals and zero). When all
+of the addends after input flush and ulp(R) the FP32 ulp of R (2^-149 for
+denormals and zero), abs(R - S) <= ulp(R)/2 + (n + 1) * 2^(E - 48). When all
 addends fit in the window without a sticky bit, R is the correctly rounded sum.
 
 LP multiplier
@@ -424,11 +379,9 @@ example x = -3 and y = 5 give -15, residue 0, and a pair summing to 2^24 - 15,
 residue 1). ``mul_res_p0`` holds slice k's residue in bits 2k+1:2k (a product
 of -1 gives 2). Bit k of ``mul_res_err_p0`` is asserted when slice k's pair
 disagrees or the register holds the unused code 3, and the cell masks these
-bits with the row's valid and the slices in use.
-
-A flip of bit i in the four M1 rows or the pair moves the sum by 2^i, which is
-not 0 mod 3, so it is detected. The one carry the M1 counters can drop, at bit
-24, moves the sum by 2^24 - 2^25, which is 2 mod 3.
+bits with the row's valid and the slices in use. The one carry the M1 counters
+can drop, at bit 24, moves the sum by 2^24 - 2^25, which is 2 mod 3, so it is
+detected like any single flip of the rows or the pair.
 
 LP residue checks
 ~~~~~~~~~~~~~~~~~
@@ -460,8 +413,7 @@ residue of 22. The lost bits set bit 0, so the term is 23, predicted 2.
 Exponents, field tops, shift amounts, signs, sticky and special-value bits have
 one parity bit per register group. The sign, zero flag, leading-zero count,
 normal flag and left shift written by P2 are kept twice and compared instead,
-to avoid an XOR tree behind the leading-zero count. Parity covers the register
-and not the logic that computed it. No cell step follows the flags register, so
+to avoid an XOR tree behind the leading-zero count. No cell step follows the flags register, so
 its parity is folded into byte parity 0 of the result, which the next stage or
 the drain checks.
 
@@ -473,12 +425,13 @@ one rounding, bit for bit as SoftFloat's ``f64_mulAdd`` and ``f32_mulAdd``
 (round to nearest even, tininess after rounding). Every NaN result is the
 canonical quiet NaN (0x7FF8000000000000, or 0x7FC00000). Invalid is raised for
 a signaling NaN operand and for an infinity times a zero, even when the addend
-is a quiet NaN. A binary32 value sits in the low half of its lane, the high
-half of every operand is ignored, and the high half of a binary32 result is
-zero. ``in_flush`` (a, b and the partial) and ``out_flush`` act as in LP.
+is a quiet NaN. ``in_flush`` (a, b and the partial) and ``out_flush`` act as in
+LP. The stage adds its own checks at the same steps as in LP: bank tag (3) and
+sideband parity (5) at M0, flags parity (11) at P0 and control parity (10) at
+P3.
 
 ====  ==========================================================  ================================
-Step  Work (DP)                                                   Checks (type)
+Step  Work (DP)                                                   Cell checks (type)
 ====  ==========================================================  ================================
 M0    Unpack, triple of B, Booth encoding, product exponent and   A (1) and B (2) parity
       classes
@@ -511,8 +464,7 @@ wrap bit is subtracted. ``mul_res_err_p0`` is asserted when this differs from
 ``mul_y3_err_m1`` when the registered triple is not a multiple of 3. Neither is
 qualified by valid, so the cell gates both with the step valid.
 
-A mod-3 code misses every error that is a multiple of 3, and the multiplier has
-these escape classes:
+The residue alone has these escape classes in the multiplier:
 
 * A flip of bit k in ``mul_y_m1`` escapes when x is a multiple of 3.
 * A flip in a digit register escapes when y is a multiple of 3.
@@ -536,9 +488,7 @@ of the register.
   shift distance d with the sticky bit ORed into bit 0, so r(addend) = (r(sig)
   - r(lost)) * 2^(d - 111), plus 1 when the sticky bit sets a clear kept LSB.
   ``erm_mod3_prefix_dp`` forms the residue of every low part of the
-  significand while d is computed, and the mask edge selects one. For example,
-  sig = 5 at d = 112 loses bit 0 and keeps 2, and (2 - 1) * 2 + 1 = 0 matches
-  the frame value 3.
+  significand while d is computed, and the mask edge selects one.
 * Adder (P2). The magnitude is 8P + A, 8P - A or A - 8P, so the prediction is
   2 r(P) + r(A), 2 r(P) - r(A) or r(A) - 2 r(P). The check also fails when any
   of the three top bits of the 168-bit magnitude is set, because a flip that
@@ -565,30 +515,24 @@ with the flags parity folded into byte 0, are checked as the partial parity
 Residue trees
 ~~~~~~~~~~~~~
 
-All mod-3 residues of both cells come from ``erm_mod3``. Each level cuts the
-vector into 6-bit chunks and compresses the three bits of each weight (1 and 2
-mod 3) with a full adder. The carry of the weight-2 bits weighs 4, which is 1
-again, so 6 bits become 4 with the same alternating weights. From 8 bits down a
-tree of 2-bit mod-3 adders gives 0, 1 or 2. We start with full adders because
-the flow's ABC speed script collapses a plain digit tree into wide sums of
-products. ``erm_mod3_prefix_dp`` gives the residue of the n lowest bits for
-every n. Bit pairs form digits of weight 1, a Kogge-Stone scan adds them in
-one-hot form (three AND-OR terms per output bit), and a lone even bit is added
-for odd widths.
+Every mod-3 residue of both cells comes from ``erm_mod3``, which compresses
+6-bit chunks to 4 bits with full adders before a tree of 2-bit mod-3 adders.
+We start with full adders because the flow's ABC speed script collapses a plain
+digit tree into wide sums of products. ``erm_mod3_prefix_dp`` gives the residue
+of every low part of a vector from a Kogge-Stone scan in one-hot form.
 
 Issue history and checker
 -------------------------
 
-The issue history (``chk_hist_q``) is a shift register of ``ERM_HIST_DEPTH`` =
-40 entries. Each cycle the row at ``seq_iss_*`` enters h[0] and every entry
-moves one place. An entry holds valid, slot, row, ISN, a live bit, a poison bit
-(from ``seq_iss_poison``) and parity over them. Because the array never
-stalls, h[d] always names the row copy that a check point d cycles after issue
-is looking at, without trusting any field that the row carried.
+The issue history (``chk_hist_q``) has ``ERM_HIST_DEPTH`` = 40 entries, and the
+row at ``seq_iss_*`` enters h[0]. An entry holds valid, slot, row, ISN, a live
+bit, a poison bit (from ``seq_iss_poison``) and parity over them. Because the
+array never stalls, h[d] always names the row copy that a check point d cycles
+after issue is looking at, without trusting any field that the row carried.
 
 Every record is matched to its tap, and one whose entry is empty, dead or
-already poisoned is ignored (this covers the stale rows of a misframed
-instruction, which fail parity but leave poisoned anyway). Among the remaining
+already poisoned is ignored. This covers the stale rows of a misframed
+instruction, which fail parity but leave poisoned anyway. Among the remaining
 failing live rows of one cycle:
 
 1. The restart candidate is the oldest row (the largest tap) whose slot has not
@@ -601,68 +545,65 @@ failing live rows of one cycle:
    the sequencer had already presented it.
 
 Poisoning sets the entry's poison bit, raises ``chk_uncorr_evt`` and makes an
-error log event with the row, stage, lane, type and the slot tag. The
-replayed bits clear when the slot is allocated again.
+error log event with the row, stage, lane, type and the slot tag. The replayed
+bits clear when the slot is allocated again.
 
-A parity error in a history entry at any tap (type 14) means the row cannot be
-named, so the checker kills the whole history and restarts at the drain's
-expected row (``drn_exp_*``), poisoned if that slot was already replayed. This
-restart is registered one cycle later than a record restart, because the drain
-may accept its expected row in the cycle of the error and ``drn_exp_*`` has
-moved past it by the next cycle. When the drain waits for the very row the
-sequencer will issue next (``seq_next_valid``, ``seq_next_slot`` and
-``seq_next_row`` equal to ``drn_exp_*``, no restart registered), no copy is in
-flight, and the checker only clears the history. No row is restarted, the
-slot keeps its replay, and the cycle counts as a repair on ``chk_state_fix``.
-The test is made again in the cycle of the pending restart (``chk_pend_idle``),
-because the drain may have accepted its last issued row in the cycle of the
-error. For example, with eight-row instructions streaming, a flip at any tap
-while the drain expects row 5 of slot 2 restarts slot 2 at row 5 two cycles
-later, and that beat leaves 42 cycles after the flip.
+A parity error in a history entry at any tap (type 14) leaves a row unnamed,
+so the checker kills the whole history and restarts at the drain's expected row
+(``drn_exp_*``), poisoned if that slot was already replayed. This restart is
+registered one cycle later than a record restart, because the drain may accept
+its expected row in the cycle of the error. When the drain waits for the very
+row the sequencer will issue next (``seq_next_valid`` set, ``seq_next_slot``
+and ``seq_next_row`` equal to ``drn_exp_*``, no restart registered), no copy is
+in flight. The checker then only clears the history, the slot keeps its
+replay, and the cycle counts as a repair on ``chk_state_fix``. The test is made
+again in the cycle of the pending restart (``chk_pend_idle``), because the
+drain may have accepted its last issued row in the cycle of the error. For
+example, with eight-row instructions streaming, a flip at any tap while the
+drain expects row 5 of slot 2 restarts slot 2 at row 5 two cycles later, and
+that beat leaves 42 cycles after the flip.
 
-A drain timeout (``drn_hol_err``) is handled like a history error. The whole
-history is killed in that cycle, and one cycle later the checker restarts at
+A drain timeout (``drn_hol_err``) is handled the same way. The whole history is
+killed in that cycle, and one cycle later the checker restarts at
 ``drn_exp_*``, which is already past the given-up row, or only clears the
 history when that row is the sequencer's next one. The timeout is logged as
 type 16 with the slot, row and tag of the given-up row (``drn_hol_slot``,
 ``drn_hol_row``), and so is a poisoned restart that follows it. The voted bit
 ``chk_pend_hol_q`` records which of the two started the pending restart.
 
-A result FIFO parity failure is reported by the drain with its row. The drain
-poisons the beat itself, and the checker only logs it (type 13) and raises
-``chk_uncorr_evt``. A parity failure in the command queue or the drain's slot
-table poisons the instruction where it is found and reaches the checker on
-``ctl_state_err``, logged as type 15. When several uncorrected events meet in
-one cycle the checker logs the first in the order FIFO, control state, drain
-timeout, history, oldest poisoned row, and its multi bit sets the log's
-overflow bit.
+The drain poisons a beat that fails the result FIFO parity and reports it with
+its row, and the checker only logs it (type 13) and raises ``chk_uncorr_evt``.
+A parity failure in the command queue or the drain's slot table poisons the
+instruction where it is found and reaches the checker on ``ctl_state_err``,
+logged as type 15. When several uncorrected events meet in one cycle the
+checker logs the first in the order FIFO, control state, drain timeout,
+history, oldest poisoned row, and its multi bit sets the log's overflow bit.
 
-The checker's registers outside the history (restart outputs, pending history
-restart, replayed bits, error log fields, ``chk_uncorr_evt``) are voted in
+The checker's other registers (restart outputs, pending history restart,
+replayed bits, error log fields, ``chk_uncorr_evt``) are voted in
 ``chk_ctl_a_q`` to ``chk_ctl_c_q``, because a lost or invented restart would
 hang the drain on a killed row or rewind the sequencer to a wrong row. A
-disagreement raises ``chk_state_fix`` for one cycle, and a flip of
-``chk_state_fix`` itself only loses or adds one repair count. A repaired upset
-harms no row, so ``seq_vote_fix``, ``sbuf_vote_fix``, ``drn_vote_fix`` and
-``chk_state_fix`` are ORed into ``ctl_vote_fix`` of ``erm_apb_regs`` and
-counted as corrected and not as uncorrected (interface document, section
-"Errors, replay and poison").
+disagreement raises ``chk_state_fix`` for one cycle. ``seq_vote_fix``,
+``sbuf_vote_fix``, ``drn_vote_fix`` and ``chk_state_fix`` are ORed into
+``ctl_vote_fix`` of ``erm_apb_regs``, which counts a repair as corrected, so a
+flip of one of them only loses or adds one count.
 
 Drain
 -----
 
-At arrival (tap 36) the drain compares the stage 7 row with the history. When
-the history holds a live row and the arriving sideband is invalid, fails parity
-or names another slot, row or ISN, the drain registers a ``LOST`` record, which
-the checker handles like any other. A row that lost its valid bit or identity
-in flight is therefore known to be missing in the cycle it should arrive.
+At arrival (tap 36) the drain compares the stage 7 row with the history. It
+registers a ``LOST`` record, which the checker handles like any other, when the
+history holds a live row and the arriving sideband is invalid, fails parity or
+names another slot, row or ISN, and also for a live, unpoisoned row that
+arrives failed. In the second case the stage's record has normally acted on
+the entry already, so the drain's record finds it dead or poisoned
+(``chk_harr_poison``, the poison bit of the arrival tap) and is ignored.
 
 At acceptance (tap 38) the row is written when the history entry is valid, live
 and the drain's expected (slot, row), and either the row did not fail (its
 ``failed`` bit and the arrival check are clear) or the entry is poisoned.
-Anything else is dropped. A poisoned beat has zero data and adds no flags, so a
-row lost in flight after the replay of its slot still leaves as a poisoned beat
-in its place.
+Anything else is dropped. A row lost in flight after the replay of its slot
+therefore still leaves as a poisoned beat in its place.
 
 Accepted rows go to the 64-row result FIFO (data, byte parity and TUSER
 fields), or straight to the output register when the FIFO is empty and the
@@ -673,12 +614,11 @@ per beat taken on the result port.
 
 The slot table is walked twice, by the expected row at acceptance and by a
 second pointer (``drn_ld_slot_q``, ``drn_ld_row_q``) as beats enter the output
-register. Beats reach the output register in the order they were taken, so both
-walks see the same rows, and the second gives each beat its row, tag and TLAST
-and names the slot to retire. The FIFO still stores these fields under its
-parity, and the bound checker compares them with the walk for every beat that
-passes. A flip in a stored beat therefore poisons that beat only, and cannot
-cut an instruction short, retire it twice or free another slot.
+register in the order they were taken. The second walk gives each beat its row,
+tag and TLAST and names the slot to retire. The FIFO still stores these fields
+under its parity, and the bound checker compares them with the walk for every
+beat. A flip in a stored beat therefore poisons that beat only, and cannot cut
+an instruction short, retire it twice or free another slot.
 
 The FIFO holds the flags of each row alone (zero for a row poisoned at
 acceptance). The instruction's flags are accumulated as beats enter the output
@@ -690,49 +630,45 @@ times, each copy with a parity bit. A parity error in any copy, or any
 difference between copies, poisons every row of the instruction accepted from
 then on and raises ``drn_state_err`` for each (type 15). The entry is the vote
 of the copies when every parity is good, and otherwise the first copy with
-good parity, so the instruction still ends on its TLAST. For example, if
-bit 1 of the last row (3) of a four-row instruction flips after row 0 is
-accepted, rows 1 to 3 leave poisoned and row 3 carries TLAST. Two flips in one
-entry are covered and three are not. With at most two, the vote and the parity
-pick both return the entry as written, so the two walks agree.
+good parity, so the instruction still ends on its TLAST. For example, if bit 1
+of the last row (3) of a four-row instruction flips after row 0 is accepted,
+rows 1 to 3 leave poisoned and row 3 carries TLAST. Two flips in one entry are
+covered, because the vote and the parity pick both return the entry as written
+and the two walks agree, and three are not.
 
 Result parity
 ~~~~~~~~~~~~~
 
-The fields and where they are made are given in the interface document,
-section "Result TUSER". The data byte parity enters the drain from stage 7 on
-``drn_ppar_in`` (64 bits in LP, 32 in DP) and passes the arrival registers and
-the FIFO to ``drn_out_dpar``. ``upar`` is made in the cycle of the FIFO read
-check or the bypass check and kept in ``drn_out_upar``. Its row, tag and TLAST
-come early in the cycle from the second walk, and only the poison and flag bits
-wait for the read check and enter the parity tree last.
+The data byte parity enters the drain from stage 7 on ``drn_ppar_in`` (64 bits
+in LP, 32 in DP) and passes the arrival registers and the FIFO to
+``drn_out_dpar``. ``upar`` is made in the cycle of the FIFO read check or the
+bypass check and kept in ``drn_out_upar``. Its row, tag and TLAST come early in
+the cycle from the second walk, and only the poison and flag bits wait for the
+read check and enter the parity tree last.
 
 The retire never reads TLAST from the port. As a beat enters the output
-register, its TLAST and slot are also loaded into ``drn_ret_last`` and
-``drn_ret_slot`` in the voted state. The retire is ``drn_out_valid`` and
-``drn_ret_last`` with ``m_r_tready`` and names ``drn_ret_slot``. The vote sits
-on flops ahead of the TREADY gate, so the retire still comes in the cycle the
-TLAST beat is taken. A flip in one copy is outvoted and counted as corrected
-(for example, copy b of ``drn_ret_last`` set while row 2 of four waits retires
-nothing and adds one to ``CNT_CORR``). These bits are voted rather than put
-under ``upar`` because the receiver cannot see a wrong retire.
+register, its TLAST and slot are also loaded into the voted ``drn_ret_last``
+and ``drn_ret_slot``. The retire is ``drn_out_valid`` and ``drn_ret_last`` with
+``m_r_tready`` and names ``drn_ret_slot``. The vote sits on flops ahead of the
+TREADY gate, so the retire still comes in the cycle the TLAST beat is taken.
+For example, copy b of ``drn_ret_last`` set while row 2 of four waits is
+outvoted, retires nothing and adds one to ``CNT_CORR``. These bits are voted
+rather than put under ``upar`` because the receiver cannot see a wrong retire.
 
-The output register follows the last check of the block. It drives the port
-from flops so that the receiver has the whole cycle, and with the port ready a
-beat stays exactly one cycle in it, so a flip there is left to the receiver's
-parity check. ``drn_out_dpar``, ``drn_out_upar`` and ``drn_out_meta`` have the
-asynchronous reset and ``drn_out_data`` has none. Its poison and flag bits also
-drive ``drn_retire_poison`` and ``drn_retire_flags`` and are not voted. A flip
-of them while the TLAST beat waits is seen by the receiver, but it can also
-change whether a replayed instruction counts as corrected and set a bit of
-``FLAGS``. No beat and no slot changes.
+The output register drives the port from flops so that the receiver has the
+whole cycle, and with the port ready a beat stays exactly one cycle in it.
+``drn_out_dpar``, ``drn_out_upar`` and ``drn_out_meta`` have the asynchronous
+reset and ``drn_out_data`` has none. Its poison and flag bits also drive
+``drn_retire_poison`` and ``drn_retire_flags`` unvoted, with the effect on
+``FLAGS`` and ``CNT_CORR`` given in the interface document, section "Fault
+model".
 
 Voted drain state
 ~~~~~~~~~~~~~~~~~
 
-The drain's control registers are voted in ``drn_ctl_a_q`` to ``drn_ctl_c_q``
-as in the sequencer, and a disagreement raises ``drn_vote_fix`` for one cycle.
-``drn_state_err`` reports only a slot table error on an accepted row.
+The drain's control registers are voted in ``drn_ctl_a_q`` to ``drn_ctl_c_q``,
+and a disagreement raises ``drn_vote_fix`` for one cycle. ``drn_state_err``
+reports only a slot table error on an accepted row.
 
 ======================  ==================================================================
 Protection              Registers
@@ -754,71 +690,40 @@ None                    ``drn_vote_fix_q`` (a flip adds or loses one corrected c
 Bounded wait
 ~~~~~~~~~~~~
 
-A row copy can vanish without any check seeing it only after two upsets (for
-example the live and parity bits of one history entry). That is outside the
-single-upset model, but the drain must still not wait for ever, and beats
-must stay in order.
-
 ``drn_wait_cnt`` counts the cycles in which the drain waits for an expected row
 that the sequencer has already issued. It clears on each acceptance and in
 each cycle in which the expected row counts as not issued, so waiting for
 operands, credits or the result port does not count. When it reaches
 ``ERM_DRN_WAIT`` - 1 without an acceptance, ``drn_hol_fire`` writes the
-expected row as a poisoned beat through the normal acceptance path (zero data,
-no flags, tag and TLAST from the slot table) and moves the expected row on.
-``drn_hol_err`` reports it in the next cycle, and the checker flushes and
-restarts from the next row. Rows of younger instructions that went by in the
-meantime were dropped and come again in order.
+expected row as a poisoned beat through the normal acceptance path, moves the
+expected row on and reports ``drn_hol_err`` to the checker in the next cycle.
+Rows of younger instructions that went by in the meantime were dropped and
+come again in order.
 
 The expected row counts as not issued while it equals ``seq_next_slot`` and
 ``seq_next_row`` (without ``seq_next_valid``), unless every slot is issued and
 an instruction is still open. With all ten slots issued the pointer wraps onto
 row 0 of the oldest slot, where the drain may wait either for a lost copy of
 that row or for the slot's next command while the result port stalls. Two
-voted counts tell the cases apart, and both count up with the credit take.
+voted counts tell the cases apart. Both count up with the credit take, and
+``drn_live_cnt`` counts down at the retire and ``drn_open_cnt`` when the last
+row of the instruction is taken at the drain (accepted or given up). Every
+slot is issued when ``drn_live_cnt`` equals ``ERM_SLOTS``, because the rows
+issue back to back once the credits are taken, and the expected row then
+counts as issued while ``drn_open_cnt`` is not zero.
 
-==================  ==============  ================================================
-Count               Up              Down
-==================  ==============  ================================================
-``drn_live_cnt``    Credit take     Retire
-``drn_open_cnt``    Credit take     Last row of the instruction taken at the drain
-                                    (accepted or given up)
-==================  ==============  ================================================
-
-Every slot is issued when ``drn_live_cnt`` equals ``ERM_SLOTS``, because the
-rows issue back to back once the credits are taken, and the expected row then
-counts as issued while ``drn_open_cnt`` is not zero. When every instruction has
-been taken whole, ``drn_open_cnt`` is zero and the wait does not count. Below
-ten started slots the plain compare applies. The wait for a row that is not yet
-issued has no bound, because it waits for the operand ports or the result
-port.
-
-``ERM_DRN_WAIT`` is 88 cycles, the history depth plus the replay budget. With
-one fault the longest wait is a replay from the last check point or a history
-error at the acceptance tap, both about two trips from issue to acceptance. A
-timeout with an unknown cause does not repair everything (interface document,
-section "Fault model").
+``ERM_DRN_WAIT`` is the history depth plus the replay budget. With one fault the
+longest wait is a replay from the last check point or a history error at the
+acceptance tap, both about two trips from issue to acceptance.
 
 Budgets
 -------
 
-The replay budget runs from the cycle a check fires to the replayed beat on the
-port and must be at most 48 cycles (``ERM_REPLAY_MAX``). The DP replay is one
-cycle longer because M_LAT is 3.
-
-=============================================  ======
-Step (LP)                                      Cycles
-=============================================  ======
-Check fires, record registered                 1
-Checker decision, restart registered           1
-Sequencer presents the restart row             1
-Hold RAM read to stage 0                       2
-Multiplier ahead of the partial (M_LAT)        2
-Eight stages (8L)                              32
-Arrival to acceptance                          2
-Output register                                1
-Total                                          42
-=============================================  ======
+The replay budget ``ERM_REPLAY_MAX`` runs from the cycle a check fires to the
+replayed beat on the port. A replay spends three cycles before the restart row
+is on ``seq_iss_*`` (the record, the checker's decision and the sequencer's
+restart) and then goes from t0 to the port as in "Cycle numbering", so it takes
+42 cycles in LP and 43 in DP.
 
 At repeat count 8 an LP slot lives 59 cycles: 8 for the operands, 2 for
 allocation and the issue decision, 8 to issue, 39 from issue to the last beat
@@ -829,23 +734,22 @@ does not wait for credit while the result port is ready.
 Reset
 -----
 
-``erm_rst_sync`` in ``erm_ctl`` releases ``rst_n_sync`` two edges after
-``rst_n`` rises and drives both parts. It has three two-flop chains and an
-AND-OR majority vote. The chains are cleared asynchronously by ``rst_n``, so
-the internal reset still asserts at once, and the vote cannot glitch when one
-chain changes or all three rise together. Every control register is
-reset. Datapath registers, the drain's output data included, are not, because
-they are ignored until a valid row loads them. The ready outputs are gated by a
-registered out-of-reset flag, so they stay low in the cycle the internal reset
-is released.
+``erm_rst_sync`` in ``erm_ctl`` drives ``rst_n_sync`` into both parts from
+three two-flop chains and an AND-OR majority vote. The chains are cleared
+asynchronously by ``rst_n``, so the internal reset still asserts at once, and
+the vote cannot glitch when one chain changes or all three rise together. Every
+control register is reset. Datapath registers, the drain's output data
+included, are not, because they are ignored until a valid row loads them. The
+ready outputs are gated by a registered out-of-reset flag, so they stay low in
+the cycle the internal reset is released.
 
 Synthesis
 ---------
 
 Every part runs the stock OpenROAD flow for ASAP7 from ``syn/config.mk``, which
 selects the part by ``ERM_PART``. ``make synth`` runs the parts in the order
-below and ``make synth-PART`` runs one. Synthesis reads the RTL modules
-themselves, and only the stage parts have a wrapper (``syn/erm_syn_stage.v``).
+below and ``make synth-PART`` runs one. Only the stage parts have a wrapper
+(``syn/erm_syn_stage.v``).
 
 ==============  ===================  ==========================================================
 Part            Top                  Contents
@@ -861,29 +765,26 @@ Part            Top                  Contents
 
 The lane cell is synthesized once, in its cell part, which also writes its
 timing model at the slow corner. A full-size top is timed by OpenSTA alone with
-the model in place of every cell, which covers every path outside the cells
-and into or out of a cell up to its first or from its last register.
-``syn/report.py`` fails a part when a report or section is missing, a line
-cannot be parsed, an endpoint misses 2.5 ns, a named port path misses hold, or
-a voted copy has lost a flop.
+that model in place of every cell, which covers every path outside the cells
+and up to the first or from the last register of a cell. ``syn/report.py``
+fails a part on a missing report or section, an unparsed line, an endpoint that
+misses 2.5 ns, a named port path that misses hold, or a voted copy that has
+lost a flop.
 
 The flow reads the RTL with slang and synthesizes hierarchically. Modules below
-1,000 NAND2 equivalents are merged into their parent (100 in ``dp_stage``, to
-count ``erm_fma_dp_triple``), so the residue trees are counted in the unit that
-contains them. A kept module is optimized alone, so a lower limit gives a
-higher count. ``SYNTH_ARGS = -noabc`` removes only the generic ABC pass, and
-every module is still mapped by the flow's ABC speed script at the SDC period,
-with the Kogge-Stone carry map for adders. ``ADDER_MAP_FILE`` is empty to keep
-full adders off the library's slow FA cells. Timing uses the slow corner
-(``CORNER = WC``) and the fast corner for hold.
+1,000 NAND2 equivalents (100 in ``dp_stage``, to count ``erm_fma_dp_triple``)
+are merged into their parent, so the residue trees are counted in their unit.
+``SYNTH_ARGS = -noabc`` removes only the generic ABC pass, and the flow's ABC
+speed script still maps every module at the SDC period, with the Kogge-Stone
+carry map for adders. ``ADDER_MAP_FILE`` is empty to keep full adders off the
+library's slow FA cells. Setup is timed at the slow corner (``CORNER = WC``)
+and hold at the fast corner.
 
 With ``ERM_RAM_MACRO`` defined, ``erm_ram_1r1w`` builds every array over 4,096
-bits from the smallest ASAP7 register-file macro deep enough, with copies side
-by side for the width, and registers the read data on the read clock as the
-behavioral array does. Smaller arrays and the held B store stay in flops. The
-PDK's simulation models do not match the Liberty pins, so ``syn/models`` holds
-models written from the Liberty views, and ``make synth-ram-sim`` runs the
-staging unit testbench on them.
+bits from the smallest ASAP7 register-file macro deep enough, and smaller
+arrays and the held B store stay in flops. The PDK's simulation models do not
+match the Liberty pins, so ``syn/models`` holds models written from the Liberty
+views, and ``make synth-ram-sim`` runs the staging unit testbench on them.
 
 =============  ==============  ==============  ===========================
 Array          LP rows x bits  DP rows x bits  Macro
@@ -893,12 +794,23 @@ C hold RAM     80 x 576        80 x 288        ``fakeregfile_128x64``
 Result FIFO    64 x 598        64 x 310        ``fakeregfile_64x64``
 =============  ==============  ==============  ===========================
 
+Yosys would merge the three copies of a voted register, which share clock,
+reset and input, so every block that loads voted copies carries the ``keep``
+attribute. The report finds the voted registers by name (``X_a_Y``, ``X_b_Y``
+and ``X_c_Y`` in one instance, and in ``ctl`` the ``seq_ctl``, ``slt_rec``,
+``chk_ctl``, ``drn_ctl`` and staging ``vote`` registers) and fails the part if
+the netlist lacks a flop for any bit of any copy, or if ``ctl`` has no voted
+register at all. The reset chains, the stage's failed bits and the DP sum sign
+are named otherwise and are not counted. ``make synth-keep-check`` synthesizes
+``ctl`` from a copy of ``rtl/`` and ``syn/`` without the ``(* keep *)`` lines
+and passes only if the report then fails.
+
 Constraints
 ~~~~~~~~~~~
 
 ``syn/erm_syn.sdc`` is shared by all parts. The interface gives no port timing,
-so the port delays are our budget, for the block ports and the cuts between
-parts alike.
+so the port delays below are our budget, for the block ports and the cuts
+between parts alike.
 
 ==========================  ==========  ==================================================
 Constraint                  Value (ps)  Reason
@@ -910,49 +822,33 @@ False path from ``rst_n``               Only in ``ctl`` and the tops, where ``rs
                                         clears the synchronizer chains
 ==========================  ==========  ==================================================
 
-Every other port has both delays, and the report fails on an unconstrained
-endpoint. Port delays are counted from the clock pin of a register of the part
-(``-reference_pin``), so they move with the clock tree. In the stage and cell
-parts ``rst_n`` stands for ``rst_n_sync``, keeps the input delays, and has real
-recovery and removal paths. Reset nets are unbuffered before placement, so
-synthesis timing prints recovery and the path to the ``rst_n_sync`` port
-without counting them, and the layout checks recovery and removal at both
-corners after routing.
+Every other port has both delays, counted from the clock pin of a register of
+the part (``-reference_pin``) so that they move with the clock tree, and the
+report fails on an unconstrained endpoint. In the stage and cell parts
+``rst_n`` stands for ``rst_n_sync``, with the input delays and real recovery
+and removal paths. Reset nets are unbuffered before placement, so synthesis
+prints recovery and the path to the ``rst_n_sync`` port without counting them,
+and the layout checks recovery and removal at both corners after routing.
 
-The done and bad pulses of an operand port set the slot record and move the
-fill pointer at the same edge, so a port input reaches the sequencer's voted
-state in one cycle. For ``ctl`` the worst setup and hold paths from each
-operand port through its ``sbuf_Xdone`` and ``sbuf_Xbad`` nets
-(``ERM_STA_PORTS``) are reported.
-
-Voted copies
-~~~~~~~~~~~~
-
-Yosys merges flops with the same clock, reset and input, which would leave one
-flop behind the three copies of a voted register. Every block that loads voted
-copies therefore carries the ``keep`` attribute. After each synthesis run the
-report finds the voted registers of the RTL by name (``X_a_Y``, ``X_b_Y`` and
-``X_c_Y`` in one instance, in ``ctl`` the ``seq_ctl``, ``slt_rec``,
-``chk_ctl``, ``drn_ctl`` and staging ``vote`` registers) and fails the part if
-the mapped netlist lacks a flop for any bit of any copy, or, for ``ctl``, if it
-finds no voted register. The reset chains, the stage's failed bits and the DP
-sum sign have other names and are not counted. ``make synth-keep-check``
-synthesizes ``ctl`` from a copy of ``rtl/`` and ``syn/`` without its
-``(* keep *)`` lines and passes only if the report fails on merged copies.
+An operand port input reaches the sequencer's voted state in one cycle, because
+its done and bad pulses set the slot record and move the fill pointer at the
+same edge. For ``ctl`` the worst setup and hold paths through ``sbuf_Xdone``
+and ``sbuf_Xbad`` (``ERM_STA_PORTS``) are reported.
 
 Layout
 ------
 
 The whole block does not fit in the memory of the build machine, so ``make
-pnr`` lays out three parts in turn and ``make pnr ERM_PART=ctl`` lays out one:
-``ctl`` at full size (LP, 16 lanes), and ``dp_stage`` and ``lp_stage`` at one
-lane. ``syn/pnr_check.py`` fails a routed part on a missing report section, an
+pnr`` lays out ``ctl`` at full size (LP, 16 lanes) and ``dp_stage`` and
+``lp_stage`` at one lane, in turn, and ``make pnr ERM_PART=ctl`` lays out one
+part. ``syn/pnr_check.py`` fails a routed part on a missing report section, an
 unparsed line, an unrouted net, a router DRC violation, a negative setup, hold,
 recovery or removal slack at WC or BC (with extracted parasitics), or a port
 without both a minimum and a maximum delay in the routed SDC.
 
-``ctl`` has about 4,600 port bits and is laid out at 25% utilization (a die of
+``ctl`` has about 4,600 port bits. It is laid out at 25% utilization (a die of
 220 um a side) with its pins on M4 and M6 (horizontal) and M5 and M7
-(vertical). The DP stage part is at the memory limit, so its placement is
-neither routability- nor timing-driven. Nets that span all lanes, such as the
-bank select, have a fraction of their full-size fanout in the stage parts.
+(vertical). Placement of ``dp_stage`` is neither routability- nor
+timing-driven, to stay within the memory of the machine. Nets that span all
+lanes, such as the bank select, have a fraction of their full-size fanout in
+the stage parts.
