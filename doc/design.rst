@@ -289,9 +289,9 @@ Registers           Single flip                             Flip beside an earli
 ==================  ======================================  =====================================
 ``stg_fail_m_q``    Flags parity (11) downstream, replay    The earlier record still restarts or
                                                             poisons the row
-``stg_pfailed_q``,  Flags parity (11), replay               Flags parity (11), replay
-``stg_pflags_q``,
-``stg_pfpar_q``
+``stg_pfailed_q``   Flags parity (11), replay               Flags parity (11), replay
+``stg_pflags_q``    Flags parity (11), replay               Flags parity (11), replay
+``stg_pfpar_q``     Flags parity (11), replay               Flags parity (11), replay
 ``stg_rec_det_q``   Replay of the live row at the tap,      Lost record, the drain makes it
                     poison if its slot was replayed,        (type 12)
                     nothing without a live row

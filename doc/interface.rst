@@ -4,35 +4,20 @@ Ermine-DPAS interface
 Ermine-DPAS computes R = A*B + C for one instruction of M rows, where M is
 1 to 8. B is held in an array of 8 stages by 16 lanes (4 lanes in the binary64
 build), rows of A stream through the stages, and every row of R leaves as one
-512-bit beat on the result port. This document gives everything that can be
-seen at the ports and registers. The arithmetic of one stage is in the design
+512-bit beat on the result port. The arithmetic of one stage is in the design
 document, section "Arithmetic".
 
-The top module is ``erm_dpas``. It is built in two variants from one source.
+The top module is ``erm_dpas``, built in two variants from one source.
 
-.. list-table:: Parameters
-   :header-rows: 1
-
-   * - Parameter
-     - LP build
-     - DP build
-     - Meaning
-   * - ``VARIANT``
-     - 0
-     - 1
-     - Low-precision array or binary64 array
-   * - ``LANES``
-     - 16
-     - 4
-     - Lanes per stage (columns of R)
-   * - ``STAGES``
-     - 8
-     - 8
-     - Stages (K-slices of B)
-   * - ``A_W``, ``C_W``
-     - 256, 512
-     - 512, 256
-     - Derived from ``VARIANT``, never set by hand
+=============  ========  ========  ===================================================
+Parameter      LP build  DP build  Meaning
+=============  ========  ========  ===================================================
+``VARIANT``    0         1         Low-precision array or binary64 array
+``LANES``      16        4         Lanes per stage (columns of R)
+``STAGES``     8         8         Stages (K-slices of B)
+``A_W``        256       512       A data width, derived from ``VARIANT``, never set
+``C_W``        512       256       C data width, derived from ``VARIANT``, never set
+=============  ========  ========  ===================================================
 
 ``LANES`` and ``STAGES`` take smaller values only for proofs and layout. Port
 widths and beat counts do not change with them. Lane fields beyond the last
@@ -43,137 +28,78 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk``, and one active-low asynchronous reset,
-``rst_n``. Reset is released inside the block through three two-flop
-synchronizers and a majority vote, so one upset flop neither asserts nor holds
-the internal reset. Counting the rising edges of ``clk`` at which ``rst_n`` is
+``rst_n``. Reset is released inside the block through a voted synchronizer,
+so one upset flop neither asserts nor holds the internal reset. Counting the rising edges of ``clk`` at which ``rst_n`` is
 high, the internal reset ends at the second edge, and every unit leaves reset
 at the third. The cycle after that third edge is the first cycle out of reset.
 
 Reset discards every instruction and operand in flight, the queues, the
 counters and the registers. While ``rst_n`` is low, and until the first cycle
-out of reset, every ``ready`` output (``s_cmd_ready``, ``s_a_tready``,
-``s_b_tready``, ``s_c_tready``, ``pready``) and every ``valid`` output
-(``m_r_tvalid``) is low, and ``irq`` is low. In the first cycle out of reset
-``s_cmd_ready`` and ``pready`` are high (with ``CTRL.enable`` at its reset
-value), an operand port's ``TREADY`` is high as soon as a command needs it, and
-a command, operand beat or APB access presented in that cycle is accepted
-normally. The execution unit must resend every instruction whose last result
-beat it had not received before the reset.
+out of reset, every ready output (``s_cmd_ready``, ``s_a_tready``,
+``s_b_tready``, ``s_c_tready``, ``pready``), ``m_r_tvalid`` and ``irq`` are
+low. In the first cycle out of reset ``s_cmd_ready`` and ``pready`` are high,
+an operand port's ``TREADY`` is high as soon as a command needs it, and a
+command, operand beat or APB access presented in that cycle is accepted. The
+execution unit must resend every instruction whose last result beat it had not
+received before the reset.
 
-Out of reset ``m_r_tuser`` and ``m_r_tlast`` are zero until the first result
+``m_r_tuser`` and ``m_r_tlast`` are zero from reset until the first result
 beat. ``m_r_tdata`` is not reset and has no meaning while ``m_r_tvalid`` is
 low.
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+==========  ===============================================  =====  =====  ============================================
+Interface   Ports (direction)                                LP     DP     Protocol
+==========  ===============================================  =====  =====  ============================================
+Clock       ``clk``, ``rst_n`` (in)                          1      1      Clock, active-low asynchronous reset
+Command     ``s_cmd_valid``, ``s_cmd_data`` (in),            64     64     Valid/ready, one command per transfer
+            ``s_cmd_ready`` (out)
+A           ``s_a_tvalid``, ``s_a_tdata``, ``s_a_tlast``,    256    512    AXI4-Stream slave, M beats per instruction
+            ``s_a_tid`` (in), ``s_a_tready`` (out)
+B           ``s_b_tvalid``, ``s_b_tdata``, ``s_b_tlast``,    512    512    AXI4-Stream slave, 8 beats (LP) or 4 beats
+            ``s_b_tid`` (in), ``s_b_tready`` (out)                         (DP) per instruction
+C           ``s_c_tvalid``, ``s_c_tdata``, ``s_c_tlast``,    512    256    AXI4-Stream slave, M beats per instruction,
+            ``s_c_tid`` (in), ``s_c_tready`` (out)                         none when C = 0
+R           ``m_r_tvalid``, ``m_r_tdata``, ``m_r_tuser``,    512,   512,   AXI4-Stream master, M beats per
+            ``m_r_tlast`` (out), ``m_r_tready`` (in)         81     81     instruction, in command order
+APB         ``psel``, ``penable``, ``pwrite``, ``paddr``,    32     32     APB4 completer, 12-bit address
+            ``pwdata``, ``pstrb``, ``pprot`` (in),
+            ``prdata``, ``pready``, ``pslverr`` (out)
+Interrupt   ``irq`` (out)                                    1      1      Level, active high
+==========  ===============================================  =====  =====  ============================================
 
-   * - Port
-     - Dir
-     - LP width
-     - DP width
-     - Protocol
-   * - ``clk``, ``rst_n``
-     - in
-     - 1
-     - 1
-     - Clock, active-low asynchronous reset
-   * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_data``
-     - in, out, in
-     - 64
-     - 64
-     - Valid/ready, one command per transfer
-   * - ``s_a_tvalid``, ``s_a_tready``, ``s_a_tdata``, ``s_a_tlast``, ``s_a_tid``
-     - in, out, in, in, in
-     - 256
-     - 512
-     - AXI4-Stream slave, M beats per instruction
-   * - ``s_b_tvalid``, ``s_b_tready``, ``s_b_tdata``, ``s_b_tlast``, ``s_b_tid``
-     - in, out, in, in, in
-     - 512
-     - 512
-     - AXI4-Stream slave, 8 beats (LP) or 4 beats (DP) per instruction
-   * - ``s_c_tvalid``, ``s_c_tready``, ``s_c_tdata``, ``s_c_tlast``, ``s_c_tid``
-     - in, out, in, in, in
-     - 512
-     - 256
-     - AXI4-Stream slave, M beats per instruction, none when C = 0
-   * - ``m_r_tvalid``, ``m_r_tready``, ``m_r_tdata``, ``m_r_tuser``, ``m_r_tlast``
-     - out, in, out, out, out
-     - 512, 81
-     - 512, 81
-     - AXI4-Stream master, M beats per instruction, in command order
-   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
-     - in
-     - 12-bit address, 32-bit data
-     - same
-     - APB4 completer
-   * - ``prdata``, ``pready``, ``pslverr``
-     - out
-     - 32
-     - 32
-     - APB4 completer
-   * - ``irq``
-     - out
-     - 1
-     - 1
-     - Level interrupt, active high
-
+The widths are those of the data signals (``TDATA``, and ``TUSER`` for R).
 ``TID`` on the operand ports is 8 bits wide and carries the tag of the command
-the packet belongs to. The streams have no ``TKEEP`` or ``TSTRB``. Every beat is
-full.
+the packet belongs to. The streams have no ``TKEEP`` or ``TSTRB``, and every
+beat is full.
 
 Command word
 ------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``fmt``
-     - 0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8 (LP build); 8 binary64,
-       9 binary32 (DP build). Any other value is illegal.
-   * - 6:4
-     - ``rep``
-     - Repeat count minus one, so M = ``rep`` + 1
-   * - 7
-     - reserved
-     - Must be zero
-   * - 8
-     - ``in_flush``
-     - Denormal A, B, C and incoming partial values are read as zero of the same
-       sign
-   * - 9
-     - ``out_flush``
-     - A stage result that is denormal after rounding is written as zero of the
-       same sign
-   * - 10
-     - ``a_signed``
-     - INT8 only. A elements are signed (1) or unsigned (0)
-   * - 11
-     - ``b_signed``
-     - INT8 only. B elements are signed (1) or unsigned (0)
-   * - 12
-     - ``c_zero``
-     - C is zero and no C packet is sent
-   * - 15:13
-     - reserved
-     - Must be zero
-   * - 23:16
-     - ``tag``
-     - Returned in the result TUSER and expected in operand TID
-   * - 63:24
-     - reserved
-     - Must be zero
+=======  ==============  ======================================================================
+Bits     Field           Meaning
+=======  ==============  ======================================================================
+3:0      ``fmt``         0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8 (LP build), 8 binary64,
+                         9 binary32 (DP build). Any other value is illegal.
+6:4      ``rep``         Repeat count minus one, so M = ``rep`` + 1
+7        reserved        Must be zero
+8        ``in_flush``    Denormal A, B, C and incoming partial values are read as zero of the
+                         same sign
+9        ``out_flush``   A stage result that is denormal after rounding is written as zero of
+                         the same sign
+10       ``a_signed``    INT8 only. A elements are signed (1) or unsigned (0)
+11       ``b_signed``    INT8 only. B elements are signed (1) or unsigned (0)
+12       ``c_zero``      C is zero and no C packet is sent
+15:13    reserved        Must be zero
+23:16    ``tag``         Returned in the result TUSER and expected in operand TID
+63:24    reserved        Must be zero
+=======  ==============  ======================================================================
 
 A command is illegal if a reserved bit is set or ``fmt`` names a format that the
-build does not have. The modes of the INT8 fields are ignored for the floating
-formats, and the denormal modes are ignored for INT8.
+build does not have. The INT8 modes are ignored for the floating formats, and
+the denormal modes are ignored for INT8.
 
 Operand layouts
 ---------------
@@ -181,33 +107,23 @@ Operand layouts
 Stage s holds K-slice s of B. In the LP build a slice is one 32-bit dword per
 lane, which holds two 16-bit elements or four 8-bit elements. Element i of a
 dword is bits ``16i+15:16i`` (16-bit formats) or ``8i+7:8i`` (8-bit formats).
-In the DP build a slice is one 64-bit value per lane (a binary32 value sits in
-the low half).
+In the DP build a slice is one 64-bit value per lane. A binary32 value sits in
+the low half, the high half of a binary32 operand is ignored, and the high half
+of a binary32 result is zero.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stream
-     - Beat
-     - LP layout
-     - DP layout
-   * - B
-     - beat s, s = 0 to 7 (LP), b = 0 to 3 (DP)
-     - bits ``32l+31:32l`` are lane l of stage s
-     - bits ``64l+63:64l`` are lane l of stage 2b, bits ``256+64l+63:256+64l``
-       lane l of stage 2b+1
-   * - A
-     - beat r is row r
-     - bits ``32s+31:32s`` are the dword of stage s
-     - bits ``64s+63:64s`` are the value of stage s
-   * - C
-     - beat r is row r
-     - bits ``32l+31:32l`` are lane l (FP32 or INT32)
-     - bits ``64l+63:64l`` are lane l (binary64 or binary32)
-   * - R
-     - beat r is row r
-     - bits ``32l+31:32l`` are lane l (FP32 or INT32)
-     - bits ``64l+63:64l`` are lane l, bits 511:256 zero
+======  ===================  ==============================  ==========================================
+Stream  Beat                 LP layout                       DP layout
+======  ===================  ==============================  ==========================================
+B       beat s, s = 0 to 7   bits ``32l+31:32l`` are lane l  bits ``64l+63:64l`` are lane l of stage 2b,
+        (LP), b = 0 to 3     of stage s                      bits ``256+64l+63:256+64l`` lane l of
+        (DP)                                                 stage 2b+1
+A       beat r is row r      bits ``32s+31:32s`` are the     bits ``64s+63:64s`` are the value of
+                             dword of stage s                stage s
+C       beat r is row r      bits ``32l+31:32l`` are lane l  bits ``64l+63:64l`` are lane l (binary64
+                             (FP32 or INT32)                 or binary32)
+R       beat r is row r      bits ``32l+31:32l`` are lane l  bits ``64l+63:64l`` are lane l, bits
+                             (FP32 or INT32)                 511:256 zero
+======  ===================  ==============================  ==========================================
 
 For row r and lane l the result is the chain of eight stage operations in
 stage order::
@@ -223,56 +139,34 @@ the DP build it is one fused multiply-add, ``fma(a, b, p)``.
 Result TUSER
 ------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 0
-     - ``poison``
-     - The beat's data must not be used. Its data bits are zero.
-   * - 1
-     - ``nv``
-     - Invalid operation
-   * - 2
-     - ``of``
-     - Overflow
-   * - 3
-     - ``uf``
-     - Underflow
-   * - 4
-     - ``nx``
-     - Inexact
-   * - 7:5
-     - ``row``
-     - Row index r of the beat
-   * - 15:8
-     - ``tag``
-     - The command's tag
-   * - 16
-     - ``upar``
-     - Even parity over bits 15:0 and ``m_r_tlast``
-   * - 80:17
-     - ``dpar``
-     - Even parity of each data byte, bit 17 + i over ``m_r_tdata[8i+7:8i]``
+=======  ============  ==================================================================
+Bits     Field         Meaning
+=======  ============  ==================================================================
+0        ``poison``    The beat's data must not be used. Its data bits are zero.
+1        ``nv``        Invalid operation
+2        ``of``        Overflow
+3        ``uf``        Underflow
+4        ``nx``        Inexact
+7:5      ``row``       Row index r of the beat
+15:8     ``tag``       The command's tag
+16       ``upar``      Even parity over bits 15:0 and ``m_r_tlast``
+80:17    ``dpar``      Even parity of each data byte, bit 17 + i over ``m_r_tdata[8i+7:8i]``
+=======  ============  ==================================================================
 
 The flags of beat r are the OR of the flags of rows 0 to r of the instruction
 over every lane and stage, so the TLAST beat holds the flags of the whole
 instruction. A poisoned row adds no flags, whether it was poisoned in the array
-or at the result FIFO read. INT8 rows raise no flags. ``m_r_tlast``
-is set on the beat of row M-1.
+or at the result FIFO read, and INT8 rows raise no flags. ``m_r_tlast`` is set
+on the beat of row M-1.
 
-The parity bits let the writeback check every beat end to end. The data byte
-parity is the parity that the last stage generated when it packed the row, carried
-through the result FIFO and the output register and never generated again.
-``upar`` is generated in the cycle of the drain's last check of the beat, from
-the metadata and TLAST that the beat leaves with, so it covers the poison bit
-that this check may set. A flip of ``m_r_tlast`` in the output register
-therefore shows as a parity error at the receiver. A beat whose parity does not match must be treated as poisoned
-by the receiver. A poisoned
-beat has zero data, so its data parity bits are zero too. In the DP build the
-upper 256 data bits are zero and so are their parity bits.
+The parity bits let the writeback check every beat end to end, and the
+receiver must treat a beat whose parity does not match as poisoned. The data
+byte parity is the parity that the last stage generated when it packed the row,
+carried through the result FIFO and the output register and never generated
+again. ``upar`` is generated in the cycle of the drain's last check of the
+beat, from the metadata and TLAST that the beat leaves with, so it covers the
+poison bit that this check may set. A poisoned beat and the upper 256 data bits
+in the DP build are zero, and so are their parity bits.
 
 Operand flow and ordering
 -------------------------
@@ -290,9 +184,8 @@ Each packet is checked against the slot it fills:
 
 * The ``TID`` of the first beat must equal the slot's tag. A packet whose first
   beat has another ``TID`` is a stray. It is discarded up to and including its
-  TLAST beat, the slot keeps waiting, and the port's stray bit is set in
-  ``PROTO_STATUS``. Commands in flight must therefore have tags that differ from
-  those of their neighbours.
+  TLAST beat, and the slot keeps waiting. Commands in flight must therefore
+  have tags that differ from those of their neighbours.
 * A packet whose TLAST comes before the command's beat count (M for A and C, 8
   or 4 for B) is short. It closes the operand, the missing rows hold stale data,
   and every row of the instruction leaves poisoned.
@@ -300,15 +193,14 @@ Each packet is checked against the slot it fills:
   discarded up to and including TLAST, and every row of the instruction leaves
   poisoned.
 
-Short and long packets set their bits in ``PROTO_STATUS``. Later instructions
-are not affected, because each port realigns on TLAST.
+Stray, short and long packets set the port's bit in ``PROTO_STATUS``. Later
+instructions are not affected, because each port realigns on TLAST.
 
 An illegal command is allocated a slot and consumes its operands by the beat
 counts above (C only when ``c_zero`` is clear). Every row of it leaves poisoned,
-and ``PROTO_STATUS.illegal`` is set.
-
-A C packet sent for a ``c_zero`` command is taken by the next command that needs
-C. It is discarded as a stray when the tags differ.
+and ``PROTO_STATUS.illegal`` is set. A C packet sent for a ``c_zero`` command is
+taken by the next command that needs C, or discarded as a stray when the tags
+differ.
 
 Errors, replay and poison
 -------------------------
@@ -318,12 +210,16 @@ When a check fails on a row, the row and every row issued after it are
 reissued from the held operands. An instruction is replayed at most once. A
 failure in an instruction that has already been replayed, or in storage that
 replay cannot correct, poisons the failing row, which leaves with TUSER poison
-set and zero data. The first such event is captured in the error log, the
-uncorrected counter counts it, and ``INT_STATUS.uncorr`` is set. An instruction
-that was replayed and retires with no poisoned row counts as corrected, and so
-does a cycle in which a voted control register was repaired.
+set and zero data. The first such event is captured in the error log,
+``CNT_UNCORR`` counts it, and ``INT_STATUS.uncorr`` is set.
 
-.. list-table:: Correctability by replay
+An instruction that was replayed and retires with no poisoned row counts as
+corrected. So does a cycle in which voted control state was repaired, once per
+cycle however many bits of the sequencer, the checker, the drain and the
+operand staging were repaired in it. A repair is not logged, is not a type 15
+event and leaves ``CNT_UNCORR`` unchanged.
+
+.. list-table::
    :header-rows: 1
 
    * - Storage
@@ -342,11 +238,7 @@ does a cycle in which a voted control register was repaired.
    * - Result FIFO
      - Byte parity
      - Poisoned, the beat leaves with poison set
-   * - Control registers of the sequencer and the drain (pointers, counters,
-       credits, issue outputs), ``tag``, ``rep`` and ``c_zero`` of the
-       commands queued in the sequencer, slot records of the sequencer, restart,
-       replayed and error log registers of the checker, framing, B routing
-       and read pipeline registers of the operand staging
+   * - Voted control state (listed below)
      - Three copies, voted
      - Corrected in place, counted in ``CNT_CORR``, not logged
    * - Reset synchronizer
@@ -354,22 +246,25 @@ does a cycle in which a voted control register was repaired.
      - Outvoted, not counted
    * - Other bits of the commands queued in the sequencer
      - Parity
-     - Every row of the instruction poisoned, logged as type 15. Its packets
-       are still taken by its own tag and beat counts, so no protocol error is
-       raised and later instructions are not affected.
+     - Every row of the instruction poisoned, type 15. Its packets are still
+       taken by its own tag and beat counts, so no protocol error is raised
+       and later instructions are not affected.
    * - Slot table of the drain
      - Three copies with parity each
-     - Remaining rows of the instruction poisoned, logged as type 15
+     - Remaining rows of the instruction poisoned, type 15
    * - Result port register (data, TUSER, TLAST)
      - Byte parity and ``upar`` in TUSER
      - Detected by the receiver's check of the beat, not by the block
-   * - Retire valid and retire slot beside the result port register
-     - Three copies, voted
-     - Corrected in place, counted in ``CNT_CORR``, not logged
-   * - A row copy that no check can see, after two upsets (for example the
-       live and parity bits of one issue history entry)
+   * - A row copy that no check can see, after two upsets
      - Drain wait limit
-     - Poisoned, logged as type 16
+     - Poisoned, type 16
+
+The voted control state is: the control registers of the sequencer and the
+drain (pointers, counters, credits, issue outputs), ``tag``, ``rep`` and
+``c_zero`` of the commands queued in the sequencer, the slot records of the
+sequencer, the restart, replayed and error log registers of the checker, the
+framing, B routing and read pipeline registers of the operand staging, and the
+retire valid and retire slot beside the result port register.
 
 Fault model
 ~~~~~~~~~~~
@@ -378,35 +273,9 @@ The protection is built for one upset at a time. One flop changes state in a
 cycle, and the block has recovered from it (a replay has ended, or a voted
 register has been rewritten from its vote at the next edge) before the next
 one. Under this model every result beat is exact, poisoned and logged, or
-flagged to the receiver by its own parity, and the block never stops. The
-following lie beyond the model. The block goes on in every case, but the
-outcome is not guaranteed.
-
-.. list-table:: Beyond the single-upset model
-   :header-rows: 1
-
-   * - Upsets
-     - Outcome
-   * - The same bit of two copies of a voted register in one cycle
-     - The two copies outvote the good one. The wrong value is taken as
-       repaired and is not detected. A double flip of the drain's expected
-       row, for example, can repeat beats of an instruction before a restart
-       realigns the sequencer and the drain.
-   * - Three copies of one entry of the drain's slot table
-     - The instruction can leave with a wrong number of beats.
-   * - The live and parity bits of one issue history entry, or any pair that
-       hides a row copy from every check
-     - The drain's wait limit gives the row up as a poisoned beat (type 16)
-       and the block goes on.
-   * - A second upset in a row that is being replayed
-     - The row is poisoned and logged. This is the designed outcome, not a
-       gap.
-   * - Combinational logic (a glitch latched into a register)
-     - Seen as the register flip it causes. The residue and parity checks
-       of the datapath cover it, and the fault campaigns flip registers only.
-
-A replayed row's beat leaves within 48 cycles of the cycle the check fired,
-provided the result port is ready.
+flagged to the receiver by its own parity, and the block never stops. With the
+result port ready, a replayed row's beat leaves within 48 cycles of the cycle
+the check fired.
 
 The output register follows the last check of the block, so a flip there while
 a beat waits on the port is seen only by the receiver, through the beat's
@@ -419,25 +288,34 @@ must therefore treat that instruction's contribution to ``FLAGS`` and
 ``CNT_CORR`` as unknown.
 
 The drain waits a bounded time for every issued row. It counts the cycles in
-which its expected row is neither accepted nor the next row the sequencer
-will issue, and the count restarts whenever the expected row changes. In the
-``ERM_DRN_WAIT`` = 88th such cycle in a row (the issue history depth of 40 plus
-the replay budget of 48) the row is given up. It leaves as a poisoned
-beat in its own place, with its own tag and with TLAST if it is the last row,
-and it is logged as type 16 at stage 8 with its slot, row and tag and counted
-in ``CNT_UNCORR``. Every row copy in flight is then discarded and the rows
-after the given-up row are issued again in command order, poisoned if their
-instruction had already been replayed. A row with at most one upset in the
-block is never given up.
+which its expected row is neither accepted nor the next row the sequencer will
+issue, and the count restarts whenever the expected row changes. In the 88th
+such cycle in a row (``ERM_DRN_WAIT``) the row is given up. It leaves as a
+poisoned beat in its own place, with its own tag and with TLAST if it is the
+last row, and it is logged as type 16 at stage 8 with its slot, row and tag and
+counted in ``CNT_UNCORR``. Every row copy in flight is then discarded and the
+rows after the given-up row are issued again in command order, poisoned if
+their instruction had already been replayed. A row with at most one upset in
+the block is never given up.
 
-A type 15 event is logged at stage 9 with slot, row and tag zero. A
-disagreement between the voted copies is not a type 15 event. It adds one to
-``CNT_CORR`` and sets ``INT_STATUS.corr``, once per cycle however many bits of
-the sequencer, the checker, the drain and the operand staging were repaired
-in it. The error log and
-``CNT_UNCORR`` do not change. Note that an upset of the same bit in two copies
-in one cycle outvotes the good copy. It is counted as a repair and is not
-detected.
+The following lie beyond the model. The block goes on in every case, but the
+outcome is not guaranteed.
+
+* The same bit of two copies of a voted register flips in one cycle. The two
+  copies outvote the good one, and the wrong value is taken as repaired and is
+  not detected. A double flip of the drain's expected row, for example, can
+  repeat beats of an instruction before a restart realigns the sequencer and
+  the drain.
+* Three copies of one entry of the drain's slot table flip. The instruction can
+  leave with a wrong number of beats.
+* The live and parity bits of one issue history entry flip, or any pair that
+  hides a row copy from every check. The drain's wait limit gives the row up as
+  a poisoned beat (type 16).
+* A second upset hits a row that is being replayed. The row is poisoned and
+  logged, which is the designed outcome and not a gap.
+* Combinational logic glitches into a register. This is seen as the register
+  flip it causes, and the residue and parity checks of the datapath cover it.
+  The fault campaigns flip registers only.
 
 Registers
 ---------
@@ -446,90 +324,34 @@ The APB completer has zero wait states. An access to an unmapped address
 completes with ``PSLVERR`` high, a read returns zero, and a write has no effect.
 Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
 
-.. list-table:: Register map
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x000
-     - ``ID``
-     - RO
-     - 0x44504153
-     - Block identifier
-   * - 0x004
-     - ``VERSION``
-     - RO
-     - 0x00010000
-     - Major 31:16, minor 15:0
-   * - 0x008
-     - ``CONFIG``
-     - RO
-     - build
-     - ``variant`` 1:0, ``lanes`` 12:8, ``stages`` 19:16, ``slots`` 27:24
-   * - 0x010
-     - ``CTRL``
-     - RW
-     - 0x1
-     - ``enable`` 0. While clear, no command is accepted. Instructions already
-       accepted complete.
-   * - 0x014
-     - ``STATUS``
-     - RO
-     - 0x1
-     - ``idle`` 0 (no command queued, no slot in use, no result beat pending),
-       ``slots`` 11:8 (slots in use)
-   * - 0x018
-     - ``INT_STATUS``
-     - W1C
-     - 0x0
-     - ``uncorr`` 0, ``proto`` 1, ``corr`` 2
-   * - 0x01C
-     - ``INT_ENABLE``
-     - RW
-     - 0x0
-     - Same bits as ``INT_STATUS``
-   * - 0x020
-     - ``PROTO_STATUS``
-     - W1C
-     - 0x0
-     - ``illegal`` 0, ``a_short`` 1, ``a_long`` 2, ``a_stray`` 3, ``b_short`` 4,
-       ``b_long`` 5, ``b_stray`` 6, ``c_short`` 7, ``c_long`` 8, ``c_stray`` 9
-   * - 0x024
-     - ``FLAGS``
-     - W1C
-     - 0x0
-     - Sticky IEEE flags of retired instructions: ``nv`` 0, ``of`` 1, ``uf`` 2,
-       ``nx`` 3
-   * - 0x030
-     - ``ERRLOG0``
-     - RO, W1C on bit 0
-     - 0x0
-     - ``valid`` 0, ``overflow`` 1, ``type`` 12:8, ``slot`` 19:16, ``row``
-       22:20, ``tag`` 31:24
-   * - 0x034
-     - ``ERRLOG1``
-     - RO
-     - 0x0
-     - ``stage`` 3:0 (8 drain, 9 control), ``lane`` 11:8
-   * - 0x040
-     - ``CNT_CORR``
-     - RO, write clears
-     - 0x0
-     - Instructions corrected by replay plus cycles with a repaired control
-       register, saturating at 0xFFFFFFFF
-   * - 0x044
-     - ``CNT_UNCORR``
-     - RO, write clears
-     - 0x0
-     - Cycles in which the checker poisoned one or more rows, saturating
-   * - 0x048
-     - ``CNT_RETIRED``
-     - RO, write clears
-     - 0x0
-     - Instructions retired, saturating
+======  ================  ==========  ==========  ==========================================================
+Offset  Name              Access      Reset       Fields
+======  ================  ==========  ==========  ==========================================================
+0x000   ``ID``            RO          0x44504153  Block identifier
+0x004   ``VERSION``       RO          0x00010000  Major 31:16, minor 15:0
+0x008   ``CONFIG``        RO          build       ``variant`` 1:0, ``lanes`` 12:8, ``stages`` 19:16,
+                                                  ``slots`` 27:24
+0x010   ``CTRL``          RW          0x1         ``enable`` 0. While clear, no command is accepted.
+                                                  Instructions already accepted complete.
+0x014   ``STATUS``        RO          0x1         ``idle`` 0 (no command queued, no slot in use, no result
+                                                  beat pending), ``slots`` 11:8 (slots in use)
+0x018   ``INT_STATUS``    W1C         0x0         ``uncorr`` 0, ``proto`` 1, ``corr`` 2
+0x01C   ``INT_ENABLE``    RW          0x0         Same bits as ``INT_STATUS``
+0x020   ``PROTO_STATUS``  W1C         0x0         ``illegal`` 0, ``a_short`` 1, ``a_long`` 2, ``a_stray`` 3,
+                                                  ``b_short`` 4, ``b_long`` 5, ``b_stray`` 6, ``c_short`` 7,
+                                                  ``c_long`` 8, ``c_stray`` 9
+0x024   ``FLAGS``         W1C         0x0         Sticky IEEE flags of retired instructions: ``nv`` 0, ``of``
+                                                  1, ``uf`` 2, ``nx`` 3
+0x030   ``ERRLOG0``       RO, W1C on  0x0         ``valid`` 0, ``overflow`` 1, ``type`` 12:8, ``slot`` 19:16,
+                          bit 0                   ``row`` 22:20, ``tag`` 31:24
+0x034   ``ERRLOG1``       RO          0x0         ``stage`` 3:0 (8 drain, 9 control), ``lane`` 11:8
+0x040   ``CNT_CORR``      RO, write   0x0         Instructions corrected by replay plus cycles with a
+                          clears                  repaired control register, saturating at 0xFFFFFFFF
+0x044   ``CNT_UNCORR``    RO, write   0x0         Cycles in which the checker poisoned one or more rows,
+                          clears                  saturating
+0x048   ``CNT_RETIRED``   RO, write   0x0         Instructions retired, saturating
+                          clears
+======  ================  ==========  ==========  ==========================================================
 
 ``INT_STATUS.proto`` is set whenever a bit of ``PROTO_STATUS`` is set, and
 ``INT_STATUS.corr`` whenever ``CNT_CORR`` counts. ``irq`` is high while
@@ -540,51 +362,35 @@ event only sets ``overflow``. Writing 1 to bit 0 of ``ERRLOG0`` clears
 ``valid`` and ``overflow`` together. The other fields of ``ERRLOG0`` and
 ``ERRLOG1`` keep their values until the next event is captured.
 
-.. list-table:: Check types in the error log
-   :header-rows: 1
-
-   * - Type
-     - Check
-   * - 1
-     - A parity
-   * - 2
-     - B bank parity
-   * - 3
-     - B bank slot tag
-   * - 4
-     - Partial or C parity
-   * - 5
-     - Row sideband parity
-   * - 6
-     - Multiplier residue: the carry-save product against the product of the
-       input residues, and the DP triple of B
-   * - 7
-     - Alignment residue: every aligned addend against the residue predicted
-       from its unshifted value and the bits shifted out, and the parity of the
-       exponent, shift and sign registers of the alignment steps
-   * - 8
-     - Adder residue: the sum against the sum of the term residues, and the
-       parity of the registers beside the adder
-   * - 9
-     - Rounding residue: the rounded significand against the residue predicted
-       from the sum, the normalization shift and the increment, and the parity
-       of the exponent, special-value and flag registers of the rounding step
-   * - 10
-     - Stage control parity
-   * - 11
-     - Flags parity
-   * - 12
-     - Row lost before the drain, or a live, unpoisoned row that reaches the
-       drain failed without the record of its check
-   * - 13
-     - Result FIFO parity
-   * - 14
-     - Issue history parity
-   * - 15
-     - Control state parity: a command queue entry or the drain's slot table
-   * - 16
-     - Drain wait timeout: an issued row not accepted within ``ERM_DRN_WAIT``
-       cycles (see "Errors, replay and poison")
+====  ==============================================================================
+Type  Check
+====  ==============================================================================
+1     A parity
+2     B bank parity
+3     B bank slot tag
+4     Partial or C parity
+5     Row sideband parity
+6     Multiplier residue: the carry-save product against the product of the input
+      residues, and the DP triple of B
+7     Alignment residue: every aligned addend against the residue predicted from
+      its unshifted value and the bits shifted out, and the parity of the
+      exponent, shift and sign registers of the alignment steps
+8     Adder residue: the sum against the sum of the term residues, and the parity
+      of the registers beside the adder
+9     Rounding residue: the rounded significand against the residue predicted from
+      the sum, the normalization shift and the increment, and the parity of the
+      exponent, special-value and flag registers of the rounding step
+10    Stage control parity
+11    Flags parity
+12    Row lost before the drain, or a live, unpoisoned row that reaches the drain
+      failed without the record of its check
+13    Result FIFO parity
+14    Issue history parity
+15    Control state parity, of a command queue entry or the drain's slot table,
+      logged at stage 9 with slot, row and tag zero
+16    Drain wait timeout, an issued row not accepted within ``ERM_DRN_WAIT``
+      cycles
+====  ==============================================================================
 
 Same-cycle outcomes
 -------------------
@@ -592,39 +398,27 @@ Same-cycle outcomes
 Where a hardware update and an APB write meet on one register in one cycle, the
 outcome is fixed as follows.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Hardware update
-     - APB write in the same cycle
-     - Outcome
-   * - ``INT_STATUS``, ``PROTO_STATUS``, ``FLAGS``
-     - Sets a bit
-     - Writes 1 to the same bit
-     - The bit stays set
-   * - ``ERRLOG0``
-     - A new uncorrected event
-     - Writes 1 to bit 0
-     - The log is cleared and then captures the new event (``valid`` set,
-       ``overflow`` clear)
-   * - ``CNT_*``
-     - Counts one
-     - Any write
-     - The counter reads 1 afterwards
-   * - ``CNT_CORR``
-     - A control register repair and a replay-corrected retire
-     - None
-     - The counter adds 2 and saturates at 0xFFFFFFFF (0xFFFFFFFE reads
-       0xFFFFFFFF afterwards)
-   * - ``CNT_CORR``
-     - A control register repair and a replay-corrected retire
-     - Any write
-     - The counter reads 2 afterwards
-   * - ``CTRL.enable``
-     - A command is accepted
-     - Writes 0
-     - The command in that cycle is accepted, later ones are not
+==============================================  ==================  ==================  ============================
+Register                                        Hardware update     APB write           Outcome
+==============================================  ==================  ==================  ============================
+``INT_STATUS``, ``PROTO_STATUS``, ``FLAGS``     Sets a bit          Writes 1 to the     The bit stays set
+                                                                    same bit
+``ERRLOG0``                                     A new uncorrected   Writes 1 to bit 0   The log is cleared and then
+                                                event                                   captures the new event
+                                                                                        (``valid`` set,
+                                                                                        ``overflow`` clear)
+``CNT_*``                                       Counts one          Any write           The counter reads 1
+                                                                                        afterwards
+``CNT_CORR``                                    A control register  None                The counter adds 2 and
+                                                repair and a                            saturates at 0xFFFFFFFF
+                                                replay-corrected                        (0xFFFFFFFE reads
+                                                retire                                  0xFFFFFFFF afterwards)
+``CNT_CORR``                                    The same two        Any write           The counter reads 2
+                                                                                        afterwards
+``CTRL.enable``                                 A command is        Writes 0            The command in that cycle
+                                                accepted                                is accepted, later ones
+                                                                                        are not
+==============================================  ==================  ==================  ============================
 
 A read in the same cycle as a hardware update returns the value before the
 update. When several uncorrected events meet in one cycle, the error log
