@@ -794,17 +794,6 @@ C hold RAM     80 x 576        80 x 288        ``fakeregfile_128x64``
 Result FIFO    64 x 598        64 x 310        ``fakeregfile_64x64``
 =============  ==============  ==============  ===========================
 
-Yosys would merge the three copies of a voted register, which share clock,
-reset and input, so every block that loads voted copies carries the ``keep``
-attribute. The report finds the voted registers by name (``X_a_Y``, ``X_b_Y``
-and ``X_c_Y`` in one instance, and in ``ctl`` the ``seq_ctl``, ``slt_rec``,
-``chk_ctl``, ``drn_ctl`` and staging ``vote`` registers) and fails the part if
-the netlist lacks a flop for any bit of any copy, or if ``ctl`` has no voted
-register at all. The reset chains, the stage's failed bits and the DP sum sign
-are named otherwise and are not counted. ``make synth-keep-check`` synthesizes
-``ctl`` from a copy of ``rtl/`` and ``syn/`` without the ``(* keep *)`` lines
-and passes only if the report then fails.
-
 Constraints
 ~~~~~~~~~~~
 
@@ -835,13 +824,26 @@ its done and bad pulses set the slot record and move the fill pointer at the
 same edge. For ``ctl`` the worst setup and hold paths through ``sbuf_Xdone``
 and ``sbuf_Xbad`` (``ERM_STA_PORTS``) are reported.
 
+Voted copies
+~~~~~~~~~~~~
+
+Yosys would merge the three copies of a voted register, which share clock,
+reset and input, so every block that loads voted copies carries the ``keep``
+attribute. The report finds the voted registers by name (``X_a_Y``, ``X_b_Y``
+and ``X_c_Y`` in one instance, and in ``ctl`` the ``seq_ctl``, ``slt_rec``,
+``chk_ctl``, ``drn_ctl`` and staging ``vote`` registers) and fails the part if
+the netlist lacks a flop for any bit of any copy, or if ``ctl`` has no voted
+register at all. The reset chains, the stage's failed bits and the DP sum sign
+are named otherwise and are not counted. ``make synth-keep-check`` synthesizes
+``ctl`` from a copy of ``rtl/`` and ``syn/`` without the ``(* keep *)`` lines
+and passes only if the report then fails.
+
 Layout
 ------
 
 The whole block does not fit in the memory of the build machine, so ``make
-pnr`` lays out ``ctl`` at full size (LP, 16 lanes) and ``dp_stage`` and
-``lp_stage`` at one lane, in turn, and ``make pnr ERM_PART=ctl`` lays out one
-part. ``syn/pnr_check.py`` fails a routed part on a missing report section, an
+pnr`` lays out ``ctl`` at full size (LP, 16 lanes) and then ``dp_stage`` and
+``lp_stage`` at one lane, and ``make pnr-PART`` lays out one part. ``syn/pnr_check.py`` fails a routed part on a missing report section, an
 unparsed line, an unrouted net, a router DRC violation, a negative setup, hold,
 recovery or removal slack at WC or BC (with extracted parasitics), or a port
 without both a minimum and a maximum delay in the routed SDC.
