@@ -347,8 +347,8 @@ Offset  Name              Access      Reset       Fields
 0x034   ``ERRLOG1``       RO          0x0         ``stage`` 3:0 (8 drain, 9 control), ``lane`` 11:8
 0x040   ``CNT_CORR``      RO, write   0x0         Instructions corrected by replay plus cycles with a
                           clears                  repaired control register, saturating at 0xFFFFFFFF
-0x044   ``CNT_UNCORR``    RO, write   0x0         Cycles in which the checker poisoned one or more rows,
-                          clears                  saturating
+0x044   ``CNT_UNCORR``    RO, write   0x0         Cycles with one or more uncorrected events (each event
+                          clears                  that the error log can capture), saturating
 0x048   ``CNT_RETIRED``   RO, write   0x0         Instructions retired, saturating
                           clears
 ======  ================  ==========  ==========  ==========================================================
@@ -422,6 +422,7 @@ Register                                        Hardware update     APB write   
 
 A read in the same cycle as a hardware update returns the value before the
 update. When several uncorrected events meet in one cycle, the error log
-captures the oldest row and sets ``overflow``.
+captures the first in the order result FIFO parity, control state parity,
+drain timeout, issue history, oldest poisoned row, and sets ``overflow``.
 
 Software sees these registers through the C header ``rtl/erm_dpas_regs.h``.
