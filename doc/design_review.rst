@@ -1,432 +1,225 @@
 Design review
 =============
 
-Each row is a case that broke the plan, with its severity, what was changed,
-and the test, run or proof that covers it. A proof is named by its task in the
-verification document, "Ermine-DPAS verification", section "Formal proofs".
-Rows whose test has not been run on the current RTL say so, and are also in the
-known-issues list of the README.
+Each row is a case found in the design review, with its severity, how the
+design handles it, and the test, run or proof that closes it. A proof is named
+by its task in the verification document, "Ermine-DPAS verification", section
+"Formal proofs". A row whose closing run has not passed says so, and the item
+is also in the README's known issues.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 30 22
-
-   * - Row
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - 1
-     - A flip in the slot, row, ISN or valid field of a row's sideband made the
-       checker find the row dead, the drain dropped it and then waited for it
-       forever.
-     - High
-     - Sideband parity is checked every cycle. Records never trust the row's
-       own fields, because the checker names every record's row from the issue
-       history by its fixed delay. The drain compares every arriving row with
-       the history and reports a missing row in the cycle it should arrive.
-     - Drain unit test (lost-row records). Top-level test ``fault_transient``
-       flips the valid bit, a slot bit and a data field of live rows'
-       sidebands, and every one ends corrected.
-   * - 2
-     - Copies issued before a restart stayed live, so a later failure of one
-       of them restarted forward and skipped rows, and one B bank flip poisoned
-       a whole instruction.
-     - High
-     - A restart kills every history entry from the restart row to the
-       youngest in the same cycle, and the entry presented in the next cycle.
-     - Sequencer unit test (restart kills the history). Top-level test
-       ``fault_transient`` flips the B bank in use, and each ends corrected
-       with one replay and no poison.
-   * - 3
-     - The failing row could reach the drain before its restart took effect
-       and be written with poison clear.
-     - High
-     - Every row carries a failed bit. The drain accepts two cycles after
-       arrival, when the checker's decision is in the history, and drops a
-       failed row unless it is poisoned.
-     - Drain unit test (failed rows dropped). ``fault_transient`` flips cell
-       results and the flags path of live rows. ``review_stage7`` flips the
-       step controls of stage 7's last step, so each flip is first seen at the
-       last check, and every row must come back exact within 48 cycles.
-   * - 4
-     - Acting only on the oldest failing row let a younger failing row leave as
-       good data.
-     - High
-     - The checker restarts at the oldest failing row whose slot was not
-       replayed, poisons every older failing row, and lets younger ones die by
-       the restart. With no candidate it poisons them all.
-     - Sequencer unit test (the same-cycle pair of a replayed row at stage 7
-       and a new row at stage 0, records injected at the history taps).
-   * - 5
-     - A flip in a preload mark loaded the wrong B, or none, with no
-       detection.
-     - High
-     - Each bank keeps the slot it was loaded for under parity, and every row
-       compares it with its own slot.
-     - Staging unit test (preload lands in the right bank with its tag).
-       ``review_preload`` flips the preload slot, bank and valid fields, the
-       bank slot tags and their parity at the top, and every flip ends in a
-       replay with exact beats.
-   * - 6
-     - A packet whose TLAST disagreed with the command's count shifted every
-       later instruction.
-     - High
-     - Each port realigns on TLAST, the instruction is poisoned by its slot
-       poison bit, and a protocol-error bit is set. A C packet sent for a
-       C = 0 command could still shift later instructions, so operand packets
-       now carry the command's tag in TID, and a packet with another tag is
-       dropped as a stray.
-     - Top-level test ``proto_errors`` and the staging unit test. Proof
-       ``port`` (done, long, short and stray events, beats of another tag
-       never written).
-   * - 7
-     - The replay budget left out steps and missed 48 cycles at L = 5.
-     - High
-     - L = 4 in both cells, the preload is sent with the restart row, and the
-       budget counts every step (42 cycles for LP).
-     - ``fault_transient`` and ``dp_fault_transient`` measure every replay
-       against 48 cycles, and ``make faults`` reports the worst replay of each
-       build.
-   * - 8
-     - Eight slots could not hold 97% of peak in the DP build.
-     - High
-     - Ten slots, hold RAMs of 80 rows.
-     - Top-level tests ``rate`` and ``dp_rate``, each over 1,000
-       back-to-back repeat-8 instructions against 97% of peak.
-   * - 9
-     - A flip in a hold RAM cannot be corrected by replay, which rereads it.
-     - Medium
-     - None to the design, because parity is what the requirements specify for
-       held operands. The interface document lists which storage is
-       correctable.
-     - ``fault_hold`` flips A and C hold RAM rows and held B store entries,
-       and every row that reads them leaves poisoned and logged.
-   * - 10
-     - The LP held B store exceeded the 4,096-bit macro threshold.
-     - Low
-     - Two half-lane flop arrays of 2,880 bits per stage.
-     - ``make synth-lp_stage`` reports the macros of the LP stage part, which
-       must be none.
-   * - 11
-     - A DP stage wrapper at 4 lanes was over the cell limit for one layout.
-     - Medium
-     - Lay out the control part ``erm_ctl`` at full size and the LP and DP
-       stage parts at one lane each, from one configuration and SDC.
-     - ``make pnr-lp_stage`` and ``make pnr-dp_stage`` (both stage parts
-       routed at one lane) and ``make pnr-ctl``.
-   * - 12
-     - The result port register sits after the last check.
-     - Low
-     - None in the block, because the port is driven from flops and a beat
-       stays one cycle in the register. Row 32 closes the gap at the
-       receiver.
-     - ``make faults`` prints the register's share of the misses.
-   * - 13
-     - A replay cleared the poison of a misframed or illegal instruction, whose
-       reissued rows then left as good data.
-     - High
-     - The slot keeps a poison bit in its record (voted since row 21), set by
-       framing and command errors and cleared only when the slot is freed.
-       Every issued copy takes it.
-     - Sequencer unit test, which checks the poison of every issued copy,
-       replays included. ``review_slot_poison`` replays across a misframed and
-       an illegal instruction at the top, and their rows stay poisoned.
-   * - 14
-     - A row lost during a replay hung the result port, because a second
-       failure meant no second replay and no copy existed to flow on.
-     - High
-     - A lost row is reported by the drain's arrival check like any other
-       detection. In a replayed slot the history entry is poisoned and the
-       drain writes a poisoned beat in the row's place and moves on.
-     - Drain unit test (lost row in a replayed slot).
-   * - 15
-     - One sideband flip restarted at the drain's expected row, marked the
-       wrong slot replayed, was seen again at the next stage and poisoned a good
-       row, and the damaged row was reissued long after 48 cycles.
-     - High
-     - Records are matched to their row through the issue history by the
-       check point's fixed delay, so the restart goes to the damaged row
-       itself, and later records of the killed copy are ignored.
-     - Sequencer unit test (records at chosen taps) and ``fault_transient``
-       (sideband flips restart at the hit row and must end corrected within
-       48 cycles).
-   * - 16
-     - Command fields had no protection between the command port and issue, so
-       a flip in a waiting command's modes was silent.
-     - High
-     - Parity over the queued command bits, checked when the command is
-       decoded. A mismatch poisons the instruction. The key of the command
-       and the slot record are voted instead (rows 21 and 28).
-     - Sequencer unit test (phases ``cmdparity`` and ``cmdflip``).
-   * - 17
-     - A flip in the sequencer's issue pointer, slot tail or credit count, or
-       in the drain's expected row, hung the result port or reordered rows,
-       and parity alone could only report it, because no other state holds
-       these values.
-     - High
-     - The control state of the sequencer and the drain is kept in three
-       copies, voted every cycle. A repair counts as a corrected error and is
-       not logged.
-     - Sequencer and drain unit tests flip every voted bit. ``review_ctl_state``
-       flips one copy of every bit at the top in mid-traffic, with every beat
-       exact. Proofs ``seq`` ``small_vote`` and ``drain`` ``small_port`` (the
-       copies agree without an upset).
-   * - 18
-     - The flags of a beat poisoned at the result FIFO read had already been
-       ORed into the TUSER flags of later beats of its instruction.
-     - Medium
-     - The FIFO keeps each row's own flags, and the instruction's flags are
-       accumulated as a beat loads the output register.
-     - Drain unit test and ``review_fifo``.
-   * - 19
-     - A flip in the DP multiplier's registered multiplicand or a Booth digit
-       changes the product by a multiple of 3 whenever the other operand is one,
-       and the residue check misses it.
-     - High
-     - Parity over the multiplier's M1 and M2 registers beside the residue.
-     - ``unit-mul_dp`` flips every multiplier register bit and fails on an
-       escape. Proof ``mul_dp`` (parity checks silent without an upset).
-   * - 20
-     - A flip in the drain's slot table (the last row or tag of a slot) hung
-       the result port on a row that was never issued, or put TLAST early and
-       dropped the rest of the instruction, because parity could only report
-       the entry as wrong.
-     - High
-     - Every entry is held in three copies with a parity bit each. A parity
-       error or a disagreement poisons the instruction's remaining rows and is
-       logged as type 15, and the row count and tag come from the vote, or
-       from a copy with good parity when the parity fails, so two flips in
-       one entry still give the right count.
-     - Drain unit test (every bit of every entry flipped once in traffic).
-       ``review_drain_table`` and ``dp_review_drain_table`` at the top.
-   * - 21
-     - A flip in a sequencer slot record (row count, credits, fill state) is
-       used in the cycle it is read, so a parity check came too late. A
-       flipped row count hung the drain, and a flipped credit bit took
-       credits twice or never.
-     - High
-     - The slot records are kept in three voted copies like the rest of the
-       sequencer's control state. A repair is counted as corrected.
-     - Sequencer unit test (every slot record bit flipped).
-       ``review_slot_records`` and ``dp_review_slot_records`` at the top.
-       Proof ``seq`` ``small_vote``.
-   * - 22
-     - After an issue history parity error the replayed row left 52 cycles
-       after the detection. In an idle gap the restart named a row that had
-       not been issued yet and waited for its operands, and a row accepted by
-       the drain in the cycle of the error was restarted again.
-     - Medium
-     - When the drain waits for exactly the row the sequencer issues next, no
-       copy is in flight, so the history is only cleared. Otherwise the
-       restart is registered one cycle later, after the drain has moved on.
-       The checker's own state is voted.
-     - Sequencer unit test (phase ``histsweep``, a history error at every
-       cycle of a sweep, replay against 48 cycles).
-   * - 23
-     - With ``CTRL.enable`` cleared, each operand port took one beat of the
-       first instruction that had not been accepted, because the register
-       slice's ready did not count the beat it held.
-     - Medium
-     - Every beat is framed in the cycle it is taken, and the port is ready
-       only while the fill pointer names an accepted instruction that still
-       needs beats. The slice behind the framing only delays the write.
-     - Staging unit test. ``review_enable`` and ``dp_review_enable`` at the
-       top. Proof ``port`` (ready only with a valid pointer and run).
-   * - 24
-     - A flip in the B beat routing or an operand port's framing state wrote
-       a good beat to the wrong bank slice or ended a packet early, with no
-       check to see it.
-     - High
-     - The framing state, the routing registers and the slice's write bit
-       and address are kept in three voted copies.
-     - Staging unit test (every control bit flipped). ``review_b_route``,
-       ``review_framing`` and their DP twins at the top. Proof ``port`` (no
-       vote error without an upset).
-   * - 25
-     - One upset flop in the reset synchronizer reset the block in the middle
-       of traffic.
-     - Medium
-     - Three synchronizer chains, cleared directly by the reset input and
-       voted, so one upset neither asserts nor holds the internal reset.
-     - Staging unit test. ``review_rst_sync`` and ``dp_review_rst_sync`` at
-       the top.
-   * - 26
-     - A flip that set a stage's failed bit in the multiplier steps made no
-       record, so the drain refused the row and nothing restarted it.
-     - High
-     - The failed bit is held with its complement. The row's failed bit is
-       taken from one copy and the flags parity from the other, so either
-       flip is a flags parity error (type 11) at the next stage or the drain.
-     - ``review_stage_failed`` and ``dp_review_stage_failed`` at the top.
-   * - 27
-     - Synthesis merges register copies that load the same value, so the
-       three voted copies would become one set of flops.
-     - High
-     - Every block that loads voted copies carries the keep attribute.
-     - ``make synth-ctl`` counts a flop for every bit of every copy of the 12
-       voted registers in the netlist and fails on a missing one.
-       ``make synth-keep-check`` removes the attribute in a copy of the RTL
-       and shows that the count then fails.
-   * - 28
-     - A flip in the tag of a queued command failed the command's parity,
-       but the fill pointers kept the flipped tag, so every operand packet of
-       the instruction was dropped as a stray and the block stopped. A flipped
-       row count or C = 0 bit would have taken the wrong number of beats or
-       the next instruction's C packet.
-     - High
-     - The tag, row count and C = 0 bit of every queued command are kept with
-       the sequencer's voted control state and repaired in place. The other
-       command bits keep their parity, which poisons the instruction and logs
-       type 15, while its packets are still taken by the right tag and count.
-     - Sequencer unit test (phase ``cmdflip``, every command bit and the
-       parity bit) and the sequencer checker's key assertions.
-       ``review_slot_records`` and ``dp_review_slot_records`` at the top.
-       Proof ``seq`` ``small_own`` (the command's rows and tag reach its
-       slot).
-   * - 29
-     - A row that arrived failed after its record was lost beside an earlier
-       fault, or a row copy that no check could see after two upsets, left
-       the drain waiting for it for ever.
-     - High
-     - The drain makes the missing record itself (type 12) for a failed row
-       that the history does not mark poisoned. A row that was issued and is
-       not accepted within 88 cycles (the history depth plus the replay limit)
-       leaves poisoned in its own place, is logged as type 16 and counted as
-       uncorrected, and the rows after it are restarted in order. The wait
-       counts only while the expected row has been issued (row 33 gives the
-       case of every slot issued).
-     - ``unit-drain_wait`` (lost records and lost rows, single faults within
-       88 cycles) and ``unit-drain``. ``review_regs`` stalls the result port
-       with every slot issued.
-   * - 30
-     - After an issue history error the drain could accept the last issued
-       row in the same cycle, and the delayed restart then named the row the
-       sequencer had not issued yet, which poisoned a good row and logged an
-       error for it.
-     - Medium
-     - The delayed restart is dropped when the row the drain waits for is the
-       sequencer's next row, and the slot keeps its replay.
-     - Sequencer unit test (phase ``histsweep`` at seeds 1 to 20).
-   * - 31
-     - In the DP adder a flip of the P1 product pair that clears a bit above a
-       small product makes the sum wrap by 2^168, which leaves the P2 residue
-       unchanged at even positions, so the fault was seen a stage late as a
-       rounding error.
-     - Low
-     - The three sign positions of the sum must be zero at P2, so the flip is
-       an adder residue error (type 8) at the adder.
-     - ``unit-cell_dp``, which fails unless a flip of its two small-product
-       operations is caught by the sign positions.
-   * - 32
-     - The result port register sits after the last check of the block (row
-       12), so a flip there left with its beat as good data.
-     - Medium
-     - Every beat carries its parity in TUSER. The data byte parity is the one
-       stage 7 made, carried through the FIFO and the output register and
-       never made again, and ``upar`` is made in the cycle of the drain's last
-       check so that it covers the poison bit. The receiver must treat a beat
-       whose parity does not match as poisoned. Row 35 adds TLAST.
-     - The result sink checks the parity of every beat in every top-level
-       test. The fault campaign counts a flip of the output register as
-       detected only when that check sees it (``top-run-faults_short_dp``,
-       ``fault-full-dp``).
-   * - 33
-     - With all ten slots issued the issue pointer wraps onto row 0 of the
-       oldest slot, so the drain took a lost copy of that row for a row not yet
-       issued and waited for it without a bound.
-     - Medium
-     - The drain keeps two voted counts fed by the credit take: instructions
-       started and not retired, and instructions started and not taken whole.
-       With every slot started and one still open, the expected row counts as
-       issued and the wait runs. With every instruction taken whole the drain
-       waits for the next command, and the wait does not count.
-     - ``unit-drain_wait``, phases "lost row 0 with every slot issued" (given
-       up after 88 cycles, logged as type 16, the rows after it reissued) and
-       "port stall with every slot taken" (no timeout in a long port stall).
-       The drain proofs (depth 12) do not reach the timeout.
-   * - 34
-     - The control part for synthesis and layout was a wrapper that repeated
-       the top's wiring, so a change to the top could leave the laid-out part
-       different from the block, and the wrapper lacked the reset
-       synchronizer.
-     - Medium
-     - The control part is the RTL module ``erm_ctl``, instantiated by
-       ``erm_dpas`` as ``u_ctl`` beside the stage array, and used directly by
-       the ``ctl`` synthesis and layout part.
-     - Every test of ``erm_dpas`` runs ``erm_ctl``. ``make gate-reset``
-       resets its netlist from an unknown state, ``make gate-ctl`` runs
-       the DP netlist beside the RTL in ``dp_directed``, and ``make
-       gate-rows`` compares the stage 0 rows of both in Icarus.
-   * - 35
-     - The beat parity in TUSER left TLAST out, and the retire read TLAST and
-       the slot from the output register. One flip of TLAST misframed an
-       instruction at the writeback unseen, and one flip of the retire valid
-       or slot, there or in the result FIFO word, freed a slot early, freed the
-       wrong one or never freed it.
-     - High
-     - ``upar`` covers TLAST. The drain walks its slot table a second time as
-       beats enter the output register, so row, tag, TLAST and the retire slot
-       come from voted state and the table, never from the stored beat. The
-       retire's TLAST and slot are voted copies.
-     - ``review_out_last`` and ``review_retire`` with their DP twins,
-       ``unit-drain`` (every bit of each retire copy flipped at three places,
-       stored TLAST and slot flips in the FIFO), ``unit-drain_wait`` (retire
-       flips with the sequencer and registers), proof ``drain`` ``small_port``
-       (``upar`` over TLAST).
-   * - 36
-     - ``m_r_tuser`` and ``m_r_tlast`` were unknown out of reset, so a
-       netlist started from X did not leave reset with every control output
-       known.
-     - Low
-     - The TUSER and TLAST bits of the output register have the asynchronous
-       reset. The data bits do not.
-     - The result sink checks both ports at zero from reset to the first beat
-       in every top-level test. ``make gate-reset`` reads every output of the
-       control part.
-   * - 37
-     - The fault tests switched every checker off around a flip, covers
-       included, so six covers that only a flip reaches were never hit, and
-       two sequencer covers had no test.
-     - Low
-     - Only assertions are switched off around a flip, and the covers keep
-       counting. The sequencer test has a phase for each of its two covers.
-       ``c_failed_dropped`` needs two upsets and is listed with its reason.
-     - ``make coverage`` (verification document, section "Cover points").
-   * - 38
-     - The campaigns kept the result port ready, so no flip landed in a row
-       waiting in the result FIFO.
-     - Medium
-     - Every fourth trial stalls the result port in half the cycles, and the
-       report gives the FIFO's and the output register's share.
-     - ``top-run-faults_short_lp``, ``top-run-faults_short_dp`` and ``make
-       faults``. The stalled FIFO flips of the DP runs all landed in unused
-       words, so the FIFO's read parity is still not measured by a campaign.
-   * - 39
-     - A sampled cell test passed with a residue check tied off, so it was not
-       known whether the tests see every check of the lane cells.
-     - Medium
-     - Every check point of both cells is tied off on a copy, and the cell
-       testbenches force one bit inside each step that no register flip
-       isolates.
-     - ``make probes`` (verification document, section "Check-point
-       probes"). Five checks are never the only detector of a single fault
-       and are listed with their reasons.
-   * - 40
-     - In a stage part ``rst_n`` is the control part's synchronized reset, but
-       the SDC made it a false path, so its recovery and removal at the stage
-       registers were never timed.
-     - Medium
-     - A stage part's ``rst_n`` has input delays like its other inputs, and
-       recovery and removal are reported after routing at both corners.
-     - ``make pnr`` (``syn/pnr_check.py`` fails on a missing or negative
-       figure).
-   * - 41
-     - The symmetry proof ran one stage, so the A skew between stages, the
-       partial chain and the deskew of more than one stage were outside it.
-     - Medium
-     - Lane and row symmetry are also proved on two copies at two stages by two
-       lanes.
-     - Proofs ``sym`` ``column2_prove`` and ``row2_prove`` (depth 34). A
-       planted fault in the partial chain into stage 1 fails
-       ``column2_prove`` and no one-stage proof.
+===  ========================================  ========  ==========================================  =======================================
+Row  Case                                      Severity  Design                                      Closed by
+===  ========================================  ========  ==========================================  =======================================
+1    A flip in the slot, row, ISN or valid     High      Sideband parity is checked every cycle.     Drain unit test (lost-row records).
+     field of a row's sideband makes the                 The checker names the row of a record from  ``fault_transient`` (sideband valid,
+     checker find the row dead, and the drain            the issue history by its fixed delay, and   slot and data flips end corrected).
+     drops it and then waits for it for ever.            the drain reports a missing row in the
+                                                         cycle it should arrive.
+2    Copies issued before a restart stay       High      A restart kills every history entry from    Sequencer unit test (phase
+     live, so a later failure of one of them             the restart row to the youngest in the      ``restart``). ``fault_transient`` (B
+     restarts forward and skips rows, and one            same cycle, and the entry presented in the  bank flips end corrected with one
+     B bank flip poisons a whole instruction.            next cycle.                                 replay).
+3    The failing row can reach the drain       High      Every row carries a failed bit. The drain   Drain unit test (failed rows dropped).
+     before its restart takes effect and be              accepts two cycles after arrival, when the  ``fault_transient`` (cell result and
+     written with poison clear.                          checker's decision is in the history, and   flags path flips). ``review_stage7``
+                                                         drops a failed row unless it is poisoned.   (flips seen only by the last check,
+                                                                                                     replayed within the limit).
+4    Acting only on the oldest failing row     High      The checker restarts at the oldest failing  Sequencer unit test (phase ``pair``, a
+     lets a younger failing row leave as good            row whose slot was not replayed, poisons    replayed row at stage 7 and a new row
+     data.                                               every older failing row, and lets younger   at stage 0 failing in the same cycle).
+                                                         ones die by the restart. With no candidate
+                                                         it poisons them all.
+5    A flip in a preload mark loads the wrong  High      Each bank keeps the slot it was loaded for  Staging unit test (preload into the
+     B, or none, unseen.                                 under parity, and every row compares it     right bank with its tag).
+                                                         with its own slot.                          ``review_preload`` (preload field and
+                                                                                                     bank tag flips end in a replay with
+                                                                                                     exact beats).
+6    A packet whose TLAST disagrees with the   High      Each port realigns on TLAST, poisons the    ``proto_errors`` and the staging unit
+     command's count, or a C packet sent for             instruction through its slot poison bit     test. Proof ``port`` (done, long, short
+     a C = 0 command, shifts every later                 and sets a protocol error bit. Operand      and stray events, beats of another tag
+     instruction.                                        packets carry the command's tag in TID,     never written).
+                                                         and a packet with another tag is dropped
+                                                         as a stray.
+7    A replay budget that leaves out steps     High      L = 4 in both cells, the preload is sent    ``fault_transient`` and
+     misses 48 cycles at L = 5.                          with the restart row, and the budget        ``dp_fault_transient`` hold every
+                                                         counts every step.                          replay to the limit.
+8    Eight slots cannot hold 97% of peak in    High      Ten slots and hold RAMs of 80 rows.         ``rate`` and ``dp_rate`` (97% of peak).
+     the DP build.
+9    A flip in a hold RAM cannot be corrected  Medium    No change, because the requirements         ``fault_hold`` (every row that reads a
+     by a replay, which rereads it.                      specify parity for held operands. The       flipped entry leaves poisoned and
+                                                         interface document lists which storage is   logged).
+                                                         correctable.
+10   The LP held B store is over the           Low       Two half-lane flop arrays of 2,880 bits     ``make synth-lp_stage`` prints the
+     4,096-bit macro threshold.                          per stage.                                  macro count of the LP stage part, which
+                                                                                                     must be zero. The report check does not
+                                                                                                     fail on a macro, so the count is read
+                                                                                                     from the report.
+11   A DP stage part at 4 lanes is over the    Medium    The control part ``erm_ctl`` is laid out    ``make pnr-lp_stage`` and ``make
+     cell limit of one layout.                           at full size and the LP and DP stage parts  pnr-dp_stage``. ``make pnr-ctl`` has
+                                                         at one lane each, from one configuration    not routed.
+                                                         and SDC.
+12   The result port register sits after the   Low       No change in the block, because the port    ``make faults`` prints the register's
+     last check.                                         is driven from flops and a beat stays one   share of the misses.
+                                                         cycle in the register. Row 32 closes the
+                                                         case at the receiver.
+13   A replay clears the poison of a           High      The slot record keeps a voted poison bit,   Sequencer unit test (poison of every
+     misframed or illegal instruction, whose             set by framing and command errors and       issued copy, replays included).
+     reissued rows then leave as good data.              cleared only when the slot is freed, and    ``review_slot_poison``.
+                                                         every issued copy takes it.
+14   A row lost during a replay hangs the      High      The drain's arrival check reports a lost    Drain unit test (lost row in a replayed
+     result port, because a second failure               row like any other detection. In a          slot).
+     means no second replay and no copy                  replayed slot the history entry is
+     exists to flow on.                                  poisoned, and the drain writes a poisoned
+                                                         beat in the row's place and moves on.
+15   One sideband flip restarts at the         High      Records are matched to their row through    Sequencer unit test (records at chosen
+     drain's expected row, marks the wrong               the issue history by the fixed delay of     taps). ``fault_transient`` (restart at
+     slot replayed, is seen again at the next            the check point, so the restart goes to     the hit row).
+     stage and poisons a good row, and the               the damaged row itself, and later records
+     damaged row is reissued far past the                of the killed copy are ignored.
+     replay limit.
+16   A flip in the modes of a waiting command  High      Parity over the queued command bits,        Sequencer unit test (phases
+     is silent, because nothing protects the             checked when the command is decoded. A      ``cmdparity`` and ``cmdflip``).
+     command fields between the port and                 mismatch poisons the instruction. The key
+     issue.                                              of the command and the slot record are
+                                                         voted instead (rows 21 and 28).
+17   A flip in the sequencer's issue pointer,  High      The control state of the sequencer and the  Sequencer and drain unit tests (every
+     slot tail or credit count, or in the                drain is kept in three copies, voted every  voted bit flipped).
+     drain's expected row, hangs the result              cycle. A repair counts as a corrected       ``review_ctl_state``. Proofs ``seq``
+     port or reorders rows, and parity can               error and is not logged.                    ``small_vote`` and ``drain``
+     only report it, because no other state                                                          ``small_port``.
+     holds these values.
+18   The flags of a beat poisoned at the       Medium    The FIFO keeps each row's own flags, and    Drain unit test and ``review_fifo``.
+     result FIFO read are already ORed into              the instruction's flags are accumulated as
+     the TUSER flags of later beats of its               a beat loads the output register.
+     instruction.
+19   A flip in the DP multiplier's registered  High      Parity over the multiplier's M1 and M2      ``unit-mul_dp`` (every register bit
+     multiplicand or a Booth digit changes               registers beside the residue.               flipped, an escape fails). Proof
+     the product by a multiple of 3 whenever                                                         ``mul_dp``.
+     the other operand is one, which the
+     residue check misses.
+20   A flip in the drain's slot table (the     High      Every entry is held in three copies with a  Drain unit test (every bit of every
+     last row or tag of a slot) hangs the                parity bit each. A parity error or a        entry flipped once, then twice).
+     result port on a row that was never                 disagreement poisons the remaining rows     ``review_drain_table`` and
+     issued, or puts TLAST early and drops               and is logged as type 15, and the row       ``dp_review_drain_table``.
+     the rest of the instruction.                        count and tag come from the vote or from a
+                                                         copy with good parity.
+21   A flip in a sequencer slot record (row    High      The slot records are kept in three voted    Sequencer unit test (every slot record
+     count, credits, fill state) is used in              copies like the rest of the sequencer's     bit flipped). ``review_slot_records``
+     the cycle it is read, too early for a               control state, and a repair counts as       and ``dp_review_slot_records``. Proof
+     parity check. A flipped row count hangs             corrected.                                  ``seq`` ``small_vote``.
+     the drain, and a flipped credit bit
+     takes credits twice or never.
+22   After an issue history parity error, a    Medium    When the drain waits for exactly the row    Sequencer unit test (phase
+     restart in an idle gap names a row not              the sequencer issues next, no copy is in    ``histsweep``, a history error at every
+     yet issued and waits for its operands,              flight, and the history is only cleared.    cycle of a sweep, replay held to the
+     and a row that the drain accepts in the             Otherwise the restart is registered one     limit).
+     cycle of the error is restarted again,              cycle later, after the drain has moved on.
+     so the replay misses the limit.                     The checker's own state is voted.
+23   With ``CTRL.enable`` clear, each operand  Medium    Every beat is framed in the cycle it is     Staging unit test. ``review_enable``
+     port takes one beat of the first                    taken, and a port is ready only while its   and ``dp_review_enable``. Proof
+     instruction not yet accepted, because               fill pointer names an accepted instruction  ``port`` (ready only with a valid
+     the ready of the register slice does not            that still needs beats. The slice behind    pointer and ``port_run``).
+     count the beat it holds.                            the framing only delays the write.
+24   A flip in the B beat routing or in an     High      The framing state, the routing registers    Staging unit test (every control bit
+     operand port's framing state writes a               and the slice's write bit and address are   flipped). ``review_b_route``,
+     good beat to the wrong bank slice or                kept in three voted copies.                 ``review_framing`` and their DP twins.
+     ends a packet early, unseen.                                                                    Proof ``port``.
+25   One upset flop in the reset synchronizer  Medium    Three synchronizer chains, cleared          Staging unit test. ``review_rst_sync``
+     resets the block in the middle of                   directly by the reset input and voted, so   and ``dp_review_rst_sync``.
+     traffic.                                            one upset neither asserts nor holds the
+                                                         internal reset.
+26   A flip that sets a stage's failed bit in  High      The failed bit is held with its             ``review_stage_failed`` and
+     the multiplier steps makes no record, so            complement. The row takes its failed bit    ``dp_review_stage_failed``.
+     the drain refuses the row and nothing               from one and the flags parity from the
+     restarts it.                                        other, so either flip is a flags parity
+                                                         error (type 11) at the next stage or the
+                                                         drain.
+27   Synthesis merges register copies that     High      Every block that loads voted copies         ``make synth-ctl`` fails on a missing
+     load the same value, so the three voted             carries the keep attribute.                 flop of any copy of a voted register.
+     copies become one set of flops.                                                                 ``make synth-keep-check`` removes the
+                                                                                                     attribute in a copy of the RTL and must
+                                                                                                     see that check fail.
+28   A flip in the tag of a queued command     High      The tag, row count and C = 0 bit of every   Sequencer unit test (phase
+     fails its parity, but the fill pointers             queued command are kept with the            ``cmdflip``). ``review_slot_records``
+     keep the flipped tag, so every operand              sequencer's voted control state and         and ``dp_review_slot_records``. Proof
+     packet of the instruction is dropped as             repaired in place. The other command bits   ``seq`` ``small_own``.
+     a stray and the block stops. A flipped              keep their parity, which poisons the
+     row count or C = 0 bit takes the wrong              instruction and logs type 15, while its
+     number of beats or the next                         packets are still taken by the right tag
+     instruction's C packet.                             and count.
+29   A failed row whose record was lost        High      The drain makes the missing record itself   ``unit-drain_wait`` (lost records and
+     beside an earlier fault, or a row copy              (type 12) for a failed row that the         lost rows, single faults within 88
+     that no check saw after two upsets,                 history does not mark poisoned. A row that  cycles) and ``unit-drain``.
+     leaves the drain waiting for it for                 was issued and is not accepted within 88    ``review_regs`` stalls the result port
+     ever.                                               cycles (the history depth plus the replay   with every slot issued.
+                                                         limit) leaves poisoned in its own place,
+                                                         is logged as type 16 and counted as
+                                                         uncorrected, and the rows after it are
+                                                         restarted in order.
+30   After an issue history error the drain    Medium    The delayed restart is dropped when the     Sequencer unit test (phase
+     can accept the last issued row in the               row the drain waits for is the sequencer's  ``histsweep``).
+     same cycle, and the delayed restart then            next row, and the slot keeps its replay.
+     names a row not yet issued, which
+     poisons a good row and logs an error for
+     it.
+31   In the DP adder a flip of the P1 product  Low       The three sign positions of the sum must    ``unit-cell_dp``, which fails unless a
+     pair that clears a bit above a small                be zero at P2, so the flip is an adder      flip is caught by the sign positions.
+     product wraps the sum by 2^168, which               residue error (type 8) at the adder.
+     leaves the P2 residue unchanged, so the
+     fault is seen a stage late as a rounding
+     error.
+32   A flip in the result port register,       Medium    Every beat carries its parity in TUSER.     The sink's parity check in every
+     after the last check of the block (row              The data byte parity is the one stage 7     top-level test. The campaigns count an
+     12), leaves with its beat as good data.             made, carried through the FIFO and the      output register flip as detected only
+                                                         output register, and ``upar`` is made in    when that check sees it.
+                                                         the cycle of the drain's last check so
+                                                         that it covers the poison bit. The
+                                                         receiver must treat a beat with a parity
+                                                         mismatch as poisoned.
+33   With all ten slots issued the issue       Medium    The drain keeps two voted counts fed by     ``unit-drain_wait`` (phases ``lost row
+     pointer wraps onto row 0 of the oldest              the credit take: instructions started and   0 with every slot issued`` and ``port
+     slot, so the drain takes a lost copy of             not retired, and instructions started and   stall with every slot taken``). The
+     that row for a row not yet issued and               not taken whole. With every slot started    drain proofs (depth 12) do not reach
+     waits for it without a bound.                       and one still open, the expected row        the timeout.
+                                                         counts as issued and the wait runs. With
+                                                         every instruction taken whole the wait
+                                                         does not count.
+34   A control part for synthesis and layout   Medium    The control part is the RTL module          Every test of ``erm_dpas`` runs
+     that repeats the top's wiring can differ            ``erm_ctl``, instantiated by ``erm_dpas``   ``erm_ctl``. ``make gate-reset``,
+     from the block, and can leave out the               as ``u_ctl`` and used directly by the       ``make gate-ctl`` and ``make
+     reset synchronizer.                                 ``ctl`` synthesis and layout part.          gate-rows`` run its netlist.
+35   If ``upar`` leaves TLAST out and the      High      ``upar`` covers TLAST. The drain walks its  ``review_out_last`` and
+     retire reads TLAST and the slot from the            slot table a second time as beats enter     ``review_retire`` with their DP twins.
+     output register, one flip of TLAST                  the output register, so row, tag, TLAST     ``unit-drain`` (every retire field bit
+     misframes an instruction unseen, and one            and the retire slot come from voted state   flipped at three places, TLAST of the
+     flip of the retire valid or slot, there             and the table, never from the stored beat.  output register flipped) and
+     or in the result FIFO word, frees a slot            The retire's TLAST and slot are voted       ``unit-drain_wait`` (retire field
+     early, frees the wrong one or never                 copies.                                     flips). Proof ``drain`` ``small_port``.
+     frees it.
+36   ``m_r_tuser`` and ``m_r_tlast`` without   Low       The TUSER and TLAST bits of the output      The sink checks both ports at zero from
+     reset are unknown out of reset, so a                register have the asynchronous reset, and   reset to the first beat in every
+     netlist started from X does not leave               the data bits do not.                       top-level test. ``make gate-reset``.
+     reset with every control output known.
+37   Switching every checker off around a      Low       Only assertions are switched off around a   ``make coverage`` (verification
+     flip, covers included, leaves the covers            flip. The sequencer test has a phase for    document, section "Cover points").
+     that only a flip reaches unhit, and two             each of the two covers, and
+     sequencer covers need a test of their               ``c_failed_dropped``, which needs two
+     own.                                                upsets, is waived with its reason.
+38   With the result port always ready no      Medium    Every fourth trial stalls the result port   The campaigns. The FIFO's read parity
+     campaign flip lands in a row waiting in             in half the cycles, and the report gives    is tested by ``review_fifo`` and by no
+     the result FIFO.                                    the share of the FIFO and of the output     campaign.
+                                                         register.
+39   A sampled cell test can pass with a       Medium    Every check point of both cells is tied     ``make probes`` (verification document,
+     residue check tied off, so it is not                off on a copy, and the cell testbenches     section "Check-point probes"), with
+     known whether the tests see every check             force one bit inside each step that no      five checks that are never the only
+     of the lane cells.                                  register flip isolates.                     detector of a single fault.
+40   A stage part's ``rst_n`` is the control   Medium    A stage part's ``rst_n`` has input delays   ``make pnr`` (``syn/pnr_check.py``
+     part's synchronized reset, so a false               like its other inputs, and recovery and     fails on a missing or negative figure).
+     path on it leaves recovery and removal              removal are reported after routing at both
+     at the stage registers untimed.                     corners.
+41   A one-stage symmetry proof leaves out     Medium    Lane and row symmetry are also proved on    Proofs ``sym`` ``column2_prove`` and
+     the A skew between stages, the partial              two copies at two stages by two lanes.      ``row2_prove`` (depth 34). A planted
+     chain and the deskew of more than one                                                           fault in the partial chain into stage 1
+     stage.                                                                                          fails ``column2_prove`` and no
+                                                                                                     one-stage proof.
+===  ========================================  ========  ==========================================  =======================================
