@@ -24,7 +24,7 @@ CLASSES = [
     ("framing", [r"^u_ctl\.u_stage_buf\.u_[abc]_port\.(?![\w.]*skid_(out_)?data)[\w.]+"]),
     ("rst_sync", [r"^u_ctl\.u_rst_sync\.[\w.]+"]),
     ("checker", [r"^u_ctl\.u_chk\.[\w.]+"]),
-    ("stage_failed", [r"^g_stage\[\d+\]\.u_stage\.stg_(fail|pass)_m_q\[\d+\]$"]),
+    ("stage_failed", [r"^g_stage\[\d+\]\.u_stage\.stg_fail_m_q\[\d+\]$"]),
     ("stage_records", [r"^g_stage\[\d+\]\.u_stage\.stg_rec_det_q$"]),
     # TLAST of the output register, alone or packed with the TUSER fields
     ("output_last", [r"^u_ctl\.u_drain\.drn_out_last\w*$", r"^u_ctl\.u_drain\.drn_out_meta$"]),
