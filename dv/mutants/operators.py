@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Candidate lines and fault operators for the mutant draw of dv/mutants/draw.sh."""
 
-import argparse
 import hashlib
 import os
 import re
@@ -48,7 +47,6 @@ Token = namedtuple("Token", "kind text pos square")
 
 
 def tokenize(code):
-    """Tokens without white space, each with its depth in square brackets."""
     tokens, square = [], 0
     for match in TOKEN.finditer(code):
         if match.lastgroup != "ws":
@@ -59,18 +57,17 @@ def tokenize(code):
 
 
 def matching(tokens, index, step):
-    """Index of the bracket that closes (step 1) or opens (step -1) tokens[index]."""
+    # Index of the bracket that closes (step 1) or opens (step -1) tokens[index]
     here, level = tokens[index].text, 0
     while 0 <= index < len(tokens):
         level += (tokens[index].text == here) - (tokens[index].text == PAIRS[here])
         if level == 0:
             return index
         index += step
-    return None
 
 
 def region_start(line):
-    """Tokens of a line and the first one a fault may change, None for no logic."""
+    # Tokens of a line and the first one a fault may change, None for no logic
     code = line.split("//", 1)[0]
     tokens = tokenize(code)
     texts = [token.text for token in tokens]
@@ -113,7 +110,6 @@ def binary(tokens, k):
 
 
 def parse_literal(text):
-    """(size, base letter, value, digit count) of a literal, or None."""
     compact = text.replace(" ", "").replace("_", "")
     match = re.match(r"^(\d*)'([sS]?)([bBoOdDhH])([0-9a-fA-F]+)$", compact)
     if match:
@@ -136,17 +132,15 @@ def replace(line, token, text):
 
 
 def swap_first(table, applies=lambda tokens, k: True):
-    """Operator that replaces the first token of table from the start by its entry."""
     def operator(line, tokens, start):
         for k in range(start, len(tokens)):
             if tokens[k].text in table and applies(tokens, k):
                 return replace(line, tokens[k], table[tokens[k].text])
-        return None
     return operator
 
 
 def invert(line, tokens, start):
-    """An if condition, or the operand in front of the first ?, becomes !( )."""
+    # An if condition, or the operand in front of the first ?, becomes !( )
     if 0 < start < len(tokens) and tokens[start - 1].text == "if" and tokens[start].text == "(":
         close = matching(tokens, start, 1)
         if close is None:
@@ -177,8 +171,8 @@ def invert(line, tokens, start):
 
 
 def off_by_one(line, tokens, start):
-    """A step of one becomes two, or else the first wider constant outside a
-    select or replication moves by one."""
+    # A step of one becomes two, or else the first wider constant outside a
+    # select or replication moves by one
     for k in range(start, len(tokens) - 1):
         step = tokens[k + 1]
         if tokens[k].text in ("+", "-") and binary(tokens, k) and step.kind == "lit":
@@ -196,11 +190,10 @@ def off_by_one(line, tokens, start):
         value = value - 1 if size is not None and value + 1 >= (1 << size) else value + 1
         signed = "s" if re.search(r"'[sS]", token.text) else ""
         return replace(line, token, format_literal(size, base, value, digits, signed))
-    return None
 
 
 def bit_select(line, tokens, start):
-    """The index of the first single-bit select moves to its neighbour."""
+    # The index of the first single-bit select moves to its neighbour
     for k in range(max(start, 1), len(tokens)):
         if tokens[k].text != "[" or not (tokens[k - 1].kind == "id" or tokens[k - 1].text == "]"):
             continue
@@ -219,7 +212,6 @@ def bit_select(line, tokens, start):
             index = line[inner[0].pos:inner[-1].pos + len(inner[-1].text)]
             index = (f"({index})" if len(inner) > 1 else index) + " + 1"
         return line[:tokens[k].pos + 1] + index + line[tokens[close].pos:]
-    return None
 
 
 # The pick rotates through this order, so it is fixed
@@ -242,13 +234,13 @@ def mutations(line):
     if start is None or start >= len(tokens):
         return {}
     found = {name: operator(line, tokens, start) for name, operator in OPERATORS.items()}
-    return {name: new for name, new in found.items() if new is not None and new != line}
+    return {name: new for name, new in found.items() if new not in (None, line)}
 
 
 def candidates(path):
-    """Logic lines with an operator. Reset branches are left out, because their
-    faults mostly hit registers written before they are read, and so are
-    equivalent, and so are generate block headers."""
+    # Reset branches are left out, because their faults mostly hit registers
+    # written before they are read and so are equivalent, and so are generate
+    # block headers
     found, reset_depth, depth = [], None, 0
     for number, line in enumerate(open(os.path.join(ROOT, path)).read().split("\n"), 1):
         code = line.split("//", 1)[0]
@@ -268,13 +260,10 @@ def candidates(path):
 def pick(seed):
     if not os.path.exists(TABLE):
         sys.exit(f"mutate: {TABLE} not found")
-    header, rows = [], []
-    for raw in open(TABLE).read().split("\n"):
-        if raw.startswith("#"):
-            header.append(raw)
-        elif raw and raw.split("\t")[0] != "id":
-            fields = raw.split("\t")
-            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    lines = [raw for raw in open(TABLE).read().split("\n") if raw and raw.split("\t")[0] != "id"]
+    header = [raw for raw in lines if raw.startswith("#")]
+    rows = [dict(zip(COLUMNS, raw.split("\t") + [""] * len(COLUMNS)))
+            for raw in lines if not raw.startswith("#")]
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     order = list(UNIT_OF)
@@ -286,11 +275,11 @@ def pick(seed):
         line = open(os.path.join(ROOT, path)).read().split("\n")[number - 1]
         if (path, line) in taken:
             continue
+
         # Each line starts its turn through the operators at a place set by the seed
         found = mutations(line)
         turn = hashlib.sha256(f"{seed}:{path}:{number}".encode()).digest()[0] % len(OPERATORS)
-        name = next((name for name in list(OPERATORS)[turn:] + list(OPERATORS)[:turn]
-                     if name in found), None)
+        name = next((name for name in list(OPERATORS)[turn:] + list(OPERATORS)[:turn] if name in found), None)
         if name is None:
             sys.exit(f"mutate: no operator applies to {path}:{number}")
         added.append(f"m{next_id + len(added):02d}")
@@ -303,21 +292,13 @@ def pick(seed):
         handle.writelines("\t".join(row[c] for c in COLUMNS) + "\n" for row in rows)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("candidates", help="list candidate lines as file:line").add_argument("files", nargs="+")
-    sub.add_parser("pick", help="add drawn file:line entries from stdin to the table").add_argument(
-        "--seed", required=True)
-    args = parser.parse_args()
-    if args.command == "pick":
-        return pick(args.seed)
-    for path in args.files:
+if sys.argv[1:3] == ["pick", "--seed"] and len(sys.argv) == 4:
+    pick(sys.argv[3])
+elif sys.argv[1:2] == ["candidates"] and len(sys.argv) > 2:
+    for path in sys.argv[2:]:
         if path not in UNIT_OF:
             sys.exit(f"mutate: {path} is not a drawn file")
         for number in candidates(path):
             print(f"{path}:{number}")
-
-
-if __name__ == "__main__":
-    main()
+else:
+    sys.exit("usage: operators.py candidates FILE... | pick --seed SEED")
