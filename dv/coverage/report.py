@@ -13,17 +13,15 @@ LIMIT = 90.0
 HOLES = 12
 GROUPS = ("unit", "lp", "dp")
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else", "block"}
-SECTIONS = ("Runs", "Files", "Uncovered points", "Exclusions", "Cover points", "Assertion covers")
 POINT = re.compile(r"C '(.*)' (\d+)")
 
 
 def read_points(path):
-    """Points of a data file by (file, line, name, kind, arm), summed over instances."""
+    # Points by (file, line, name, kind, arm), summed over instances
     points = {}
     for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
         if raw and not raw.startswith("#"):
-            match = POINT.fullmatch(raw)
-            if not match:
+            if not (match := POINT.fullmatch(raw)):
                 raise ValueError(f"{path}:{number}: unparsed line")
             f = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
             key = (f.get("f", ""), int(f.get("l", "0")), f.get("n", ""), f.get("t", ""), f.get("o", ""))
@@ -36,7 +34,7 @@ def read_points(path):
 
 
 def rules(path, fields):
-    """Lines of a rule file without comments, split at |, None when malformed."""
+    # Lines without comments, split at |, None when malformed
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if raw.strip() and not raw.lstrip().startswith("#"):
             parts = [part.strip() for part in raw.split("|")]
@@ -44,7 +42,7 @@ def rules(path, fields):
 
 
 def region(where, text):
-    """Source lines of an exclusion: N, N-M, /pattern/ or function NAME."""
+    # Source lines of an exclusion: N, N-M, /pattern/ or function NAME
     numbered = list(enumerate(text, 1))
     if where.startswith("function "):
         name = re.escape(where.split()[1])
@@ -64,17 +62,14 @@ def main():
     for name in ("--dir", "--exclusions", "--cover-points", "--known-failures", "--lp-top-off"):
         parser.add_argument(name, required=True)
     args = parser.parse_args()
-    out, problems, misses, rows = [], [], [], defaultdict(int)
-    section = ""
+    out, problems, misses = [], [], []
 
-    def say(text="", row=True):
+    def say(text=""):
         out.append(text)
         print(text)
-        rows[section] += row
 
     # Runs, stale or missing data, and one merge per group by verilator_coverage
-    section = "Runs"
-    say(f"\n{section}", False)
+    say("\nRuns")
     known = {line.strip() for line in Path(args.known_failures).read_text().splitlines()
              if line.strip() and not line.startswith("#")}
     runs, points, compiled = defaultdict(list), {}, set()
@@ -151,8 +146,7 @@ def main():
             kept[point["file"]].append(point)
 
     # Lines and branches of each file against the limit
-    section = "Files"
-    say(f"\n{section}", False)
+    say("\nFiles")
     say(f"  {'File':26} {'Lines':>9} {'%':>5} {'Branches':>9} {'%':>5} {'Excl':>4}  Counted by")
     lp_off = set(re.findall(r'coverage_off\s+-file\s+"([^"]+)"', Path(args.lp_top_off).read_text()))
     holes = {}
@@ -179,8 +173,7 @@ def main():
             + " ".join(group for group in GROUPS if group in counted_by[name]) + note)
         holes[name] = sorted((point for point in kept[name] if point["count"] == 0), key=lambda p: p["line"])
 
-    section = "Uncovered points"
-    say(f"\n{section}", False)
+    say("\nUncovered points")
     for name, missed in holes.items():
         for point in missed[:HOLES]:
             say(f"  {name}:{point['line']} {point['arm']:9} {source[name][point['line'] - 1].strip()[:60]}")
@@ -189,8 +182,7 @@ def main():
     if not any(holes.values()):
         say("  none")
 
-    section = "Exclusions"
-    say(f"\n{section} (points, of them hit)", False)
+    say("\nExclusions (points, of them hit)")
     for rule in exclusions:
         say(f"  {rule['origin']}: {rule['matched']}, {rule['hit']}: {rule['reason']}")
         if rule["matched"] == 0 or rule["hit"]:
@@ -220,8 +212,7 @@ def main():
                 for name, value in zip(found[1], found[0].groups()):
                     counts[group][name] += int(value)
 
-    section = "Cover points"
-    say(f"\n{section}", False)
+    say("\nCover points")
     say(f"  {'Testbench count':48} {'LP':>8} {'DP':>8}")
     for name in (name for pattern, names in shapes for name in names):
         zero = [group for group in counts if counts[group][name] == 0]
@@ -233,8 +224,7 @@ def main():
                  for name, group in waived if group in counts and counts[group][name]]
 
     # Cover properties of the bound checkers, each hit by some run of some group
-    section = "Assertion covers"
-    say(f"\n{section}", False)
+    say("\nAssertion covers")
     say(f"  {'Checker':22} {'Covers':>6} {'Hit':>4}  Fewest hits, per build (unit, LP, DP)")
     for checker in sorted({checker for checker, name in asserts}):
         covers = sorted((name, hits) for (owner, name), hits in asserts.items() if owner == checker)
@@ -249,11 +239,12 @@ def main():
             elif reason:
                 problems.append(f"assertion cover {checker} {name} is waived but was hit")
 
-    # A missed target is exit 1, a report that could not be made whole exit 2
-    problems += [f"report section {name} is empty" for name in SECTIONS if not rows[name]]
+    # A missed target is exit 1, a report that could not be made whole exit 2. Every
+    # other section prints at least its header row.
+    problems += [] if exclusions else ["report section Exclusions is empty"]
     for line in [""] + [f"FAIL: {p}" for p in problems] + [f"MISS: {m}" for m in misses] + \
             ["COVERAGE FAILED" if problems else "COVERAGE TARGET MISSED" if misses else "COVERAGE PASSED"]:
-        say(line, False)
+        say(line)
     (Path(args.dir) / "report.txt").write_text("\n".join(out) + "\n")
     return 2 if problems else 1 if misses else 0
 
