@@ -53,7 +53,8 @@ def read(top, params, blackboxes, sources, includes):
     script = " ".join(["read_slang --keep-hierarchy"] + [f"--blackboxed-module {name}" for name in blackboxes]
                       + [f"-I {include}" for include in includes] + [f"--top {top}"]
                       + [f"-G {param}" for param in params] + sources)
-    script += f"; hierarchy -top {top}; proc; memory_collect; select t:$*dff* t:$mem_v2 t:$* %n; write_json -selected"
+    script += (f"; hierarchy -top {top}; proc; memory_collect; "
+               "select t:$*dff* t:$mem_v2 t:$* %n; write_json -selected")
     result = subprocess.run(["yosys", "-q", "-p", script], env=dict(os.environ, TMPDIR="/tmp"),
                             capture_output=True, text=True)
     if result.returncode != 0:
@@ -99,10 +100,11 @@ def main():
 
     def separate_tables(kind, parameters):
         if kind not in separate:
-            texts = (re.sub(r"//.*", "", open(source).read()) for source in sources)
-            body = next((body for text in texts
-                         if (body := re.search(rf"^\s*module\s+{kind}\b.*?^\s*endmodule\b", text, re.M | re.S))), None)
-            if body is None:
+            for source in sources:
+                if body := re.search(rf"^\s*module\s+{kind}\b.*?^\s*endmodule\b",
+                                     re.sub(r"//.*", "", open(source).read()), re.M | re.S):
+                    break
+            else:
                 fail(f"module {kind} not found in the sources")
             if re.search(r"\bparameter\b", body.group(0)):
                 fail(f"{kind} declares a parameter, so its instances cannot share one read")
@@ -118,8 +120,10 @@ def main():
         registers.update({prefix + name: width for name, width in local_registers.items()})
         memories.extend((prefix + memid, *shape) for memid, *shape in local_memories)
         for instance, kind, parameters in instances:
-            if kind in tables or kind in SEPARATE:
-                expand(tables if kind in tables else separate_tables(kind, parameters), kind, f"{prefix}{instance}.")
+            if kind in tables:
+                expand(tables, kind, f"{prefix}{instance}.")
+            elif kind in SEPARATE:
+                expand(separate_tables(kind, parameters), kind, f"{prefix}{instance}.")
             else:
                 fail(f"instance {prefix}{instance} of {kind} has no netlist")
 
