@@ -13,12 +13,11 @@ REPLAY_LIMIT = 48
 CONFIDENCE = 0.95
 TRIAL = re.compile(r"^TRIAL (\d+) (?:(bit|class) )?(?:(ready|stall) )?(\S+) (\d+) (-?\d+) (\w+) "
                    r"(-?\d+) (-?\d+) ?(.*)$")
-BACKPRESSURE = re.compile(r"^CAMPAIGN backpressure in every (\d+) trials, TREADY low (\d+)%")
 FIELDS = ("number", "sampling", "port", "path", "bit", "cycle", "outcome", "latency", "row", "detail")
 
 
 def lower_bound(successes, trials):
-    """One-sided Clopper-Pearson lower bound at CONFIDENCE, by bisection on the binomial tail."""
+    # One-sided Clopper-Pearson bound, by bisection on the binomial tail
     if trials == 0 or successes == 0:
         return 0.0
 
@@ -61,73 +60,61 @@ def main():
                 name, _, _, population, class_name, state, _ = line.split()
                 targets[name] = (population, class_name, state)
         checks = {rule["class"]: rule["check"] for rule in read_classes(args.classes, args.build)}
-        log = open(args.log).read().splitlines()
+        log = open(args.log).read()
     except (OSError, ValueError) as error:
         print(f"FAULT CAMPAIGN {args.build}: cannot run: {error}")
         return 1
 
-    # Trials and the campaign lines around them
-    problems, trials, done, passed, exit_status = [], [], False, False, None
-    workload, run_time, stall_every, stall_percent = "", "not recorded", 0, 0
-    for line in log:
+    # Trials, and the campaign lines around them, of which the last counts
+    problems, trials = [], []
+    for line in re.findall(r"^TRIAL .*$", log, re.M):
         match = TRIAL.match(line)
-        backpressure = BACKPRESSURE.match(line)
-        if line.startswith("TRIAL ") and (not match or match.group(4) not in targets
-                                          or match.group(7) not in OUTCOMES):
+        if not match or match.group(4) not in targets or match.group(7) not in OUTCOMES:
             problems.append(f"unparsed trial line: {line}")
-        elif line.startswith("TRIAL "):
-            trial = dict(zip(FIELDS, match.groups()))
-            trial.update({key: int(trial[key]) for key in ("number", "bit", "cycle", "latency", "row")},
-                         sampling=trial["sampling"] or "bit", port=trial["port"] or "ready")
-            trial.update(zip(("population", "class", "state"), targets[trial["path"]]))
-            trials.append(trial)
-        elif line.startswith("CAMPAIGN DONE"):
-            done = True
-        elif backpressure:
-            stall_every, stall_percent = int(backpressure.group(1)), int(backpressure.group(2))
-        elif line.startswith("CAMPAIGN workload"):
-            workload = line[len("CAMPAIGN "):]
-        elif line == "TEST PASSED":
-            passed = True
-        elif line.startswith("simulator exit status"):
-            exit_status = int(line.split()[-1])
-        elif line.startswith("run time "):
-            run_time = line[len("run time "):]
-    if exit_status != 0:
+            continue
+        trial = dict(zip(FIELDS, match.groups()), sampling=match.group(2) or "bit",
+                     port=match.group(3) or "ready")
+        trial.update({key: int(trial[key]) for key in ("number", "bit", "cycle", "latency", "row")})
+        trial.update(zip(("population", "class", "state"), targets[trial["path"]]))
+        trials.append(trial)
+
+    def last(pattern, default):
+        return (re.findall(pattern, log, re.M) or [default])[-1]
+
+    backpressure = last(r"^CAMPAIGN backpressure in every (\d+) trials, TREADY low (\d+)%", (0, 0))
+    stall_every, stall_percent = map(int, backpressure)
+    workload, run_time = last(r"^CAMPAIGN (workload.*)$", ""), last(r"^run time (.*)$", "not recorded")
+    exit_status = last(r"^simulator exit status.*?(-?\d+)$", None)
+    if exit_status != "0":
         problems.append(f"simulator exit status {exit_status}")
-    if not done:
+    if not re.search(r"^CAMPAIGN DONE", log, re.M):
         problems.append("the campaign did not finish")
-    if not passed:
+    if not re.search(r"^TEST PASSED$", log, re.M):
         problems.append("the testbench did not end with TEST PASSED")
     if len(trials) != args.trials:
         problems.append(f"{len(trials)} trials in the log, {args.trials} asked for")
     if stall_every != args.stall_every:
         problems.append(f"backpressure in every {stall_every or 'no'} trials in the log, "
                         f"every {args.stall_every} asked for")
-    for trial in trials:
-        if (bool(stall_every) and trial["number"] % stall_every == stall_every // 2) != \
-                (trial["port"] == "stall"):
-            problems.append(f"trial {trial['number']} ran with the port {trial['port']}")
-            break
+    problems += [f"trial {trial['number']} ran with the port {trial['port']}" for trial in trials
+                 if (bool(stall_every) and trial["number"] % stall_every == stall_every // 2)
+                 != (trial["port"] == "stall")][:1]
 
     print(f"Fault campaign, {build} build, {len(trials)} trials, {workload}")
     print(f"Run time {run_time}\n")
 
     # Populations count only the trials drawn uniformly over their bits, the
     # classes count every trial
-    header = (f"{'':<18} {'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} "
-              f"{'receiver':>8} {'silent':>6}")
+    header = f"{'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} {'receiver':>8} {'silent':>6}"
     figures = {}
-    print("Trials drawn uniformly over the bits of a population")
-    print(header.replace(" " * 18, "population".ljust(18), 1))
+    print(f"Trials drawn uniformly over the bits of a population\n{'population':<18} {header}")
     for population in ("datapath", "control"):
         counts = tally([trial for trial in trials
                         if trial["sampling"] == "bit" and trial["population"] == population])
         print(row_text(population, counts))
         detected = counts["corrected"] + counts["poisoned"] + counts["received"]
         figures[population] = (detected, detected + counts["silent"])
-    print("\nEvery trial, by register class")
-    print(header.replace(" " * 18, "class".ljust(18), 1))
+    print(f"\nEvery trial, by register class\n{'class':<18} {header}")
     for population, name in sorted({(population, name) for population, name, _ in targets.values()
                                     if population != "none"}):
         state = next(state for _, cls, state in targets.values() if cls == name)
@@ -137,7 +124,6 @@ def main():
     for name in sorted({name for population, name, _ in targets.values() if population == "none"}):
         print(f"{name:<18} not flipped: {checks.get(name, '')}")
     print()
-
     for population, (detected, altering) in figures.items():
         print(f"{population} detection: {detected} of {altering} result-altering flips, "
               f"{100.0 * detected / altering:.2f}%, one-sided {100 * CONFIDENCE:.0f}% lower bound "
@@ -205,11 +191,9 @@ def main():
         (late, f"{len(late)} replays above {REPLAY_LIMIT} cycles"),
         (unmeasured, f"{len(unmeasured)} corrected trials without a latency"),
         (not measured["ready"], "no corrected trial, so the replay latency was not measured")) if found]
-    if args.target is not None:
-        bound = lower_bound(*figures["datapath"])
-        if figures["datapath"][1] == 0 or 100.0 * bound < args.target:
-            verdict.append(f"datapath detection lower bound {100.0 * bound:.2f}% "
-                           f"below the {args.target:g}% target")
+    bound = 100.0 * lower_bound(*figures["datapath"])
+    if args.target is not None and (figures["datapath"][1] == 0 or bound < args.target):
+        verdict.append(f"datapath detection lower bound {bound:.2f}% below the {args.target:g}% target")
 
     for problem in problems[:20]:
         print(f"cannot run: {problem}")
