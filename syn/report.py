@@ -52,10 +52,10 @@ def parse_stat(path):
             types, listing = None, False
             if header.group(1) != "design hierarchy":
                 types = modules[header.group(1)] = Counter()
-        elif types is None or not listing and not (row and row.group(2) == "cells"):
-            continue
-        elif row and row.group(2) == "cells":
+        elif types is not None and row and row.group(2) == "cells":
             types["cells"], listing = int(row.group(1)), True
+        elif types is None or not listing:
+            continue
         elif row:
             types[row.group(2)] += int(row.group(1))
         elif not line.strip() or line.strip().startswith("Chip area"):
