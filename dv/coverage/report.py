@@ -250,4 +250,9 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    # Exit 1 means a missed target to make coverage, so a crash must exit 2
+    try:
+        sys.exit(main())
+    except Exception as error:
+        print(f"COVERAGE FAILED: {type(error).__name__}: {error}")
+        sys.exit(2)
