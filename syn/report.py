@@ -150,7 +150,10 @@ def netlist_flops(netlist):
 
 def rtl_registers(path):
     # Width and lowest index of every register of the RTL that synthesis started from
-    modules, registers = json.loads(read(path))["modules"], {}
+    try:
+        modules, registers = json.loads(read(path))["modules"], {}
+    except (ValueError, KeyError) as error:
+        fail(f"{path}: not a Yosys netlist ({error})")
     for module_name, module in modules.items():
         # The first net of a bit names it
         wires = {bit: (name, net) for name, net in reversed(module["netnames"].items()) for bit in net["bits"]}
