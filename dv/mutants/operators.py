@@ -267,8 +267,11 @@ def pick(seed):
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     order = list(UNIT_OF)
-    drawn = sorted(((path, int(number)) for path, number in
-                    (entry.rsplit(":", 1) for entry in sys.stdin.read().split())),
+    entries = sys.stdin.read().split()
+    for entry in entries:
+        if not re.fullmatch(r"(.+):\d+", entry) or entry.rsplit(":", 1)[0] not in UNIT_OF:
+            sys.exit(f"mutate: {entry} is not a line of a drawn file")
+    drawn = sorted(((path, int(number)) for path, number in (entry.rsplit(":", 1) for entry in entries)),
                    key=lambda d: (UNIT_OF[d[0]][0] != "control", order.index(d[0]), d[1]))
     added = []
     for path, number in drawn:
