@@ -49,11 +49,9 @@ Row  Case                                      Severity  Design                 
      by a replay, which rereads it.                      specify parity for held operands. The       flipped entry leaves poisoned and
                                                          interface document lists which storage is   logged).
                                                          correctable.
-10   The LP held B store is over the           Low       Two half-lane flop arrays of 2,880 bits     ``make synth-lp_stage`` prints the
-     4,096-bit macro threshold.                          per stage.                                  macro count of the LP stage part, which
-                                                                                                     must be zero. The report check does not
-                                                                                                     fail on a macro, so the count is read
-                                                                                                     from the report.
+10   The LP held B store is over the           Low       Two half-lane flop arrays of 2,880 bits     ``make synth-lp_stage``, whose report
+     4,096-bit macro threshold.                          per stage.                                  check fails on any macro in a stage
+                                                                                                     or lane cell part.
 11   A DP stage part at 4 lanes is over the    Medium    The control part ``erm_ctl`` is laid out    ``make pnr-lp_stage`` and ``make
      cell limit of one layout.                           at full size and the LP and DP stage parts  pnr-dp_stage``. ``make pnr-ctl`` has
                                                          at one lane each, from one configuration    not routed.

@@ -250,6 +250,8 @@ def report_part(synth_dir, part):
     macros = sum(count for kind, count in types.items() if MACRO.match(kind))
     print(f"== {part}: {cells} cells, {flops(types)} flops, {macros} macros, "
           f"worst slack {sta['worst']:.1f} ps, TNS {sta['tns']:.1f} ps, {sta['failing']} failing endpoints")
+    if macros and (part.startswith("cell_") or part.endswith("_stage")):
+        fail(f"{part}: {macros} macros, the held B store and the cells must stay in flops")
     pins, recovery, ports, port = sta["reset"]
     recovery, port = ("none" if value is None else f"{value:.1f} ps" for value in (recovery, port))
     print(f"reset: {pins} asynchronous pins and {ports} output ports on unbuffered reset nets, recovery, "
