@@ -45,6 +45,10 @@ else ifeq ($(ERM_PART),ctl)
   export MACRO_PLACE_HALO = 6 4
   export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -allow_congestion
   export SKIP_INCREMENTAL_REPAIR = 1
+  # Without the repair after global routing, the routed wires left 1 ps of
+  # hold violation at BC on register-file data pins, so hold is fixed with
+  # margin at clock tree synthesis
+  export HOLD_SLACK_MARGIN = 10
 else ifeq ($(ERM_PART),cell_lp)
   export DESIGN_NAME = erm_cell_lp
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_lp.f

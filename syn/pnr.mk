@@ -3,13 +3,16 @@ PNR_PARTS := ctl dp_stage lp_stage
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 4
 
-# Top of each part, and the lane count a stage part is laid out at. A stage
-# part past about 60,000 cells does not fit the 24 GB of the build machine.
+# Top of each part, and the lane count it is laid out at. A part past about
+# 60,000 cells does not fit the 24 GB of the build machine. The control part
+# at 16 lanes placed and routed globally, but its detailed route needed more
+# than 24 GB, so it is laid out at 4 lanes.
 PNR_TOP_ctl := erm_ctl
 PNR_TOP_dp_stage := erm_syn_stage
 PNR_TOP_lp_stage := erm_syn_stage
 PNR_LANES_dp_stage := 1
 PNR_LANES_lp_stage := 1
+PNR_LANES_ctl := 4
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/$* ERM_PART=$* \
