@@ -13,6 +13,7 @@ UNIT_ARGS_cell_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +count=50000 +rand_
 UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silent=100000
 UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
+UNIT_ARGS_stage ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
 
 # These units upset voted copies with their checkers on, so the checkers'
 # no-repair-without-an-upset assertions are off in them
@@ -25,6 +26,7 @@ SOAK_ARGS_cell_lp := +sample=1000 +count=100000 +rand_ops=1000000
 SOAK_ARGS_cell_dp := +sample=1000 +count=200000 +silent=850000
 SOAK_ARGS_mul_lp := +sample=1000 +products=1000000
 SOAK_ARGS_mul_dp := +sample=1000 +products=1000000
+SOAK_ARGS_stage := +sample=1000
 
 SOAK_UNITS := $(patsubst SOAK_ARGS_%,%,$(filter SOAK_ARGS_%,$(.VARIABLES)))
 

@@ -1,3 +1,4 @@
+dv/unit/stage/flip_dp.vlt
 +incdir+rtl
 +incdir+dv/unit
 rtl/erm_mod3.v
@@ -18,4 +19,7 @@ rtl/erm_cell_dp.v
 rtl/erm_stage.v
 rtl/sva/erm_cell_dp_sva.sv
 rtl/sva/erm_stage_sva.sv
+dv/unit/stage/stage_bench.sv
 dv/unit/stage/tb_stage.sv
+--vpi
+dv/fault/erm_flip.cpp

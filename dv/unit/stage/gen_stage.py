@@ -30,7 +30,7 @@ def row(rng, form, lanes, first=None):
         words.append(lane(rng, form, in_flush, out_flush, a, b, c))
     if form is FP32:
         a |= rng.getrandbits(32) << 32
-    return f"{form.code:x} {int(in_flush)} {int(out_flush)} {a:016x} " + " ".join(words)
+    return f"{form.code:x} {int(in_flush)} {int(out_flush)} 0 0 {a:016x} " + " ".join(words)
 
 
 def main():
