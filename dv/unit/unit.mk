@@ -14,6 +14,7 @@ UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silen
 UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_stage ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
+UNIT_ARGS_stage_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
 
 # These units upset voted copies with their checkers on, so the checkers'
 # no-repair-without-an-upset assertions are off in them
@@ -27,6 +28,10 @@ SOAK_ARGS_cell_dp := +sample=1000 +count=200000 +silent=850000
 SOAK_ARGS_mul_lp := +sample=1000 +products=1000000
 SOAK_ARGS_mul_dp := +sample=1000 +products=1000000
 SOAK_ARGS_stage := +sample=1000
+SOAK_ARGS_stage_lp := +sample=1000
+
+# The LP stage testbench is built from the bench body in dv/unit/stage
+$(BUILD)/unit/stage_lp/obj/tb_stage_lp: $(wildcard dv/unit/stage/*)
 
 SOAK_UNITS := $(patsubst SOAK_ARGS_%,%,$(filter SOAK_ARGS_%,$(.VARIABLES)))
 
