@@ -280,6 +280,9 @@ module stage_bench #(
   bit obs_rec_field;
   logic [3:0] obs_rec_lane[STEPS];
   logic [3:0] obs_rec_type[STEPS];
+  logic [ERM_CHK_W-1:0] obs_p3_lane0;
+  logic [ERM_CHK_W-1:0] p3_lane0_now;
+  logic [ERM_CHK_W-1:0] p3_lane0_last;
   string obs_text;
 
   task automatic report(input string what);
@@ -420,7 +423,11 @@ module stage_bench #(
       end
     end
 
-    // Records
+    // Records. The lane 0 checks of the P3 cell are read one edge before
+    // the record they make, so that a lower type that hides the control
+    // parity can be told from a wrong one.
+    p3_lane0_last = p3_lane0_now;
+    p3_lane0_now  = dut.stg_cell_chk[(STEPS-1)*LANES*ERM_CHK_W+:ERM_CHK_W];
     for (int step = 0; step < STEPS; step++) begin
       logic [8:0] expected;
       logic [8:0] seen;
@@ -431,6 +438,7 @@ module stage_bench #(
           obs_rec[step] = 1'b1;
           obs_rec_lane[step] = seen[7:4];
           obs_rec_type[step] = seen[3:0];
+          if (step == STEPS - 1) obs_p3_lane0 = p3_lane0_last;
         end else if (!seen[8] && !expected[8]) begin
           obs_rec_field = 1'b1;
         end
@@ -746,7 +754,8 @@ module stage_bench #(
     case (group)
       G_A: return "A parity (1) of the stage that owns the byte";
       G_SB: return "sideband parity (5) of the next stage";
-      G_CTL: return "control parity (10) in this stage's P3 record, lane 0";
+      G_CTL:
+      return "control parity (10) in this stage's P3 record, lane 0, or a lower type of lane 0";
       G_FLAGS: return "flags parity (11) of the next stage";
       G_REC: return "none, a record bit only replays the row";
       G_PART, G_LANE_FLAGS: return "partial parity (4) of the next stage in the same lane";
@@ -891,6 +900,7 @@ module stage_bench #(
     obs_fpar = 1'b0;
     obs_rec = '0;
     obs_rec_field = 1'b0;
+    obs_p3_lane0 = '0;
     obs_text = "";
     burst_start = cycle;
     first = flip_row;
@@ -914,10 +924,13 @@ module stage_bench #(
       G_A: specified = obs_a_par;
       G_SB: specified = obs_sb_par;
       G_CTL: begin
+        int lowest;
+        lowest = ERM_CHK_CTLPAR;
+        for (int chk = ERM_CHK_CTLPAR - 1; chk > 0; chk--) if (obs_p3_lane0[chk]) lowest = chk;
         specified = obs_rec[STEPS-1] && obs_rec_lane[STEPS-1] == 4'd0 &&
-            obs_rec_type[STEPS-1] == 4'(ERM_CHK_CTLPAR);
+            obs_rec_type[STEPS-1] == 4'(ERM_CHK_CTLPAR) && lowest == ERM_CHK_CTLPAR;
         shadowed = obs_rec[STEPS-1] && obs_rec_lane[STEPS-1] == 4'd0 &&
-            obs_rec_type[STEPS-1] < 4'(ERM_CHK_CTLPAR);
+            obs_rec_type[STEPS-1] == 4'(lowest) && lowest < ERM_CHK_CTLPAR;
       end
       G_FLAGS: specified = obs_fpar;
       G_REC: specified = 1'b0;
@@ -1018,10 +1031,10 @@ module stage_bench #(
         errors++;
       end
     end
-    $display(
-        "  changed: the row's result, flags, failed bit, sideband or an A byte of a later stage");
-    $display(
-        "  differs. flagged: unchanged, but a record or a parity error downstream replays it.");
+    $display("  changed: the row's result, flags, failed bit, sideband or an A byte of a later");
+    $display("  stage differs. shadowed: a control flip whose P3 record names the lower type that");
+    $display("  the lane 0 cell raised in the same step. flagged: unchanged, but a record or a");
+    $display("  parity error downstream replays it.");
     $display("  none: unchanged and unflagged, of them %0d A flips in slices of this or an earlier",
              outcome[G_A][O_USED_SLICE]);
     $display("  stage and %0d record lane or type flips without a detection",
