@@ -14,7 +14,7 @@ UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silen
 UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_stage ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
-UNIT_ARGS_stage_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
+UNIT_ARGS_stage_lp ?= +sample=250 +sample_seed=$(SAMPLE_SEED)
 
 # These units upset voted copies with their checkers on, so the checkers'
 # no-repair-without-an-upset assertions are off in them
