@@ -693,8 +693,9 @@ module stage_bench #(
   string waived_path[$];
   string waived_reason[$];
 
-  // Registers whose changed rows no check of the specification catches, each
-  // with its reason. Their flips are counted and printed, and fail nothing.
+  // Registers whose flips can change a row's flags with no check of the
+  // specification seeing it, each with its reason. A waiver covers only a flip
+  // that changes nothing but the flags, and such flips are counted and printed.
   task automatic load_waivers(input string path);
     int fd;
     int split;
@@ -886,6 +887,7 @@ module stage_bench #(
     bit flagged;
     bit specified;
     bit shadowed;
+    bit waived;
 
     @(negedge clk);
     obs_sb_change = 1'b0;
@@ -951,12 +953,14 @@ module stage_bench #(
     end else if (shadowed) begin
       outcome[group][O_SHADOWED]++;
     end else begin
-      if (flop_waiver[index] >= 0) outcome[group][O_WAIVED]++;
+      waived = flop_waiver[index] >= 0 && obs_flags_change && !obs_sb_change && !obs_a_change &&
+          !(|obs_p_change) && !obs_failed_change;
+      if (waived) outcome[group][O_WAIVED]++;
       else outcome[group][flagged?O_OTHER : O_MISSED]++;
       if (cases_shown < MAX_CASES)
         $display(
             "FLIP %s %s bit %0d, flipped %0d cycles into a burst of rows %0d to %0d: %s; expected %s, seen%s",
-            (flop_waiver[index] >= 0) ? "WAIVED" : flagged ? "OTHER CHECK" : "MISS",
+            waived ? "WAIVED" : flagged ? "OTHER CHECK" : "MISS",
             flop_path[index],
             bit_index,
             FLIP_AT,
