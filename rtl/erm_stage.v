@@ -430,17 +430,6 @@ module erm_stage #(
     end
   endgenerate
 
-  // Row valid beside the registered cell results
-  reg stg_valid_out_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stg_valid_out_q <= 1'b0;
-    end else begin
-      stg_valid_out_q <= stg_ctl_step[STEP_P3][ERM_CTL_VALID];
-    end
-  end
-
   // Lane flags
   reg [ERM_FLAG_W-1:0] stg_lane_flags;
 
@@ -452,8 +441,10 @@ module erm_stage #(
     end
   end
 
-  wire [ERM_FLAG_W-1:0] stg_new_flags = stg_valid_out_q ?
-      (stg_lane_flags & ~stg_pflags_q[STEPS]) : {ERM_FLAG_W{1'b0}};
+  // The lane flags join every row without a valid gate. A bubble takes the
+  // stale flags of the cell registers, which no check and no beat reads, and
+  // a flip in a gate flop would drop a row's flags with no check to see it.
+  wire [ERM_FLAG_W-1:0] stg_new_flags = stg_lane_flags & ~stg_pflags_q[STEPS];
 
   assign stg_flags_out  = stg_pflags_q[STEPS] | stg_new_flags;
   assign stg_failed_out = stg_pfailed_q[STEPS];

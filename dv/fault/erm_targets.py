@@ -69,7 +69,7 @@ def live_window(path, build):
             return start + index - 1, start + index + 1
         if ".u_cell.u_mul." in path:
             return start + m_lat - 1, start + m_lat + 1
-        if ".u_cell.u_round." in path or path.endswith("stg_valid_out_q"):
+        if ".u_cell.u_round." in path:
             return start + m_lat + 3, start + m_lat + 5
         return start, start + m_lat + 5
 

@@ -350,7 +350,7 @@ module erm_tb_fault
             erm_tb_top.u_dpas.g_stage[stage_g].u_stage.stg_ctl_q[step_g];
       end
       assign sb_in[stage_g] = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.stg_sb_in;
-      assign out_valid[stage_g] = erm_tb_top.u_dpas.g_stage[stage_g].u_stage.stg_valid_out_q;
+      always @(posedge clk) out_valid[stage_g] <= ctl_step[stage_g][STEP_P3][ERM_CTL_VALID];
 
       always @(access_ev) begin
         int index;

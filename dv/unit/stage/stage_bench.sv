@@ -71,8 +71,7 @@ module stage_bench #(
   localparam integer G_REC = 4;
   localparam integer G_PART = 5;
   localparam integer G_LANE_FLAGS = 6;
-  localparam integer G_VALID_OUT = 7;
-  localparam integer GROUPS = 8;
+  localparam integer GROUPS = 7;
 
   // Outcomes of a flip
   localparam integer O_FLIPS = 0;
@@ -746,8 +745,7 @@ module stage_bench #(
       G_FLAGS: return "failed and flags";
       G_REC: return "records";
       G_PART: return "lane result";
-      G_LANE_FLAGS: return "lane flags";
-      default: return "output valid";
+      default: return "lane flags";
     endcase
   endfunction
 
@@ -759,8 +757,7 @@ module stage_bench #(
       return "control parity (10) in this stage's P3 record, lane 0, or a lower type of lane 0";
       G_FLAGS: return "flags parity (11) of the next stage";
       G_REC: return "none, a record bit only replays the row";
-      G_PART, G_LANE_FLAGS: return "partial parity (4) of the next stage in the same lane";
-      default: return "a failed bit without a record, which the drain logs as lost (12)";
+      default: return "partial parity (4) of the next stage in the same lane";
     endcase
   endfunction
 
@@ -781,7 +778,6 @@ module stage_bench #(
             path, "stg_pfpar_q"
         ))
       return G_FLAGS;
-    if (starts_with(path, "stg_valid_out_q")) return G_VALID_OUT;
     if (starts_with(path, "stg_rec_")) return G_REC;
     for (int k = 0; k < LANES; k++) begin
       string prefix;
@@ -936,8 +932,7 @@ module stage_bench #(
       end
       G_FLAGS: specified = obs_fpar;
       G_REC: specified = 1'b0;
-      G_PART, G_LANE_FLAGS: specified = obs_p_par[lane];
-      default: specified = obs_failed_change && !(|obs_rec);
+      default: specified = obs_p_par[lane];
     endcase
 
     outcome[group][O_FLIPS]++;
