@@ -265,7 +265,10 @@ registers one record per step (detected, the lowest failing lane, and the
 lowest check type in that lane, lane 0 for sideband parity), also in a step
 without a valid row. The partial between stages is the packed lane values with
 byte parity, the row's flags (OR over the lanes and earlier stages) and
-``failed``, with one parity bit over flags and ``failed``.
+``failed``, with one parity bit over flags and ``failed``. The lane flags are
+ORed in without a valid gate, so a bubble carries stale flags that nothing
+reads. A gate flop would be one place where a single flip drops a row's flags
+with every parity still good.
 
 Failed bits and records
 ~~~~~~~~~~~~~~~~~~~~~~~
