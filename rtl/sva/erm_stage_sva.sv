@@ -197,10 +197,10 @@ module erm_stage_sva #(
     for (int lane = 0; lane < LANES; lane++) lane_flags = lane_flags | stg_cell_flags[lane*4+:4];
   end
 
+  // Bubbles carry the stale lane flags as well
   a_flags_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      warm >= DEPTH |-> stg_flags_out == (flags_in_d[STEPS-M_LAT] |
-          (sb_d[STEPS][ERM_SB_VALID] ? lane_flags : 4'd0)));
+      warm >= DEPTH |-> stg_flags_out == (flags_in_d[STEPS-M_LAT] | lane_flags));
 
   a_fpar_out :
   assert property (@(posedge clk) disable iff (!rst_n)
