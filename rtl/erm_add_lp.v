@@ -22,7 +22,7 @@ module erm_add_lp (
     input wire         add_nv_p2,
     input wire         add_zero_neg_p2,
 
-    // Sum, registered at the end of P2
+    // Registered sum
     output reg [50:0] add_mag_p3,
     output reg        add_sign_p3,
     output reg        add_zero_p3,
@@ -43,7 +43,7 @@ module erm_add_lp (
     output reg add_nv_p3,
     output reg add_zero_neg_p3,
 
-    // Residue of the magnitude as predicted from the terms, and the P3 check
+    // Predicted residue and P3 check
     output wire [1:0] add_mag_res_p3,
     output wire       add_chk_p3
 );
@@ -72,7 +72,7 @@ module erm_add_lp (
   wire [SUM_W-1:0] add_t3_p2 = add_term_p2[3*SUM_W+:SUM_W];
   wire [SUM_W-1:0] add_t4_p2 = add_term_p2[4*SUM_W+:SUM_W];
 
-  // Carry row of a 3:2 compressor, shifted up with a carry in at bit 0
+  // 3:2 carry row with carry in
   function automatic [SUM_W-1:0] carry_row;
     input [SUM_W-2:0] x;
     input [SUM_W-2:0] y;
@@ -83,7 +83,7 @@ module erm_add_lp (
     end
   endfunction
 
-  // Carry-save tree, 5 terms and 5 carries in
+  // Carry-save tree
   wire [SUM_W-1:0] add_s1_p2 = add_t0_p2 ^ add_t1_p2 ^ add_t2_p2;
   wire [SUM_W-1:0] add_c1_p2 = carry_row(
       add_t0_p2[SUM_W-2:0], add_t1_p2[SUM_W-2:0], add_t2_p2[SUM_W-2:0], add_inc_p2[0]

@@ -29,7 +29,7 @@ module erm_align_lp (
     // Incoming partial, P0
     input wire [31:0] aln_part_p0,
 
-    // Adder terms and row summary, registered at the end of P1
+    // Adder terms and row summary
     output reg [259:0] aln_term_p2,
     output reg [  4:0] aln_inc_p2,
     output reg         aln_sticky_p2,
@@ -40,7 +40,7 @@ module erm_align_lp (
     output reg         aln_nv_p2,
     output reg         aln_zero_neg_p2,
 
-    // Residues of the terms as registered, and the checks of steps P1 and P2
+    // Term residues and checks
     output reg  [9:0] aln_term_res_p2,
     output wire       aln_chk_p1,
     output wire       aln_chk_p2
@@ -60,7 +60,7 @@ module erm_align_lp (
   // Field top of the partial, T + 256 = ec + 130
   localparam [TOP_W-1:0] PART_TOP_OFS = 10'd130;
 
-  // P0
+  // Step P0
 
   wire aln_valid_p0 = aln_ctl_p0[ERM_CTL_VALID];
   wire [3:0] aln_fmt_p0 = aln_ctl_p0[ERM_CTL_FMT_LSB+:4];
@@ -147,7 +147,7 @@ module erm_align_lp (
       & (aln_any_snan_p0 | aln_inv_p0 | (~aln_any_nan_p0 & aln_any_inf_both_p0));
   wire aln_res_zero_neg_p0 = aln_zero_neg_p0 & aln_part_zero_p0 & aln_part_sign_p0;
 
-  // Partial as it is registered, with its residue
+  // Registered partial and residue
   wire [31:0] aln_part_load_p0 = aln_int8_p0 ? aln_part_p0 : {8'd0, aln_part_sig_p0};
   wire [1:0] aln_part_res_p0;
 
@@ -209,7 +209,7 @@ module erm_align_lp (
     end
   end
 
-  // P1
+  // Step P1
 
   wire aln_valid_p1 = aln_ctl_p1[ERM_CTL_VALID];
   wire [3:0] aln_fmt_p1 = aln_ctl_p1[ERM_CTL_FMT_LSB+:4];
@@ -221,7 +221,7 @@ module erm_align_lp (
   wire aln_quad_p1 = aln_e4m3_p1 | aln_e5m2_p1 | aln_int8_p1;
   wire [PRODS-1:0] aln_used_p1 = {{2{aln_quad_p1}}, {2{aln_quad_p1 | aln_bf16_p1 | aln_fp16_p1}}};
 
-  // Resolved products against the multiplier residues
+  // Product resolve check
   wire [PRODS-1:0] aln_prod_err_p1;
 
   generate
@@ -259,7 +259,7 @@ module erm_align_lp (
 
   assign aln_chk_p1 = aln_valid_p1 & (|aln_prod_err_p1 | aln_side_err_p1);
 
-  // Significands placed with their field top at the window top
+  // Significands at the window top
   wire [TERMS*WIN-1:0] aln_sig_top_p1;
   wire [TERMS*TOP_W-1:0] aln_term_top_p1 = {aln_part_top_p1, aln_prod_top_p1};
   wire [TERMS-1:0] aln_term_neg_p1 = {aln_part_sign_p1, aln_prod_neg_p1};
@@ -389,7 +389,7 @@ module erm_align_lp (
     end
   end
 
-  // P2 checks of the registered terms and row summary
+  // P2 term and summary checks
   wire aln_valid_p2 = aln_ctl_p2[ERM_CTL_VALID];
   wire [TERMS-1:0] aln_term_err_p2;
 

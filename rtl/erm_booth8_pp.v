@@ -11,7 +11,7 @@ module erm_booth8_pp #(
     input wire [DIGITS-1:0] pp_three,
     input wire [DIGITS-1:0] pp_four,
 
-    // Unsigned multiplicand and its precomputed triple
+    // Multiplicand and its triple
     input wire [WIDTH-1:0] pp_y,
     input wire [WIDTH+1:0] pp_y3,
 
@@ -55,7 +55,7 @@ module erm_booth8_pp #(
     end
   endgenerate
 
-  // Correction row, negation bits sit below the constant
+  // Negation correction row
   reg [ROW_W-1:0] pp_negation;
   integer bit_index;
 

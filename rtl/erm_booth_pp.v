@@ -50,7 +50,7 @@ module erm_booth_pp #(
     end
   endgenerate
 
-  // Correction row, negation bits sit below the constant
+  // Negation correction row
   reg [ROW_W-1:0] pp_negation;
   integer bit_index;
 

@@ -1,15 +1,14 @@
-// One LP lane of one stage: the fused sum of n products of A and B elements and
+// One LP lane of one stage, the fused sum of the A by B element products and
 // the incoming FP32 partial (or the INT32 sum for INT8), rounded once. M0
-// unpacks the elements into the multiplier, M1 finishes the products, P0 and
-// P1 align every addend into the window, P2 adds, and P3 rounds and packs.
-// Operand parity is checked in M0 and partial parity in P0, and every later
-// register is checked in the step after it is written, against a mod-3
-// residue or a parity bit.
+// unpacks, M1 finishes the products, P0 and P1 align every addend into the
+// window, P2 adds, and P3 rounds and packs. Operand parity is checked in M0 and
+// partial parity in P0, and every later register is checked in the step after
+// it is written against a residue, a parity bit or a duplicate.
 module erm_cell_lp (
     input wire clk,
     input wire rst_n,
 
-    // Step controls from the stage wrapper
+    // Step controls
     input wire [8:0] cell_ctl_m0,
     input wire [8:0] cell_ctl_m1,
     input wire [8:0] cell_ctl_p0,
@@ -25,12 +24,12 @@ module erm_cell_lp (
     input wire [31:0] cell_c_p0,
     input wire [ 3:0] cell_cpar_p0,
 
-    // Result, registered at the end of P3
+    // Registered result
     output wire [31:0] cell_r_out,
     output wire [ 3:0] cell_rpar_out,
     output wire [ 3:0] cell_flags_out,
 
-    // Check vectors, combinational in their step
+    // Check vectors per step
     output wire [15:0] cell_chk_m0,
     output wire [15:0] cell_chk_m1,
     output wire [15:0] cell_chk_p0,
@@ -120,7 +119,7 @@ module erm_cell_lp (
       .unp_zero_neg (cell_zero_neg_m0)
   );
 
-  // Slices in use in M1, decoded again from the step format
+  // M1 and P0 slice enables
   wire [3:0] cell_fmt_m1 = cell_ctl_m1[ERM_CTL_FMT_LSB+:4];
   wire cell_half_m1 = (cell_fmt_m1 == ERM_FMT_BF16) | (cell_fmt_m1 == ERM_FMT_FP16);
   wire cell_quad_m1 = (cell_fmt_m1 == ERM_FMT_E4M3) | (cell_fmt_m1 == ERM_FMT_E5M2)

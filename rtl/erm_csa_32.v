@@ -12,7 +12,7 @@ module erm_csa_32 #(
 
   assign csa_sum = csa_a ^ csa_b ^ csa_c;
 
-  // Top column carry leaves the row
+  // Top carry leaves the row
   assign csa_carry = {
     (csa_a[WIDTH-2:0] & csa_b[WIDTH-2:0])
         | (csa_a[WIDTH-2:0] & csa_c[WIDTH-2:0])

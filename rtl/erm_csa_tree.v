@@ -23,7 +23,7 @@ module erm_csa_tree #(
     end
   endfunction
 
-  // Rows after a number of levels
+  // Rows after several levels
   function automatic integer csa_rows_at;
     input integer levels;
     integer index;
@@ -73,7 +73,7 @@ module erm_csa_tree #(
           assign csa_level_in = g_level[level-1].csa_level_out;
         end
 
-        // Skipped rows move to the front
+        // Skipped rows go first
         if (SKIP_ROWS > 0) begin : g_skip
           assign csa_level_out[SKIP_ROWS*WIDTH-1:0] = csa_level_in[IN_ROWS*WIDTH-1:3*GROUPS*WIDTH];
         end

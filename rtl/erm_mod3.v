@@ -1,9 +1,8 @@
-// Residue modulo 3 of a wide vector. Bit i weighs 2^i mod 3, which is 1 for
-// even i and 2 for odd i. Each level cuts the vector in 6-bit chunks and
-// compresses the three bits of each weight with a full adder, and a carry out
-// of the weight-2 bits weighs 4, which is 1 again, so 6 bits become 4 of the
-// same alternating weights. Below 9 bits a tree of 2-bit modulo-3 adders
-// folds the digits. The result is 0, 1 or 2.
+// Residue modulo 3 of a wide vector, where even bits weigh 1 and odd bits 2.
+// Each level compresses every 6-bit chunk to 4 bits of the same alternating
+// weights with one full adder per weight. A carry out of the weight-2 bits
+// weighs 4, which is 1 again. From 8 bits down a tree of 2-bit adders folds the
+// digits to 0, 1 or 2.
 module erm_mod3 #(
     parameter integer WIDTH = 32
 ) (
@@ -16,7 +15,7 @@ module erm_mod3 #(
   localparam integer CHUNK_W = 6;
   localparam integer TAIL_W = 8;
 
-  // Width after a number of compressor levels
+  // Width after several levels
   function automatic integer level_width;
     input integer in_width;
     input integer levels;
@@ -52,7 +51,7 @@ module erm_mod3 #(
   genvar level;
   genvar idx;
   generate
-    // Compressor levels, level l holds level_width(WIDTH, l) bits
+    // Compressor levels
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_csa
       localparam integer IN_W = level_width(WIDTH, level);
       wire [IN_W-1:0] mod3_bits;

@@ -10,7 +10,7 @@ function [1:0] erm_mod3_add;
   end
 endfunction
 
-// Residue of the difference lhs - rhs
+// Residue of lhs - rhs
 function [1:0] erm_mod3_sub;
   input [1:0] lhs;
   input [1:0] rhs;

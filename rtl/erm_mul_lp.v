@@ -1,14 +1,14 @@
-// Four signed 12 x 12 slices with their own register enables. The 16-bit
-// formats use slices 0 and 1, and the cell holds slices 2 and 3 to save power.
+// Four signed 12 x 12 multiplier slices
 module erm_mul_lp (
     input wire clk,
     input wire rst_n,
 
-    // Per-slice register enables
+    // Per-slice register enables. The cell holds slices 2 and 3 for the 16-bit
+    // formats, which use only slices 0 and 1, to save power.
     input wire [3:0] mul_en_m0,
     input wire [3:0] mul_en_m1,
 
-    // Four signed 12-bit slices, x is Booth-encoded, cycle M0
+    // Slice operands, M0
     input wire [47:0] mul_x_m0,
     input wire [47:0] mul_y_m0,
 
@@ -16,7 +16,7 @@ module erm_mul_lp (
     output wire [95:0] mul_s_p0,
     output wire [95:0] mul_c_p0,
 
-    // Per-slice residue of x * y, and its mismatch with the pair, cycle P0
+    // Slice residues and mismatches, P0
     output wire [7:0] mul_res_p0,
     output wire [3:0] mul_res_err_p0
 );

@@ -1,9 +1,8 @@
-// One signed WIDTH x WIDTH multiplier slice in two steps. M0 encodes x,
+// One signed WIDTH x WIDTH multiplier slice over M0 and M1. M0 encodes x,
 // builds the Booth rows and compresses them to CUT_ROWS rows, and M1 finishes
-// the tree and registers the carry-save pair. The pair is one bit wider than
-// the product and sums to exactly x * y + 2^(2*WIDTH), so in P0 we compare its
-// residue mod 3 with the product of the residues of x and y, which travels
-// beside the rows through both registers.
+// the tree into a carry-save pair one bit wider than the product. The pair sums
+// to exactly x * y + 2^(2*WIDTH), so in P0 we compare its residue with the
+// product of the operand residues, which travels beside the rows.
 module erm_mul_slice #(
     parameter integer WIDTH    = 12,
     parameter integer CUT_ROWS = 4
@@ -19,7 +18,7 @@ module erm_mul_slice #(
     output wire [2*WIDTH:0] slice_s_p0,
     output wire [2*WIDTH:0] slice_c_p0,
 
-    // Residue of x * y, and the pair disagreeing with it
+    // Product residue and mismatch
     output wire [1:0] slice_res_p0,
     output wire       slice_res_err_p0
 );
@@ -31,7 +30,7 @@ module erm_mul_slice #(
   localparam integer SUM_W = 2 * WIDTH + 1;
   localparam integer RES_W = 2;
 
-  // The sign bit of an operand weighs -2^WIDTH more than its unsigned weight
+  // A set sign bit takes 2^WIDTH off the unsigned value
   localparam [RES_W-1:0] SIGN_RES = erm_mod3_pow2((WIDTH % 2) == 1);
 
   // The pair carries 2^(2*WIDTH) on top of the product

@@ -1,7 +1,7 @@
-// LP normalize and round for step P3. The magnitude is shifted left by its
-// leading-zero count, or by less on the denormal grid, or right when E lies
-// below the grid altogether. Rounding is one increment of the packed exponent
-// and fraction, so a carry out of the fraction moves the exponent for free.
+// LP normalize and round in P3. The magnitude is shifted left by its
+// leading-zero count, or by less on the denormal grid, or right when the sum
+// lies below the grid altogether. Rounding is one increment of the packed
+// exponent and fraction, so a fraction carry moves the exponent for free.
 // Special values, overflow, output flush and the INT8 result are selected last.
 module erm_round_lp (
     input wire clk,
@@ -29,7 +29,7 @@ module erm_round_lp (
     input wire rnd_nv_p3,
     input wire rnd_zero_neg_p3,
 
-    // Result, registered at the end of P3
+    // Registered result
     output reg  [31:0] rnd_r_out,
     output wire [ 3:0] rnd_rpar_out,
     output reg  [ 3:0] rnd_flags_out,
@@ -121,10 +121,9 @@ module erm_round_lp (
   end
 
   // Residue of the result below the sign bit, predicted from the magnitude
-  // residue. The bits of the magnitude that do not reach the fraction field
-  // are masked beside the shifters, the field then sits 2^k above or below
-  // its place in the magnitude, and the packed exponent and the increment are
-  // added on top.
+  // residue. The magnitude bits that miss the fraction field are masked beside
+  // the shifters, the field is scaled by 2^k, and the packed exponent and the
+  // increment are added on top.
   localparam integer MID_SHIFT_W = 7;
   localparam integer INT_W = 32;
   localparam [MAG_W-1:0] LEFT_KEEP = {1'b0, {(MAG_W - 1) {1'b1}}};
@@ -132,9 +131,9 @@ module erm_round_lp (
   localparam [MID_SHIFT_W-1:0] RIGHT_BASE = 7'd28;
   localparam [1:0] NAN_RES = 2'd1;
 
-  // Each shift direction and INT8 gets its own masked residue, and the
-  // late below bit only picks one of the three. A single tree behind the
-  // mask select waited for below and its fanout, which set the worst path.
+  // Each shift direction and INT8 get their own masked residue tree, so the
+  // late below bit only picks one of three results and stays off the worst
+  // path.
   wire [MAG_W-1:0] rnd_mid_left_p3 = (LEFT_KEEP >> rnd_lshift_p3) & ~(LEFT_LOW >> rnd_lshift_p3);
   wire [MAG_W-1:0] rnd_mid_right_p3 = {MAG_W{1'b1}}
       << (RIGHT_BASE + {{(MID_SHIFT_W - 6) {1'b0}}, rnd_rshift_p3});

@@ -21,7 +21,7 @@ module erm_unpack_lp (
     output wire [39:0] unp_prod_exp,
     output wire [ 3:0] unp_prod_sign,
 
-    // Special-value summary over the used elements
+    // Special-value summary
     output wire unp_nan,
     output wire unp_snan,
     output wire unp_inv,
