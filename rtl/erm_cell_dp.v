@@ -1,15 +1,14 @@
-// One DP lane of one stage: a fused multiply-add of A, B and the incoming
+// One DP lane of one stage, a fused multiply-add of A, B and the incoming
 // partial in binary64, or in binary32 on the same datapath. M0 to M2 form the
-// carry-save product in a radix-8 Booth array, P0 aligns the partial to it,
-// P1 adds, P2 normalizes and P3 rounds and packs. Operand parity is checked
-// in M0 and partial parity in P0. A mod-3 residue follows the significand
-// from the multiplier to the packed result, and every side register carries
-// parity, each checked in the step after it is written.
+// carry-save product in a radix-8 Booth array, P0 aligns the partial to it, P1
+// adds, P2 normalizes and P3 rounds and packs. Operand parity is checked in M0
+// and partial parity in P0, a residue follows the significand to the packed
+// result, and every side register carries parity checked in the next step.
 module erm_cell_dp (
     input wire clk,
     input wire rst_n,
 
-    // Step controls from the stage wrapper
+    // Step controls
     input wire [8:0] cell_ctl_m0,
     input wire [8:0] cell_ctl_m1,
     input wire [8:0] cell_ctl_m2,
@@ -26,12 +25,12 @@ module erm_cell_dp (
     input wire [63:0] cell_c_p0,
     input wire [ 7:0] cell_cpar_p0,
 
-    // Result, registered at the end of P3
+    // Registered result
     output wire [63:0] cell_r_out,
     output wire [ 7:0] cell_rpar_out,
     output wire [ 3:0] cell_flags_out,
 
-    // Check vectors, combinational in their step
+    // Check vectors per step
     output wire [15:0] cell_chk_m0,
     output wire [15:0] cell_chk_m1,
     output wire [15:0] cell_chk_m2,
@@ -124,8 +123,7 @@ module erm_cell_dp (
       .unp_snan    (cell_b_snan_m0)
   );
 
-  // Triple of B. It stays a separate unit because it will move to the B bank
-  // preload, which leaves M0 with the encoder alone.
+  // Triple of B
   wire [54:0] cell_b3_m0;
 
   erm_fma_dp_triple #(
@@ -160,7 +158,7 @@ module erm_cell_dp (
       .mul_y3_err_m1 (cell_mul_y3_err_m1)
   );
 
-  // Product side data beside the multiplier
+  // Product side data
   wire [12:0] cell_prod_exp_m0 = cell_a_exp_m0 + cell_b_exp_m0;
   wire cell_prod_inv_m0 = (cell_a_inf_m0 & cell_b_zero_m0) | (cell_a_zero_m0 & cell_b_inf_m0);
 
@@ -367,7 +365,7 @@ module erm_cell_dp (
       .add_err_p2     (cell_add_err_p2)
   );
 
-  // Row summary from P1 to P3
+  // Row summary, P1 to P3
   reg [12:0] cell_exp_base_p2;
   reg [12:0] cell_limit_p2;
   reg cell_nan_p2;

@@ -1,11 +1,9 @@
-// DP step P1. The carry-save product meets the aligned addend in one 3:2 row,
-// and a carry-select adder of four 42-bit blocks forms the frame sum for carry
-// in 0 and 1 together. For a subtraction the addend enters inverted, so the
-// sum with carry in 0 is P - A - 1. When that is negative its complement is
-// the magnitude A - P, otherwise the sum with carry in 1 is, and the adder
-// never needs a second pass to negate. The residue of the magnitude is
-// predicted from the product and addend residues and checked in P2 over the
-// whole sum, top bits included.
+// DP adder in P1. The carry-save product meets the aligned addend in one 3:2
+// row, and a carry-select adder of four 42-bit blocks forms the frame sum for
+// carry in 0 and 1 together. For a subtraction the addend enters inverted, and
+// the magnitude is the complement of the carry-in-0 sum when that is negative
+// and the carry-in-1 sum otherwise, so we never need a second pass to negate.
+// P2 checks the magnitude residue predicted from the operand residues.
 module erm_fma_dp_add (
     input wire clk,
 
@@ -22,7 +20,7 @@ module erm_fma_dp_add (
     input wire [  1:0] add_mul_res_p1,
     input wire [  1:0] add_aln_res_p1,
 
-    // Magnitude and sign, registered at the end of P1
+    // Registered magnitude and sign
     output reg [164:0] add_mag_p2,
     output reg         add_sign_p2,
     output reg [  1:0] add_res_p2,
@@ -68,7 +66,7 @@ module erm_fma_dp_add (
       .csa_carry(add_v_p1)
   );
 
-  // Block sums for both carries in
+  // Block sums
   wire [ SUM_W-1:0] add_sum0_p1;
   wire [ SUM_W-1:0] add_sum1_p1;
   wire [BLOCKS-1:0] add_cout0_p1;
@@ -92,7 +90,7 @@ module erm_fma_dp_add (
     end
   endgenerate
 
-  // Block carries for the two carries in
+  // Block carries
   reg [BLOCKS-1:0] add_cin0_p1;
   reg [BLOCKS-1:0] add_cin1_p1;
   integer index;

@@ -1,11 +1,8 @@
-// DP step P0. The partial is unpacked and shifted right from the top of a
-// 164-bit frame by its distance to the product, which sits at frame bit 3, and
-// the bits shifted out are ORed into bit 0 below two guard bits. A partial far
-// above the product is clamped to the top, and the frame then takes its
-// exponent. The special cases of the whole operation are resolved here too.
-// The residue of the aligned addend is predicted beside the shifter and
-// checked against the registered addend in P1, and the side registers carry
-// one parity bit, also checked in P1.
+// DP alignment in P0. The partial is shifted right from the top of a 164-bit
+// frame by its distance to the product, which sits at frame bit 3, and the bits
+// shifted out are ORed into frame bit 0. A partial far above the product is
+// clamped to the top, and the frame then takes its exponent. The special cases
+// are resolved here, and the addend residue and side parity are checked in P1.
 module erm_fma_dp_align (
     input wire clk,
 
@@ -15,7 +12,7 @@ module erm_fma_dp_align (
     // Partial, P0
     input wire [63:0] aln_c_p0,
 
-    // Carry-save product and its side data, P0
+    // Product and side data, P0
     input wire [105:0] aln_mul_s_p0,
     input wire [105:0] aln_mul_c_p0,
     input wire         aln_mul_wrap_p0,
@@ -29,7 +26,7 @@ module erm_fma_dp_align (
     input wire         aln_prod_inv_p0,
     input wire [  1:0] aln_mul_res_p0,
 
-    // Product and aligned addend, registered at the end of P0
+    // Registered product and addend
     output reg [105:0] aln_mul_s_p1,
     output reg [105:0] aln_mul_c_p1,
     output reg         aln_mul_wrap_p1,
@@ -94,15 +91,14 @@ module erm_fma_dp_align (
       .unp_snan    (aln_c_snan_p0)
   );
 
-  // Shift distance from the top of the frame
+  // Shift distance from frame top
   wire [12:0] aln_dist_p0 = aln_prod_shift_p0 - aln_c_exp_p0;
   wire aln_dist_neg_p0 = aln_dist_p0[12];
   wire aln_dist_big_p0 = ~aln_dist_neg_p0 & |aln_dist_p0[11:SHIFT_W];
 
   // A zero product leaves the partial at the top, and a zero partial never
-  // clamps. When clamped, the product keeps its place and may be far too large,
-  // but it stays below the two guard bits under the partial, so it only acts
-  // as sticky.
+  // clamps. When clamped, the product keeps frame bit 3 and is overstated, but
+  // it stays below the two guard bits under the partial and only acts as sticky.
   wire aln_clamp_p0 = aln_prod_zero_p0 | (aln_dist_neg_p0 & ~aln_c_zero_p0);
   wire [SHIFT_W-1:0] aln_shift_p0 = (aln_clamp_p0 | aln_dist_neg_p0) ? {SHIFT_W{1'b0}}
       : aln_dist_big_p0 ? {SHIFT_W{1'b1}} : aln_dist_p0[SHIFT_W-1:0];
@@ -137,16 +133,14 @@ module erm_fma_dp_align (
 
   // Addend residue. The frame holds floor(sig * 2^(111 - shift)), so its
   // residue is (sig - lost) * 2^(shift - 111), and 2^k is its own inverse
-  // modulo 3. Bit i of the significand is lost when frame bit 111 + i lies
-  // below the shift, so a mask of the shift marks the lost bits and its edge
-  // the kept LSB. The residues of all low parts of the significand are formed
-  // while the distance is computed, and the edge picks one. The sticky adds
-  // one when it lands on a zero LSB.
+  // modulo 3. The residues of all low parts of the significand are formed while
+  // the distance is computed, and the edge of the shift mask picks one. The
+  // sticky adds one when it lands on a zero LSB.
   //
-  // The prediction reads the significand straight from the partial's fields,
+  // The prediction reads the significand straight from the partial fields,
   // because the unpacked one waits for the zero test of the whole fraction.
-  // The two differ only for a partial read as zero, whose addend residue is
-  // forced to zero at the end.
+  // The two differ only for a partial read as zero, whose residue is forced to
+  // zero at the end.
   wire [SIG_W-1:0] aln_c_field_p0 = aln_fp32_p0 ? {|aln_c_p0[30:23], aln_c_p0[22:0], 29'd0}
       : {|aln_c_p0[62:52], aln_c_p0[51:0]};
   wire [2*(SIG_W+1)-1:0] aln_c_pre_p0;

@@ -1,9 +1,8 @@
-// DP step P2. The magnitude is shifted left by its leading-zero count, or by
-// less so that it stops on the denormal grid, or right when the whole frame
-// lies below the grid. Afterwards bit 164 has the weight of the smallest
-// normal number or more, so P3 rounds at one fixed position per format.
-// The residue of the shifted significand is predicted from the sum residue,
-// the shift and the bits shifted out, and checked in P3.
+// DP normalization in P2. The magnitude is shifted left by its leading-zero
+// count, or by less so that it stops on the denormal grid, or right when the
+// whole frame lies below the grid, so P3 can round at one fixed position per
+// format. The residue of the shifted significand is predicted here from the
+// sum residue and the bits shifted out, and P3 checks it.
 module erm_fma_dp_norm (
     input wire clk,
 
@@ -16,7 +15,7 @@ module erm_fma_dp_norm (
     input wire [ 12:0] nrm_limit_p2,
     input wire [  1:0] nrm_res_p2,
 
-    // Normalized significand, registered at the end of P2
+    // Registered normalized significand
     output reg [164:0] nrm_sig_p3,
     output reg         nrm_lost_p3,
     output reg         nrm_zero_p3,

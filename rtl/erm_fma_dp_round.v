@@ -1,11 +1,9 @@
-// DP step P3. Rounds the normalized significand to nearest even at bit 112
-// (binary64) or bit 141 (binary32) and packs the result. The exponent and
-// fraction are incremented together, so a carry out of the fraction moves the
-// exponent, and both the packed value and its increment are formed before
-// the rounding decision to keep the sticky tree off the incrementer path.
-// Two residue checks run in P3: the registered significand against the
-// residue carried from P2, and the result magnitude against the residue
-// predicted through the rounding and the special-value paths.
+// DP rounding and packing in P3. We round to nearest even at bit 112
+// (binary64) or bit 141 (binary32) by incrementing the packed exponent and
+// fraction together, so a fraction carry moves the exponent. The packed value
+// and its increment are both formed ahead of the rounding decision to keep the
+// sticky tree off the incrementer path. Residue checks cover the registered
+// significand and the result magnitude.
 module erm_fma_dp_round (
     input wire clk,
 
@@ -28,7 +26,7 @@ module erm_fma_dp_round (
     input wire rnd_inf_neg_p3,
     input wire rnd_zero_neg_p3,
 
-    // Result, registered at the end of P3
+    // Registered result
     output reg  [63:0] rnd_r_out,
     output wire [ 7:0] rnd_rpar_out,
     output reg  [ 3:0] rnd_flags_out,
@@ -46,7 +44,7 @@ module erm_fma_dp_round (
   localparam [12:0] EXP_MAX_FP64 = 13'd2047;
   localparam [12:0] EXP_MAX_FP32 = 13'd255;
 
-  // Residues of the NaN and infinity magnitudes
+  // NaN and infinity residues
   localparam [1:0] RES_QNAN_FP64 = 2'd0;
   localparam [1:0] RES_INF_FP64 = 2'd1;
   localparam [1:0] RES_QNAN_FP32 = 2'd1;

@@ -1,21 +1,19 @@
-// 53 x 53 unsigned radix-8 Booth multiplier in three steps. M0 encodes x and
-// registers the digits with y and 3y, M1 selects the 19 rows and compresses
-// them to four, and M2 finishes the tree to a carry-save pair. The pair sums
-// to x * y modulo 2^106 and M2 also registers the carry out of s + c, so the
-// exact product is s + c - wrap * 2^106 without a carry-propagate add later.
-// A mod-3 residue of the product, formed from the operands alone, travels
-// beside the datapath and is checked against the pair in P0, and parity over
-// the M1 and M2 registers covers the flips that the residue cannot see.
+// 53 x 53 unsigned radix-8 Booth multiplier over M0 to M2. M0 encodes x, M1
+// builds the 19 rows and compresses them to four, and M2 finishes the tree into
+// a carry-save pair and registers the carry out of s + c, so the product is
+// s + c - wrap * 2^106 with no carry-propagate add. A residue formed from the
+// operands alone is checked against the pair in P0, and parity covers the
+// register flips that the residue cannot see.
 module erm_mul_dp (
     input wire clk,
     input wire rst_n,
 
-    // Register enables of the three steps
+    // Step register enables
     input wire mul_en_m0,
     input wire mul_en_m1,
     input wire mul_en_m2,
 
-    // Significands and the triple of y, cycle M0
+    // Significands and triple, M0
     input wire [52:0] mul_x_m0,
     input wire [52:0] mul_y_m0,
     input wire [54:0] mul_y3_m0,
@@ -103,7 +101,7 @@ module erm_mul_dp (
 
   assign mul_y3_err_m1 = mul_y3_res_m1 != 2'd0;
 
-  // M1 rows and first compressor levels
+  // M1 rows and first levels
   wire [ROWS*PROD_W-1:0] mul_rows_m1;
 
   erm_booth8_pp #(
