@@ -1,8 +1,7 @@
 // APB4 completer for the control, status, interrupt, counter and error log
-// registers. Every access completes in its first access cycle once the block
-// is out of reset. Hardware events and APB writes are merged per bit so that a
-// hardware set always wins over a W1C write in the same cycle, and a counter
-// that counts while it is written reads the amount counted in that cycle.
+// registers. Every access completes in its first access cycle once the block is
+// out of reset. A hardware set wins over a W1C write to the same bit, and a
+// counter written while it counts reads the amount counted in that cycle.
 module erm_apb_regs #(
     parameter integer VARIANT = 0,
     parameter integer LANES   = 16,
@@ -99,7 +98,7 @@ module erm_apb_regs #(
   reg [     CNT_W-1:0] reg_cnt_retired_q;
   reg                  reg_irq_q;
 
-  // Out-of-reset flag, low in the cycle the reset is released
+  // Out-of-reset flag
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_live_q <= 1'b0;
@@ -199,9 +198,8 @@ module erm_apb_regs #(
 
   assign irq = reg_irq_q;
 
-  // Error log
-  // A clear meeting a new event empties the log first, so the new event is
-  // captured with overflow clear unless the checker saw several at once.
+  // Error log. A clear meeting a new event empties the log first, so the new
+  // event is captured with overflow clear unless the checker saw several at once.
   wire reg_log_clear = reg_wr_errlog0 & pwdata[ERRLOG0_VALID];
   wire reg_log_held = reg_log_valid_q & ~reg_log_clear;
   wire reg_log_capture = chk_log_valid & ~reg_log_held;
@@ -300,7 +298,7 @@ module erm_apb_regs #(
     reg_rd_errlog1[ERRLOG1_LANE_LSB+:4] = reg_log_lane_q;
   end
 
-  // One-hot AND-OR read mux, zero for unmapped offsets and outside reads
+  // One-hot AND-OR read mux
   wire reg_rd_sel = psel & ~pwrite;
   wire [31:0] reg_rd_data =
       ({32{reg_sel_id}} & ERM_ID_VALUE) |

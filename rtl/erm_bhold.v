@@ -11,7 +11,7 @@ module erm_bhold #(
     input wire clk,
     input wire rst_n,
 
-    // Held B write from the B port
+    // Held B write
     input wire         bh_wr_valid,
     input wire [  3:0] bh_wr_slot,
     input wire [  2:0] bh_wr_beat,
@@ -71,7 +71,7 @@ module erm_bhold #(
   reg  [ERM_SLOT_W-1:0] bh_bank1_tag_q;
   reg                   bh_bank1_tagpar_q;
 
-  // This stage's lanes of the B beat
+  // Lanes of this stage
   assign bh_wr_hit = bh_wr_valid & (bh_wr_beat == BEAT[ERM_ROW_W-1:0]);
   assign bh_wr_lanes = bh_wr_data[BEAT_LSB+:P_W];
   assign bh_wr_lanes_par = bh_wr_par[BEAT_LSB/8+:PP_W];
@@ -80,7 +80,7 @@ module erm_bhold #(
   assign bh_pre_slot = bh_sb[ERM_SB_PRE_SLOT_LSB+:ERM_SLOT_W];
   assign bh_pre_bank = bh_sb[ERM_SB_PRE_BANK];
 
-  // Held B store, one flop array per half of the lanes
+  // Held B store per lane half
   genvar half_idx;
   genvar slot_idx;
   generate
@@ -117,7 +117,7 @@ module erm_bhold #(
     end
   endgenerate
 
-  // Preload read, registered in the cycle of the mark
+  // Preload read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bh_pre_valid_q <= 1'b0;
@@ -136,7 +136,7 @@ module erm_bhold #(
     end
   end
 
-  // Bank write at the end of the next cycle
+  // Bank write
   always @(posedge clk) begin
     if (bh_pre_valid_q && !bh_pre_bank_q) begin
       bh_bank0_data_q   <= bh_rd_data_q;

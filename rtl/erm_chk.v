@@ -38,15 +38,15 @@ module erm_chk #(
     input wire [3:0] drn_fifo_err_slot,
     input wire [2:0] drn_fifo_err_row,
 
-    // Expected row given up by the drain
+    // Drain timeout
     input wire       drn_hol_err,
     input wire [3:0] drn_hol_slot,
     input wire [2:0] drn_hol_row,
 
-    // Parity error in protected control state of the sequencer or drain
+    // Control state parity error
     input wire ctl_state_err,
 
-    // Next row the sequencer will issue
+    // Next row to issue
     input wire       seq_next_valid,
     input wire [3:0] seq_next_slot,
     input wire [2:0] seq_next_row,
@@ -257,7 +257,7 @@ module erm_chk #(
   // A flip anywhere in the stored history hides which row is which
   wire chk_hist_err = |chk_tap_bad[TAP_ACC:1];
 
-  // Oldest restartable row, and everything failing beyond it is poisoned.
+  // Oldest restartable row, and every failing row older than it is poisoned.
   // The oldest poisoned row, when there is one, is the oldest failing row, so
   // the log pick does not wait for the replayed lookup. Both picks are
   // one-hot over the taps and read out through AND-OR trees.
@@ -319,6 +319,7 @@ module erm_chk #(
   // must name the row after it.
   wire chk_hist_idle = seq_next_valid && !chk_rs_valid_q && !chk_hist_pend_q &&
       seq_next_slot == drn_exp_slot && seq_next_row == drn_exp_row;
+
   // A drain timeout is handled like a history error, except for its log. The
   // drain has already moved past the row it gave up, and every row after it
   // is restarted in order.
@@ -365,7 +366,7 @@ module erm_chk #(
     end
   end
 
-  // Replayed bits, cleared when the slot is allocated again
+  // Replayed bits
   wire [NSLOT-1:0] chk_rp_d;
 
   genvar gr;
@@ -379,7 +380,7 @@ module erm_chk #(
 
   assign chk_replayed = chk_rp_q;
 
-  // Uncorrected events of this cycle, and whether more than one met
+  // Uncorrected events
   wire chk_hist_poison_evt = chk_pend_restart && chk_hist_restart_poison;
   wire [NTAP-1:0] chk_pois_taps = chk_pois_mask & ~chk_tap_restartable;
   wire chk_pois_multi = |(chk_pois_taps & (chk_pois_taps - 1'b1));
@@ -389,7 +390,7 @@ module erm_chk #(
       (ctl_state_err && (drn_hol_err || chk_hist_poison_evt || chk_rec_poison)) ||
       (drn_hol_err && (chk_hist_poison_evt || chk_rec_poison));
 
-  // Restart and log, a FIFO error is older than any row in flight
+  // Log fields, a FIFO error is older than any row in flight
   reg [ERM_TAG_W-1:0] chk_log_tag_d;
   reg [SW-1:0] chk_log_slot_d;
   reg [ERM_ROW_W-1:0] chk_log_row_d;
@@ -455,8 +456,8 @@ module erm_chk #(
     chk_log_any
   };
 
-  // All three copies load the value computed from the vote, as in the
-  // sequencer. The keep attribute stops synthesis from merging them.
+  // All three copies load the value computed from the vote. The keep attribute
+  // stops synthesis from merging them.
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

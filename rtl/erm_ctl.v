@@ -61,10 +61,10 @@ module erm_ctl #(
 
     output wire irq,
 
-    // Synchronized reset of the stage array
+    // Stage array reset
     output wire rst_n_sync,
 
-    // Held B write to every stage
+    // Held B write
     output wire         sbuf_bwr_valid,
     output wire [  3:0] sbuf_bwr_slot,
     output wire [  2:0] sbuf_bwr_beat,

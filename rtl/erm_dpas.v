@@ -1,3 +1,4 @@
+// Ermine-DPAS top level, the control part beside the stage array
 module erm_dpas #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,

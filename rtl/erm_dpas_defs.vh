@@ -116,7 +116,7 @@ localparam integer ERM_SB_PRE_BANK = 32;
 localparam integer ERM_SB_PAR = 33;
 localparam integer ERM_SB_W = 34;
 
-// Step control bus from the stage wrapper to its cells
+// Step control bus
 localparam integer ERM_CTL_VALID = 0;
 localparam integer ERM_CTL_FMT_LSB = 1;
 localparam integer ERM_CTL_INFLUSH = 5;
@@ -149,7 +149,7 @@ localparam integer ERM_CHK_STATEPAR = 15;
 localparam integer ERM_LOG_TYPE_W = 5;
 localparam integer ERM_CHK_TIMEOUT = 16;
 
-// Stage numbers used in the error log outside the array
+// Error log stage numbers
 localparam [3:0] ERM_LOG_STAGE_DRAIN = 4'd8;
 localparam [3:0] ERM_LOG_STAGE_CTRL = 4'd9;
 

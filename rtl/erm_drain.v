@@ -12,7 +12,7 @@ module erm_drain #(
     input wire clk,
     input wire rst_n,
 
-    // Stage 7 output: sideband at t0 + ARRIVE - M_LAT, partial at t0 + ARRIVE
+    // Stage 7 output, sideband at t0 + TAP_ARR - M_LAT and partial at t0 + TAP_ARR
     input wire [              33:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
@@ -20,7 +20,7 @@ module erm_drain #(
     input wire                      drn_failed_in,
     input wire                      drn_fpar_in,
 
-    // Issue history at the arrival tap
+    // History at the arrival tap
     input wire       chk_harr_valid,
     input wire       chk_harr_live,
     input wire [3:0] chk_harr_slot,
@@ -29,7 +29,7 @@ module erm_drain #(
     input wire       chk_harr_ok,
     input wire       chk_harr_poison,
 
-    // Issue history at the acceptance tap
+    // History at the acceptance tap
     input wire       chk_hacc_valid,
     input wire       chk_hacc_live,
     input wire       chk_hacc_poison,
@@ -48,11 +48,11 @@ module erm_drain #(
     input  wire       seq_cred_take,
     input  wire [3:0] seq_cred_num,
 
-    // Next row the sequencer will issue
+    // Next row to issue
     input wire [3:0] seq_next_slot,
     input wire [2:0] seq_next_row,
 
-    // Detection record, registered, tap ARRIVE + 1
+    // Detection record, registered, tap TAP_ARR + 1
     output wire       drn_rec_det,
     output wire [3:0] drn_rec_type,
 
@@ -78,15 +78,15 @@ module erm_drain #(
     output wire [3:0] drn_fifo_err_slot,
     output wire [2:0] drn_fifo_err_row,
 
-    // Slot table parity failure on an accepted row
+    // Slot table parity error
     output wire drn_state_err,
 
-    // Expected row given up after the wait limit, registered
+    // Drain timeout, registered
     output wire       drn_hol_err,
     output wire [3:0] drn_hol_slot,
     output wire [2:0] drn_hol_row,
 
-    // Control state repaired by the vote
+    // Vote repair
     output wire drn_vote_fix,
 
     output wire drn_empty
@@ -113,7 +113,7 @@ module erm_drain #(
   localparam integer META_SLOT_LSB = META_LAST + 1;
   localparam integer META_W = META_SLOT_LSB + ERM_SLOT_W;
 
-  // Output register metadata, the TUSER fields and TLAST
+  // Output register metadata
   localparam integer OUT_LAST = ERM_RU_META_W;
   localparam integer OUT_W = OUT_LAST + 1;
 
@@ -358,14 +358,12 @@ module erm_drain #(
     end
   end
 
-  // Slot table read
-  //
-  // We poison the beat on a parity error or a disagreement in any copy, but
-  // take the row count and tag from the vote when every parity is good, and
-  // otherwise from the first copy with good parity. The vote outvotes two flips
-  // in one copy, and the parity pick survives one flip in each of two copies.
-  // With parity alone a flipped row count hung the drain on a row that never
-  // came or cut the instruction short.
+  // Slot table read. We poison the beat on a parity error or a disagreement in
+  // any copy, but take the row count and tag from the vote when every parity is
+  // good, and otherwise from the first copy with good parity. The vote outvotes
+  // two flips in one copy, and the parity pick survives one flip in each of two
+  // copies. Parity alone is not enough, because a flipped row count would hang
+  // the drain on a row that never comes or cut the instruction short.
   function [ENT_PAR-1:0] tab_pick;
     input [TAB_W-1:0] tab;
     reg [ENT_W-1:0] ent_a;
@@ -410,20 +408,17 @@ module erm_drain #(
   wire drn_acc_a2 = drn_match_a2 & (~drn_fail_a2 | chk_hacc_poison);
 
   // Head-of-line wait. An expected row that has been issued must be accepted
-  // within ERM_DRN_WAIT cycles. Past that we write it as a poisoned beat in
-  // its own place and report it, and the checker restarts from the row after
-  // it. The row is not issued yet while it is the one the sequencer will issue
-  // next, except when every slot is issued. The pointer then wraps onto row 0
-  // of the oldest slot, and the drain either waits there for a lost copy of
-  // that row, or for the next command in that slot while the result port
-  // stalls.
+  // within ERM_DRN_WAIT cycles. Past that we write it as a poisoned beat in its
+  // own place and report it, and the checker restarts from the row after it.
+  // The row counts as unissued while it is the next one the sequencer will
+  // issue, except when every slot is issued and the pointer has wrapped onto
+  // row 0 of the oldest slot.
   //
-  // The sequencer takes an instruction's credits with its first row. The live
-  // count is the number of instructions that took credits and have not
-  // retired, so every slot is issued when it reaches ERM_SLOTS (the rows of an
-  // instruction issue back to back). The open count leaves out the ones whose
-  // last row the drain has taken, so it is zero when the drain waits for the
-  // next command.
+  // The live count holds the instructions that took credits (with their first
+  // row) and have not retired. Their rows issue back to back, so every slot is
+  // issued when the count reaches ERM_SLOTS. The open count leaves out the ones
+  // whose last row the drain has taken, and is zero when the drain waits for
+  // the next command.
   wire drn_exp_at_next = (seq_next_slot == drn_exp_slot_q) & (seq_next_row == drn_exp_row_q);
   wire drn_all_issued = drn_live_cnt == SLOT_COUNT;
   wire drn_exp_open = drn_open_cnt != {ERM_SLOT_W{1'b0}};
@@ -578,7 +573,7 @@ module erm_drain #(
 
   wire drn_err_rd = (|(drn_pcalc_rd ^ drn_dpar_rd)) | (^{drn_meta_rd, drn_mpar_rd});
 
-  // Beat loaded into the output register, from the FIFO or the bypass
+  // Output register load
   wire drn_load_beat = drn_rd_take | drn_byp;
   wire [ERM_RU_ROW_LSB-1:0] drn_meta_ld = drn_rd_take ? drn_meta_rd[ERM_RU_ROW_LSB-1:0] :
       drn_meta_a2[ERM_RU_ROW_LSB-1:0];

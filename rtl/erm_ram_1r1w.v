@@ -1,7 +1,4 @@
-// One-read one-write RAM with a registered read. Simulation uses a
-// behavioral array. With ERM_RAM_MACRO defined (the synthesis config does
-// this), an array over 4,096 bits is built from PDK register-file macros
-// placed side by side, and smaller arrays stay in flops.
+// One-read one-write RAM with a registered read
 module erm_ram_1r1w #(
     parameter integer DEPTH = 80,
     parameter integer WIDTH = 288,
@@ -22,6 +19,8 @@ module erm_ram_1r1w #(
   reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
   reg [WIDTH-1:0] ram_q;
 
+  // Synthesis defines ERM_RAM_MACRO. Arrays over 4,096 bits then go to the
+  // PDK register-file macros, and smaller ones stay in flops.
 `ifdef ERM_RAM_MACRO
   localparam integer MACRO_MIN_BITS = 4097;
   localparam integer USE_MACRO = (DEPTH * WIDTH >= MACRO_MIN_BITS) ? 1 : 0;

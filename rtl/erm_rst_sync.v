@@ -1,7 +1,4 @@
-// Reset synchronizer: asynchronous assertion, release at the second clock
-// edge. Three two-flop chains are voted, so an upset in any one flop neither
-// asserts the internal reset nor holds it. The chains are cleared directly by
-// the reset input, so the vote asserts the internal reset as soon as it does.
+// Reset synchronizer, asserted asynchronously and released at the second edge
 module erm_rst_sync (
     input  wire clk,
     input  wire rst_n_in,
@@ -50,8 +47,9 @@ module erm_rst_sync (
     end
   end
 
-  // Majority, which does not glitch when one chain changes alone or when all
-  // three rise together at release
+  // Majority of three chains, so one upset flop neither asserts nor holds the
+  // reset. It does not glitch when one chain changes alone or when all three
+  // rise together at release.
   assign rst_n_out = (rst_a_sync & rst_b_sync) | (rst_a_sync & rst_c_sync) |
       (rst_b_sync & rst_c_sync);
 

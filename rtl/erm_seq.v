@@ -65,7 +65,7 @@ module erm_seq #(
     input wire [2:0] chk_restart_row,
     input wire       chk_restart_poison,
 
-    // Next row to issue, for the checker
+    // Next row to issue
     output wire       seq_next_valid,
     output wire [3:0] seq_next_slot,
     output wire [2:0] seq_next_row,
@@ -106,7 +106,7 @@ module erm_seq #(
       ({{(ERM_CMD_W - 1) {1'b0}}, 1'b1} << ERM_CMD_CZERO_BIT) |
       ({{(ERM_CMD_W - ERM_CMD_REP_W) {1'b0}}, {ERM_CMD_REP_W{1'b1}}} << ERM_CMD_REP_LSB);
 
-  // Modes of a slot in sideband order
+  // Slot modes, sideband order
   localparam integer MODE_FMT_LSB = 0;
   localparam integer MODE_INFLUSH = 4;
   localparam integer MODE_OUTFLUSH = 5;
@@ -126,7 +126,7 @@ module erm_seq #(
     end
   endfunction
 
-  // Split of a command into its key and the other bits, and back
+  // Command key split and join
   function [CQ_KEY_W-1:0] cmd_key;
     input [ERM_CMD_W-1:0] cmd;
     begin
@@ -510,7 +510,7 @@ module erm_seq #(
   assign seq_idle = seq_cq_empty && (seq_sl_used_q == {SW{1'b0}});
   assign seq_slots_used = seq_sl_used_q;
 
-  // Issue decision for the next cycle, a restart overrides the pointer
+  // Next issue decision
   wire seq_rs_valid = chk_restart_valid;
   assign seq_iss_cur_slot = seq_rs_valid ? chk_restart_slot : seq_is_slot_q;
   wire [ERM_ROW_W-1:0] seq_cur_row = seq_rs_valid ? chk_restart_row : seq_is_row_q;
@@ -539,7 +539,8 @@ module erm_seq #(
   wire seq_new_seg = seq_present && !seq_cur_open;
   assign seq_iss_take = seq_new_seg && !seq_cur_cred;
 
-  // Rule 2 spacing, a new segment waits max(rows, B_LOAD) cycles
+  // Segment spacing, a normal segment starts max(rows, B_LOAD) cycles after the
+  // previous one
   localparam [ERM_ROW_W-1:0] LOAD_WAIT = ERM_B_LOAD[ERM_ROW_W-1:0] - 1'b1;
   wire [ERM_ROW_W-1:0] seq_seg_left = seq_cur_rep - seq_cur_row;
   wire [ERM_ROW_W-1:0] seq_seg_wait = (seq_seg_left > LOAD_WAIT) ? seq_seg_left : LOAD_WAIT;

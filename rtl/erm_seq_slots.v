@@ -1,9 +1,7 @@
 // Slot records of the sequencer and the operand fill pointers built on them.
-// Each slot keeps its modes, M, tag, C = 0 and its poison, operand and credit
-// bits in three copies that are voted bit by bit in every cycle, and all three
-// copies load the next value computed from the vote, as the control registers
-// of the sequencer do. The fill pointer of each port is the oldest slot in use
-// that still lacks the operand.
+// Every record is kept in three copies that are voted bit by bit, and all three
+// load the next value computed from the vote. The fill pointer of a port is the
+// oldest slot in use that still lacks the operand.
 module erm_seq_slots (
     input wire clk,
     input wire rst_n,
@@ -14,7 +12,7 @@ module erm_seq_slots (
     input wire [3:0] slt_head,
     input wire [9:0] slt_use,
 
-    // Decoded command at the queue head
+    // Decoded queue head
     input wire [7:0] slt_new_mode,
     input wire [2:0] slt_new_rep,
     input wire       slt_new_czero,
@@ -32,7 +30,7 @@ module erm_seq_slots (
     input wire       slt_c_bad,
     input wire [3:0] slt_c_slot,
 
-    // Restart with poison, credits taken at issue
+    // Poison and credit marks
     input wire       slt_poison_set,
     input wire [3:0] slt_poison_slot,
     input wire       slt_cred_set,

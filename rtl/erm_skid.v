@@ -1,9 +1,4 @@
-// One-entry register slice of an operand port. It holds the beat taken in the
-// previous cycle with its disposal, the write bit and the hold address (slot
-// and beat). The slice never stalls, because every beat is framed as it is
-// taken. Data and parity are plain flops. The write bit and the address are
-// kept in three voted copies, because a flip there would put good data in the
-// wrong place.
+// One-beat register slice of an operand port, which never stalls
 module erm_skid #(
     parameter integer WIDTH  = 64,
     parameter integer ADDR_W = 7
@@ -27,7 +22,8 @@ module erm_skid #(
   wire [CTL_W-1:0] skid_ctl_q;
   reg  [WIDTH-1:0] skid_data_q;
 
-  // Write bit and address
+  // The write bit and hold address are voted, because a flip there would put
+  // good data in the wrong place
   erm_stage_buf_vote #(
       .WIDTH(CTL_W)
   ) u_vote (

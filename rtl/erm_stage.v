@@ -16,7 +16,7 @@ module erm_stage #(
     input wire clk,
     input wire rst_n,
 
-    // Row sideband and A beat, cycle M0
+    // Sideband and A beat, M0
     input wire [     33:0] stg_sb_in,
     input wire [  A_W-1:0] stg_a_in,
     input wire [A_W/8-1:0] stg_apar_in,
@@ -43,14 +43,14 @@ module erm_stage #(
     output wire [  A_W-1:0] stg_a_out,
     output wire [A_W/8-1:0] stg_apar_out,
 
-    // Outgoing partial, registered at the end of P3
+    // Registered outgoing partial
     output wire [  LANES*LANE_W-1:0] stg_p_out,
     output wire [LANES*LANE_W/8-1:0] stg_ppar_out,
     output wire [               3:0] stg_flags_out,
     output wire                      stg_failed_out,
     output wire                      stg_fpar_out,
 
-    // Detection records, one per step, registered
+    // Detection records per step
     output wire [  STEPS-1:0] stg_rec_det,
     output wire [STEPS*4-1:0] stg_rec_lane,
     output wire [STEPS*4-1:0] stg_rec_type
@@ -180,8 +180,8 @@ module erm_stage #(
     end
   endgenerate
 
-  // Control parity is checked in every cycle, so that a flipped valid bit
-  // cannot hide its own row.
+  // Control parity is checked at P3 in every cycle, not only under valid, so
+  // that a flipped valid bit cannot hide its own row.
   wire stg_ctlpar_err_p3 = ^{stg_ctl_q[STEP_P3], stg_ctlpar_q[STEP_P3]};
 
   wire stg_valid_p0 = stg_ctl_step[STEP_P0][ERM_CTL_VALID];
@@ -267,7 +267,6 @@ module erm_stage #(
     end
   endgenerate
 
-  // Records and per-step detection
   // Lowest set bit of a check vector, as a log-depth tree of halves. Bit 0
   // stands for no check and is cleared by the caller. The top bit of each half
   // is implied when the others are clear, so lint is told it goes unread.
@@ -289,13 +288,14 @@ module erm_stage #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lane tree size, a power of two
+  // Lane tree size
   localparam integer LANE_LEAVES = (LANES <= 1) ? 1 : (LANES <= 2) ? 2 : (LANES <= 4) ? 4 :
       (LANES <= 8) ? 8 : 16;
   localparam integer LANE_NODES = 2 * LANE_LEAVES - 1;
 
   localparam [ERM_CHK_W-1:0] CHK_MASK = {{(ERM_CHK_W - 1) {1'b1}}, 1'b0};
 
+  // Records and per-step detection
   wire [STEPS-1:0] stg_det;
   reg [STEPS-1:0] stg_rec_det_q;
   reg [STEPS*ERM_LANE_IDX_W-1:0] stg_rec_lane_q;
@@ -430,7 +430,7 @@ module erm_stage #(
     end
   endgenerate
 
-  // Row valid beside the registered cell results
+  // Row valid at the output
   reg stg_valid_out_q;
 
   always @(posedge clk or negedge rst_n) begin

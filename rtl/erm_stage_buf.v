@@ -1,9 +1,8 @@
 // Operand staging for the three operand ports. Beats are framed as they are
-// taken and pass a register slice, A and C rows are then written to their hold
-// RAMs, and B beats go from the slice to the held B stores of the stages. A
-// rows are read with the issue address, and C rows with the same address M_LAT
-// cycles later, so each arrives at stage 0 in the cycle it is used. Every
-// control register is kept in three voted copies.
+// taken and pass a register slice, and then A and C rows go to their hold RAMs
+// and B beats to the held B stores of the stages. A rows are read with the
+// issue address and C rows with the same address M_LAT cycles later, so each
+// reaches stage 0 in the cycle it is used.
 module erm_stage_buf #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -74,7 +73,7 @@ module erm_stage_buf #(
     output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
-    // Protocol events and repairs of the voted copies
+    // Protocol events and vote repairs
     output wire [9:0] sbuf_pe_evt,
     output wire       sbuf_vote_fix
 );
@@ -287,7 +286,7 @@ module erm_stage_buf #(
       .ram_rdata(sbuf_c_rdata)
   );
 
-  // Read pipeline from t0 + 1, shifted in every cycle
+  // Read pipeline
   assign sbuf_rd_d[0+:M_LAT+1] = {sbuf_c_valid[M_LAT-1:0], seq_iss_valid};
   assign sbuf_rd_d[RD_ZERO_LSB+:M_LAT+1] = {sbuf_c_zero[M_LAT-1:0], seq_iss_czero};
   assign sbuf_rd_d[RD_ADDR_LSB+:M_LAT*ERM_HOLD_AW] = {
@@ -327,7 +326,7 @@ module erm_stage_buf #(
   assign sbuf_c_row = sbuf_c_row_q[P_W-1:0];
   assign sbuf_cpar_row = sbuf_c_row_q[P_W+:PP_W];
 
-  // Held B write, straight from the B slice
+  // Held B write
   assign sbuf_bwr_valid = sbuf_b_write;
   assign sbuf_bwr_slot = sbuf_b_slot;
   assign sbuf_bwr_beat = sbuf_b_beat;
@@ -354,7 +353,7 @@ module erm_stage_buf #(
 
   assign sbuf_pe_evt = sbuf_pe_q;
 
-  // Repair report, once per cycle with any disagreeing copies
+  // Repair report
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sbuf_vote_fix_q <= 1'b0;

@@ -1,9 +1,7 @@
-// Packet framing of one operand port against its fill pointer. Every beat is
-// framed in the cycle the port takes it. The first beat of a packet is matched
-// with the slot's tag, and the beats of a matching packet are counted off
-// against the operand's beat count. A packet ends on its TLAST beat with a
-// done pulse in that same cycle, so the sequencer moves the pointer before the
-// port takes another beat. The state and count are kept in three voted copies.
+// Packet framing of one operand port against its fill pointer. The first beat
+// of a packet is matched with the slot tag, and the beats of a matching packet
+// are counted against the beat count of the operand. A packet ends on its
+// TLAST beat with a done pulse in that same cycle.
 module erm_stage_buf_frame (
     input wire clk,
     input wire rst_n,
@@ -69,7 +67,7 @@ module erm_stage_buf_frame (
   assign frm_write      = frm_in_fire & frm_in_frame;
   assign frm_beat       = frm_count[ERM_ROW_W-1:0];
 
-  // Packet end
+  // Packet end and protocol events
   assign frm_short      = frm_write & frm_in_last & ~frm_count_full;
   assign frm_long       = frm_in_fire & frm_in_last & (frm_state == FRM_DROP_LONG);
   assign frm_stray      = frm_in_fire & frm_at_head & ~frm_tag_match;

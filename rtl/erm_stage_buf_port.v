@@ -1,10 +1,4 @@
-// One operand port: byte parity at the input, the packet framing and a
-// one-entry register slice. TREADY is the fill pointer's valid, and every beat
-// is framed in the cycle it is taken, so the done pulse of a packet's last beat
-// moves the pointer before the next beat is taken. A beat is therefore never
-// taken for a slot that does not need it, and the port still moves a beat per
-// cycle. The beat reaches the hold RAM or the held B stores one cycle later
-// from the slice.
+// Operand port with input byte parity, packet framing and a register slice
 module erm_stage_buf_port #(
     parameter integer DATA_W = 512
 ) (
@@ -58,6 +52,9 @@ module erm_stage_buf_port #(
   wire [ERM_HOLD_AW-1:0] port_slice_addr;
   wire                   port_slice_err;
 
+  // Out of reset, TREADY follows the fill pointer valid alone. The done pulse of
+  // a last beat comes in the cycle the beat is taken, so the pointer has moved
+  // before the next beat and no beat is taken for a slot that does not need it.
   assign port_in_ready = port_run & port_fill_valid;
   assign port_fire     = port_in_valid & port_in_ready;
 

@@ -1,7 +1,4 @@
-// Control register of the staging kept in three copies. The copies are voted
-// bit by bit, and all three load the next value, which the owner computes from
-// the vote, so a single upset is outvoted at once and overwritten at the next
-// edge. The copies reset to zero.
+// Triple-voted control register of the operand staging
 module erm_stage_buf_vote #(
     parameter integer WIDTH = 1
 ) (
