@@ -1,4 +1,4 @@
-// Assertions for erm_apb_regs
+// Bound checker for erm_apb_regs
 module erm_apb_regs_sva (
     input wire clk,
     input wire rst_n,
@@ -145,7 +145,7 @@ module erm_apb_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_cnt_retired_q == CNT_MAX && !reg_wr_cnt_retired |=> reg_cnt_retired_q == CNT_MAX);
 
-  // Corrected counter: a vote repair and a replay-corrected retire each count
+  // Corrected counter
   wire [32:0] cnt_corr_sum = {1'b0, reg_cnt_corr_q} + {31'd0, reg_corr_count};
   wire [31:0] cnt_corr_next = cnt_corr_sum[32] ? CNT_MAX : cnt_corr_sum[31:0];
 
@@ -168,7 +168,7 @@ module erm_apb_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_vote_fix |=> reg_int_status_q[ERM_INT_CORR]);
 
-  // Only a checker event or a clear changes the error log
+  // Error log stability
   a_log_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !chk_log_valid && !reg_log_clear |=> $stable(
       reg_log_valid_q
@@ -202,7 +202,7 @@ module erm_apb_regs_sva (
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
-  // Reset at the start of a run (S1)
+  // Reset in the first cycle
   bit run_started;
 
   initial run_started = 1'b0;

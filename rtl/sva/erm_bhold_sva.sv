@@ -82,7 +82,7 @@ module erm_bhold_sva #(
       bh_rd_par, 2
   ));
 
-  // Banks change only through a preload
+  // Banks change only by preload
   a_bank0_hold :
   assert property (!sva_load0 |-> ##2 $stable(
       bh_bank0_data

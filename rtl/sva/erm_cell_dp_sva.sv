@@ -41,7 +41,7 @@ module erm_cell_dp_sva (
 
   `include "erm_dpas_defs.vh"
 
-  // Check types that the cell may raise in this build
+  // Cell check types
   localparam logic [15:0] CELL_MASK = (16'd1 << ERM_CHK_APAR) | (16'd1 << ERM_CHK_BPAR)
       | (16'd1 << ERM_CHK_PPAR) | (16'd1 << ERM_CHK_MULRES) | (16'd1 << ERM_CHK_ALNRES)
       | (16'd1 << ERM_CHK_ADDRES) | (16'd1 << ERM_CHK_RNDRES);
@@ -58,6 +58,7 @@ module erm_cell_dp_sva (
   // travels without the NaN bit
   a_nv_with_nan :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p2 && cell_nv_p2 |-> cell_nan_p2);
+
   wire fp32_p3 = (cell_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP32);
   wire fp64_p3 = (cell_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_FP64);
 
@@ -69,7 +70,7 @@ module erm_cell_dp_sva (
     end
   endgenerate
 
-  // Format and flush mode of the row in the result register
+  // Modes of the result row
   logic fp32_q;
   logic fp64_q;
   logic flush_q;

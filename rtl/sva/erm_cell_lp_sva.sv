@@ -30,7 +30,7 @@ module erm_cell_lp_sva (
 
   `include "erm_dpas_defs.vh"
 
-  // Check types that belong to the stage, the checker or the drain
+  // Check types outside the cell
   localparam logic [15:0] NOT_CELL_MASK = (16'd1 << ERM_CHK_NONE) | (16'd1 << ERM_CHK_BTAG)
       | (16'd1 << ERM_CHK_SBPAR) | (16'd1 << ERM_CHK_CTLPAR) | (16'd1 << ERM_CHK_FLGPAR)
       | (16'd1 << ERM_CHK_LOST) | (16'd1 << ERM_CHK_FIFOPAR) | (16'd1 << ERM_CHK_HISTPAR)

@@ -135,9 +135,8 @@ module erm_chk_sva #(
       chk_ctl_err || (chk_hist_err && chk_hist_idle) || (chk_pend_idle && !chk_pend_hol_q)
   ));
 
-  // Drain taps
-  // An entry with a parity error may show any combination, the drain
-  // ignores it through the ok bit
+  // Drain taps. An entry with a parity error may show any combination, and the
+  // drain ignores it through the ok bit.
   a_hacc_live_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_hacc_ok && chk_hacc_live |-> chk_hacc_valid);

@@ -114,7 +114,7 @@ module erm_drain_sva #(
 
   default disable iff (!rst_n);
 
-  // Last beat taken on the result port
+  // Last beat taken
   logic [3:0] sva_flags_prev;
   logic [2:0] sva_row_prev;
   logic sva_in_ins;
@@ -218,7 +218,7 @@ module erm_drain_sva #(
   a_r_poison_zero :
   assert property (m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT] |-> m_r_tdata == '0);
 
-  // Port parity, even, over the metadata with TLAST and over each data byte
+  // Even port parity
   logic [R_PAR_W-1:0] sva_dpar;
 
   for (genvar byte_idx = 0; byte_idx < R_PAR_W; byte_idx++) begin : g_dpar
@@ -303,7 +303,7 @@ module erm_drain_sva #(
   a_hol_exp_moves :
   assert property (drn_hol_fire |=> !$stable({drn_exp_slot, drn_exp_row}));
 
-  // A live, unpoisoned row that arrives failed always gets a record
+  // Orphan rows get a record
   a_orphan_record :
   assert property (chk_harr_valid && chk_harr_live && chk_harr_ok && !chk_harr_poison &&
       drn_failed_in |=> drn_rec_det);
@@ -353,14 +353,14 @@ module erm_drain_sva #(
   a_ld_walk_bypass :
   assert property (drn_byp |-> drn_ld_slot == drn_exp_slot && drn_ld_row == drn_exp_row);
 
-  // A disagreement of the retire copies is reported as a repair
+  // Retire copies report repairs
   a_ret_copies_fix :
   assert property (drn_ret_a != drn_ret_b || drn_ret_a != drn_ret_c |=> drn_vote_fix);
 
   a_retire_poison :
   assert property (drn_retire_valid && m_r_tuser[ERM_RU_POISON_BIT] |-> drn_retire_poison);
 
-  // Rows leave in order, and the instruction flags only grow until TLAST
+  // Row order and flag growth
   a_r_row_order :
   assert property (m_r_tvalid && m_r_tready |->
       m_r_tuser[ERM_RU_ROW_LSB+:3] == (sva_in_ins ? sva_row_prev + 3'd1 : 3'd0));
@@ -369,7 +369,7 @@ module erm_drain_sva #(
   assert property (m_r_tvalid && m_r_tready && sva_in_ins |->
       (m_r_tuser[ERM_RU_FLAGS_LSB+:4] & sva_flags_prev) == sva_flags_prev);
 
-  // One vote-fix pulse for each cycle with disagreeing copies, and nothing else
+  // Vote-fix pulses
   a_vote_fix_exact :
   assert property (drn_vote_fix == $past(drn_ctl_err));
 
@@ -500,7 +500,7 @@ module erm_drain_sva #(
     end
   end
 
-  // The expected row steps through each allocated instruction
+  // Expected row walk
   a_exp_pointer :
   assert property (drn_exp_slot == twin_slot && drn_exp_row == twin_row);
 
@@ -542,7 +542,7 @@ module erm_drain_sva #(
   a_vote_quiet :
   assert property (disable iff (!rst_n || upsets) !drn_ctl_err && !drn_vote_fix);
 
-  // Reset at the start of a run (A4, S1)
+  // Reset in the first cycle
   bit run_started;
 
   initial run_started = 1'b0;

@@ -186,7 +186,7 @@ module erm_mul_dp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mul_en_m0 |-> mul_y3_m0 == {2'b00, mul_y_m0} + {1'b0, mul_y_m0, 1'b0});
 
-  // Digits recombine to x, one select each, top digit not negative
+  // Digit encoding in M0
   a_digits_m0 :
   assert property (@(posedge clk) disable iff (!rst_n) mul_en_m0 |-> sva_digits(
       mul_neg_m0, mul_one_m0, mul_two_m0, mul_three_m0, mul_four_m0
@@ -199,7 +199,7 @@ module erm_mul_dp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_valid_m1 |-> sva_multi(mul_one_m1, mul_two_m1, mul_three_m1, mul_four_m1) == '0);
 
-  // Rows sum to the digits times y, and the trees keep the sum
+  // Row and tree sums
   a_rows_m1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_valid_m1 && sva_triple_m1 |-> sva_rows_sum_m1 == sva_rows_expect_m1[PROD_W-1:0]);
@@ -212,7 +212,7 @@ module erm_mul_dp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_valid_m2 |-> sva_pair_sum_m2 == sva_cut_sum_m2);
 
-  // Wrap is the pair's carry out, and the pair residue is exact
+  // Wrap and pair residue
   a_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_valid_p0 |-> mul_wrap_p0 == sva_total_p0[PROD_W]);

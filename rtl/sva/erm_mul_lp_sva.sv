@@ -186,7 +186,7 @@ module erm_mul_lp_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           sva_digits_m0 == sva_signed(sva_x_m0) && (sva_one_m0 & sva_two_m0) == '0);
 
-      // Rows sum to x * y + 2^24 exactly, and the trees keep that sum
+      // Row and tree sums
       a_rows :
       assert property (@(posedge clk) disable iff (!rst_n)
           sva_rows_sum_m0 == sva_signed(sva_x_m0) * sva_signed(sva_y_m0) + OFFSET);
@@ -230,7 +230,7 @@ module erm_mul_lp_sva (
           |=> sva_s_p0 == sva_s_last[slice*PROD_W+:PROD_W]
               && sva_c_p0 == sva_c_last[slice*PROD_W+:PROD_W]);
 
-      // Residue of the product and a silent check
+      // Product residue check
       a_residue :
       assert property (@(posedge clk) disable iff (!rst_n)
           mul_en_m0[slice] ##1 mul_en_m1[slice]

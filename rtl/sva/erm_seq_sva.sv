@@ -151,13 +151,13 @@ module erm_seq_sva (
     end
   end
 
-  // Age order of a row from the oldest slot
+  // Row age from the oldest slot
   function automatic int age_key(input logic [3:0] slot, input logic [2:0] row,
                                  input logic [3:0] head);
     return ((int'(slot) - int'(head) + NSLOT) % NSLOT) * ERM_ROWS_MAX + int'(row);
   endfunction
 
-  // Ready stays low in the first cycle out of reset
+  // Ready low after reset
   a_ready_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !seq_cmd_ready);
 
@@ -221,7 +221,7 @@ module erm_seq_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       drn_retire_valid && seq_slots_used == 4'(NSLOT) ##1 seq_alloc_fire);
 
-  // Fill pointers hold their slot until the operand is done
+  // Fill pointers hold until done
   logic [3:0] afill_last;
   logic [3:0] bfill_last;
   logic [3:0] cfill_last;
@@ -283,7 +283,7 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid && sva_par_bad[seq_iss_slot] |-> seq_iss_poison);
 
-  // Credits once per instruction, with its first row
+  // Credits with the first row
   a_cred_once :
   assert property (@(posedge clk) disable iff (!rst_n) seq_cred_take |-> !sva_taken[seq_iss_slot]);
   a_cred_first_row :
@@ -294,7 +294,7 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid |-> sva_taken[seq_iss_slot] || seq_cred_take);
 
-  // Issued rows are of allocated slots and within M
+  // Issued rows in range
   a_issue_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid |-> seq_sl_use_q[seq_iss_slot] && 4'(seq_iss_row) < sva_rows[seq_iss_slot]);
@@ -304,7 +304,7 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !seq_iss_valid |-> !seq_iss_poison && !seq_iss_czero && seq_iss_row == 3'd0);
 
-  // One row per cycle, consecutive within a segment
+  // Consecutive rows in a segment
   a_issue_next_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid && !seq_iss_last_t0 && !chk_restart_valid |=>
@@ -319,7 +319,7 @@ module erm_seq_sva (
       seq_iss_isn
   ) + 8'd1);
 
-  // Restart row in the next cycle, only toward rows issued or next in line
+  // Restart target and timing
   a_restart_present :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_restart_valid && seq_cur_ready |=>
@@ -341,7 +341,7 @@ module erm_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_restart_valid && chk_restart_poison && seq_cur_ready |=> seq_iss_poison);
 
-  // Sideband: parity, row fields two cycles after issue, preload marks
+  // Sideband fields and parity
   a_sb_parity :
   assert property (@(posedge clk) disable iff (!rst_n) ^seq_sb == 1'b0);
   a_sb_row :
@@ -381,7 +381,7 @@ module erm_seq_sva (
       seq_iss_bsel_t0
   ) == seq_sb[ERM_SB_PRE_BANK]));
 
-  // One vote-fix pulse for each cycle with disagreeing copies, and nothing else
+  // Vote-fix pulses
   a_vote_fix_exact :
   assert property (@(posedge clk) disable iff (!rst_n) seq_vote_fix == $past(
       seq_ctl_err || seq_rec_vote_err
@@ -487,12 +487,12 @@ module erm_seq_sva (
     end
   end
 
-  // Rows issue in slot order, from the row after the last one or the restart
+  // Issue order
   a_issue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid |-> seq_iss_slot == twin_slot && seq_iss_row == twin_row);
 
-  // The next row with its operands and credits issues within 8 cycles
+  // Issue within 8 cycles
   a_issue_progress :
   assert property (@(posedge clk) disable iff (!rst_n) twin_stall <= 5'(STALL_MAX));
 
@@ -513,7 +513,7 @@ module erm_seq_sva (
   a_vote_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || upsets) !seq_vote_fix);
 
-  // Reset at the start of a run (A4, S1)
+  // Reset in the first cycle
   bit run_started;
 
   initial run_started = 1'b0;

@@ -25,7 +25,7 @@ module erm_skid_sva #(
 
   default disable iff (!rst_n);
 
-  // A write comes only with a beat taken
+  // Writes only with a load
   a_write_load :
   assert property (skid_in_write |-> skid_in_load);
 

@@ -156,14 +156,14 @@ module erm_stage_buf_sva #(
   c_read_every_cycle :
   cover property (seq_iss_valid ##1 seq_iss_valid ##1 seq_iss_valid);
 
-  // One repair pulse for each cycle with disagreeing copies, and nothing else
+  // Repair pulses
   a_vote_fix_exact :
   assert property (sbuf_vote_fix == $past(sbuf_vote_any));
 
   c_vote_fix :
   cover property (sbuf_vote_fix);
 
-  // A port, stream rules of the source
+  // A port source rules
   a_a_valid_hold :
   assert property (s_a_tvalid && !s_a_tready |=> s_a_tvalid);
 
@@ -176,7 +176,7 @@ module erm_stage_buf_sva #(
       s_a_tid
   ));
 
-  // A fill pointer, held until done
+  // A fill pointer
   a_a_fill_legal :
   assert property (seq_afill_valid |-> seq_afill_slot < SVA_SLOTS && seq_afill_beats != 4'd0 &&
       seq_afill_beats <= SVA_ROWS);
@@ -190,14 +190,14 @@ module erm_stage_buf_sva #(
       seq_afill_beats
   ));
 
-  // A ready, full rate exactly while the pointer is valid
+  // A ready
   a_a_ready_run :
   assert property (!sbuf_run |-> !s_a_tready);
 
   a_a_ready_full :
   assert property (s_a_tready == (sbuf_run && seq_afill_valid));
 
-  // A packet end, one done per TLAST beat taken, in the cycle it is taken
+  // A packet end
   a_a_done_last :
   assert property (sbuf_adone |-> s_a_tvalid && s_a_tready && s_a_tlast);
 
@@ -213,7 +213,7 @@ module erm_stage_buf_sva #(
   a_a_write_taken :
   assert property (sbuf_a_frm_write |-> s_a_tvalid && s_a_tready);
 
-  // A slice, the beat is stored in the next cycle at its slot and beat
+  // A slice
   a_a_slice :
   assert property (sbuf_a_write == $past(
       sbuf_a_frm_write
@@ -256,7 +256,7 @@ module erm_stage_buf_sva #(
   c_a_wait_after_done :
   cover property (sbuf_adone ##1 s_a_tvalid && !s_a_tready);
 
-  // B port, stream rules of the source
+  // B port source rules
   a_b_valid_hold :
   assert property (s_b_tvalid && !s_b_tready |=> s_b_tvalid);
 
@@ -269,7 +269,7 @@ module erm_stage_buf_sva #(
       s_b_tid
   ));
 
-  // B fill pointer, held until done
+  // B fill pointer
   a_b_fill_legal :
   assert property (seq_bfill_valid |-> seq_bfill_slot < SVA_SLOTS && seq_bfill_beats == SVA_B_BEATS);
 
@@ -282,14 +282,14 @@ module erm_stage_buf_sva #(
       seq_bfill_beats
   ));
 
-  // B ready, full rate exactly while the pointer is valid
+  // B ready
   a_b_ready_run :
   assert property (!sbuf_run |-> !s_b_tready);
 
   a_b_ready_full :
   assert property (s_b_tready == (sbuf_run && seq_bfill_valid));
 
-  // B packet end, one done per TLAST beat taken, in the cycle it is taken
+  // B packet end
   a_b_done_last :
   assert property (sbuf_bdone |-> s_b_tvalid && s_b_tready && s_b_tlast);
 
@@ -305,7 +305,7 @@ module erm_stage_buf_sva #(
   a_b_write_taken :
   assert property (sbuf_b_frm_write |-> s_b_tvalid && s_b_tready);
 
-  // B slice, the beat is stored in the next cycle at its slot and beat
+  // B slice
   a_b_slice :
   assert property (sbuf_b_write == $past(
       sbuf_b_frm_write
@@ -348,7 +348,7 @@ module erm_stage_buf_sva #(
   c_b_wait_after_done :
   cover property (sbuf_bdone ##1 s_b_tvalid && !s_b_tready);
 
-  // C port, stream rules of the source
+  // C port source rules
   a_c_valid_hold :
   assert property (s_c_tvalid && !s_c_tready |=> s_c_tvalid);
 
@@ -361,7 +361,7 @@ module erm_stage_buf_sva #(
       s_c_tid
   ));
 
-  // C fill pointer, held until done
+  // C fill pointer
   a_c_fill_legal :
   assert property (seq_cfill_valid |-> seq_cfill_slot < SVA_SLOTS && seq_cfill_beats != 4'd0 &&
       seq_cfill_beats <= SVA_ROWS);
@@ -375,14 +375,14 @@ module erm_stage_buf_sva #(
       seq_cfill_beats
   ));
 
-  // C ready, full rate exactly while the pointer is valid
+  // C ready
   a_c_ready_run :
   assert property (!sbuf_run |-> !s_c_tready);
 
   a_c_ready_full :
   assert property (s_c_tready == (sbuf_run && seq_cfill_valid));
 
-  // C packet end, one done per TLAST beat taken, in the cycle it is taken
+  // C packet end
   a_c_done_last :
   assert property (sbuf_cdone |-> s_c_tvalid && s_c_tready && s_c_tlast);
 
@@ -398,7 +398,7 @@ module erm_stage_buf_sva #(
   a_c_write_taken :
   assert property (sbuf_c_frm_write |-> s_c_tvalid && s_c_tready);
 
-  // C slice, the beat is stored in the next cycle at its slot and beat
+  // C slice
   a_c_slice :
   assert property (sbuf_c_write == $past(
       sbuf_c_frm_write
@@ -441,7 +441,7 @@ module erm_stage_buf_sva #(
   c_c_wait_after_done :
   cover property (sbuf_cdone ##1 s_c_tvalid && !s_c_tready);
 
-  // Twins of the operand port proof
+  // Operand port proof twins
 
   // The three ports side by side, data padded to the B width
   localparam int PORTS = 3;
@@ -554,7 +554,7 @@ module erm_stage_buf_sva #(
         twin_slot[port] == past_slot && twin_beat[port] == past_beat &&
         twin_data[port] == past_data && twin_par[port] == past_par);
 
-    // Packet end and protocol events as the reference
+    // Events against the reference
     a_twin_events :
     assert property (
         twin_done[port] == (packet_end && beat_match) &&
@@ -563,10 +563,10 @@ module erm_stage_buf_sva #(
         twin_bad[port] == (twin_short[port] || twin_long[port]) &&
         twin_stray[port] == (twin_fire[port] && !open && !beat_match));
 
-    // Input rule of the symmetry proof (S3). A packet that ends without a
-    // protocol event was framed by the pointer's beat count and its first
-    // beat carried the pointer's tag, so a run that ends with PROTO_STATUS
-    // clear kept the rule on this port.
+    // Input rule of the symmetry proof. A packet that ends without a protocol
+    // event was framed by the beat count of the pointer and its first beat
+    // carried the pointer tag, so a run that ends with PROTO_STATUS clear kept
+    // the rule on this port.
     logic stray_seen;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -593,7 +593,7 @@ module erm_stage_buf_sva #(
   a_vote_quiet :
   assert property (disable iff (!rst_n || upsets) !sbuf_vote_any && !sbuf_vote_fix);
 
-  // Reset at the start of a run (A4, S1)
+  // Reset in the first cycle
   bit run_started;
 
   initial run_started = 1'b0;

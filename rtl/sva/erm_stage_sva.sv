@@ -1,4 +1,4 @@
-// Assertions for erm_stage
+// Bound checker for erm_stage
 module erm_stage_sva #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -111,7 +111,7 @@ module erm_stage_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       warm >= STEPS |-> stg_ctlpar_err_p3 == ((^stg_ctl_p3) ^ (^ctl_d[STEPS-1])));
 
-  // Reference of the stage-level checks, from the ports
+  // Reference stage-level checks
   logic [3:0] ref_btag;
   logic ref_btagpar;
   logic ref_sbpar;
@@ -171,7 +171,7 @@ module erm_stage_sva #(
         stg_rec_det[step] && stg_rec_lane[step*4+:4] != 4'd0);
   end
 
-  // Failed bit: incoming failed and every record of the row
+  // Failed bit reference
   logic exp_failed;
 
   always_comb begin
