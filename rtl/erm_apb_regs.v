@@ -199,7 +199,8 @@ module erm_apb_regs #(
   assign irq = reg_irq_q;
 
   // Error log. A clear meeting a new event empties the log first, so the new
-  // event is captured with overflow clear unless the checker saw several at once.
+  // event is captured with overflow clear unless the checker saw several at
+  // once.
   wire reg_log_clear = reg_wr_errlog0 & pwdata[ERRLOG0_VALID];
   wire reg_log_held = reg_log_valid_q & ~reg_log_clear;
   wire reg_log_capture = chk_log_valid & ~reg_log_held;

@@ -12,7 +12,7 @@ module erm_drain #(
     input wire clk,
     input wire rst_n,
 
-    // Stage 7 output, sideband at t0 + TAP_ARR - M_LAT and partial at t0 + TAP_ARR
+    // Stage 7 output, sideband at t0 + TAP_ARR - M_LAT, partial at t0 + TAP_ARR
     input wire [              33:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,

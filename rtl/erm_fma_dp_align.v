@@ -98,7 +98,8 @@ module erm_fma_dp_align (
 
   // A zero product leaves the partial at the top, and a zero partial never
   // clamps. When clamped, the product keeps frame bit 3 and is overstated, but
-  // it stays below the two guard bits under the partial and only acts as sticky.
+  // it stays below the two guard bits under the partial and only acts as
+  // sticky.
   wire aln_clamp_p0 = aln_prod_zero_p0 | (aln_dist_neg_p0 & ~aln_c_zero_p0);
   wire [SHIFT_W-1:0] aln_shift_p0 = (aln_clamp_p0 | aln_dist_neg_p0) ? {SHIFT_W{1'b0}}
       : aln_dist_big_p0 ? {SHIFT_W{1'b1}} : aln_dist_p0[SHIFT_W-1:0];

@@ -52,9 +52,10 @@ module erm_stage_buf_port #(
   wire [ERM_HOLD_AW-1:0] port_slice_addr;
   wire                   port_slice_err;
 
-  // Out of reset, TREADY follows the fill pointer valid alone. The done pulse of
-  // a last beat comes in the cycle the beat is taken, so the pointer has moved
-  // before the next beat and no beat is taken for a slot that does not need it.
+  // Out of reset, TREADY follows the fill pointer valid alone. The done pulse
+  // of a last beat comes in the cycle the beat is taken, so the pointer has
+  // moved before the next beat and no beat is taken for a slot that does not
+  // need it.
   assign port_in_ready = port_run & port_fill_valid;
   assign port_fire     = port_in_valid & port_in_ready;
 
