@@ -683,9 +683,7 @@ module erm_drain #(
   wire [ERM_CRED_W-1:0] drn_cred_d = drn_cred - drn_cred_dec +
       {{(ERM_CRED_W - 1) {1'b0}}, drn_out_take};
 
-  // Control state registers. All three copies load the value computed from
-  // the vote in every cycle, so an upset in one copy is repaired at the next
-  // edge and reported once.
+  // Next control state
   wire [ERM_SLOT_W-1:0] drn_hol_slot_d = drn_hol_fire ? drn_exp_slot_q : drn_hol_slot_q;
   wire [ERM_ROW_W-1:0] drn_hol_row_d = drn_hol_fire ? drn_exp_row_q : drn_hol_row_q;
 
@@ -722,8 +720,9 @@ module erm_drain #(
     drn_cred_d
   };
 
-  // The keep attribute stops synthesis from merging the three copies into
-  // one, which it does for identical registers with the same input.
+  // All three copies load the value computed from the vote, so an upset in one
+  // copy is repaired at the next edge and reported once. The keep attribute
+  // stops synthesis from merging the copies, which have the same input.
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -69,8 +69,7 @@ module erm_fma_dp_round (
   wire rnd_carry_p3 = rnd_up_p3 & rnd_frac_ones_p3;
   wire rnd_inexact_p3 = rnd_guard_p3 | rnd_rest_p3;
 
-  // Tininess after rounding. A value just below the smallest normal number
-  // is not tiny when rounding it at full precision would reach that number.
+  // Tininess after rounding
   wire rnd_reach64_p3 = (&rnd_sig_p3[TOP-1:LSB_FP64-1]) & rnd_sig_p3[LSB_FP64-2];
   wire rnd_reach32_p3 = (&rnd_sig_p3[TOP-1:LSB_FP32-1]) & rnd_sig_p3[LSB_FP32-2];
   wire rnd_reach_p3 = rnd_fp32_p3 ? rnd_reach32_p3 : rnd_reach64_p3;

@@ -642,9 +642,7 @@ module erm_seq #(
   assign seq_next_slot  = seq_is_slot_q;
   assign seq_next_row   = seq_is_row_q;
 
-  // Control state registers. All three copies load the value computed from
-  // the vote in every cycle, so an upset in one copy is repaired at the next
-  // edge and reported once.
+  // Next control state
   wire [CTL_W-1:0] seq_ctl_d = {
     seq_cq_key_d,
     seq_cq_wr_d,
@@ -689,8 +687,9 @@ module erm_seq #(
     seq_is_bank_d
   };
 
-  // The keep attribute stops synthesis from merging the three copies into
-  // one, which it does for identical registers with the same input.
+  // All three copies load the value computed from the vote, so an upset in one
+  // copy is repaired at the next edge and reported once. The keep attribute
+  // stops synthesis from merging the copies, which have the same input.
   (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
