@@ -367,7 +367,8 @@ module stage_bench #(
       end
       rows_out++;
     end
-    if (flags_out !== exp_flags || failed_out !== exp_failed)
+    // A bubble's flags are the stale lane flags, which no check reads
+    if ((row >= 0 && flags_out !== exp_flags) || failed_out !== exp_failed)
       report($sformatf(
              "row %0d flags %h failed %b, expected %h %b",
              row,
