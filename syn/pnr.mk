@@ -80,10 +80,12 @@ define GATE_LOCKSTEP
 	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(2)) > $(1)/erm_ctl_netlist.v
 	grep -q '^module erm_ctl_netlist(' $(1)/erm_ctl_netlist.v
 	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $(1)/asap7_cells.v'
+	start=$$(date +%s); \
 	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style $(addprefix -f ,$(3)) \
 		dv/gate/erm_gate_lockstep.sv $(1)/erm_ctl_netlist.v $(1)/asap7_cells.v \
 		$(wildcard syn/models/*.v) --top-module erm_tb_top $(4) \
 		-Mdir $(1)/obj -o erm_tb_top > $(1)/build.log 2>&1 \
+		&& echo "Verilator step and C++ compile $$(($$(date +%s) - start)) s" >> $(1)/build.log \
 		|| (tail -40 $(1)/build.log; exit 1)
 	@cd $(1)/run && ../obj/erm_tb_top $(RUN_FLAGS) \
 		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(5)).vec) $(TOP_ARGS_$(5)) \
@@ -96,6 +98,7 @@ endef
 GATE_TEST ?= dp_directed
 
 gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
+	@mkdir -p $(GATE_DIR)
 	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
 		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
 	$(call GATE_LOCKSTEP,$(GATE_DIR)/top_dp,$(GATE_DIR)/ctl_dp,$(TOP_FILE_LISTS_DP),$(DP_PARAMS),$(GATE_TEST))
@@ -117,6 +120,7 @@ define GATE_ROWS
 endef
 
 gate-rows: gate-check-flow
+	@mkdir -p $(GATE_DIR)
 	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
 		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
 	$(call GATE_ROWS,$(GATE_DIR)/rows,$(GATE_DIR)/ctl_dp,$(DP_FILES),)
