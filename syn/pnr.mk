@@ -45,6 +45,18 @@ GATE_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk ERM_PART=ctl NUM_CORES=$(PNR_CORES)
 GATE_NETLIST = $(1)/results/asap7/erm_ctl/base/1_2_yosys.v
 
+# Synthesis of the control part for a gate-level check. The flow rebuilds its
+# netlist when an RTL file changes, but not for the included definitions, the
+# config or the SDC, so a netlist older than any of them is cleaned first.
+# Arguments: work folder, log, flow variables.
+define GATE_SYNTH
+	@mkdir -p $(GATE_DIR)
+	@netlist=$(call GATE_NETLIST,$(1)); \
+		if [ -f $$netlist ] && [ -n "$$(find syn/config.mk syn/erm_syn.sdc $(wildcard rtl/*.vh) -newer $$netlist)" ]; then \
+		$(GATE_FLOW) WORK_HOME=$(1) $(3) clean_synth > $(2) 2>&1; fi
+	$(GATE_FLOW) WORK_HOME=$(1) $(3) synth > $(2) 2>&1 || (tail -30 $(2); exit 1)
+endef
+
 .PHONY: gate-reset gate-rows gate-rows-lp gate-ctl gate-ctl-lp gate-check-flow
 
 gate-check-flow:
@@ -55,9 +67,8 @@ gate-check-flow:
 # Icarus, with the platform's cell models. The netlist is the one of make
 # synth-ctl.
 gate-reset: gate-check-flow
+	$(call GATE_SYNTH,$(abspath $(BUILD))/synth/ctl,$(GATE_DIR)/ctl_lp.log,)
 	@mkdir -p $(GATE_DIR)/reset
-	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
-		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
 	@awk '/^module erm_ctl\(/, /^endmodule/' $(call GATE_NETLIST,$(abspath $(BUILD))/synth/ctl) | \
 		sed -n 's/^ *output \(\[[0-9:]*\] \)\{0,1\}\([a-z_0-9]*\);$$/\2/p' | sort > $(GATE_DIR)/reset/ports.txt
 	@sed -n 's/^ *check_\(control\|data\)("\([a-z_0-9]*\)".*/\2/p' dv/gate/tb_gate_reset.v | sort \
@@ -98,9 +109,7 @@ endef
 GATE_TEST ?= dp_directed
 
 gate-ctl: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST)).vec
-	@mkdir -p $(GATE_DIR)
-	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
-		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
+	$(call GATE_SYNTH,$(GATE_DIR)/ctl_dp,$(GATE_DIR)/ctl_dp.log,ERM_VARIANT=1 ERM_LANES=4)
 	$(call GATE_LOCKSTEP,$(GATE_DIR)/top_dp,$(GATE_DIR)/ctl_dp,$(TOP_FILE_LISTS_DP),$(DP_PARAMS),$(GATE_TEST))
 
 # The netlist beside its RTL in Icarus with the platform's cell models, over
@@ -120,15 +129,11 @@ define GATE_ROWS
 endef
 
 gate-rows: gate-check-flow
-	@mkdir -p $(GATE_DIR)
-	$(GATE_FLOW) WORK_HOME=$(GATE_DIR)/ctl_dp ERM_VARIANT=1 ERM_LANES=4 synth \
-		> $(GATE_DIR)/ctl_dp.log 2>&1 || (tail -30 $(GATE_DIR)/ctl_dp.log; exit 1)
+	$(call GATE_SYNTH,$(GATE_DIR)/ctl_dp,$(GATE_DIR)/ctl_dp.log,ERM_VARIANT=1 ERM_LANES=4)
 	$(call GATE_ROWS,$(GATE_DIR)/rows,$(GATE_DIR)/ctl_dp,$(DP_FILES),)
 
 gate-rows-lp: gate-check-flow
-	@mkdir -p $(GATE_DIR)
-	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
-		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
+	$(call GATE_SYNTH,$(abspath $(BUILD))/synth/ctl,$(GATE_DIR)/ctl_lp.log,)
 	$(call GATE_ROWS,$(GATE_DIR)/rows_lp,$(abspath $(BUILD))/synth/ctl,$(LP_FILES),-Ptb_gate_rows.VARIANT=0 -Ptb_gate_rows.LANES=16)
 
 # LP control part at 16 lanes, the netlist of make gate-reset. Its Verilator
@@ -136,7 +141,5 @@ gate-rows-lp: gate-check-flow
 GATE_TEST_LP ?= bf16_directed
 
 gate-ctl-lp: gate-check-flow venv $(BUILD)/vectors/$(TOP_VEC_$(GATE_TEST_LP)).vec
-	@mkdir -p $(GATE_DIR)
-	$(GATE_FLOW) WORK_HOME=$(abspath $(BUILD))/synth/ctl synth > $(GATE_DIR)/ctl_lp.log 2>&1 || \
-		(tail -30 $(GATE_DIR)/ctl_lp.log; exit 1)
+	$(call GATE_SYNTH,$(abspath $(BUILD))/synth/ctl,$(GATE_DIR)/ctl_lp.log,)
 	$(call GATE_LOCKSTEP,$(GATE_DIR)/top_lp,$(abspath $(BUILD))/synth/ctl,$(TOP_FILE_LISTS),,$(GATE_TEST_LP))
