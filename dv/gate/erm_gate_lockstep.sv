@@ -162,26 +162,89 @@ module erm_gate_lockstep #(
       .stg_rec_type  (stg_rec_type)
   );
 
+  longint cycle = 0;
+
   // Control outputs match in every cycle. A data word is compared only with
   // its valid, because registers without reset start from different random
   // values in the two copies.
+  wire [43:0] gate_control = {
+    gate_s_cmd_ready,
+    gate_s_a_tready,
+    gate_s_b_tready,
+    gate_s_c_tready,
+    gate_m_r_tvalid,
+    gate_pready,
+    gate_pslverr,
+    gate_irq,
+    gate_rst_n_sync,
+    gate_bwr_valid,
+    gate_seq_sb
+  };
+  wire [43:0] rtl_control = {
+    s_cmd_ready,
+    s_a_tready,
+    s_b_tready,
+    s_c_tready,
+    m_r_tvalid,
+    pready,
+    pslverr,
+    irq,
+    rst_n_sync,
+    sbuf_bwr_valid,
+    seq_sb
+  };
+
   always @(posedge clk) begin
-    assert ({gate_s_cmd_ready, gate_s_a_tready, gate_s_b_tready, gate_s_c_tready,
-             gate_m_r_tvalid, gate_pready, gate_pslverr, gate_irq, gate_rst_n_sync,
-             gate_bwr_valid, gate_seq_sb} ==
-            {s_cmd_ready, s_a_tready, s_b_tready, s_c_tready, m_r_tvalid, pready, pslverr, irq,
-             rst_n_sync, sbuf_bwr_valid, seq_sb})
-    else $error("gate: control output differs from the RTL");
+    assert (gate_control == rtl_control)
+    else
+      $error(
+          "gate: control output differs from the RTL in cycle %0d, readies cmd a b c %b, RTL %b, tvalid pready pslverr irq rst_n_sync bwr_valid %b, RTL %b, seq_sb %h, RTL %h",
+          cycle,
+          gate_control[43:40],
+          rtl_control[43:40],
+          gate_control[39:34],
+          rtl_control[39:34],
+          gate_seq_sb,
+          seq_sb
+      );
     if (psel && penable && pready)
       assert (gate_prdata == prdata)
-      else $error("gate: prdata %h, RTL %h", gate_prdata, prdata);
+      else
+        $error(
+            "gate: prdata %h, RTL %h, address %h in cycle %0d", gate_prdata, prdata, paddr, cycle
+        );
     if (m_r_tvalid)
       assert ({gate_m_r_tdata, gate_m_r_tuser, gate_m_r_tlast} == {m_r_tdata, m_r_tuser, m_r_tlast})
-      else $error("gate: result beat differs from the RTL");
+      else
+        $error(
+            "gate: result beat differs from the RTL in cycle %0d, bytes differing:%s, tuser %h, RTL %h, tlast %b, RTL %b",
+            cycle,
+            byte_list(
+                1024'(gate_m_r_tdata), 1024'(m_r_tdata), 64
+            ),
+            gate_m_r_tuser,
+            m_r_tuser,
+            gate_m_r_tlast,
+            m_r_tlast
+        );
     if (sbuf_bwr_valid)
       assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
               {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
-      else $error("gate: held B write differs from the RTL");
+      else
+        $error(
+            "gate: held B write differs from the RTL in cycle %0d, slot %0d beat %0d, RTL slot %0d beat %0d, bytes differing:%s, parity bits differing:%s",
+            cycle,
+            gate_bwr_slot,
+            gate_bwr_beat,
+            sbuf_bwr_slot,
+            sbuf_bwr_beat,
+            byte_list(
+                1024'(gate_bwr_data), 1024'(sbuf_bwr_data), 64
+            ),
+            bit_list(
+                128'(gate_bwr_par), 128'(sbuf_bwr_par), 64
+            )
+        );
   end
 
   // Stage 0 rows
@@ -210,7 +273,6 @@ module erm_gate_lockstep #(
   wire a_differs;
   wire c_differs;
 
-  longint cycle = 0;
   logic [ERM_HOLD_ROWS-1:0] a_written = '0;
   logic [ERM_HOLD_ROWS-1:0] c_written = '0;
   issue_t issue_hist[0:HIST-1];
