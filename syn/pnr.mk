@@ -101,8 +101,10 @@ define GATE_LOCKSTEP
 	@cd $(1)/run && ../obj/erm_tb_top $(RUN_FLAGS) \
 		+vec=$(abspath $(BUILD)/vectors/$(TOP_VEC_$(5)).vec) $(TOP_ARGS_$(5)) \
 		> run.log 2>&1; status=$$?; \
-		grep -v '^- ' run.log | tail -5; $(SVA_VERDICT); \
-		[ $$status -eq 0 ] && [ "$$(grep -v '^- ' run.log | tail -1)" = "TEST PASSED" ]
+		grep -v '^- ' run.log | tail -6; $(SVA_VERDICT); \
+		[ $$status -eq 0 ] && [ "$$(grep -v '^- \|^gate: compared' run.log | tail -1)" = "TEST PASSED" ] && \
+		grep -Eq '^gate: compared [0-9]+ cycles, [1-9][0-9]* A rows, [1-9][0-9]* C rows, [1-9][0-9]* result beats, [1-9][0-9]* held B writes' run.log || \
+		(echo "TEST FAILED: no pass, or a compare count of rows, beats or B writes is missing or zero"; exit 1)
 endef
 
 # DP control part at 4 lanes

@@ -362,6 +362,36 @@ module erm_gate_lockstep #(
     end
   end
 
+  // Compare counts
+  //
+  // The run prints them at its end, and the make target fails without A and
+  // C rows, result beats and held B writes, so a lockstep that never compared
+  // (a bind that attached nowhere, a valid that never rose) cannot pass.
+  longint compared_a_rows = 0;
+  longint compared_c_rows = 0;
+  longint compared_beats = 0;
+  longint compared_b_writes = 0;
+  longint compared_apb_reads = 0;
+
+  always @(posedge clk) begin
+    if (a_due) compared_a_rows <= compared_a_rows + 1;
+    if (c_due) compared_c_rows <= compared_c_rows + 1;
+    if (m_r_tvalid && m_r_tready) compared_beats <= compared_beats + 1;
+    if (sbuf_bwr_valid) compared_b_writes <= compared_b_writes + 1;
+    if (psel && penable && pready && !pwrite) compared_apb_reads <= compared_apb_reads + 1;
+  end
+
+  final
+    $display(
+        "gate: compared %0d cycles, %0d A rows, %0d C rows, %0d result beats, %0d held B writes, %0d APB reads",
+        cycle,
+        compared_a_rows,
+        compared_c_rows,
+        compared_beats,
+        compared_b_writes,
+        compared_apb_reads
+    );
+
   // Mismatch report
   function automatic string source_text(input logic loaded, input issue_t source,
                                         input longint load_cycle, input logic is_c);
