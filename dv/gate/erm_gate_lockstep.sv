@@ -164,6 +164,15 @@ module erm_gate_lockstep #(
 
   longint cycle = 0;
 
+  // Both copies keep their power-up values until the first clock edge with
+  // rst_n low, because the synchronized reset can start low and then has no
+  // falling edge. Nothing is compared or recorded before that edge.
+  logic   reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Control outputs match in every cycle. A data word is compared only with
   // its valid, because registers without reset start from different random
   // values in the two copies.
@@ -195,56 +204,58 @@ module erm_gate_lockstep #(
   };
 
   always @(posedge clk) begin
-    assert (gate_control == rtl_control)
-    else
-      $error(
-          "gate: control output differs from the RTL in cycle %0d, readies cmd a b c %b, RTL %b, tvalid pready pslverr irq rst_n_sync bwr_valid %b, RTL %b, seq_sb %h, RTL %h",
-          cycle,
-          gate_control[43:40],
-          rtl_control[43:40],
-          gate_control[39:34],
-          rtl_control[39:34],
-          gate_seq_sb,
-          seq_sb
-      );
-    if (psel && penable && pready)
-      assert (gate_prdata == prdata)
+    if (reset_seen) begin
+      assert (gate_control == rtl_control)
       else
         $error(
-            "gate: prdata %h, RTL %h, address %h in cycle %0d", gate_prdata, prdata, paddr, cycle
-        );
-    if (m_r_tvalid)
-      assert ({gate_m_r_tdata, gate_m_r_tuser, gate_m_r_tlast} == {m_r_tdata, m_r_tuser, m_r_tlast})
-      else
-        $error(
-            "gate: result beat differs from the RTL in cycle %0d, bytes differing:%s, tuser %h, RTL %h, tlast %b, RTL %b",
+            "gate: control output differs from the RTL in cycle %0d, readies cmd a b c %b, RTL %b, tvalid pready pslverr irq rst_n_sync bwr_valid %b, RTL %b, seq_sb %h, RTL %h",
             cycle,
-            byte_list(
-                1024'(gate_m_r_tdata), 1024'(m_r_tdata), 64
-            ),
-            gate_m_r_tuser,
-            m_r_tuser,
-            gate_m_r_tlast,
-            m_r_tlast
+            gate_control[43:40],
+            rtl_control[43:40],
+            gate_control[39:34],
+            rtl_control[39:34],
+            gate_seq_sb,
+            seq_sb
         );
-    if (sbuf_bwr_valid)
-      assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
-              {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
-      else
-        $error(
-            "gate: held B write differs from the RTL in cycle %0d, slot %0d beat %0d, RTL slot %0d beat %0d, bytes differing:%s, parity bits differing:%s",
-            cycle,
-            gate_bwr_slot,
-            gate_bwr_beat,
-            sbuf_bwr_slot,
-            sbuf_bwr_beat,
-            byte_list(
-                1024'(gate_bwr_data), 1024'(sbuf_bwr_data), 64
-            ),
-            bit_list(
-                128'(gate_bwr_par), 128'(sbuf_bwr_par), 64
-            )
-        );
+      if (psel && penable && pready)
+        assert (gate_prdata == prdata)
+        else
+          $error(
+              "gate: prdata %h, RTL %h, address %h in cycle %0d", gate_prdata, prdata, paddr, cycle
+          );
+      if (m_r_tvalid)
+        assert ({gate_m_r_tdata, gate_m_r_tuser, gate_m_r_tlast} == {m_r_tdata, m_r_tuser, m_r_tlast})
+        else
+          $error(
+              "gate: result beat differs from the RTL in cycle %0d, bytes differing:%s, tuser %h, RTL %h, tlast %b, RTL %b",
+              cycle,
+              byte_list(
+                  1024'(gate_m_r_tdata), 1024'(m_r_tdata), 64
+              ),
+              gate_m_r_tuser,
+              m_r_tuser,
+              gate_m_r_tlast,
+              m_r_tlast
+          );
+      if (sbuf_bwr_valid)
+        assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
+                {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
+        else
+          $error(
+              "gate: held B write differs from the RTL in cycle %0d, slot %0d beat %0d, RTL slot %0d beat %0d, bytes differing:%s, parity bits differing:%s",
+              cycle,
+              gate_bwr_slot,
+              gate_bwr_beat,
+              sbuf_bwr_slot,
+              sbuf_bwr_beat,
+              byte_list(
+                  1024'(gate_bwr_data), 1024'(sbuf_bwr_data), 64
+              ),
+              bit_list(
+                  128'(gate_bwr_par), 128'(sbuf_bwr_par), 64
+              )
+          );
+    end
   end
 
   // Stage 0 rows
@@ -297,32 +308,34 @@ module erm_gate_lockstep #(
   end
 
   always @(posedge clk) begin
-    if ((a_due && a_differs) || (c_due && c_differs)) report_rows();
+    if (reset_seen) begin
+      if ((a_due && a_differs) || (c_due && c_differs)) report_rows();
 
-    // The first difference of the unread C register at M0 is printed once, to
-    // show where its value came from
-    if (a_due && c_differs && !c_idle_noted) begin
-      report_rows();
-      c_idle_noted <= 1'b1;
+      // The first difference of the unread C register at M0 is printed once, to
+      // show where its value came from
+      if (a_due && c_differs && !c_idle_noted) begin
+        report_rows();
+        c_idle_noted <= 1'b1;
+      end
+
+      if (a_due)
+        assert (!a_differs)
+        else $error("gate: stage 0 A row differs from the RTL");
+      if (c_due)
+        assert (!c_differs)
+        else $error("gate: stage 0 C row differs from the RTL");
+
+      assert (!stage0_c_used || c_due)
+      else $error("gate: stage 0 takes a C row in a cycle the lockstep does not compare");
+
+      // Both copies would agree on a row from a word never written only by chance
+      if (a_due)
+        assert (a_loaded && a_source.a_written)
+        else $error("gate: stage 0 A row read from a hold word never written");
+      if (c_due)
+        assert (c_loaded && (c_source.czero || c_source.c_written))
+        else $error("gate: stage 0 C row read from a hold word never written");
     end
-
-    if (a_due)
-      assert (!a_differs)
-      else $error("gate: stage 0 A row differs from the RTL");
-    if (c_due)
-      assert (!c_differs)
-      else $error("gate: stage 0 C row differs from the RTL");
-
-    assert (!stage0_c_used || c_due)
-    else $error("gate: stage 0 takes a C row in a cycle the lockstep does not compare");
-
-    // Both copies would agree on a row from a word never written only by chance
-    if (a_due)
-      assert (a_loaded && a_source.a_written)
-      else $error("gate: stage 0 A row read from a hold word never written");
-    if (c_due)
-      assert (c_loaded && (c_source.czero || c_source.c_written))
-      else $error("gate: stage 0 C row read from a hold word never written");
   end
 
   // Source of each row register. The hold RAMs are not reset, so a word counts
@@ -334,13 +347,13 @@ module erm_gate_lockstep #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
-    if (erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_write)
+    if (reset_seen && erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_write)
       a_written[erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_waddr] <= 1'b1;
-    if (erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_write)
+    if (reset_seen && erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_write)
       c_written[erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_waddr] <= 1'b1;
 
     issue_hist[0] <= '{
-        valid: seq_iss_valid,
+        valid: reset_seen && seq_iss_valid,
         slot: seq_iss_slot,
         row: seq_iss_row,
         czero: seq_iss_czero,
@@ -374,11 +387,13 @@ module erm_gate_lockstep #(
   longint compared_apb_reads = 0;
 
   always @(posedge clk) begin
-    if (a_due) compared_a_rows <= compared_a_rows + 1;
-    if (c_due) compared_c_rows <= compared_c_rows + 1;
-    if (m_r_tvalid && m_r_tready) compared_beats <= compared_beats + 1;
-    if (sbuf_bwr_valid) compared_b_writes <= compared_b_writes + 1;
-    if (psel && penable && pready && !pwrite) compared_apb_reads <= compared_apb_reads + 1;
+    if (reset_seen) begin
+      if (a_due) compared_a_rows <= compared_a_rows + 1;
+      if (c_due) compared_c_rows <= compared_c_rows + 1;
+      if (m_r_tvalid && m_r_tready) compared_beats <= compared_beats + 1;
+      if (sbuf_bwr_valid) compared_b_writes <= compared_b_writes + 1;
+      if (psel && penable && pready && !pwrite) compared_apb_reads <= compared_apb_reads + 1;
+    end
   end
 
   final
