@@ -162,26 +162,100 @@ module erm_gate_lockstep #(
       .stg_rec_type  (stg_rec_type)
   );
 
+  longint cycle = 0;
+
+  // Both copies keep their power-up values until the first clock edge with
+  // rst_n low, because the synchronized reset can start low and then has no
+  // falling edge. Nothing is compared or recorded before that edge.
+  logic   reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Control outputs match in every cycle. A data word is compared only with
   // its valid, because registers without reset start from different random
   // values in the two copies.
+  wire [43:0] gate_control = {
+    gate_s_cmd_ready,
+    gate_s_a_tready,
+    gate_s_b_tready,
+    gate_s_c_tready,
+    gate_m_r_tvalid,
+    gate_pready,
+    gate_pslverr,
+    gate_irq,
+    gate_rst_n_sync,
+    gate_bwr_valid,
+    gate_seq_sb
+  };
+  wire [43:0] rtl_control = {
+    s_cmd_ready,
+    s_a_tready,
+    s_b_tready,
+    s_c_tready,
+    m_r_tvalid,
+    pready,
+    pslverr,
+    irq,
+    rst_n_sync,
+    sbuf_bwr_valid,
+    seq_sb
+  };
+
   always @(posedge clk) begin
-    assert ({gate_s_cmd_ready, gate_s_a_tready, gate_s_b_tready, gate_s_c_tready,
-             gate_m_r_tvalid, gate_pready, gate_pslverr, gate_irq, gate_rst_n_sync,
-             gate_bwr_valid, gate_seq_sb} ==
-            {s_cmd_ready, s_a_tready, s_b_tready, s_c_tready, m_r_tvalid, pready, pslverr, irq,
-             rst_n_sync, sbuf_bwr_valid, seq_sb})
-    else $error("gate: control output differs from the RTL");
-    if (psel && penable && pready)
-      assert (gate_prdata == prdata)
-      else $error("gate: prdata %h, RTL %h", gate_prdata, prdata);
-    if (m_r_tvalid)
-      assert ({gate_m_r_tdata, gate_m_r_tuser, gate_m_r_tlast} == {m_r_tdata, m_r_tuser, m_r_tlast})
-      else $error("gate: result beat differs from the RTL");
-    if (sbuf_bwr_valid)
-      assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
-              {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
-      else $error("gate: held B write differs from the RTL");
+    if (reset_seen) begin
+      assert (gate_control == rtl_control)
+      else
+        $error(
+            "gate: control output differs from the RTL in cycle %0d, readies cmd a b c %b, RTL %b, tvalid pready pslverr irq rst_n_sync bwr_valid %b, RTL %b, seq_sb %h, RTL %h",
+            cycle,
+            gate_control[43:40],
+            rtl_control[43:40],
+            gate_control[39:34],
+            rtl_control[39:34],
+            gate_seq_sb,
+            seq_sb
+        );
+      if (psel && penable && pready)
+        assert (gate_prdata == prdata)
+        else
+          $error(
+              "gate: prdata %h, RTL %h, address %h in cycle %0d", gate_prdata, prdata, paddr, cycle
+          );
+      if (m_r_tvalid)
+        assert ({gate_m_r_tdata, gate_m_r_tuser, gate_m_r_tlast} == {m_r_tdata, m_r_tuser, m_r_tlast})
+        else
+          $error(
+              "gate: result beat differs from the RTL in cycle %0d, bytes differing:%s, tuser %h, RTL %h, tlast %b, RTL %b",
+              cycle,
+              byte_list(
+                  1024'(gate_m_r_tdata), 1024'(m_r_tdata), 64
+              ),
+              gate_m_r_tuser,
+              m_r_tuser,
+              gate_m_r_tlast,
+              m_r_tlast
+          );
+      if (sbuf_bwr_valid)
+        assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
+                {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
+        else
+          $error(
+              "gate: held B write differs from the RTL in cycle %0d, slot %0d beat %0d, RTL slot %0d beat %0d, bytes differing:%s, parity bits differing:%s",
+              cycle,
+              gate_bwr_slot,
+              gate_bwr_beat,
+              sbuf_bwr_slot,
+              sbuf_bwr_beat,
+              byte_list(
+                  1024'(gate_bwr_data), 1024'(sbuf_bwr_data), 64
+              ),
+              bit_list(
+                  128'(gate_bwr_par), 128'(sbuf_bwr_par), 64
+              )
+          );
+    end
   end
 
   // Stage 0 rows
@@ -210,7 +284,6 @@ module erm_gate_lockstep #(
   wire a_differs;
   wire c_differs;
 
-  longint cycle = 0;
   logic [ERM_HOLD_ROWS-1:0] a_written = '0;
   logic [ERM_HOLD_ROWS-1:0] c_written = '0;
   issue_t issue_hist[0:HIST-1];
@@ -235,32 +308,34 @@ module erm_gate_lockstep #(
   end
 
   always @(posedge clk) begin
-    if ((a_due && a_differs) || (c_due && c_differs)) report_rows();
+    if (reset_seen) begin
+      if ((a_due && a_differs) || (c_due && c_differs)) report_rows();
 
-    // The first difference of the unread C register at M0 is printed once, to
-    // show where its value came from
-    if (a_due && c_differs && !c_idle_noted) begin
-      report_rows();
-      c_idle_noted <= 1'b1;
+      // The first difference of the unread C register at M0 is printed once, to
+      // show where its value came from
+      if (a_due && c_differs && !c_idle_noted) begin
+        report_rows();
+        c_idle_noted <= 1'b1;
+      end
+
+      if (a_due)
+        assert (!a_differs)
+        else $error("gate: stage 0 A row differs from the RTL");
+      if (c_due)
+        assert (!c_differs)
+        else $error("gate: stage 0 C row differs from the RTL");
+
+      assert (!stage0_c_used || c_due)
+      else $error("gate: stage 0 takes a C row in a cycle the lockstep does not compare");
+
+      // Both copies would agree on a row from a word never written only by chance
+      if (a_due)
+        assert (a_loaded && a_source.a_written)
+        else $error("gate: stage 0 A row read from a hold word never written");
+      if (c_due)
+        assert (c_loaded && (c_source.czero || c_source.c_written))
+        else $error("gate: stage 0 C row read from a hold word never written");
     end
-
-    if (a_due)
-      assert (!a_differs)
-      else $error("gate: stage 0 A row differs from the RTL");
-    if (c_due)
-      assert (!c_differs)
-      else $error("gate: stage 0 C row differs from the RTL");
-
-    assert (!stage0_c_used || c_due)
-    else $error("gate: stage 0 takes a C row in a cycle the lockstep does not compare");
-
-    // Both copies would agree on a row from a word never written only by chance
-    if (a_due)
-      assert (a_loaded && a_source.a_written)
-      else $error("gate: stage 0 A row read from a hold word never written");
-    if (c_due)
-      assert (c_loaded && (c_source.czero || c_source.c_written))
-      else $error("gate: stage 0 C row read from a hold word never written");
   end
 
   // Source of each row register. The hold RAMs are not reset, so a word counts
@@ -272,13 +347,13 @@ module erm_gate_lockstep #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
-    if (erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_write)
+    if (reset_seen && erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_write)
       a_written[erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_a_waddr] <= 1'b1;
-    if (erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_write)
+    if (reset_seen && erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_write)
       c_written[erm_tb_top.u_dpas.u_ctl.u_stage_buf.sbuf_c_waddr] <= 1'b1;
 
     issue_hist[0] <= '{
-        valid: seq_iss_valid,
+        valid: reset_seen && seq_iss_valid,
         slot: seq_iss_slot,
         row: seq_iss_row,
         czero: seq_iss_czero,
@@ -299,6 +374,38 @@ module erm_gate_lockstep #(
       c_load_cycle <= cycle + 1;
     end
   end
+
+  // Compare counts
+  //
+  // The run prints them at its end, and the make target fails without A and
+  // C rows, result beats and held B writes, so a lockstep that never compared
+  // (a bind that attached nowhere, a valid that never rose) cannot pass.
+  longint compared_a_rows = 0;
+  longint compared_c_rows = 0;
+  longint compared_beats = 0;
+  longint compared_b_writes = 0;
+  longint compared_apb_reads = 0;
+
+  always @(posedge clk) begin
+    if (reset_seen) begin
+      if (a_due) compared_a_rows <= compared_a_rows + 1;
+      if (c_due) compared_c_rows <= compared_c_rows + 1;
+      if (m_r_tvalid && m_r_tready) compared_beats <= compared_beats + 1;
+      if (sbuf_bwr_valid) compared_b_writes <= compared_b_writes + 1;
+      if (psel && penable && pready && !pwrite) compared_apb_reads <= compared_apb_reads + 1;
+    end
+  end
+
+  final
+    $display(
+        "gate: compared %0d cycles, %0d A rows, %0d C rows, %0d result beats, %0d held B writes, %0d APB reads",
+        cycle,
+        compared_a_rows,
+        compared_c_rows,
+        compared_beats,
+        compared_b_writes,
+        compared_apb_reads
+    );
 
   // Mismatch report
   function automatic string source_text(input logic loaded, input issue_t source,
