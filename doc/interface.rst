@@ -281,11 +281,12 @@ The output register follows the last check of the block, so a flip there while
 a beat waits on the port is seen only by the receiver, through the beat's
 ``dpar`` or ``upar``. When the waiting beat carries TLAST, the retire reads the
 same poison and flag bits. A flag bit flipped from 0 to 1 is then added to
-``FLAGS``, and a flipped poison bit of a replayed instruction can decide whether
-it is counted in ``CNT_CORR``. The beat, its slot and the other instructions
-are not changed. A receiver that sees a parity error on an instruction's beat
-must therefore treat that instruction's contribution to ``FLAGS`` and
-``CNT_CORR`` as unknown.
+``FLAGS``, and one flipped from 1 to 0 is left out of it. A poison bit flipped
+from 0 to 1 keeps a replayed instruction out of ``CNT_CORR``, one flipped from 1
+to 0 can count it there, and neither changes ``FLAGS``. Nothing is logged. The
+beat, its slot and the other instructions are not changed. A receiver that sees
+a parity error on an instruction's beat must therefore treat that instruction's
+contribution to ``FLAGS`` and ``CNT_CORR`` as unknown.
 
 The drain waits a bounded time for every issued row. It counts the cycles in
 which its expected row is neither accepted nor the next row the sequencer will
@@ -384,7 +385,8 @@ Type  Check
 11    Flags parity
 12    Row lost before the drain, or a live, unpoisoned row that reaches the drain
       failed without the record of its check
-13    Result FIFO parity
+13    Result FIFO parity, logged at stage 8 and lane 0 with the slot and row read
+      with the word and that slot's tag
 14    Issue history parity
 15    Control state parity, of a command queue entry or the drain's slot table,
       logged at stage 9 with slot, row and tag zero
