@@ -855,6 +855,28 @@ module erm_tb_fault
     else corrected[kind]++;
   endtask
 
+  // A live flip whose check restarts its instruction, for tests that look at
+  // the instruction after its replay. Slot is -1 when no restart came.
+  task automatic start_replay(int kind_index, output int slot, output logic [7:0] tag,
+                              output int row);
+    flip_t  flip;
+    longint fired;
+    longint restart_at;
+    slot = -1;
+    tag  = '0;
+    row  = 0;
+    inject(kind_t'(kind_index), -1, 0, 0, flip);
+    if (flip.slot < 0) return;
+    wait_detection(flip, fired);
+    if (fired < 0) return;
+    wait_restart(flip, restart_at);
+    if (restart_at < 0) return;
+    $display("replay started: %s, fired in cycle %0d", describe(flip), fired);
+    slot = flip.slot;
+    tag  = flip.tag;
+    row  = flip.row;
+  endtask
+
   // A flip, then a second one in the replay of the same instruction
   task automatic double_fault(int first_index, int second_index);
     kind_t  first_kind;

@@ -1758,6 +1758,8 @@ task automatic review_retire();
   review_end_registers(vectors.instr.size() * fault_passes, 0, 0, '0);
 endtask
 
+`include "erm_tb_review_live.svh"
+
 task automatic run_review();
   string test;
   test = "";
@@ -1772,6 +1774,8 @@ task automatic run_review();
     "ctl_state": review_ctl_state();
     "out_last": review_out_last();
     "retire": review_retire();
+    "fifo_live": review_fifo_live();
+    "out_retire": review_out_retire();
     "slot_records", "drain_table", "b_route", "framing", "rst_sync", "checker", "stage_failed",
         "stage_records":
     review_ctl_class(test);

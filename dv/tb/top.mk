@@ -268,3 +268,19 @@ top-tests: top-build
 		echo "=== top-run-$$t"; \
 		$(MAKE) --no-print-directory top-run-$$t || { echo "FAIL $$t"; fail=$$((fail+1)); }; \
 	done; echo "top tests: $$fail failed"; [ $$fail -eq 0 ]
+
+# Live result FIFO words and the output register's retire bits
+TOP_TESTS_LP += review_fifo_live review_out_retire
+TOP_TESTS_DP += dp_review_fifo_live dp_review_out_retire
+TOP_TESTS += review_fifo_live review_out_retire dp_review_fifo_live dp_review_out_retire
+TOP_VEC_review_fifo_live := bf16_random
+TOP_VEC_review_out_retire := bf16_random
+TOP_VEC_dp_review_fifo_live := dp_random
+TOP_VEC_dp_review_out_retire := dp_random
+TOP_ARGS_review_fifo_live := +mode=review +review=fifo_live +seed=46 +stall=10 +rstall=0 +passes=3
+TOP_ARGS_review_out_retire := +mode=review +review=out_retire +seed=47 +stall=10 +rstall=0 \
+	+passes=6 +gapmin=20 +gapmax=60
+TOP_ARGS_dp_review_fifo_live := +mode=review +review=fifo_live +seed=48 +stall=10 +rstall=0 \
+	+passes=3
+TOP_ARGS_dp_review_out_retire := +mode=review +review=out_retire +seed=49 +stall=10 +rstall=0 \
+	+passes=6 +gapmin=20 +gapmax=60

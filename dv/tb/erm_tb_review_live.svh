@@ -1,0 +1,470 @@
+// Review tests of live result FIFO words and of the output register's retire bits
+
+// The flop lists give 598 bits per FIFO word in LP and 310 in DP, data first
+localparam int REVIEW_FIFO_WORD_W = REVIEW_DP ? 310 : 598;
+localparam int REVIEW_LIVE_FLIPS = 24;
+localparam int REVIEW_LIVE_WAIT = 2000;
+localparam int REVIEW_RETIRE_TURNS = 30;
+localparam int REVIEW_RETIRE_SEARCH = 30;
+
+// Result FIFO occupancy model
+int     fifo_model_address [$];
+int     fifo_model_beat    [$];
+int     fifo_model_write;
+int     fifo_model_accepted;
+int     fifo_model_errors;
+bit     fifo_model_fresh;
+bit     fifo_model_on;
+
+initial begin
+  fifo_model_write = 0;
+  fifo_model_accepted = 0;
+  fifo_model_errors = 0;
+  fifo_model_fresh = 1'b0;
+  fifo_model_on = 1'b0;
+end
+
+// Follows the drain's write, read and bypass strobes in the middle of each
+// cycle. Every accepted row is the next expected beat, and the words written
+// and not yet read must always number drn_ram_cnt.
+always @(negedge clk) begin
+  fifo_model_fresh = 1'b0;
+  if (!rst_n) begin
+    fifo_model_address.delete();
+    fifo_model_beat.delete();
+    fifo_model_write = 0;
+    fifo_model_accepted = 0;
+  end else if (fifo_model_on) begin
+    if (fifo_model_address.size() != int'(u_dpas.u_ctl.u_drain.drn_ram_cnt)) begin
+      if (fifo_model_errors < 4)
+        $display("ERROR: cycle %0d: FIFO model holds %0d words, drn_ram_cnt is %0d", cycle,
+                 fifo_model_address.size(), u_dpas.u_ctl.u_drain.drn_ram_cnt);
+      fifo_model_errors++;
+    end
+    if (u_dpas.u_ctl.u_drain.drn_ram_re && fifo_model_address.size() != 0) begin
+      void'(fifo_model_address.pop_front());
+      void'(fifo_model_beat.pop_front());
+    end
+    if (u_dpas.u_ctl.u_drain.drn_ram_we && !u_dpas.u_ctl.u_drain.drn_byp) begin
+      fifo_model_address.push_back(fifo_model_write);
+      fifo_model_beat.push_back(fifo_model_accepted);
+      fifo_model_write = (fifo_model_write + 1) % ERM_FIFO_ROWS;
+      fifo_model_fresh = 1'b1;
+    end
+    if (u_dpas.u_ctl.u_drain.drn_ram_we || u_dpas.u_ctl.u_drain.drn_byp) fifo_model_accepted++;
+  end
+end
+
+function automatic int review_last_beat_of(int beat);
+  return beat - u_scoreboard.expected_row[beat] +
+      vectors.instr[u_scoreboard.expected_instr[beat]].r_count - 1;
+endfunction
+
+// A beat whose poisoning leaves the flags of the beats after it known, in an
+// instruction that starts after the last window
+function automatic bit review_live_fits(int beat, int window_end);
+  int row;
+  row = u_scoreboard.expected_row[beat];
+  if (beat - row <= window_end) return 1'b0;
+  if (u_scoreboard.expected[beat].user[ERM_RU_POISON_BIT]) return 1'b0;
+  if (beat == review_last_beat_of(beat)) return 1'b1;
+  if (row == 0) return review_flags(u_scoreboard.expected[beat]) == '0;
+  return review_flags(u_scoreboard.expected[beat]) == review_flags(u_scoreboard.expected[beat-1]);
+endfunction
+
+// Single bits of result FIFO words that are written and not yet read, one
+// flip per instruction. The port is stalled until the FIFO holds a number of
+// words, a word is picked from the occupancy model, and the port is let go.
+task automatic review_fifo_live();
+  int                    events;
+  int                    data_flips;
+  int                    upper_flips;
+  int                    deepest;
+  int                    most_words;
+  int                    want;
+  int                    window_end;
+  int                    candidates [$];
+  int                    position;
+  int                    address;
+  int                    beat;
+  int                    row;
+  int                    last_beat;
+  int                    bit_index;
+  logic                  old_bit;
+  logic                  new_bit;
+  logic [ERM_FLAG_W-1:0] flags;
+  logic [          31:0] value;
+  logic [          31:0] expected_log;
+
+  review_expect_traffic(fault_passes);
+  fifo_model_on = 1'b1;
+  hold_all(1'b0);
+  u_sink.hold = 1'b1;
+
+  events = 0;
+  data_flips = 0;
+  upper_flips = 0;
+  deepest = 0;
+  most_words = 0;
+  window_end = -1;
+  while (events < REVIEW_LIVE_FLIPS) begin
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
+      fail($sformatf("traffic ended after %0d result FIFO flips", events));
+      break;
+    end
+
+    // Port stalled until enough words wait
+    want = 6 + u_fault.pick(0, 26);
+    position = -1;
+    u_sink.hold = 1'b1;
+    for (int waited = 0; waited < REVIEW_LIVE_WAIT && position < 0; waited++) begin
+      @(negedge clk);
+      #1;
+      if (fifo_model_address.size() > most_words) most_words = fifo_model_address.size();
+      if (fifo_model_address.size() < want) continue;
+      candidates.delete();
+      for (int p = 0; p < fifo_model_address.size() - (fifo_model_fresh ? 1 : 0); p++)
+      if (review_live_fits(fifo_model_beat[p], window_end)) candidates.push_back(p);
+      if (candidates.size() == 0) begin
+        review_step_beat();
+        continue;
+      end
+      position = candidates[u_fault.pick(0, candidates.size()-1)];
+    end
+    if (position < 0) begin
+      fail($sformatf("no live result FIFO word to flip with %0d words wanted", want));
+      break;
+    end
+
+    // The word must hold its beat before we flip it
+    address = fifo_model_address[position];
+    beat = fifo_model_beat[position];
+    if (u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][REVIEW_FIFO_DATA_W-1:0] !==
+        u_scoreboard.expected[beat].data[REVIEW_FIFO_DATA_W-1:0]) begin
+      fail($sformatf("FIFO model: word %0d does not hold beat %0d", address, beat));
+      break;
+    end
+    if (events % 2 == 0) bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
+    else bit_index = u_fault.pick(REVIEW_FIFO_DATA_W, REVIEW_FIFO_WORD_W - 1);
+    $assertcontrol(4, 255, 5);
+    old_bit = u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index];
+    u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index] ^= 1'b1;
+    new_bit = u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index];
+    if ($isunknown(old_bit) || new_bit !== ~old_bit) begin
+      fail($sformatf("flip of FIFO word %0d bit %0d not stored", address, bit_index));
+      break;
+    end
+
+    // Poisoned at the read, and it adds no flags
+    row = u_scoreboard.expected_row[beat];
+    last_beat = review_last_beat_of(beat);
+    flags = (row == 0) ? '0 : review_flags(u_scoreboard.expected[beat-1]);
+    u_scoreboard.expected[beat].data = '0;
+    u_scoreboard.expected[beat].user[ERM_RU_POISON_BIT] = 1'b1;
+    u_scoreboard.expected[beat].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = flags;
+    events++;
+    if (bit_index < REVIEW_FIFO_DATA_W) data_flips++;
+    else upper_flips++;
+    if (position > deepest) deepest = position;
+    $display("FIFO flip %0d: word %0d bit %0d, beat %0d (tag %02h row %0d), %0d words, %0d ahead",
+             events, address, bit_index, beat,
+             u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W], row,
+             fifo_model_address.size(), position);
+
+    u_sink.hold = 1'b0;
+    for (int waited = 0; u_scoreboard.next <= last_beat; waited++) begin
+      if (waited > REVIEW_DRAIN_LIMIT) begin
+        fail($sformatf("instruction of FIFO flip %0d not complete", events));
+        break;
+      end
+      @(posedge clk);
+    end
+    u_sink.hold = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Logged at the drain as a result FIFO event, no replay
+    expected_log = 32'h1;
+    expected_log[12:8] = 5'(ERM_CHK_FIFOPAR);
+    expected_log[22:20] = 3'(row);
+    expected_log[31:24] = u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W];
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    if ((value & 32'hFFF0_FFFF) !== expected_log)
+      fail($sformatf("ERRLOG0 %h after FIFO flip %0d, expected %h with any slot", value, events,
+                     expected_log));
+    expect_reg(ERM_REG_ERRLOG1, {28'd0, ERM_LOG_STAGE_DRAIN}, "result FIFO event stage");
+    expect_reg(ERM_REG_CNT_UNCORR, unsigned'(events), "uncorrected count");
+    expect_reg(ERM_REG_CNT_CORR, 32'd0, "no replay for a result FIFO error");
+    expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_UNCORR, "uncorrected interrupt");
+    review_clear_log();
+    u_fault.checkers_on();
+    window_end = last_beat;
+  end
+  hold_all(1'b0);
+  wait_traffic();
+  fifo_model_on = 1'b0;
+
+  $display("cover: result FIFO live flips %0d, in data %0d, in parity and TUSER %0d, most words %0d, deepest %0d",
+           events, data_flips, upper_flips, most_words, deepest);
+  if (fifo_model_errors != 0)
+    fail($sformatf("FIFO occupancy model disagreed with drn_ram_cnt in %0d cycles",
+                   fifo_model_errors));
+  if (events < REVIEW_LIVE_FLIPS)
+    fail($sformatf("only %0d of %0d result FIFO flips done", events, REVIEW_LIVE_FLIPS));
+  review_end_registers(vectors.instr.size() * fault_passes, 0, events, '0);
+endtask
+
+// Stops the sink with the expected beat of the given index on the port
+task automatic review_park_beat(int index, output bit found);
+  u_sink.hold = 1'b1;
+  found = 1'b0;
+  repeat (2) @(posedge clk);
+  for (int beats = 0; beats < 400; beats++) begin
+    @(negedge clk);
+    if (u_scoreboard.next > index) return;
+    if (m_r_tvalid && u_scoreboard.next == index) begin
+      found = 1'b1;
+      return;
+    end
+    if (m_r_tvalid) review_step_beat();
+  end
+endtask
+
+// The poison and flag bits of the output register feed the retire without a
+// vote. Each is flipped with a TLAST beat parked, on plain instructions and
+// on instructions whose replay has just started. The receiver must see the
+// flip, no beat or slot may change, and FLAGS and CNT_CORR are read after
+// the retire of that one instruction.
+task automatic review_out_retire();
+  int                    targets       [$];
+  int                    target;
+  int                    last_bit;
+  int                    found_bit;
+  int                    meta_low;
+  int                    field;
+  int                    round;
+  int                    kind;
+  int                    index;
+  int                    slot;
+  int                    row;
+  int                    parity_before;
+  int                    clear_from;
+  int                    expected_corr;
+  bit                    replayed;
+  bit                    want_set;
+  bit                    found;
+  logic                  old_value;
+  logic                  new_value;
+  logic [   ERM_TAG_W-1:0] tag;
+  logic [  ERM_FLAG_W-1:0] model_flags;
+  logic [  ERM_FLAG_W-1:0] bit_mask;
+  logic [          31:0] value;
+  logic [          31:0] flags_seen;
+  logic [          31:0] corr_seen;
+  logic [          31:0] retired_before;
+  logic [          31:0] retired_seen;
+  string                 where;
+
+  // Stimulus counts, then outcomes
+  int                    poison_plain;
+  int                    poison_replayed;
+  int                    flag_set;
+  int                    flag_cleared;
+  int                    flag_replayed;
+  int                    corr_kept;
+  int                    corr_lost;
+  int                    flags_added;
+  int                    flags_lost;
+
+  if (review_class_targets("output_last", targets) != 1) begin
+    fail($sformatf("%0d registers for the output register TLAST in the flop list, expected 1",
+                   targets.size()));
+    return;
+  end
+  target = targets[0];
+  if (CTL_WIDTH[target] != ERM_RU_META_W + 1) begin
+    fail($sformatf("%s has %0d bits, expected TUSER 15:0 and TLAST together",
+                   ctl_target_name(target), CTL_WIDTH[target]));
+    return;
+  end
+  last_bit = -1;
+  review_expect_traffic(fault_passes);
+  u_sink.parity_fatal = 1'b0;
+  hold_all(1'b0);
+
+  poison_plain = 0;
+  poison_replayed = 0;
+  flag_set = 0;
+  flag_cleared = 0;
+  flag_replayed = 0;
+  corr_kept = 0;
+  corr_lost = 0;
+  flags_added = 0;
+  flags_lost = 0;
+  kind = 0;
+  clear_from = 0;
+  for (int turn = 0; turn < REVIEW_RETIRE_TURNS; turn++) begin
+    field = turn % (ERM_FLAG_W + 1);
+    round = turn / (ERM_FLAG_W + 1);
+    replayed = (round % 2) == 1;
+    want_set = (round / 2) % 2 == 0;
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
+      fail($sformatf("traffic ended after %0d of %0d retire bit flips", turn,
+                     REVIEW_RETIRE_TURNS));
+      break;
+    end
+
+    // Park the TLAST beat of a replayed instruction, or a plain TLAST beat
+    // whose flag has the value we want to flip away from
+    found = 1'b0;
+    if (replayed) begin
+      u_fault.start_replay(u_fault.live_kind(kind), slot, tag, row);
+      kind = (kind + 1) % u_fault.LIVE_KINDS;
+      if (slot < 0) begin
+        fail("no replay started for a retire bit flip");
+        break;
+      end
+      index = u_fault.beat_index(tag, row);
+      if (index < 0) begin
+        fail($sformatf("no beat left for tag %02h row %0d after its replay started", tag, row));
+        break;
+      end
+      index = review_last_beat_of(index);
+      review_park_beat(index, found);
+    end else begin
+      for (int tries = 0; tries < REVIEW_RETIRE_SEARCH; tries++) begin
+        review_park(1'b1, found);
+        if (!found) break;
+        index = u_scoreboard.next;
+        model_flags = review_flags(u_scoreboard.expected[index]);
+        if (field == 0 || model_flags[field-1] == !want_set) break;
+        review_step_beat();
+      end
+    end
+    if (!found) begin
+      fail($sformatf("no TLAST beat parked for retire bit flip %0d", turn));
+      break;
+    end
+
+    // One stalled edge, so that the sink holds the beat before the flip
+    @(posedge clk);
+    @(negedge clk);
+    if (u_scoreboard.next != index || !m_r_tlast) begin
+      fail($sformatf("beat %0d parked, expected the TLAST beat %0d", u_scoreboard.next, index));
+      break;
+    end
+    found_bit = review_last_bit(target);
+    if (found_bit < 0 || (last_bit >= 0 && found_bit != last_bit)) begin
+      fail($sformatf("%s %h does not hold TUSER %h and TLAST %b in a known layout",
+                     ctl_target_name(target), ctl_read_target(target),
+                     m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast));
+      break;
+    end
+    last_bit = found_bit;
+    meta_low = (last_bit == ERM_RU_META_W) ? 0 : 1;
+
+    // FLAGS and the counters start clean for this instruction
+    u_apb.write(ERM_REG_FLAGS, 32'hF);
+    u_apb.write(ERM_REG_INT_STATUS, 32'h7);
+    expect_reg(ERM_REG_CNT_CORR, 32'd0, "corrected count before the retire");
+    expect_reg(ERM_REG_CNT_UNCORR, 32'd0, "uncorrected count before the retire");
+    u_apb.read(ERM_REG_CNT_RETIRED, retired_before);
+    @(negedge clk);
+
+    model_flags = review_flags(u_scoreboard.expected[index]);
+    parity_before = u_sink.parity_errors;
+    $assertcontrol(4, 255, 5);
+    ctl_flip_target(target, meta_low + field, old_value, new_value);
+    #1;
+    if (new_value !== ~old_value || m_r_tuser[field] !== new_value) begin
+      fail($sformatf("flip of %s bit %0d not seen on TUSER bit %0d", ctl_target_name(target),
+                     meta_low + field, field));
+      break;
+    end
+    u_scoreboard.expected[index].user[field] = new_value;
+    where = $sformatf("TUSER bit %0d flipped to %b on the TLAST beat of tag %02h%s", field,
+                      new_value, m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W],
+                      replayed ? " after a replay" : "");
+    if (field == 0 && replayed) poison_replayed++;
+    else if (field == 0) poison_plain++;
+    else if (replayed) flag_replayed++;
+    else if (new_value) flag_set++;
+    else flag_cleared++;
+
+    repeat (2) @(posedge clk);
+    for (int tries = 0; u_scoreboard.next <= index && tries < 16; tries++) review_step_beat();
+    if (u_scoreboard.next <= index) begin
+      fail({"flipped beat never taken: ", where});
+      break;
+    end
+    repeat (4) @(posedge clk);
+
+    // Seen by the receiver, not logged, one retire
+    if (u_sink.parity_errors - parity_before != 1)
+      fail($sformatf("%0d parity errors at the receiver, %s", u_sink.parity_errors - parity_before,
+                     where));
+    u_apb.read(ERM_REG_CNT_RETIRED, retired_seen);
+    if (retired_seen - retired_before != 1)
+      fail($sformatf("%0d retires for one TLAST beat, %s", retired_seen - retired_before, where));
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    if (value[0] !== 1'b0) fail($sformatf("ERRLOG0 %h, %s", value, where));
+    expect_reg(ERM_REG_CNT_UNCORR, 32'd0, {"uncorrected count, ", where});
+
+    // CNT_CORR: the poison bit of a replayed instruction may change it, nothing else may
+    expected_corr = replayed ? 1 : 0;
+    u_apb.read(ERM_REG_CNT_CORR, corr_seen);
+    if (corr_seen == unsigned'(expected_corr)) begin
+      if (replayed && field == 0) corr_kept++;
+    end else if (replayed && field == 0 && corr_seen == 0) begin
+      corr_lost++;
+      $display("%s: not counted as corrected", where);
+    end else begin
+      fail($sformatf("CNT_CORR %0d, expected %0d, %s", corr_seen, expected_corr, where));
+    end
+    expect_reg(ERM_REG_INT_STATUS, (corr_seen != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0,
+               {"interrupt status, ", where});
+
+    // FLAGS: a flag flipped to 1 may be added, the instruction's own flags stay
+    u_apb.read(ERM_REG_FLAGS, flags_seen);
+    bit_mask = '0;
+    if (field != 0) bit_mask[field-1] = 1'b1;
+    if (flags_seen == {28'd0, model_flags}) begin
+    end else if (field != 0 && new_value && flags_seen == {28'd0, model_flags | bit_mask}) begin
+      flags_added++;
+      $display("%s: FLAGS %h, the instruction raised %h", where, flags_seen, model_flags);
+    end else begin
+      if ((~flags_seen[ERM_FLAG_W-1:0] & model_flags) != '0) flags_lost++;
+      fail($sformatf("FLAGS %h, the instruction raised %h, %s", flags_seen, model_flags, where));
+    end
+
+    u_apb.write(ERM_REG_FLAGS, 32'hF);
+    u_apb.write(ERM_REG_CNT_CORR, 32'h0);
+    u_apb.write(ERM_REG_INT_STATUS, 32'h7);
+    clear_from = u_scoreboard.next;
+    u_fault.checkers_on();
+    u_sink.hold = 1'b0;
+  end
+  hold_all(1'b0);
+  wait_traffic();
+
+  $display("cover: output retire bit flips: poison %0d, poison replayed %0d, flag set %0d, flag cleared %0d, flag replayed %0d",
+           poison_plain, poison_replayed, flag_set, flag_cleared, flag_replayed);
+  $display("retire outcomes: replayed poison flips counted as corrected %0d, not counted %0d, FLAGS bits added %0d, FLAGS bits lost %0d",
+           corr_kept, corr_lost, flags_added, flags_lost);
+  if (u_sink.reset_value_errors != 0)
+    fail($sformatf("%0d cycles with TUSER or TLAST nonzero before the first beat",
+                   u_sink.reset_value_errors));
+  u_sink.parity_fatal = 1'b1;
+
+  // Registers since the last clear
+  model_flags = '0;
+  for (int i = clear_from; i < u_scoreboard.expected.size(); i++)
+    if (u_scoreboard.expected[i].last) model_flags |= review_flags(u_scoreboard.expected[i]);
+  expect_reg(ERM_REG_STATUS, 32'h1, "idle after traffic");
+  expect_reg(ERM_REG_CNT_RETIRED, unsigned'(vectors.instr.size() * fault_passes), "retired count");
+  expect_reg(ERM_REG_FLAGS, {28'd0, model_flags}, "sticky flags since the last clear");
+  expect_reg(ERM_REG_PROTO_STATUS, 32'h0, "protocol errors");
+  expect_reg(ERM_REG_CNT_CORR, 32'h0, "corrected count since the last clear");
+  expect_reg(ERM_REG_CNT_UNCORR, 32'h0, "uncorrected count");
+  expect_reg(ERM_REG_ERRLOG0, 32'h0, "error log");
+endtask
