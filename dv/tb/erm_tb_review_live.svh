@@ -13,27 +13,44 @@ int     fifo_model_beat    [$];
 int     fifo_model_write;
 int     fifo_model_accepted;
 int     fifo_model_errors;
-bit     fifo_model_fresh;
+int     fifo_model_last;
+int     fifo_model_jumps;
 bit     fifo_model_on;
 
 initial begin
   fifo_model_write = 0;
   fifo_model_accepted = 0;
   fifo_model_errors = 0;
-  fifo_model_fresh = 1'b0;
+  fifo_model_last = ERM_FIFO_ROWS - 1;
+  fifo_model_jumps = 0;
   fifo_model_on = 1'b0;
 end
 
+// Address of the word that holds an expected beat, searched from the word
+// after the last one found, -1 when no word holds it
+function automatic int review_fifo_find(int beat);
+  int address;
+  for (int offset = 1; offset <= ERM_FIFO_ROWS; offset++) begin
+    address = (fifo_model_last + offset) % ERM_FIFO_ROWS;
+    if (u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][REVIEW_FIFO_DATA_W-1:0] ===
+        u_scoreboard.expected[beat].data[REVIEW_FIFO_DATA_W-1:0])
+      return address;
+  end
+  return -1;
+endfunction
+
 // Follows the drain's write, read and bypass strobes in the middle of each
 // cycle. Every accepted row is the next expected beat, and the words written
-// and not yet read must always number drn_ram_cnt.
+// and not yet read must always number drn_ram_cnt. We do not assume how the
+// drain addresses the RAM: a word written at the last edge is looked up by
+// its data, which the vectors give.
 always @(negedge clk) begin
-  fifo_model_fresh = 1'b0;
+  int address;
   if (!rst_n) begin
     fifo_model_address.delete();
     fifo_model_beat.delete();
-    fifo_model_write = 0;
     fifo_model_accepted = 0;
+    fifo_model_last = ERM_FIFO_ROWS - 1;
   end else if (fifo_model_on) begin
     if (fifo_model_address.size() != int'(u_dpas.u_ctl.u_drain.drn_ram_cnt)) begin
       if (fifo_model_errors < 4)
@@ -41,15 +58,27 @@ always @(negedge clk) begin
                  fifo_model_address.size(), u_dpas.u_ctl.u_drain.drn_ram_cnt);
       fifo_model_errors++;
     end
+    foreach (fifo_model_address[p]) begin
+      if (fifo_model_address[p] >= 0) continue;
+      address = review_fifo_find(fifo_model_beat[p]);
+      if (address < 0) begin
+        if (fifo_model_errors < 4)
+          $display("ERROR: cycle %0d: no result FIFO word holds beat %0d", cycle,
+                   fifo_model_beat[p]);
+        fifo_model_errors++;
+        continue;
+      end
+      if (address != (fifo_model_last + 1) % ERM_FIFO_ROWS) fifo_model_jumps++;
+      fifo_model_address[p] = address;
+      fifo_model_last = address;
+    end
     if (u_dpas.u_ctl.u_drain.drn_ram_re && fifo_model_address.size() != 0) begin
       void'(fifo_model_address.pop_front());
       void'(fifo_model_beat.pop_front());
     end
     if (u_dpas.u_ctl.u_drain.drn_ram_we && !u_dpas.u_ctl.u_drain.drn_byp) begin
-      fifo_model_address.push_back(fifo_model_write);
+      fifo_model_address.push_back(-1);
       fifo_model_beat.push_back(fifo_model_accepted);
-      fifo_model_write = (fifo_model_write + 1) % ERM_FIFO_ROWS;
-      fifo_model_fresh = 1'b1;
     end
     if (u_dpas.u_ctl.u_drain.drn_ram_we || u_dpas.u_ctl.u_drain.drn_byp) fifo_model_accepted++;
   end
@@ -123,8 +152,9 @@ task automatic review_fifo_live();
       if (fifo_model_address.size() > most_words) most_words = fifo_model_address.size();
       if (fifo_model_address.size() < want) continue;
       candidates.delete();
-      for (int p = 0; p < fifo_model_address.size() - (fifo_model_fresh ? 1 : 0); p++)
-      if (review_live_fits(fifo_model_beat[p], window_end)) candidates.push_back(p);
+      foreach (fifo_model_address[p])
+      if (fifo_model_address[p] >= 0 && review_live_fits(fifo_model_beat[p], window_end))
+        candidates.push_back(p);
       if (candidates.size() == 0) begin
         review_step_beat();
         continue;
@@ -205,9 +235,9 @@ task automatic review_fifo_live();
 
   $display("cover: result FIFO live flips %0d, in data %0d, in parity and TUSER %0d, most words %0d, deepest %0d",
            events, data_flips, upper_flips, most_words, deepest);
+  $display("FIFO model: %0d words written out of address order", fifo_model_jumps);
   if (fifo_model_errors != 0)
-    fail($sformatf("FIFO occupancy model disagreed with drn_ram_cnt in %0d cycles",
-                   fifo_model_errors));
+    fail($sformatf("FIFO occupancy model failed %0d times", fifo_model_errors));
   if (events < REVIEW_LIVE_FLIPS)
     fail($sformatf("only %0d of %0d result FIFO flips done", events, REVIEW_LIVE_FLIPS));
   review_end_registers(vectors.instr.size() * fault_passes, 0, events, '0);
@@ -337,7 +367,8 @@ task automatic review_out_retire();
         if (!found) break;
         index = u_scoreboard.next;
         model_flags = review_flags(u_scoreboard.expected[index]);
-        if (field == 0 || model_flags[field-1] == !want_set) break;
+        if (field == 0 || model_flags[field-1] == !want_set || tries == REVIEW_RETIRE_SEARCH - 1)
+          break;
         review_step_beat();
       end
     end

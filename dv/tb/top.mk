@@ -115,6 +115,22 @@ TOP_ARGS_dp_review_out_last := +mode=review +review=out_last +seed=44 +stall=10 
 	+passes=8 +gapmin=20 +gapmax=60
 TOP_ARGS_dp_review_retire := +mode=review +review=retire +seed=45 +stall=10 +rstall=10 +passes=40
 
+# Live result FIFO words and the output register's retire bits
+TOP_TESTS_LP += review_fifo_live review_out_retire
+TOP_TESTS_DP += dp_review_fifo_live dp_review_out_retire
+TOP_TESTS += review_fifo_live review_out_retire dp_review_fifo_live dp_review_out_retire
+TOP_VEC_review_fifo_live := bf16_random
+TOP_VEC_review_out_retire := bf16_random
+TOP_VEC_dp_review_fifo_live := dp_random
+TOP_VEC_dp_review_out_retire := dp_random
+TOP_ARGS_review_fifo_live := +mode=review +review=fifo_live +seed=46 +stall=10 +rstall=0 +passes=3
+TOP_ARGS_review_out_retire := +mode=review +review=out_retire +seed=47 +stall=10 +rstall=0 \
+	+passes=6 +gapmin=20 +gapmax=60
+TOP_ARGS_dp_review_fifo_live := +mode=review +review=fifo_live +seed=48 +stall=10 +rstall=0 \
+	+passes=3
+TOP_ARGS_dp_review_out_retire := +mode=review +review=out_retire +seed=49 +stall=10 +rstall=0 \
+	+passes=6 +gapmin=20 +gapmax=60
+
 # Cell register flips, targets picked by name from each build's flop list
 TOP_TESTS_LP += fault_cell fault_cell_double
 TOP_TESTS_DP += dp_fault_cell dp_fault_cell_double
@@ -269,18 +285,3 @@ top-tests: top-build
 		$(MAKE) --no-print-directory top-run-$$t || { echo "FAIL $$t"; fail=$$((fail+1)); }; \
 	done; echo "top tests: $$fail failed"; [ $$fail -eq 0 ]
 
-# Live result FIFO words and the output register's retire bits
-TOP_TESTS_LP += review_fifo_live review_out_retire
-TOP_TESTS_DP += dp_review_fifo_live dp_review_out_retire
-TOP_TESTS += review_fifo_live review_out_retire dp_review_fifo_live dp_review_out_retire
-TOP_VEC_review_fifo_live := bf16_random
-TOP_VEC_review_out_retire := bf16_random
-TOP_VEC_dp_review_fifo_live := dp_random
-TOP_VEC_dp_review_out_retire := dp_random
-TOP_ARGS_review_fifo_live := +mode=review +review=fifo_live +seed=46 +stall=10 +rstall=0 +passes=3
-TOP_ARGS_review_out_retire := +mode=review +review=out_retire +seed=47 +stall=10 +rstall=0 \
-	+passes=6 +gapmin=20 +gapmax=60
-TOP_ARGS_dp_review_fifo_live := +mode=review +review=fifo_live +seed=48 +stall=10 +rstall=0 \
-	+passes=3
-TOP_ARGS_dp_review_out_retire := +mode=review +review=out_retire +seed=49 +stall=10 +rstall=0 \
-	+passes=6 +gapmin=20 +gapmax=60
