@@ -230,12 +230,16 @@ top-build-dp: $(TOP_BIN_DP)
 TOP_MODEL := $(TOP_DIR)/obj/Verm_tb_top.mk
 TOP_MODEL_DP := $(TOP_DIR_DP)/obj/Verm_tb_top.mk
 
+# Verilator writes the C++ files in threads, and they are the same files as
+# from one thread
+TOP_VFLAGS := --verilate-jobs $(JOBS)
+
 $(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
 		$(filter %.vlt,$(COV_VFLAGS_TOP_LP))
 	@mkdir -p $(TOP_DIR)
 	start=$$(date +%s); \
-	$(call VERILATE,$(TOP_DIR),erm_tb_top,$(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) $(TOP_CTL_FLAGS) \
-		$(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top) \
+	$(call VERILATE,$(TOP_DIR),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) \
+		$(TOP_CTL_FLAGS) $(TOP_FLIP_FLAGS) $(addprefix -f ,$(TOP_FILE_LISTS)) --top-module erm_tb_top) \
 		&& echo "Verilator step $$(($$(date +%s) - start)) s" >> $(TOP_DIR)/build.log \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
@@ -244,14 +248,24 @@ $(TOP_MODEL_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) \
 		dv/fault/erm_campaign.svh $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
 	@mkdir -p $(TOP_DIR_DP)
 	start=$$(date +%s); \
-	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
+	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
 		$(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
 		--top-module erm_tb_top $(DP_PARAMS)) \
 		&& echo "Verilator step $$(($$(date +%s) - start)) s" >> $(TOP_DIR_DP)/build.log \
 		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
 
+# In make ci the LP compile runs JOBS jobs of its own instead of waiting for
+# slots of the job server, which proofs started beside the Verilator step can
+# hold for minutes. Its raised priority leaves the other jobs the idle cores.
+ifeq ($(CI_ORDER),1)
+TOP_COMPILE_LP = env -u MAKEFLAGS -u MFLAGS $(MAKE) -j$(JOBS) --no-print-directory -C $(TOP_DIR)/obj \
+	-f Verm_tb_top.mk $(VMAKEFLAGS) >> $(TOP_DIR)/build.log 2>&1
+else
+TOP_COMPILE_LP = $(call VCOMPILE,$(TOP_DIR),erm_tb_top)
+endif
+
 $(TOP_BIN): $(TOP_MODEL)
-	+start=$$(date +%s); $(call VCOMPILE,$(TOP_DIR),erm_tb_top) \
+	+start=$$(date +%s); $(TOP_COMPILE_LP) \
 		&& echo "C++ compile $$(($$(date +%s) - start)) s" >> $(TOP_DIR)/build.log \
 		|| (tail -40 $(TOP_DIR)/build.log; exit 1)
 
