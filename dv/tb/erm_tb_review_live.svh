@@ -4,26 +4,34 @@
 localparam int REVIEW_FIFO_WORD_W = REVIEW_DP ? 310 : 598;
 localparam int REVIEW_LIVE_FLIPS = 24;
 localparam int REVIEW_LIVE_WAIT = 2000;
+localparam int REVIEW_LIVE_SETTLE = 100;
 localparam int REVIEW_RETIRE_TURNS = 30;
-localparam int REVIEW_RETIRE_SEARCH = 30;
+localparam int REVIEW_RETIRE_SEARCH = 40;
 
 // Result FIFO occupancy model
 int     fifo_model_address [$];
 int     fifo_model_beat    [$];
-int     fifo_model_write;
 int     fifo_model_accepted;
+int     fifo_model_taken;
 int     fifo_model_errors;
 int     fifo_model_last;
 int     fifo_model_jumps;
 bit     fifo_model_on;
 
+// Port view of the beat under a flip
+int     live_watch;
+bit     live_seen;
+bit     live_seen_poison;
+bit     live_seen_error;
+
 initial begin
-  fifo_model_write = 0;
   fifo_model_accepted = 0;
+  fifo_model_taken = 0;
   fifo_model_errors = 0;
   fifo_model_last = ERM_FIFO_ROWS - 1;
   fifo_model_jumps = 0;
   fifo_model_on = 1'b0;
+  live_watch = -1;
 end
 
 // Address of the word that holds an expected beat, searched from the word
@@ -39,11 +47,11 @@ function automatic int review_fifo_find(int beat);
   return -1;
 endfunction
 
-// Follows the drain's write, read and bypass strobes in the middle of each
-// cycle. Every accepted row is the next expected beat, and the words written
-// and not yet read must always number drn_ram_cnt. We do not assume how the
-// drain addresses the RAM: a word written at the last edge is looked up by
-// its data, which the vectors give.
+// The drain's write, read and bypass strobes are followed in the middle of
+// each cycle. Every row taken at the drain is the next expected beat, and the
+// words written and not yet read must always number drn_ram_cnt. We do not
+// assume how the drain addresses the RAM, so a word written at the last edge
+// is looked up by its data.
 always @(negedge clk) begin
   int address;
   if (!rst_n) begin
@@ -58,6 +66,8 @@ always @(negedge clk) begin
                  fifo_model_address.size(), u_dpas.u_ctl.u_drain.drn_ram_cnt);
       fifo_model_errors++;
     end
+
+    // Words written at the last edge
     foreach (fifo_model_address[p]) begin
       if (fifo_model_address[p] >= 0) continue;
       address = review_fifo_find(fifo_model_beat[p]);
@@ -72,6 +82,8 @@ always @(negedge clk) begin
       fifo_model_address[p] = address;
       fifo_model_last = address;
     end
+
+    // Read and write at the next edge
     if (u_dpas.u_ctl.u_drain.drn_ram_re && fifo_model_address.size() != 0) begin
       void'(fifo_model_address.pop_front());
       void'(fifo_model_beat.pop_front());
@@ -81,6 +93,22 @@ always @(negedge clk) begin
       fifo_model_beat.push_back(fifo_model_accepted);
     end
     if (u_dpas.u_ctl.u_drain.drn_ram_we || u_dpas.u_ctl.u_drain.drn_byp) fifo_model_accepted++;
+  end
+end
+
+// Beats taken on the port since reset, and what the watched beat looked like
+always @(posedge clk) begin
+  if (!rst_n) begin
+    fifo_model_taken = 0;
+  end else begin
+    if (m_r_tvalid && fifo_model_taken == live_watch) begin
+      if (u_dpas.u_ctl.u_drain.drn_fifo_err) live_seen_error = 1'b1;
+      if (m_r_tready) begin
+        live_seen = 1'b1;
+        live_seen_poison = m_r_tuser[ERM_RU_POISON_BIT];
+      end
+    end
+    if (m_r_tvalid && m_r_tready) fifo_model_taken++;
   end
 end
 
@@ -103,54 +131,78 @@ endfunction
 
 // Single bits of result FIFO words that are written and not yet read, one
 // flip per instruction. The port is stalled until the FIFO holds a number of
-// words, a word is picked from the occupancy model, and the port is let go.
+// words, a live word is picked from the occupancy model, and the port is let
+// go. The beat must leave poisoned, be logged as a result FIFO event and be
+// counted as uncorrected, with no replay.
 task automatic review_fifo_live();
-  int                    events;
+  int                    landed;
   int                    data_flips;
   int                    upper_flips;
   int                    deepest;
   int                    most_words;
   int                    want;
   int                    window_end;
-  int                    candidates [$];
+  int                    candidates  [$];
   int                    position;
   int                    address;
   int                    beat;
   int                    row;
   int                    last_beat;
   int                    bit_index;
+  int                    words;
+  int                    settled;
   logic                  old_bit;
   logic                  new_bit;
   logic [ERM_FLAG_W-1:0] flags;
   logic [          31:0] value;
   logic [          31:0] expected_log;
+  logic [          31:0] count;
+  string                 where;
+
+  // Outcomes
+  int                    poisoned;
+  int                    detected;
+  int                    logged;
+  int                    counted;
+  int                    lanes_seen  [int];
 
   review_expect_traffic(fault_passes);
   fifo_model_on = 1'b1;
   hold_all(1'b0);
   u_sink.hold = 1'b1;
 
-  events = 0;
+  landed = 0;
   data_flips = 0;
   upper_flips = 0;
   deepest = 0;
   most_words = 0;
+  poisoned = 0;
+  detected = 0;
+  logged = 0;
+  counted = 0;
   window_end = -1;
-  while (events < REVIEW_LIVE_FLIPS) begin
+  while (landed < REVIEW_LIVE_FLIPS) begin
     if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
-      fail($sformatf("traffic ended after %0d result FIFO flips", events));
+      fail($sformatf("traffic ended after %0d result FIFO flips", landed));
       break;
     end
 
-    // Port stalled until enough words wait
+    // Port stalled until enough words wait. Ten slots of short instructions
+    // can hold fewer words than we want, so a FIFO that has stopped growing
+    // for REVIEW_LIVE_SETTLE cycles is taken as it is.
     want = 6 + u_fault.pick(0, 26);
     position = -1;
+    words = 0;
+    settled = 0;
     u_sink.hold = 1'b1;
     for (int waited = 0; waited < REVIEW_LIVE_WAIT && position < 0; waited++) begin
       @(negedge clk);
       #1;
       if (fifo_model_address.size() > most_words) most_words = fifo_model_address.size();
-      if (fifo_model_address.size() < want) continue;
+      if (fifo_model_address.size() == words) settled++;
+      else settled = 0;
+      words = fifo_model_address.size();
+      if (words < want && !(settled >= REVIEW_LIVE_SETTLE && words >= 2)) continue;
       candidates.delete();
       foreach (fifo_model_address[p])
       if (fifo_model_address[p] >= 0 && review_live_fits(fifo_model_beat[p], window_end))
@@ -166,15 +218,16 @@ task automatic review_fifo_live();
       break;
     end
 
-    // The word must hold its beat before we flip it
+    // The word must still hold its beat when we flip it
     address = fifo_model_address[position];
     beat = fifo_model_beat[position];
+    words = fifo_model_address.size();
     if (u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][REVIEW_FIFO_DATA_W-1:0] !==
         u_scoreboard.expected[beat].data[REVIEW_FIFO_DATA_W-1:0]) begin
       fail($sformatf("FIFO model: word %0d does not hold beat %0d", address, beat));
       break;
     end
-    if (events % 2 == 0) bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
+    if (landed % 2 == 0) bit_index = u_fault.pick(0, REVIEW_FIFO_DATA_W - 1);
     else bit_index = u_fault.pick(REVIEW_FIFO_DATA_W, REVIEW_FIFO_WORD_W - 1);
     $assertcontrol(4, 255, 5);
     old_bit = u_dpas.u_ctl.u_drain.u_fifo_ram.ram_mem[address][bit_index];
@@ -184,27 +237,31 @@ task automatic review_fifo_live();
       fail($sformatf("flip of FIFO word %0d bit %0d not stored", address, bit_index));
       break;
     end
+    live_watch = beat;
+    live_seen = 1'b0;
+    live_seen_poison = 1'b0;
+    live_seen_error = 1'b0;
 
-    // Poisoned at the read, and it adds no flags
+    // Poisoned at the read, so it adds no flags
     row = u_scoreboard.expected_row[beat];
     last_beat = review_last_beat_of(beat);
     flags = (row == 0) ? '0 : review_flags(u_scoreboard.expected[beat-1]);
     u_scoreboard.expected[beat].data = '0;
     u_scoreboard.expected[beat].user[ERM_RU_POISON_BIT] = 1'b1;
     u_scoreboard.expected[beat].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = flags;
-    events++;
+    landed++;
     if (bit_index < REVIEW_FIFO_DATA_W) data_flips++;
     else upper_flips++;
     if (position > deepest) deepest = position;
-    $display("FIFO flip %0d: word %0d bit %0d, beat %0d (tag %02h row %0d), %0d words, %0d ahead",
-             events, address, bit_index, beat,
-             u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W], row,
-             fifo_model_address.size(), position);
+    where = $sformatf("FIFO flip %0d (word %0d bit %0d, beat %0d, tag %02h row %0d)", landed,
+                      address, bit_index, beat,
+                      u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W], row);
+    $display("%s: %0d words live, %0d ahead of it", where, words, position);
 
     u_sink.hold = 1'b0;
     for (int waited = 0; u_scoreboard.next <= last_beat; waited++) begin
       if (waited > REVIEW_DRAIN_LIMIT) begin
-        fail($sformatf("instruction of FIFO flip %0d not complete", events));
+        fail({"instruction not complete after ", where});
         break;
       end
       @(posedge clk);
@@ -212,19 +269,36 @@ task automatic review_fifo_live();
     u_sink.hold = 1'b1;
     repeat (4) @(posedge clk);
 
-    // Logged at the drain as a result FIFO event, no replay
+    // Port: the beat leaves poisoned, the drain reports its read error
+    if (live_seen && live_seen_poison) poisoned++;
+    else fail({"beat not poisoned at the port after ", where});
+    if (live_seen_error) detected++;
+    else fail({"no result FIFO read error while the beat waited, ", where});
+    live_watch = -1;
+
+    // Logged at the drain as a result FIFO event, counted, no replay
     expected_log = 32'h1;
     expected_log[12:8] = 5'(ERM_CHK_FIFOPAR);
     expected_log[22:20] = 3'(row);
     expected_log[31:24] = u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W];
     u_apb.read(ERM_REG_ERRLOG0, value);
-    if ((value & 32'hFFF0_FFFF) !== expected_log)
-      fail($sformatf("ERRLOG0 %h after FIFO flip %0d, expected %h with any slot", value, events,
-                     expected_log));
-    expect_reg(ERM_REG_ERRLOG1, {28'd0, ERM_LOG_STAGE_DRAIN}, "result FIFO event stage");
-    expect_reg(ERM_REG_CNT_UNCORR, unsigned'(events), "uncorrected count");
-    expect_reg(ERM_REG_CNT_CORR, 32'd0, "no replay for a result FIFO error");
-    expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_UNCORR, "uncorrected interrupt");
+    if ((value & 32'hFFF0_FFFF) === expected_log) begin
+      u_apb.read(ERM_REG_ERRLOG1, value);
+      if (value[3:0] === ERM_LOG_STAGE_DRAIN && value[31:12] === '0 && value[7:4] === '0) begin
+        logged++;
+        if (lanes_seen.exists(int'(value[11:8]))) lanes_seen[int'(value[11:8])]++;
+        else lanes_seen[int'(value[11:8])] = 1;
+      end else begin
+        fail($sformatf("ERRLOG1 %h, expected stage 8, %s", value, where));
+      end
+    end else begin
+      fail($sformatf("ERRLOG0 %h, expected %h with any slot, %s", value, expected_log, where));
+    end
+    u_apb.read(ERM_REG_CNT_UNCORR, count);
+    if (count == unsigned'(landed)) counted++;
+    else fail($sformatf("CNT_UNCORR %0d, expected %0d, %s", count, landed, where));
+    expect_reg(ERM_REG_CNT_CORR, 32'd0, {"no replay for a result FIFO error, ", where});
+    expect_reg(ERM_REG_INT_STATUS, 32'h1 << ERM_INT_UNCORR, {"uncorrected interrupt, ", where});
     review_clear_log();
     u_fault.checkers_on();
     window_end = last_beat;
@@ -234,13 +308,18 @@ task automatic review_fifo_live();
   fifo_model_on = 1'b0;
 
   $display("cover: result FIFO live flips %0d, in data %0d, in parity and TUSER %0d, most words %0d, deepest %0d",
-           events, data_flips, upper_flips, most_words, deepest);
+           landed, data_flips, upper_flips, most_words, deepest);
+  $display("result FIFO live flips: landed %0d (minimum %0d), poisoned at the port %0d, read errors %0d, logged %0d, counted %0d",
+           landed, REVIEW_LIVE_FLIPS, poisoned, detected, logged, counted);
+  foreach (lanes_seen[lane]) $display("result FIFO events logged with lane %0d: %0d", lane,
+                                      lanes_seen[lane]);
   $display("FIFO model: %0d words written out of address order", fifo_model_jumps);
   if (fifo_model_errors != 0)
     fail($sformatf("FIFO occupancy model failed %0d times", fifo_model_errors));
-  if (events < REVIEW_LIVE_FLIPS)
-    fail($sformatf("only %0d of %0d result FIFO flips done", events, REVIEW_LIVE_FLIPS));
-  review_end_registers(vectors.instr.size() * fault_passes, 0, events, '0);
+  if (landed < REVIEW_LIVE_FLIPS)
+    fail($sformatf("only %0d result FIFO flips landed in live words, minimum %0d", landed,
+                   REVIEW_LIVE_FLIPS));
+  review_end_registers(vectors.instr.size() * fault_passes, 0, landed, '0);
 endtask
 
 // Stops the sink with the expected beat of the given index on the port
@@ -260,12 +339,14 @@ task automatic review_park_beat(int index, output bit found);
 endtask
 
 // The poison and flag bits of the output register feed the retire without a
-// vote. Each is flipped with a TLAST beat parked, on plain instructions and
-// on instructions whose replay has just started. The receiver must see the
-// flip, no beat or slot may change, and FLAGS and CNT_CORR are read after
-// the retire of that one instruction.
+// vote. Each is flipped with a TLAST beat parked, on plain instructions and on
+// instructions whose replay has just started. The receiver must see the flip,
+// no beat or slot may change, and FLAGS and CNT_CORR are read after the retire
+// of that one instruction. Turns go poison, nv, of, uf, nx in rounds of five.
+// Plain rounds look for a flag at 0 (rounds 0 and 4) or at 1 (round 2), and
+// replayed rounds take the flags the instruction has.
 task automatic review_out_retire();
-  int                    targets       [$];
+  int                    targets         [$];
   int                    target;
   int                    last_bit;
   int                    found_bit;
@@ -276,7 +357,9 @@ task automatic review_out_retire();
   int                    index;
   int                    slot;
   int                    row;
+  int                    flips;
   int                    parity_before;
+  int                    changed_before;
   int                    clear_from;
   int                    expected_corr;
   bit                    replayed;
@@ -284,9 +367,9 @@ task automatic review_out_retire();
   bit                    found;
   logic                  old_value;
   logic                  new_value;
-  logic [   ERM_TAG_W-1:0] tag;
-  logic [  ERM_FLAG_W-1:0] model_flags;
-  logic [  ERM_FLAG_W-1:0] bit_mask;
+  logic [ ERM_TAG_W-1:0] tag;
+  logic [ERM_FLAG_W-1:0] model_flags;
+  logic [ERM_FLAG_W-1:0] bit_mask;
   logic [          31:0] value;
   logic [          31:0] flags_seen;
   logic [          31:0] corr_seen;
@@ -294,16 +377,21 @@ task automatic review_out_retire();
   logic [          31:0] retired_seen;
   string                 where;
 
-  // Stimulus counts, then outcomes
+  // Stimulus, by flag and direction on plain and replayed instructions
   int                    poison_plain;
   int                    poison_replayed;
-  int                    flag_set;
-  int                    flag_cleared;
-  int                    flag_replayed;
+  int                    flag_up         [2] [ERM_FLAG_W];
+  int                    flag_down       [2] [ERM_FLAG_W];
+  int                    ups             [2];
+  int                    downs           [2];
+
+  // Outcomes left open by the interface document
   int                    corr_kept;
   int                    corr_lost;
-  int                    flags_added;
-  int                    flags_lost;
+  int                    down_kept;
+  int                    down_lost;
+  int                    poison_flags_kept;
+  int                    poison_flags_lost;
 
   if (review_class_targets("output_last", targets) != 1) begin
     fail($sformatf("%0d registers for the output register TLAST in the flop list, expected 1",
@@ -323,20 +411,22 @@ task automatic review_out_retire();
 
   poison_plain = 0;
   poison_replayed = 0;
-  flag_set = 0;
-  flag_cleared = 0;
-  flag_replayed = 0;
+  flag_up = '{default: 0};
+  flag_down = '{default: 0};
   corr_kept = 0;
   corr_lost = 0;
-  flags_added = 0;
-  flags_lost = 0;
+  down_kept = 0;
+  down_lost = 0;
+  poison_flags_kept = 0;
+  poison_flags_lost = 0;
+  flips = 0;
   kind = 0;
   clear_from = 0;
   for (int turn = 0; turn < REVIEW_RETIRE_TURNS; turn++) begin
     field = turn % (ERM_FLAG_W + 1);
     round = turn / (ERM_FLAG_W + 1);
     replayed = (round % 2) == 1;
-    want_set = (round / 2) % 2 == 0;
+    want_set = round != 2;
     repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
     if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
       fail($sformatf("traffic ended after %0d of %0d retire bit flips", turn,
@@ -404,6 +494,7 @@ task automatic review_out_retire();
 
     model_flags = review_flags(u_scoreboard.expected[index]);
     parity_before = u_sink.parity_errors;
+    changed_before = u_sink.changed_beats;
     $assertcontrol(4, 255, 5);
     ctl_flip_target(target, meta_low + field, old_value, new_value);
     #1;
@@ -412,15 +503,15 @@ task automatic review_out_retire();
                      meta_low + field, field));
       break;
     end
+    flips++;
     u_scoreboard.expected[index].user[field] = new_value;
     where = $sformatf("TUSER bit %0d flipped to %b on the TLAST beat of tag %02h%s", field,
                       new_value, m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W],
                       replayed ? " after a replay" : "");
     if (field == 0 && replayed) poison_replayed++;
     else if (field == 0) poison_plain++;
-    else if (replayed) flag_replayed++;
-    else if (new_value) flag_set++;
-    else flag_cleared++;
+    else if (new_value) flag_up[replayed][field-1]++;
+    else flag_down[replayed][field-1]++;
 
     repeat (2) @(posedge clk);
     for (int tries = 0; u_scoreboard.next <= index && tries < 16; tries++) review_step_beat();
@@ -434,6 +525,9 @@ task automatic review_out_retire();
     if (u_sink.parity_errors - parity_before != 1)
       fail($sformatf("%0d parity errors at the receiver, %s", u_sink.parity_errors - parity_before,
                      where));
+    if (u_sink.changed_beats - changed_before != 1)
+      fail($sformatf("%0d changed beats at the receiver, %s", u_sink.changed_beats - changed_before,
+                     where));
     u_apb.read(ERM_REG_CNT_RETIRED, retired_seen);
     if (retired_seen - retired_before != 1)
       fail($sformatf("%0d retires for one TLAST beat, %s", retired_seen - retired_before, where));
@@ -441,31 +535,44 @@ task automatic review_out_retire();
     if (value[0] !== 1'b0) fail($sformatf("ERRLOG0 %h, %s", value, where));
     expect_reg(ERM_REG_CNT_UNCORR, 32'd0, {"uncorrected count, ", where});
 
-    // CNT_CORR: the poison bit of a replayed instruction may change it, nothing else may
+    // CNT_CORR: only the poison bit of a replayed instruction may change it
     expected_corr = replayed ? 1 : 0;
     u_apb.read(ERM_REG_CNT_CORR, corr_seen);
-    if (corr_seen == unsigned'(expected_corr)) begin
-      if (replayed && field == 0) corr_kept++;
+    if (replayed && field == 0 && corr_seen == 1) begin
+      corr_kept++;
+      $display("%s: counted as corrected", where);
     end else if (replayed && field == 0 && corr_seen == 0) begin
       corr_lost++;
       $display("%s: not counted as corrected", where);
-    end else begin
+    end else if (corr_seen != unsigned'(expected_corr)) begin
       fail($sformatf("CNT_CORR %0d, expected %0d, %s", corr_seen, expected_corr, where));
     end
     expect_reg(ERM_REG_INT_STATUS, (corr_seen != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0,
                {"interrupt status, ", where});
 
-    // FLAGS: a flag flipped to 1 may be added, the instruction's own flags stay
+    // FLAGS: a flag flipped to 1 is added. A flag flipped to 0 and a poison
+    // flip leave the instruction's contribution open, and we count what we see.
     u_apb.read(ERM_REG_FLAGS, flags_seen);
     bit_mask = '0;
     if (field != 0) bit_mask[field-1] = 1'b1;
-    if (flags_seen == {28'd0, model_flags}) begin
-    end else if (field != 0 && new_value && flags_seen == {28'd0, model_flags | bit_mask}) begin
-      flags_added++;
-      $display("%s: FLAGS %h, the instruction raised %h", where, flags_seen, model_flags);
+    if (field == 0) begin
+      if (flags_seen == {28'd0, model_flags}) poison_flags_kept++;
+      else if ((flags_seen & ~{28'd0, model_flags}) == 32'd0) begin
+        poison_flags_lost++;
+        $display("%s: FLAGS %h, the instruction raised %h", where, flags_seen, model_flags);
+      end else
+        fail($sformatf("FLAGS %h, the instruction raised %h, %s", flags_seen, model_flags, where));
+    end else if (new_value) begin
+      if (flags_seen != {28'd0, model_flags | bit_mask})
+        fail($sformatf("FLAGS %h, the instruction raised %h and the flipped bit is %h, %s",
+                       flags_seen, model_flags, bit_mask, where));
     end else begin
-      if ((~flags_seen[ERM_FLAG_W-1:0] & model_flags) != '0) flags_lost++;
-      fail($sformatf("FLAGS %h, the instruction raised %h, %s", flags_seen, model_flags, where));
+      if (flags_seen == {28'd0, model_flags}) down_kept++;
+      else if (flags_seen == {28'd0, model_flags & ~bit_mask}) begin
+        down_lost++;
+        $display("%s: FLAGS %h, the instruction raised %h", where, flags_seen, model_flags);
+      end else
+        fail($sformatf("FLAGS %h, the instruction raised %h, %s", flags_seen, model_flags, where));
     end
 
     u_apb.write(ERM_REG_FLAGS, 32'hF);
@@ -478,13 +585,32 @@ task automatic review_out_retire();
   hold_all(1'b0);
   wait_traffic();
 
+  ups = '{0, 0};
+  downs = '{0, 0};
+  for (int replay_index = 0; replay_index < 2; replay_index++) begin
+    for (int flag = 0; flag < ERM_FLAG_W; flag++) begin
+      ups[replay_index] += flag_up[replay_index][flag];
+      downs[replay_index] += flag_down[replay_index][flag];
+    end
+    $display("output flag flips%s: to one nv %0d of %0d uf %0d nx %0d, to zero nv %0d of %0d uf %0d nx %0d",
+             replay_index ? " after a replay" : "", flag_up[replay_index][0],
+             flag_up[replay_index][1], flag_up[replay_index][2], flag_up[replay_index][3],
+             flag_down[replay_index][0], flag_down[replay_index][1], flag_down[replay_index][2],
+             flag_down[replay_index][3]);
+  end
   $display("cover: output retire bit flips: poison %0d, poison replayed %0d, flag set %0d, flag cleared %0d, flag replayed %0d",
-           poison_plain, poison_replayed, flag_set, flag_cleared, flag_replayed);
-  $display("retire outcomes: replayed poison flips counted as corrected %0d, not counted %0d, FLAGS bits added %0d, FLAGS bits lost %0d",
-           corr_kept, corr_lost, flags_added, flags_lost);
+           poison_plain, poison_replayed, ups[0], downs[0], ups[1] + downs[1]);
+  $display("retire outcomes: replayed poison flips counted as corrected %0d, not counted %0d; flags flipped to zero kept %0d, lost %0d; poison flips with FLAGS kept %0d, reduced %0d",
+           corr_kept, corr_lost, down_kept, down_lost, poison_flags_kept, poison_flags_lost);
   if (u_sink.reset_value_errors != 0)
     fail($sformatf("%0d cycles with TUSER or TLAST nonzero before the first beat",
                    u_sink.reset_value_errors));
+  if (u_sink.parity_errors != flips || u_sink.changed_beats != flips)
+    fail($sformatf("%0d flips, %0d parity errors and %0d changed beats at the receiver", flips,
+                   u_sink.parity_errors, u_sink.changed_beats));
+  if (poison_plain == 0 || poison_replayed == 0 || ups[0] == 0 || downs[0] == 0 ||
+      ups[1] + downs[1] == 0)
+    fail("retire bit flips did not cover poison and both flag directions, plain and replayed");
   u_sink.parity_fatal = 1'b1;
 
   // Registers since the last clear
