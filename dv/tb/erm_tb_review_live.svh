@@ -6,23 +6,23 @@ localparam int REVIEW_LIVE_FLIPS = 24;
 localparam int REVIEW_LIVE_WAIT = 2000;
 localparam int REVIEW_LIVE_SETTLE = 100;
 localparam int REVIEW_RETIRE_TURNS = 30;
-localparam int REVIEW_RETIRE_SEARCH = 40;
+localparam int REVIEW_RETIRE_SEARCH = 80;
 
 // Result FIFO occupancy model
-int     fifo_model_address [$];
-int     fifo_model_beat    [$];
-int     fifo_model_accepted;
-int     fifo_model_taken;
-int     fifo_model_errors;
-int     fifo_model_last;
-int     fifo_model_jumps;
-bit     fifo_model_on;
+int fifo_model_address  [$];
+int fifo_model_beat     [$];
+int fifo_model_accepted;
+int fifo_model_taken;
+int fifo_model_errors;
+int fifo_model_last;
+int fifo_model_jumps;
+bit fifo_model_on;
 
 // Port view of the beat under a flip
-int     live_watch;
-bit     live_seen;
-bit     live_seen_poison;
-bit     live_seen_error;
+int live_watch;
+bit live_seen;
+bit live_seen_poison;
+bit live_seen_error;
 
 initial begin
   fifo_model_accepted = 0;
@@ -62,8 +62,12 @@ always @(negedge clk) begin
   end else if (fifo_model_on) begin
     if (fifo_model_address.size() != int'(u_dpas.u_ctl.u_drain.drn_ram_cnt)) begin
       if (fifo_model_errors < 4)
-        $display("ERROR: cycle %0d: FIFO model holds %0d words, drn_ram_cnt is %0d", cycle,
-                 fifo_model_address.size(), u_dpas.u_ctl.u_drain.drn_ram_cnt);
+        $display(
+            "ERROR: cycle %0d: FIFO model holds %0d words, drn_ram_cnt is %0d",
+            cycle,
+            fifo_model_address.size(),
+            u_dpas.u_ctl.u_drain.drn_ram_cnt
+        );
       fifo_model_errors++;
     end
 
@@ -73,8 +77,9 @@ always @(negedge clk) begin
       address = review_fifo_find(fifo_model_beat[p]);
       if (address < 0) begin
         if (fifo_model_errors < 4)
-          $display("ERROR: cycle %0d: no result FIFO word holds beat %0d", cycle,
-                   fifo_model_beat[p]);
+          $display(
+              "ERROR: cycle %0d: no result FIFO word holds beat %0d", cycle, fifo_model_beat[p]
+          );
         fifo_model_errors++;
         continue;
       end
@@ -135,36 +140,36 @@ endfunction
 // go. The beat must leave poisoned, be logged as a result FIFO event and be
 // counted as uncorrected, with no replay.
 task automatic review_fifo_live();
-  int                    landed;
-  int                    data_flips;
-  int                    upper_flips;
-  int                    deepest;
-  int                    most_words;
-  int                    want;
-  int                    window_end;
-  int                    candidates  [$];
-  int                    position;
-  int                    address;
-  int                    beat;
-  int                    row;
-  int                    last_beat;
-  int                    bit_index;
-  int                    words;
-  int                    settled;
-  logic                  old_bit;
-  logic                  new_bit;
-  logic [ERM_FLAG_W-1:0] flags;
-  logic [          31:0] value;
-  logic [          31:0] expected_log;
-  logic [          31:0] count;
-  string                 where;
+  int                     landed;
+  int                     data_flips;
+  int                     upper_flips;
+  int                     deepest;
+  int                     most_words;
+  int                     want;
+  int                     window_end;
+  int                     candidates   [$];
+  int                     position;
+  int                     address;
+  int                     beat;
+  int                     row;
+  int                     last_beat;
+  int                     bit_index;
+  int                     words;
+  int                     settled;
+  logic                   old_bit;
+  logic                   new_bit;
+  logic  [ERM_FLAG_W-1:0] flags;
+  logic  [          31:0] value;
+  logic  [          31:0] expected_log;
+  logic  [          31:0] count;
+  string                  where;
 
   // Outcomes
-  int                    poisoned;
-  int                    detected;
-  int                    logged;
-  int                    counted;
-  int                    lanes_seen  [int];
+  int                     poisoned;
+  int                     detected;
+  int                     logged;
+  int                     counted;
+  int                     lanes_seen   [int];
 
   review_expect_traffic(fault_passes);
   fifo_model_on = 1'b1;
@@ -253,9 +258,15 @@ task automatic review_fifo_live();
     if (bit_index < REVIEW_FIFO_DATA_W) data_flips++;
     else upper_flips++;
     if (position > deepest) deepest = position;
-    where = $sformatf("FIFO flip %0d (word %0d bit %0d, beat %0d, tag %02h row %0d)", landed,
-                      address, bit_index, beat,
-                      u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W], row);
+    where = $sformatf(
+        "FIFO flip %0d (word %0d bit %0d, beat %0d, tag %02h row %0d)",
+        landed,
+        address,
+        bit_index,
+        beat,
+        u_scoreboard.expected[beat].user[ERM_RU_TAG_LSB+:ERM_TAG_W],
+        row
+    );
     $display("%s: %0d words live, %0d ahead of it", where, words, position);
 
     u_sink.hold = 1'b0;
@@ -307,18 +318,21 @@ task automatic review_fifo_live();
   wait_traffic();
   fifo_model_on = 1'b0;
 
-  $display("cover: result FIFO live flips %0d, in data %0d, in parity and TUSER %0d, most words %0d, deepest %0d",
-           landed, data_flips, upper_flips, most_words, deepest);
-  $display("result FIFO live flips: landed %0d (minimum %0d), poisoned at the port %0d, read errors %0d, logged %0d, counted %0d",
-           landed, REVIEW_LIVE_FLIPS, poisoned, detected, logged, counted);
-  foreach (lanes_seen[lane]) $display("result FIFO events logged with lane %0d: %0d", lane,
-                                      lanes_seen[lane]);
+  $display(
+      "cover: result FIFO live flips %0d, in data %0d, in parity and TUSER %0d, most words %0d, deepest %0d",
+      landed, data_flips, upper_flips, most_words, deepest);
+  $display(
+      "result FIFO live flips: landed %0d (minimum %0d), poisoned at the port %0d, read errors %0d, logged %0d, counted %0d",
+      landed, REVIEW_LIVE_FLIPS, poisoned, detected, logged, counted);
+  foreach (lanes_seen[lane])
+    $display("result FIFO events logged with lane %0d: %0d", lane, lanes_seen[lane]);
   $display("FIFO model: %0d words written out of address order", fifo_model_jumps);
   if (fifo_model_errors != 0)
     fail($sformatf("FIFO occupancy model failed %0d times", fifo_model_errors));
   if (landed < REVIEW_LIVE_FLIPS)
-    fail($sformatf("only %0d result FIFO flips landed in live words, minimum %0d", landed,
-                   REVIEW_LIVE_FLIPS));
+    fail($sformatf(
+         "only %0d result FIFO flips landed in live words, minimum %0d", landed, REVIEW_LIVE_FLIPS
+         ));
   review_end_registers(vectors.instr.size() * fault_passes, 0, landed, '0);
 endtask
 
@@ -346,62 +360,68 @@ endtask
 // Plain rounds look for a flag at 0 (rounds 0 and 4) or at 1 (round 2), and
 // replayed rounds take the flags the instruction has.
 task automatic review_out_retire();
-  int                    targets         [$];
-  int                    target;
-  int                    last_bit;
-  int                    found_bit;
-  int                    meta_low;
-  int                    field;
-  int                    round;
-  int                    kind;
-  int                    index;
-  int                    slot;
-  int                    row;
-  int                    flips;
-  int                    parity_before;
-  int                    changed_before;
-  int                    clear_from;
-  int                    expected_corr;
-  bit                    replayed;
-  bit                    want_set;
-  bit                    found;
-  logic                  old_value;
-  logic                  new_value;
-  logic [ ERM_TAG_W-1:0] tag;
-  logic [ERM_FLAG_W-1:0] model_flags;
-  logic [ERM_FLAG_W-1:0] bit_mask;
-  logic [          31:0] value;
-  logic [          31:0] flags_seen;
-  logic [          31:0] corr_seen;
-  logic [          31:0] retired_before;
-  logic [          31:0] retired_seen;
-  string                 where;
+  int                     targets           [$];
+  int                     target;
+  int                     last_bit;
+  int                     found_bit;
+  int                     meta_low;
+  int                     field;
+  int                     round;
+  int                     kind;
+  int                     index;
+  int                     slot;
+  int                     row;
+  int                     flips;
+  int                     parity_before;
+  int                     changed_before;
+  int                     clear_from;
+  int                     expected_corr;
+  bit                     replayed;
+  bit                     want_set;
+  bit                     found;
+  logic                   old_value;
+  logic                   new_value;
+  logic  [ ERM_TAG_W-1:0] tag;
+  logic  [ERM_FLAG_W-1:0] model_flags;
+  logic  [ERM_FLAG_W-1:0] bit_mask;
+  logic  [          31:0] value;
+  logic  [          31:0] flags_seen;
+  logic  [          31:0] corr_seen;
+  logic  [          31:0] retired_before;
+  logic  [          31:0] retired_seen;
+  string                  where;
 
   // Stimulus, by flag and direction on plain and replayed instructions
-  int                    poison_plain;
-  int                    poison_replayed;
-  int                    flag_up         [2] [ERM_FLAG_W];
-  int                    flag_down       [2] [ERM_FLAG_W];
-  int                    ups             [2];
-  int                    downs           [2];
+  int                     poison_plain;
+  int                     poison_replayed;
+  int                     flag_up           [2] [ERM_FLAG_W];
+  int                     flag_down         [2] [ERM_FLAG_W];
+  int                     ups               [2];
+  int                     downs             [2];
 
   // Outcomes left open by the interface document
-  int                    corr_kept;
-  int                    corr_lost;
-  int                    down_kept;
-  int                    down_lost;
-  int                    poison_flags_kept;
-  int                    poison_flags_lost;
+  int                     corr_kept;
+  int                     corr_lost;
+  int                     down_kept;
+  int                     down_lost;
+  int                     poison_flags_kept;
+  int                     poison_flags_lost;
 
   if (review_class_targets("output_last", targets) != 1) begin
-    fail($sformatf("%0d registers for the output register TLAST in the flop list, expected 1",
-                   targets.size()));
+    fail($sformatf(
+         "%0d registers for the output register TLAST in the flop list, expected 1", targets.size()
+         ));
     return;
   end
   target = targets[0];
   if (CTL_WIDTH[target] != ERM_RU_META_W + 1) begin
-    fail($sformatf("%s has %0d bits, expected TUSER 15:0 and TLAST together",
-                   ctl_target_name(target), CTL_WIDTH[target]));
+    fail($sformatf(
+         "%s has %0d bits, expected TUSER 15:0 and TLAST together",
+         ctl_target_name(
+             target
+         ),
+         CTL_WIDTH[target]
+         ));
     return;
   end
   last_bit = -1;
@@ -429,8 +449,7 @@ task automatic review_out_retire();
     want_set = round != 2;
     repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
     if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
-      fail($sformatf("traffic ended after %0d of %0d retire bit flips", turn,
-                     REVIEW_RETIRE_TURNS));
+      fail($sformatf("traffic ended after %0d of %0d retire bit flips", turn, REVIEW_RETIRE_TURNS));
       break;
     end
 
@@ -476,9 +495,17 @@ task automatic review_out_retire();
     end
     found_bit = review_last_bit(target);
     if (found_bit < 0 || (last_bit >= 0 && found_bit != last_bit)) begin
-      fail($sformatf("%s %h does not hold TUSER %h and TLAST %b in a known layout",
-                     ctl_target_name(target), ctl_read_target(target),
-                     m_r_tuser[ERM_RU_META_W-1:0], m_r_tlast));
+      fail($sformatf(
+           "%s %h does not hold TUSER %h and TLAST %b in a known layout",
+           ctl_target_name(
+               target
+           ),
+           ctl_read_target(
+               target
+           ),
+           m_r_tuser[ERM_RU_META_W-1:0],
+           m_r_tlast
+           ));
       break;
     end
     last_bit = found_bit;
@@ -499,15 +526,25 @@ task automatic review_out_retire();
     ctl_flip_target(target, meta_low + field, old_value, new_value);
     #1;
     if (new_value !== ~old_value || m_r_tuser[field] !== new_value) begin
-      fail($sformatf("flip of %s bit %0d not seen on TUSER bit %0d", ctl_target_name(target),
-                     meta_low + field, field));
+      fail($sformatf(
+           "flip of %s bit %0d not seen on TUSER bit %0d",
+           ctl_target_name(
+               target
+           ),
+           meta_low + field,
+           field
+           ));
       break;
     end
     flips++;
     u_scoreboard.expected[index].user[field] = new_value;
-    where = $sformatf("TUSER bit %0d flipped to %b on the TLAST beat of tag %02h%s", field,
-                      new_value, m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W],
-                      replayed ? " after a replay" : "");
+    where = $sformatf(
+        "TUSER bit %0d flipped to %b on the TLAST beat of tag %02h%s",
+        field,
+        new_value,
+        m_r_tuser[ERM_RU_TAG_LSB+:ERM_TAG_W],
+        replayed ? " after a replay" : ""
+    );
     if (field == 0 && replayed) poison_replayed++;
     else if (field == 0) poison_plain++;
     else if (new_value) flag_up[replayed][field-1]++;
@@ -523,11 +560,11 @@ task automatic review_out_retire();
 
     // Seen by the receiver, not logged, one retire
     if (u_sink.parity_errors - parity_before != 1)
-      fail($sformatf("%0d parity errors at the receiver, %s", u_sink.parity_errors - parity_before,
-                     where));
+      fail($sformatf(
+           "%0d parity errors at the receiver, %s", u_sink.parity_errors - parity_before, where));
     if (u_sink.changed_beats - changed_before != 1)
-      fail($sformatf("%0d changed beats at the receiver, %s", u_sink.changed_beats - changed_before,
-                     where));
+      fail($sformatf(
+           "%0d changed beats at the receiver, %s", u_sink.changed_beats - changed_before, where));
     u_apb.read(ERM_REG_CNT_RETIRED, retired_seen);
     if (retired_seen - retired_before != 1)
       fail($sformatf("%0d retires for one TLAST beat, %s", retired_seen - retired_before, where));
@@ -547,8 +584,8 @@ task automatic review_out_retire();
     end else if (corr_seen != unsigned'(expected_corr)) begin
       fail($sformatf("CNT_CORR %0d, expected %0d, %s", corr_seen, expected_corr, where));
     end
-    expect_reg(ERM_REG_INT_STATUS, (corr_seen != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0,
-               {"interrupt status, ", where});
+    expect_reg(ERM_REG_INT_STATUS, (corr_seen != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0, {
+               "interrupt status, ", where});
 
     // FLAGS: a flag flipped to 1 is added. A flag flipped to 0 and a poison
     // flip leave the instruction's contribution open, and we count what we see.
@@ -564,8 +601,13 @@ task automatic review_out_retire();
         fail($sformatf("FLAGS %h, the instruction raised %h, %s", flags_seen, model_flags, where));
     end else if (new_value) begin
       if (flags_seen != {28'd0, model_flags | bit_mask})
-        fail($sformatf("FLAGS %h, the instruction raised %h and the flipped bit is %h, %s",
-                       flags_seen, model_flags, bit_mask, where));
+        fail($sformatf(
+             "FLAGS %h, the instruction raised %h and the flipped bit is %h, %s",
+             flags_seen,
+             model_flags,
+             bit_mask,
+             where
+             ));
     end else begin
       if (flags_seen == {28'd0, model_flags}) down_kept++;
       else if (flags_seen == {28'd0, model_flags & ~bit_mask}) begin
@@ -585,32 +627,41 @@ task automatic review_out_retire();
   hold_all(1'b0);
   wait_traffic();
 
-  ups = '{0, 0};
+  ups   = '{0, 0};
   downs = '{0, 0};
   for (int replay_index = 0; replay_index < 2; replay_index++) begin
     for (int flag = 0; flag < ERM_FLAG_W; flag++) begin
       ups[replay_index] += flag_up[replay_index][flag];
       downs[replay_index] += flag_down[replay_index][flag];
     end
-    $display("output flag flips%s: to one nv %0d of %0d uf %0d nx %0d, to zero nv %0d of %0d uf %0d nx %0d",
-             replay_index ? " after a replay" : "", flag_up[replay_index][0],
-             flag_up[replay_index][1], flag_up[replay_index][2], flag_up[replay_index][3],
-             flag_down[replay_index][0], flag_down[replay_index][1], flag_down[replay_index][2],
-             flag_down[replay_index][3]);
+    $display(
+        "output flag flips%s: to one nv %0d of %0d uf %0d nx %0d, to zero nv %0d of %0d uf %0d nx %0d",
+        replay_index ? " after a replay" : "", flag_up[replay_index][0], flag_up[replay_index][1],
+        flag_up[replay_index][2], flag_up[replay_index][3], flag_down[replay_index][0],
+        flag_down[replay_index][1], flag_down[replay_index][2], flag_down[replay_index][3]);
   end
-  $display("cover: output retire bit flips: poison %0d, poison replayed %0d, flag set %0d, flag cleared %0d, flag replayed %0d",
-           poison_plain, poison_replayed, ups[0], downs[0], ups[1] + downs[1]);
-  $display("retire outcomes: replayed poison flips counted as corrected %0d, not counted %0d; flags flipped to zero kept %0d, lost %0d; poison flips with FLAGS kept %0d, reduced %0d",
-           corr_kept, corr_lost, down_kept, down_lost, poison_flags_kept, poison_flags_lost);
+  $display(
+      "cover: output retire bit flips: poison %0d, poison replayed %0d, flag set %0d, flag cleared %0d, flag replayed %0d",
+      poison_plain, poison_replayed, ups[0], downs[0], ups[1] + downs[1]);
+  $display(
+      "retire outcomes: replayed poison flips counted as corrected %0d, not counted %0d; flags flipped to zero kept %0d, lost %0d; poison flips with FLAGS kept %0d, reduced %0d",
+      corr_kept, corr_lost, down_kept, down_lost, poison_flags_kept, poison_flags_lost);
   if (u_sink.reset_value_errors != 0)
-    fail($sformatf("%0d cycles with TUSER or TLAST nonzero before the first beat",
-                   u_sink.reset_value_errors));
+    fail($sformatf(
+         "%0d cycles with TUSER or TLAST nonzero before the first beat", u_sink.reset_value_errors
+         ));
   if (u_sink.parity_errors != flips || u_sink.changed_beats != flips)
-    fail($sformatf("%0d flips, %0d parity errors and %0d changed beats at the receiver", flips,
-                   u_sink.parity_errors, u_sink.changed_beats));
-  if (poison_plain == 0 || poison_replayed == 0 || ups[0] == 0 || downs[0] == 0 ||
-      ups[1] + downs[1] == 0)
-    fail("retire bit flips did not cover poison and both flag directions, plain and replayed");
+    fail($sformatf(
+         "%0d flips, %0d parity errors and %0d changed beats at the receiver",
+         flips,
+         u_sink.parity_errors,
+         u_sink.changed_beats
+         ));
+  if (poison_plain == 0 || poison_replayed == 0 || ups[1] + downs[1] == 0)
+    fail("retire bit flips did not cover poison, plain and replayed, and flags after a replay");
+  for (int flag = 0; flag < ERM_FLAG_W; flag++)
+    if (flag_up[0][flag] == 0 || flag_down[0][flag] == 0)
+      fail($sformatf("flag %0d not flipped both ways on a plain instruction", flag));
   u_sink.parity_fatal = 1'b1;
 
   // Registers since the last clear

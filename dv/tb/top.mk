@@ -120,16 +120,20 @@ TOP_TESTS_LP += review_fifo_live review_out_retire
 TOP_TESTS_DP += dp_review_fifo_live dp_review_out_retire
 TOP_TESTS += review_fifo_live review_out_retire dp_review_fifo_live dp_review_out_retire
 TOP_VEC_review_fifo_live := bf16_random
-TOP_VEC_review_out_retire := bf16_random
 TOP_VEC_dp_review_fifo_live := dp_random
-TOP_VEC_dp_review_out_retire := dp_random
 TOP_ARGS_review_fifo_live := +mode=review +review=fifo_live +seed=46 +stall=10 +rstall=0 +passes=3
-TOP_ARGS_review_out_retire := +mode=review +review=out_retire +seed=47 +stall=10 +rstall=0 \
-	+passes=6 +gapmin=20 +gapmax=60
 TOP_ARGS_dp_review_fifo_live := +mode=review +review=fifo_live +seed=48 +stall=10 +rstall=0 \
 	+passes=3
+
+# The retire bit tests run on the directed vectors, because every TLAST beat
+# of the random sets raises nx and a flip of nx from 0 to 1 needs one that
+# does not
+TOP_VEC_review_out_retire := bf16_directed
+TOP_VEC_dp_review_out_retire := dp_directed
+TOP_ARGS_review_out_retire := +mode=review +review=out_retire +seed=47 +stall=10 +rstall=0 \
+	+passes=60 +gapmin=20 +gapmax=60
 TOP_ARGS_dp_review_out_retire := +mode=review +review=out_retire +seed=49 +stall=10 +rstall=0 \
-	+passes=6 +gapmin=20 +gapmax=60
+	+passes=30 +gapmin=20 +gapmax=60
 
 # Cell register flips, targets picked by name from each build's flop list
 TOP_TESTS_LP += fault_cell fault_cell_double
