@@ -845,15 +845,18 @@ Layout
 ------
 
 The whole block does not fit in the memory of the build machine, so ``make
-pnr`` lays out ``ctl`` at full size (LP, 16 lanes) and then ``dp_stage`` and
-``lp_stage`` at one lane, and ``make pnr-PART`` lays out one part. ``syn/pnr_check.py`` fails a routed part on a missing report section, an
-unparsed line, an unrouted net, a router DRC violation, a negative setup, hold,
+pnr`` lays out ``ctl`` at 4 lanes (LP) and then ``dp_stage`` and ``lp_stage``
+at one lane, and ``make pnr-PART`` lays out one part. At 16 lanes ``ctl``
+places and routes globally, but its detailed route needs more than the 24 GB
+of the machine. ``syn/pnr_check.py`` fails a routed part on a missing report
+section, an unparsed line, an unrouted net, a router DRC violation, a negative setup, hold,
 recovery or removal slack at WC or BC (with extracted parasitics), or a port
 without both a minimum and a maximum delay in the routed SDC.
 
-``ctl`` has about 4,600 port bits. It is laid out at 25% utilization (a die of
-220 um a side) with its pins on M4 and M6 (horizontal) and M5 and M7
-(vertical). Placement of ``dp_stage`` is neither routability- nor
+``ctl`` has about 3,700 port bits at 4 lanes (4,600 at 16). It is laid out at
+25% utilization with its pins on M4 and M6 (horizontal) and M5 and M7
+(vertical), and hold is repaired with a 10 ps margin at clock tree synthesis,
+because the repair after global routing is skipped. Placement of ``dp_stage`` is neither routability- nor
 timing-driven, to stay within the memory of the machine. Nets that span all
 lanes, such as the bank select, have a fraction of their full-size fanout in
 the stage parts.

@@ -52,10 +52,10 @@ Row  Case                                      Severity  Design                 
 10   The LP held B store is over the           Low       Two half-lane flop arrays of 2,880 bits     ``make synth-lp_stage``, whose report
      4,096-bit macro threshold.                          per stage.                                  check fails on any macro in a stage
                                                                                                      or lane cell part.
-11   A DP stage part at 4 lanes is over the    Medium    The control part ``erm_ctl`` is laid out    ``make pnr-lp_stage`` and ``make
-     cell limit of one layout.                           at full size and the LP and DP stage parts  pnr-dp_stage``. ``make pnr-ctl`` has
-                                                         at one lane each, from one configuration    not routed.
-                                                         and SDC.
+11   A DP stage part at 4 lanes is over the    Medium    The control part ``erm_ctl`` is laid out    ``make pnr-ctl``, ``make pnr-lp_stage``
+     cell limit of one layout.                           at 4 lanes and the LP and DP stage parts    and ``make pnr-dp_stage``, each routed
+                                                         at one lane each, from one configuration    with no DRC violation and positive
+                                                         and SDC.                                    slack at both corners.
 12   The result port register sits after the   Low       No change in the block, because the port    ``make faults`` prints the register's
      last check.                                         is driven from flops and a beat stays one   share of the misses.
                                                          cycle in the register. Row 32 closes the

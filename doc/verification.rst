@@ -332,6 +332,14 @@ Test                    Stimulus and checks
 ``review_out_last``     TLAST of the output register flipped while its beat waits on the held port, alternately on a TLAST beat and a
                         middle beat, 40 flips, see below.
 ``review_retire``       Every bit of the three voted copies of the retire valid, slot and last-beat bit flipped once, see below.
+``review_fifo_live``    The port is held until the FIFO holds 6 to 32 words, or until it stops growing for 100 cycles. One bit of a
+                        written and unread word is flipped, in data or in its parity and TUSER bits, one instruction at a time. The
+                        beat leaves poisoned, ``ERRLOG0`` holds type 13 with its row and tag and ``ERRLOG1`` stage 8, and
+                        ``CNT_UNCORR`` counts it with no replay. At least 24 flips must land in live words.
+``review_out_retire``   Poison and flag bits of the output register flipped with a TLAST beat parked, on plain and on just replayed
+                        instructions, each flag both ways on a plain one. Each flip gives one receiver parity error and one retire with
+                        no log, a flag flipped to 1 is added to ``FLAGS``, and ``CNT_CORR`` changes only for a poison flip of a
+                        replayed instruction.
 ``review_<class>``      One bit of a register of the class every 100 to 300 cycles, see "Control register flips".
 ======================  ================================================================================================================
 
@@ -447,7 +455,8 @@ Unit            Stimulus and checks
 ``mul_dp``      Random products with the step enables toggling against a 128-bit product and its residue. Every register bit flipped for
                 18 operand sets, with the faulty value predicted from the testbench's own digits. An escape outside the classes of the
                 design document fails.
-``stage``       One DP ``erm_stage`` of 3 lanes at stage 5 driven from its ports, see below.
+``stage``       One DP ``erm_stage`` of 3 lanes at stage 5 driven from its ports, then a flip sweep of its registers, see below.
+``stage_lp``    The same bench on one LP ``erm_stage`` of 2 lanes at stage 2, with rows of every LP format from the reference model.
 ``sym``         Lane and row symmetry of the LP block, see "Symmetry".
 ==============  ==========================================================================================================================
 
@@ -460,12 +469,35 @@ tag parity, A parity inside and outside the slice, B parity in the selected
 bank, partial and flags parity, and the failed bit coming in. Every cycle it
 compares the sideband, the A skew and the record of every step, and for every
 row the lane results, flags and failed bit with their parity. A fault class
-never injected fails the run.
+never injected fails the run. A bubble's flags are the stale lane flags and
+are not compared, while the bound checker asserts them in every cycle.
+
+The flip sweep then lists the stage's registers with ``erm_flops.py`` and
+flips each kept bit on a live row, STEPS + 1 cycles into a burst of
+back-to-back rows, in three bursts. A flip that changes a row's result, flags,
+failed bit, sideband or a later A byte must be flagged by the check named for
+its register group. A flip that changes nothing is counted as flagged or as
+without effect. A register with no group, a group never flipped, an unparsed
+flop list line, or a flip flagged by another check fails the run, except that
+a control flip may show the lower type that the lane 0 cell raised in the same
+step.
+
+==================================================================  =============================================================
+Registers                                                           Check
+==================================================================  =============================================================
+A skew and its parity                                               A parity (1) of the stage that owns the byte
+Sideband skew                                                       Sideband parity (5) of the next stage
+``stg_ctl_q``, ``stg_ctlpar_q``                                     Control parity (10) in the P3 record, lane 0
+``stg_fail_m_q``, ``stg_pfailed_q``, ``stg_pflags_q``,              Flags parity (11) of the next stage
+``stg_pfpar_q``
+Records                                                             None, a record bit only replays the row
+Lane result and flags registers                                     Partial parity (4) of the next stage in the same lane
+==================================================================  =============================================================
 
 Sampled sweeps
 ~~~~~~~~~~~~~~
 
-The sweeps of four unit tests are sized by plusargs (``dv/unit/unit.mk``).
+The sweeps of six unit tests are sized by plusargs (``dv/unit/unit.mk``).
 ``make test`` samples them on a fixed seed (``SAMPLE_SEED``, 1) and ``make
 soak`` runs them in full, with every check made in both. A sweep point runs
 when a hash of ``+sample_seed`` and its coordinates falls below ``+sample``
@@ -482,6 +514,8 @@ Unit            ``make test`` (``UNIT_ARGS_<unit>``)               ``make soak``
 ``cell_dp``     ``+sample=250 +count=50000 +silent=100000``        ``+sample=1000 +count=200000 +silent=850000``
 ``mul_lp``      ``+sample=50 +products=100000``                    ``+sample=1000 +products=1000000``
 ``mul_dp``      ``+sample=100 +products=100000``                   ``+sample=1000 +products=1000000``
+``stage``       ``+sample=100``                                    ``+sample=1000``
+``stage_lp``    ``+sample=250``                                    ``+sample=1000``
 ==============  =================================================  =================================================
 
 Fault campaign
@@ -968,7 +1002,11 @@ RAM word or is the zero row of a C = 0 instruction. The test is ``dp_directed``
 (``GATE_TEST``). Verilator does not read the UDP tables of the platform's cell
 models, so Yosys models the cells from their Liberty functions. ``make
 gate-ctl-lp`` does the same with the LP netlist in ``bf16_directed``
-(``GATE_TEST_LP``).
+(``GATE_TEST_LP``). The compare starts at the first clock edge with ``rst_n``
+low, because in Verilator a synchronized reset that starts low has no falling
+edge. The run prints how many rows, beats and held B writes it compared and
+fails if any of these is zero. A netlist older than the shared definitions,
+the config or the SDC is synthesized again first.
 
 ``make gate-rows`` (DP, 4 lanes) and ``make gate-rows-lp`` (LP, 16 lanes) run
 the netlist beside the RTL ``erm_ctl`` in Icarus without the stage array
@@ -989,4 +1027,7 @@ No test or proof covers these cases.
   single flip at the top can lose a row copy (``unit-drain_wait`` only).
 * Combinational faults in the campaigns, and two flips in one cycle.
 * The result FIFO's read parity in a campaign, because the short workload
-  keeps the FIFO nearly empty (``review_fifo`` tests that parity directly).
+  keeps the FIFO nearly empty (``review_fifo`` and ``review_fifo_live`` test
+  that parity directly).
+* A poison bit of the output register flipped from 1 to 0 on a parked TLAST
+  beat.

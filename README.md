@@ -74,7 +74,7 @@ The specification is in `doc/interface.rst` (ports and registers) and
 | `rtl/lint/` | Verilator waivers, each with its reason |
 | `dv/model/` | Python reference model, vector generator and its self-checks |
 | `dv/tb/` | Top-level testbench for both builds |
-| `dv/unit/` | Unit testbenches of the sequencer, drain, staging, registers, multipliers, both cells, a DP stage, and the symmetry testbench |
+| `dv/unit/` | Unit testbenches of the sequencer, drain, staging, registers, multipliers, both cells, the DP and LP stages, and the symmetry testbench |
 | `dv/formal/` | SymbiYosys proofs of the multipliers, an operand port, the drain, the sequencer, and row and column symmetry |
 | `dv/fault/` | Fault campaign and the flip library of the fault tests |
 | `dv/coverage/` | Line and branch coverage rules, exclusions and report |
@@ -114,7 +114,7 @@ missing.
 | `make soak` | The full unit sweeps: every register bit of each cell flipped, a million random rows per cell, a million products per multiplier |
 | `make faults`, `make faults-short` | The full fault campaign of both builds (3,000 trials each) and the short ones again |
 | `make synth` | The flow's synthesis and pre-placement timing of the lane cells, the layout parts and the full-size tops |
-| `make pnr` | Layout of the control part, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
+| `make pnr` | Layout of the control part at 4 lanes, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
 | `make gate-reset`, `make gate-ctl`, `make gate-rows` | The control part's netlist out of reset from X in Icarus, beside its RTL in a DP top-level test, and beside its RTL in Icarus for the stage 0 rows (`gate-ctl-lp` and `gate-rows-lp` for the LP netlist). `gate-ctl` needs about 3.3 GB |
 | `make probes` | Every check point of both lane cells tied off on a copy of the RTL, each run against the unit tests of `make test` |
 
@@ -135,8 +135,11 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
 | `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 50 of 50 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip caught by the receiver, 15 result FIFO trials all without effect, worst replay 43 cycles with the port ready (47 stalled), no silent flip. 34 s in the run above |
 | `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101, 75 stalled: 66 of 66 result-altering datapath flips and 5 of 5 control flips detected, the one output register flip without effect, 24 result FIFO trials all without effect, worst replay 42 cycles with the port ready (45 stalled), no silent flip. 168 s in the run above |
-| `make fault-full-dp` | 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` |
+| `make fault-full-lp` | 3,000 trials at seed 202, 750 stalled: 752 of 752 result-altering datapath flips detected (one-sided 95% lower bound 99.60%, target 99%), 32 of 32 control flips, 17 of 25 output register flips caught by the receiver and 8 without effect, 227 result FIFO trials all without effect, worst replay 44 cycles with the port ready (52 stalled), no silent flip. Run before the stage's lane flags lost their valid gate |
+| `make fault-full-dp` | 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` and before the stage's lane flags lost their valid gate |
+| `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
+| `make test` (`unit-stage`, `unit-stage_lp`) | The DP stage at 3 lanes (3,116 rows) and the LP stage at 2 lanes (3,040 rows of every LP format) against the model with no mismatch, then sampled flips of every stage register on live rows (918 and 1,132 flips): every flip that changed a row was flagged by the check the design document names for its register (one LP control flip by a lower check type the cell raised in the same step), none waived |
 | `make test` (`unit-drain`, `unit-drain_wait`) | Every bit of every copy of the retire fields flipped at three places in traffic (108 flips in `unit-drain`, 72 with the sequencer and registers in `unit-drain_wait`), each outvoted with no change at the ports |
 | `make test` (`unit-sym`) | Three copies of the LP block (2 lanes, 1 stage) over 300 random instructions of every format, each beat equal to its exchanged twin |
 | `make probes` | 39 check points of both lane cells tied off on copies: 34 killed by a test of `make test`, 5 survive with the reason that another check always sees the same single fault |
@@ -144,39 +147,30 @@ with other builds and layouts, so run times are upper bounds.
 | `make mutants` | 46 planted faults (deliberate test bugs on copies) in the run above: 44 killed, m18 proved equivalent by eqy, m47 waived. The 8 newest rows (m50 to m57) are in `erm_stage.v`, the DP multiplier and the DP adder, half of them in control logic |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | Passed in the run above on the data of its 69 test runs (11 unit, 30 LP, 28 DP): 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped`, which is listed as unreachable with one upset |
-| `make synth` | Every part passes its report at the slow corner against 2.5 ns. LP lane cell 24,350 cells, 1,169 flops, worst slack 442 ps. DP lane cell 38,171 cells, 1,816 flops, 268 ps. LP stage at 4 lanes 112,105 cells, 492 ps. DP stage at 1 lane 51,449 cells, 557 ps. Control part 33,988 cells and 24 macros, 1,081 ps on data pins. Full-size LP top 351,737 cells beside 128 cell models (3,468,409 with the cells), 719 ps. Full-size DP top 239,776 cells beside 32 cell models (1,461,216 with the cells), 708 ps |
-| `make pnr-lp_stage` | LP stage at 1 lane routed: 30,445 cells at 35% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 318 ps (WC) and 1,320 ps (BC), hold 24 ps and 14 ps, reset recovery 1,654 ps and 1,821 ps, removal 27 ps and 35 ps. 1.5 hours, peak 10.4 GB |
-| `make pnr-dp_stage` | DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB |
+| `make synth` | Every part passes its report at the slow corner against 2.5 ns. LP lane cell 24,350 cells, 1,169 flops, worst slack 442 ps. DP lane cell 38,171 cells, 1,816 flops, 268 ps. LP stage at 4 lanes 112,105 cells, 492 ps. DP stage at 1 lane 51,449 cells, 557 ps. Control part 33,988 cells and 24 macros, 1,081 ps on data pins. Full-size LP top 351,737 cells beside 128 cell models (3,468,409 with the cells), 719 ps. Full-size DP top 239,776 cells beside 32 cell models (1,461,216 with the cells), 708 ps. Run before the stage's lane flags lost their valid gate (one flop and one AND gate per flag bit fewer in each stage) |
+| `make pnr-ctl` | Control part at 4 lanes routed: 32,772 cells and 11 register-file macros at 27% utilization (die 28,981 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 641 ps (WC) and 1,235 ps (BC), hold 24 ps and 17 ps, reset recovery 1,610 ps and 2,076 ps, removal 155 ps and 82 ps. 1.2 hours with the detailed route paused for memory part of that time, peak 15.0 GB |
+| `make pnr-lp_stage` | LP stage at 1 lane routed: 30,445 cells at 35% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 318 ps (WC) and 1,320 ps (BC), hold 24 ps and 14 ps, reset recovery 1,654 ps and 1,821 ps, removal 27 ps and 35 ps. 1.5 hours, peak 10.4 GB. Run before the lane flags lost their valid gate |
+| `make pnr-dp_stage` | DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
 | `make gate-reset` | The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
 | `make gate-ctl` | The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, no mismatch and no assertion failure. About 13 minutes and 3.3 GB |
+| `make gate-ctl-lp` | The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes), no mismatch and no assertion failure. About 23 minutes, one process at 6.9 GB and the build at about 15 GB. Run before the lockstep skipped the cycles before the first edge with `rst_n` low, a change made because the voted reset can start low in Verilator and then fail cycle 0 on some seeds |
 | `make gate-rows`, `make gate-rows-lp` | The DP (4 lanes) and LP (16 lanes) control netlists beside their RTL in Icarus over an instruction with C and one with C = 0: every stage 0 row equal and known in the cycle the stage reads it |
 
 ## Known issues
 
-Each line is an open item with its reason. A release has every feature and no
-known data corruption or hang. The control part's layout keeps this block
-from a release.
+Each item is an open limit of the design or of its verification, with its
+reason. None is a known data corruption or hang within the fault model of the
+interface document (section "Fault model").
 
-- Layout (`make pnr-ctl`). The control part has not routed. Its third run has
-  4,594 port bits on two layers a side (M4 and M6, M5 and M7), the die at 25%
-  utilization (220 um square, 24 register-file macros) and macro halos of 6 by
-  4 um. Clock tree synthesis left no setup violation (worst 686 ps at WC) after
-  4,078 hold buffers, and global routing ended with no overflow. The detailed
-  route needs the whole 24 GB machine. Beside other builds it was killed at
-  17 GB, 20% into its first pass. Alone with 2 threads it ended the first pass
-  with 10,095 violations at 23.8 GB, and its later passes could not finish in
-  the time given to this layout, so there is no routed result. The runs before
-  ended global routing with one overflowed gcell (2 um halos) and with 101
-  (35% utilization, pins on one layer a side). This is past two attempts, so
-  the miss is listed with its best figure.
-- The LP stage is laid out at 1 lane, not 4. At 4 lanes it is 112,105 cells
-  (`make synth-lp_stage`), past the about 60,000 cells that fit the 24 GB
-  machine. 2 lanes (about 57,000 cells) would be at that limit and has not
-  been tried. The DP stage is laid out at 1 lane as planned.
-- `make gate-ctl-lp` (the LP control netlist beside its RTL in
-  `bf16_directed`) has not been run, because its Verilator step needs the
-  memory of the LP top build. The LP netlist passes `make gate-reset` and
-  `make gate-rows-lp`.
+- The layout is run at reduced sizes, as the requirements allow for a block
+  past 40,000 cells: the control part at 4 lanes and both stages at 1 lane.
+  The control part at its full 16 lanes (33,988 cells and 24 macros in `make
+  synth`, 4,594 port bits) was placed, its clock tree built and globally
+  routed with no overflow, but its detailed route needed more than the 24 GB
+  of this machine. Alone with 2 threads it ended the first pass with 10,095
+  violations at 23.8 GB and did not finish. The LP stage at 4 lanes is
+  112,105 cells (`make synth-lp_stage`), past the about 60,000 cells that fit,
+  and 2 lanes was not tried.
 - An LP lane cell is 24,350 cells (`make synth-cell_lp`) against the
   architecture's 8,000, and a DP cell 38,171 (`make synth-cell_dp`) against
   15,000, after two area passes. The byte-format multiplier slices are still
@@ -197,19 +191,14 @@ from a release.
 - The vote twins (no repair without an upset) are off in `unit-seq`,
   `unit-drain` and `unit-drain_wait` (`+erm_upsets`), because those tests
   upset voted copies with their checkers on. They run in every other test.
-- A flip of the poison or flag bits of the output register while a TLAST beat
-  waits reaches the retire as well as the receiver, as the interface document
-  states (section "Fault model"). It is measured by no test of `make test`.
-  A probe on the DP build, outside the repository, flipped 16 such bits on
-  instructions that were not replayed: the receiver's parity saw all 16, no
-  counter or log moved, and each of the 12 flag flips from 0 to 1 added its
-  flag to `FLAGS`. Flips on replayed instructions and flag flips from 1 to 0
-  were not measured.
+- A flip of the output register's poison or flag bits while a TLAST beat
+  waits changes `FLAGS` or `CNT_CORR` as the interface document states, and
+  the receiver sees the beat's parity error. A poison flip from 1 to 0 (a
+  poisoned TLAST beat) is measured by no test.
 - The campaigns flip registers only, so combinational faults are in none.
-  Every fourth trial stalls the result port, but the FIFO trials flip words at
-  random addresses, and every one so far landed in an unused word, so the
-  FIFO's read parity is measured by no campaign. `make fault-full-lp` has not
-  been run on this RTL.
+  Their result FIFO trials flip words at random addresses and so far landed
+  only in unused words, so the FIFO's read parity is measured by
+  `review_fifo_live` alone.
 - Check-point probes (`make probes`): five checks survive their tie-off,
   because another check always sees the same single fault (verification
   document, section "Check-point probes"). Three LP and three DP residue
@@ -225,16 +214,19 @@ from a release.
   lists of the draws `lp-residue` and `dp-cell` were not recorded, so these
   three draws cannot be repeated. Every row still matches its line and
   operator. `erm_ctl.v` holds only instances and wiring, so no line is drawn
-  there. `unit-stage` flips nothing inside the stage, and the LP stage has no
-  unit test. m52 reads a variable before it is assigned, so its kill depends
-  on the simulator's value for it.
+  there. m52 reads a variable before it is assigned, so its kill depends on
+  the simulator's value for it.
 - The flop list of the fault tests relies on the `--keep-hierarchy` and
   `--blackboxed-module` options of the Yosys slang front end, which its help
   calls experimental. A change there fails the list rather than giving a
   wrong one.
+- The gate-level lockstep builds with `-Wno-lint`, so a width mismatch between
+  the netlist and its RTL ports would not fail the build. The port widths
+  were compared once by a script outside the repository. The lockstep runs
+  one short test per build, with no replay, fault or poison.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
   of at bank load, because bank load would need the format and flush mode at
   preload.
 - The documents and scripts are still long for their content: the design
-  document is 958 lines, the verification plan 1,273, and the ten
-  Python scripts 1,914 lines, six of them over 150.
+  document is 858 lines and the verification plan 992, and the 13 Python
+  scripts of the checks and campaigns are 2,180 lines, six of them over 150.
