@@ -152,7 +152,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make pnr-lp_stage` | LP stage at 1 lane routed: 30,445 cells at 35% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 318 ps (WC) and 1,320 ps (BC), hold 24 ps and 14 ps, reset recovery 1,654 ps and 1,821 ps, removal 27 ps and 35 ps. 1.5 hours, peak 10.4 GB. Run before the lane flags lost their valid gate |
 | `make pnr-dp_stage` | DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
 | `make gate-reset` | The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
-| `make gate-ctl` | The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, no mismatch and no assertion failure. About 13 minutes and 3.3 GB |
+| `make gate-ctl` | The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes), no mismatch and no assertion failure. About 10 minutes and 3.2 GB |
 | `make gate-ctl-lp` | The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes), no mismatch and no assertion failure. About 23 minutes, one process at 6.9 GB and the build at about 15 GB. Run before the lockstep skipped the cycles before the first edge with `rst_n` low, a change made because the voted reset can start low in Verilator and then fail cycle 0 on some seeds |
 | `make gate-rows`, `make gate-rows-lp` | The DP (4 lanes) and LP (16 lanes) control netlists beside their RTL in Icarus over an instruction with C and one with C = 0: every stage 0 row equal and known in the cycle the stage reads it |
 
