@@ -24,10 +24,12 @@ instruction from its held operands.
 ## Release 1.0
 
 This is release 1.0. Every feature below is in the RTL of both builds and
-tested at the top level, `make ci` passes in 26 min 19 s, the control part (at
-4 lanes) and both stages (at 1 lane) route with no DRC violation and positive
-slack at both corners, and the full campaigns detect every result-altering
-datapath flip (752 of 752 LP, 579 of 579 DP). The figures, each with the make
+tested at the top level, and `make ci` passes in 26 min 19 s. The control part
+(at 4 lanes) and both stages (at 1 lane) route with no DRC violation and
+positive slack at both corners, and the full campaigns detect every
+result-altering datapath flip (752 of 752 LP, 579 of 579 DP). The stage
+layouts and the full campaigns were run before the last change to the stage,
+which took the valid gate off its lane flags. The figures, each with the make
 target that measured it, are under "Measured results", and the limits of the
 release under "Known issues".
 
