@@ -240,5 +240,5 @@ interface document (section "Fault model").
   of at bank load, because bank load would need the format and flush mode at
   preload.
 - The documents and scripts are still long for their content: the design
-  document is 858 lines and the verification plan 992, and the 13 Python
+  document is 861 lines and the verification plan 1,033, and the 13 Python
   scripts of the checks and campaigns are 2,180 lines, six of them over 150.
