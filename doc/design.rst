@@ -34,6 +34,8 @@ Module              Contents
 ``erm_stage``       One stage of all lanes, skew, sideband, banks, records
 ``erm_bhold``       Held B store of one stage and its two banks
 ``erm_cell_lp``     One LP lane of one stage (``erm_cell_dp`` for DP)
+``erm_sr_lp``       Random value of stochastic rounding, in every LP cell
+``erm_dot4_lp``     INT4 dot unit, in the LP multiplier beside the slices
 ``erm_mod3``        Residue tree (``erm_mod3_prefix_dp`` for every low part)
 ``erm_ram_1r1w``    RAM wrapper, flops or ASAP7 register-file macros
 ``erm_rst_sync``    Reset synchronizer
@@ -80,9 +82,10 @@ M_LAT + L and the other two follow it.
 Row sideband
 ------------
 
-The sideband is 34 bits (``ERM_SB_*``). Its parity is checked at the input of
+The sideband is 51 bits (``ERM_SB_*``). Its parity is checked at the input of
 every stage in every cycle, whether or not a row or preload is present, and at
-the drain. The preload mark is independent of the row fields.
+the drain. The preload mark is independent of the row fields. The DP build
+drives ``sr`` and ``seed`` to zero.
 
 ==========  ======================================================  =====================
 Bits        Field                                                   Meaning
@@ -95,7 +98,8 @@ Bits        Field                                                   Meaning
 24          ``bsel``                                                B bank of the segment
 26:25       ``first`` 25, ``last`` 26                               Ends of the instruction
 32:27       ``pre_valid`` 27, ``pre_slot`` 31:28, ``pre_bank`` 32   Preload mark
-33          ``par``                                                 Even parity over 32:0
+49:33       ``sr`` 33, ``seed`` 49:34                               Stochastic rounding (LP)
+50          ``par``                                                 Even parity over 49:0
 ==========  ======================================================  =====================
 
 Sequencer
@@ -244,14 +248,17 @@ Check types are numbered as in the error log.
 Step  Work (LP)                                                   Checks (type)
 ====  ==========================================================  ================================
 M0    Bank select, unpack of A and B, Booth encoding, partial     A (1) and B (2) parity, bank tag
-      products, first compressor levels                           (3), sideband parity (5)
+      products, first compressor levels, INT4 products            (3), sideband parity (5)
 M1    Remaining compressor levels, carry-save product             Side parity (7)
 P0    Unpack of the partial, product resolve, exponents, largest  Partial (4) and flags (11) parity,
-      exponent                                                    multiplier residue (6), side (7)
-P1    Alignment with sticky                                       Product residue, side parity (7)
-P2    Carry-save adder tree, carry-propagate add, leading zeros   Term residue, side parity (7)
-P3    Normalize, round, flush, flags, pack, parity                Magnitude residue and parity (8),
-                                                                  rounding residue (9), control (10)
+      exponent                                                    multiplier and dot residue (6),
+                                                                  side (7)
+P1    Alignment with sticky, first two rounds of H                Product residue, side parity (7)
+P2    Carry-save adder tree, carry-propagate add, leading zeros,  Term residue, side parity (7),
+      last two rounds of H                                        hash parity (7)
+P3    Normalize, round (nearest even or stochastic), flush,       Magnitude residue and parity (8),
+      flags, pack, parity                                         rounding residue and random value
+                                                                  parity (9), control (10)
 ====  ==========================================================  ================================
 
 The stage keeps one pipeline of the sideband's control fields for M0 to P3
@@ -354,9 +361,83 @@ Special values are handled ahead of the finite path:
   NaN, invalid unless a NaN is present.
 * No other flag is raised with a NaN or infinite result.
 
-INT8. Elements are sign or zero extended by ``a_signed`` and ``b_signed``, and
-the result is (c + sum of exact products) modulo 2^32 as an INT32 pattern. INT8
-raises no flags and ignores the denormal modes.
+INT8 and INT4. Elements are sign or zero extended by ``a_signed`` and
+``b_signed``, and the result is (c + sum of exact products) modulo 2^32 as an
+INT32 pattern. A dword holds four INT8 elements or eight INT4 elements (element
+i in bits ``4i+3:4i``), so an INT4 stage is a DP8.5. Both raise no flags and
+ignore the denormal modes and ``sr``.
+
+Stochastic rounding
+~~~~~~~~~~~~~~~~~~~
+
+With ``sr`` set, an LP stage of a floating format rounds S' * 2^(E-48) to FP32
+by the rule below instead of to nearest even. Everything before the rounding is
+unchanged, and so are special values, exact zeros and their sign.
+
+Take the rounding position as for round to nearest: with m the exponent of the
+leading bit of abs(S') * 2^(E-48), the kept LSB has weight 2^q, q = max(m - 23,
+-149). D is the 16 bits of abs(S') * 2^(E-48) directly below it::
+
+    D = floor(abs(S') * 2^(E - 48 - q + 16)) mod 2^16
+
+Bits that the window does not have are zero, so D = 0 whenever q - 16 is at or
+below the window's LSB weight E - 48. D is taken from S' as the adder produces
+it, so an addend's sticky bit reaches D only through the carries of the sum.
+Window bits below D play no other part in the decision. The magnitude is
+truncated at 2^q and one unit of 2^q is added when D + r >= 2^16, which is the
+carry out of the 16-bit sum D + r (D > ~r). A carry out of the fraction moves
+the exponent as usual.
+
+Flags follow round to nearest. Inexact is raised when any bit below 2^q is
+non-zero or any addend's sticky bit is set. Tininess is detected before
+rounding. A result whose magnitude after rounding reaches 2^128 is infinity
+with overflow and inexact, so a value at or above 2^128 before rounding always
+is. With ``out_flush`` a result that is denormal after rounding is zero of the
+same sign, with underflow and inexact.
+
+For example, BF16 with A = (1.0, 0), B = (1.0, 0) and c = 1.0 gives E = 2,
+S' = 2^47 and D = 0. It is exact, so no r rounds it up. With c = 1 + 2^-23 and
+the product 2^-30, the sum lies 2^-7 of an ulp above the kept value, so D =
+0x0200 and the row rounds up exactly when r >= 0xFE00.
+
+The error bound becomes abs(R - S) < ulp(R) + (n + 1) * 2^(E - 48), with R and
+S as for round to nearest.
+
+Random value. Every (row, stage, lane) of an instruction has its own r, a fixed
+function of the command's 16-bit ``seed`` and the position. With row r_i (0 to
+7), stage s and lane l, the position is p = 64 * l + 8 * s + r_i (10 bits), and
+with x0 = seed XOR p, four rounds with constants K = (0x9E37, 0x79B9, 0x7F4A,
+0x7C15) give r = x4::
+
+    y      = (x(i) + K(i)) mod 2^16
+    x(i+1) = y XOR rotl(y, 3) XOR rotl(y, 10)
+
+Each round is a bijection of 16-bit words, because the linear map 1 + x^3 +
+x^10 has an odd number of terms and so is invertible for a word size of a
+power of two. For a fixed position, r is therefore uniform over the seeds, and
+the positions of one instruction get different values for any seed. A replayed
+row gets the r of its first issue. Two instructions with the same seed get the
+same values at the same positions.
+
+INT4 dot unit
+~~~~~~~~~~~~~
+
+``erm_dot4_lp`` sits in ``erm_mul_lp`` beside the four slices. It extends the
+eight A and B elements to 5 bits by ``a_signed`` and ``b_signed``, forms the
+eight exact products in M0 and reduces them with a compressor tree over M0 and
+M1 to one carry-save pair, registered for P0. The dot sum lies between -960
+and 1,800, so 14 bits of the pair carry it. For an INT4 row the slices are held
+by their enables and slice 0's outputs to P0 (pair, residue and mismatch) come
+from the dot unit instead, with (s + c) mod 2^24 equal to the dot sum as a
+24-bit pattern, so the alignment step takes it as a single INT8-style product
+at shift zero and the other three products as zero.
+
+Its residue is formed in M0 from the element residues, sum over i of r(a_i) *
+r(b_i) mod 3 (a signed element with its sign bit set is its unsigned value
+minus 16, so its residue is the unsigned residue minus one), and
+checked against the pair in P0 as a slice does (type 6). Every register of the
+unit carries residue or parity, and a register that holds neither part of the
+sum nor its residue has its own parity bit, checked in the next step.
 
 Error bound. For a finite result R without output flush, with S the exact sum
 of the addends after input flush and ulp(R) the FP32 ulp of R (2^-149 for
@@ -412,6 +493,17 @@ result goes combinationally into ``cell_chk_<step>``, so no step is added.
 For example, window 1011_0110 (182, residue 2) shifted right by 3 keeps 1_0110
 (22) and drops 110 (residue 0). The prediction (2 - 0) * 2 = 4 is 1, the
 residue of 22. The lost bits set bit 0, so the term is 23, predicted 2.
+
+Stochastic rounding (P2 and P3). The stage hands each cell ``sr``, ``seed`` and
+the row index from its sideband skew register of step P1, which the next stage
+or the drain checks under sideband parity. ``erm_sr_lp`` registers ``sr`` with
+the word after two rounds of H and a parity bit over both, checked in P2 (type
+7), and ``sr`` with r and a parity bit, checked in P3 (type 9) where the
+rounding uses them. The stage and lane numbers enter as input ports tied to
+constants, so one synthesized cell serves every position. No complement or
+threshold of r is registered. The increment that the decision selects is part
+of the rounding residue prediction, so a wrong decision in the rounding logic
+is a rounding residue error, while a flip of r or ``sr`` is a parity error.
 
 Exponents, field tops, shift amounts, signs, sticky and special-value bits have
 one parity bit per register group. The sign, zero flag, leading-zero count,

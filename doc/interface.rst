@@ -81,32 +81,47 @@ Command word
 =======  ==============  ======================================================================
 Bits     Field           Meaning
 =======  ==============  ======================================================================
-3:0      ``fmt``         0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8 (LP build), 8 binary64,
-                         9 binary32 (DP build). Any other value is illegal.
+3:0      ``fmt``         0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8, 5 INT4 (LP build),
+                         8 binary64, 9 binary32 (DP build). Any other value is illegal.
 6:4      ``rep``         Repeat count minus one, so M = ``rep`` + 1
 7        reserved        Must be zero
 8        ``in_flush``    Denormal A, B, C and incoming partial values are read as zero of the
                          same sign
 9        ``out_flush``   A stage result that is denormal after rounding is written as zero of
                          the same sign
-10       ``a_signed``    INT8 only. A elements are signed (1) or unsigned (0)
-11       ``b_signed``    INT8 only. B elements are signed (1) or unsigned (0)
+10       ``a_signed``    INT8 and INT4. A elements are signed (1) or unsigned (0)
+11       ``b_signed``    INT8 and INT4. B elements are signed (1) or unsigned (0)
 12       ``c_zero``      C is zero and no C packet is sent
-15:13    reserved        Must be zero
+13       ``sr``          LP build: round the floating formats stochastically. Reserved in
+                         the DP build
+15:14    reserved        Must be zero
 23:16    ``tag``         Returned in the result TUSER and expected in operand TID
-63:24    reserved        Must be zero
+39:24    ``seed``        LP build: seed of stochastic rounding, ignored while ``sr`` is clear.
+                         Reserved in the DP build
+63:40    reserved        Must be zero
 =======  ==============  ======================================================================
 
 A command is illegal if a reserved bit is set or ``fmt`` names a format that the
-build does not have. The INT8 modes are ignored for the floating formats, and
-the denormal modes are ignored for INT8.
+build does not have. In the DP build bits 13 and 39:24 are reserved as in
+release 1.0, so a DP command with any of them set is illegal. In the LP build a
+command with bits 39:24 set was illegal in release 1.0 and now runs. The INT8
+and INT4 modes are ignored for the floating formats, and the denormal modes and
+``sr`` are ignored for INT8 and INT4.
+
+Stochastic rounding draws its random values from the seed and the position of
+each stage result, as the design document states in section "Stochastic
+rounding". Instructions with the same seed get the same random values, so the
+execution unit must choose a new seed for each instruction whose rounding
+should be independent of earlier ones. A replayed instruction rounds exactly as
+its first issue would have.
 
 Operand layouts
 ---------------
 
 Stage s holds K-slice s of B. In the LP build a slice is one 32-bit dword per
-lane, which holds two 16-bit elements or four 8-bit elements. Element i of a
-dword is bits ``16i+15:16i`` (16-bit formats) or ``8i+7:8i`` (8-bit formats).
+lane, which holds two 16-bit elements, four 8-bit elements or eight INT4
+elements. Element i of a dword is bits ``16i+15:16i`` (16-bit formats),
+``8i+7:8i`` (8-bit formats) or ``4i+3:4i`` (INT4).
 In the DP build a slice is one 64-bit value per lane. A binary32 value sits in
 the low half, the high half of a binary32 operand is ignored, and the high half
 of a binary32 result is zero.
@@ -133,7 +148,8 @@ stage order::
     R[r][l] = p(7)
 
 In the LP build ``stage_s`` is the fused DPn.5 of the design document, section
-"Arithmetic", with n = 2 for BF16 and FP16 and n = 4 for E4M3, E5M2 and INT8. In
+"Arithmetic", with n = 2 for BF16 and FP16, n = 4 for E4M3, E5M2 and INT8, and
+n = 8 for INT4. In
 the DP build it is one fused multiply-add, ``fma(a, b, p)``.
 
 Result TUSER
@@ -331,7 +347,8 @@ Offset  Name              Access      Reset       Fields
 0x000   ``ID``            RO          0x44504153  Block identifier
 0x004   ``VERSION``       RO          0x00010000  Major 31:16, minor 15:0
 0x008   ``CONFIG``        RO          build       ``variant`` 1:0, ``lanes`` 12:8, ``stages`` 19:16,
-                                                  ``slots`` 27:24
+                                                  ``slots`` 27:24, ``sr`` 28 and ``int4`` 29 (1 in the
+                                                  LP build: stochastic rounding and INT4)
 0x010   ``CTRL``          RW          0x1         ``enable`` 0. While clear, no command is accepted.
                                                   Instructions already accepted complete.
 0x014   ``STATUS``        RO          0x1         ``idle`` 0 (no command queued, no slot in use, no result

@@ -69,8 +69,15 @@ localparam integer ERM_CMD_OUTFLUSH_BIT = 9;
 localparam integer ERM_CMD_ASIGNED_BIT = 10;
 localparam integer ERM_CMD_BSIGNED_BIT = 11;
 localparam integer ERM_CMD_CZERO_BIT = 12;
+localparam integer ERM_CMD_SR_BIT = 13;
 localparam integer ERM_CMD_TAG_LSB = 16;
-localparam [63:0] ERM_CMD_RSVD_MASK = 64'hFFFF_FFFF_FF00_E080;
+localparam integer ERM_CMD_SEED_LSB = 24;
+localparam integer ERM_CMD_SEED_W = 16;
+
+// Reserved command bits per build. Stochastic rounding and its seed exist in
+// the LP build only, so the DP build keeps the release 1.0 mask.
+localparam [63:0] ERM_CMD_RSVD_MASK_LP = 64'hFFFF_FF00_0000_C080;
+localparam [63:0] ERM_CMD_RSVD_MASK_DP = 64'hFFFF_FFFF_FF00_E080;
 
 // Formats
 localparam [3:0] ERM_FMT_BF16 = 4'd0;
@@ -78,6 +85,7 @@ localparam [3:0] ERM_FMT_FP16 = 4'd1;
 localparam [3:0] ERM_FMT_E4M3 = 4'd2;
 localparam [3:0] ERM_FMT_E5M2 = 4'd3;
 localparam [3:0] ERM_FMT_INT8 = 4'd4;
+localparam [3:0] ERM_FMT_INT4 = 4'd5;
 localparam [3:0] ERM_FMT_FP64 = 4'd8;
 localparam [3:0] ERM_FMT_FP32 = 4'd9;
 
@@ -113,8 +121,10 @@ localparam integer ERM_SB_LAST = 26;
 localparam integer ERM_SB_PRE_VALID = 27;
 localparam integer ERM_SB_PRE_SLOT_LSB = 28;
 localparam integer ERM_SB_PRE_BANK = 32;
-localparam integer ERM_SB_PAR = 33;
-localparam integer ERM_SB_W = 34;
+localparam integer ERM_SB_SR = 33;
+localparam integer ERM_SB_SEED_LSB = 34;
+localparam integer ERM_SB_PAR = 50;
+localparam integer ERM_SB_W = 51;
 
 // Step control bus
 localparam integer ERM_CTL_VALID = 0;
@@ -182,6 +192,14 @@ localparam [11:0] ERM_REG_CNT_CORR = 12'h040;
 localparam [11:0] ERM_REG_CNT_UNCORR = 12'h044;
 localparam [11:0] ERM_REG_CNT_RETIRED = 12'h048;
 
+// Build configuration register fields
+localparam integer ERM_CONFIG_VARIANT_LSB = 0;
+localparam integer ERM_CONFIG_LANES_LSB = 8;
+localparam integer ERM_CONFIG_STAGES_LSB = 16;
+localparam integer ERM_CONFIG_SLOTS_LSB = 24;
+localparam integer ERM_CONFIG_SR_BIT = 28;
+localparam integer ERM_CONFIG_INT4_BIT = 29;
+
 localparam [31:0] ERM_ID_VALUE = 32'h4450_4153;
 localparam [31:0] ERM_VERSION_VALUE = 32'h0001_0000;
 
@@ -198,4 +216,18 @@ localparam [63:0] ERM_FP64_QNAN = 64'h7FF8_0000_0000_0000;
 // Low-precision alignment window
 localparam integer ERM_LP_WIN = 48;
 localparam integer ERM_LP_SUM_W = 52;
+
+// Stochastic rounding. The random value is r = H(seed, row, stage, lane),
+// four rounds of a constant add and x ^ rotl(x, 3) ^ rotl(x, 10) on the seed
+// XOR the position {lane, stage, row}.
+localparam integer ERM_SR_W = 16;
+localparam integer ERM_SR_ROT_A = 3;
+localparam integer ERM_SR_ROT_B = 10;
+localparam [15:0] ERM_SR_K0 = 16'h9E37;
+localparam [15:0] ERM_SR_K1 = 16'h79B9;
+localparam [15:0] ERM_SR_K2 = 16'h7F4A;
+localparam [15:0] ERM_SR_K3 = 16'h7C15;
+
+// INT4 dot unit, eight products of 4-bit elements in one carry-save pair
+localparam integer ERM_INT4_ELEMS = 8;
 
