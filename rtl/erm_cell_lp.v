@@ -24,6 +24,13 @@ module erm_cell_lp (
     input wire [31:0] cell_c_p0,
     input wire [ 3:0] cell_cpar_p0,
 
+    // Position and stochastic rounding fields of the row, P1
+    input wire [ 2:0] cell_stage,
+    input wire [ 3:0] cell_lane,
+    input wire        cell_sr_p1,
+    input wire [15:0] cell_seed_p1,
+    input wire [ 2:0] cell_row_p1,
+
     // Registered result
     output wire [31:0] cell_r_out,
     output wire [ 3:0] cell_rpar_out,
@@ -74,6 +81,8 @@ module erm_cell_lp (
   wire cell_aln_chk_p2;
   wire cell_add_chk_p3;
   wire cell_rnd_chk_p3;
+  wire cell_sr_chk_p2;
+  wire cell_sr_chk_p3;
 
   assign cell_chk_m0 = ({{(ERM_CHK_W - 1) {1'b0}}, cell_apar_err_m0} << ERM_CHK_APAR)
       | ({{(ERM_CHK_W - 1) {1'b0}}, cell_bpar_err_m0} << ERM_CHK_BPAR);
@@ -82,9 +91,10 @@ module erm_cell_lp (
       | ({{(ERM_CHK_W - 1) {1'b0}}, cell_mulres_err_p0} << ERM_CHK_MULRES)
       | ({{(ERM_CHK_W - 1) {1'b0}}, cell_side_err_p0} << ERM_CHK_ALNRES);
   assign cell_chk_p1 = {{(ERM_CHK_W - 1) {1'b0}}, cell_aln_chk_p1} << ERM_CHK_ALNRES;
-  assign cell_chk_p2 = {{(ERM_CHK_W - 1) {1'b0}}, cell_aln_chk_p2} << ERM_CHK_ALNRES;
+  assign cell_chk_p2 = {{(ERM_CHK_W - 1) {1'b0}}, cell_aln_chk_p2 | cell_sr_chk_p2}
+      << ERM_CHK_ALNRES;
   assign cell_chk_p3 = ({{(ERM_CHK_W - 1) {1'b0}}, cell_add_chk_p3} << ERM_CHK_ADDRES)
-      | ({{(ERM_CHK_W - 1) {1'b0}}, cell_rnd_chk_p3} << ERM_CHK_RNDRES);
+      | ({{(ERM_CHK_W - 1) {1'b0}}, cell_rnd_chk_p3 | cell_sr_chk_p3} << ERM_CHK_RNDRES);
 
   // M0 unpack
   wire [SLICES*12-1:0] cell_mul_x_m0;
@@ -350,6 +360,26 @@ module erm_cell_lp (
       .add_chk_p3     (cell_add_chk_p3)
   );
 
+  // Random value of stochastic rounding, P1 and P2
+  wire cell_sr_en_p3;
+  wire [ERM_SR_W-1:0] cell_sr_rand_p3;
+
+  erm_sr_lp u_sr (
+      .clk        (clk),
+      .sr_valid_p1(cell_ctl_p1[ERM_CTL_VALID]),
+      .sr_valid_p2(cell_ctl_p2[ERM_CTL_VALID]),
+      .sr_valid_p3(cell_ctl_p3[ERM_CTL_VALID]),
+      .sr_stage   (cell_stage),
+      .sr_lane    (cell_lane),
+      .sr_en_p1   (cell_sr_p1),
+      .sr_seed_p1 (cell_seed_p1),
+      .sr_row_p1  (cell_row_p1),
+      .sr_en_p3   (cell_sr_en_p3),
+      .sr_rand_p3 (cell_sr_rand_p3),
+      .sr_chk_p2  (cell_sr_chk_p2),
+      .sr_chk_p3  (cell_sr_chk_p3)
+  );
+
   // P3 round
   erm_round_lp u_round (
       .clk            (clk),
@@ -370,6 +400,8 @@ module erm_cell_lp (
       .rnd_inf_neg_p3 (cell_inf_neg_p3),
       .rnd_nv_p3      (cell_nv_p3),
       .rnd_zero_neg_p3(cell_zero_neg_p3),
+      .rnd_sr_p3      (cell_sr_en_p3),
+      .rnd_rand_p3    (cell_sr_rand_p3),
       .rnd_r_out      (cell_r_out),
       .rnd_rpar_out   (cell_rpar_out),
       .rnd_flags_out  (cell_flags_out),

@@ -20,6 +20,7 @@ rtl/erm_unpack_lp.v
 rtl/erm_align_lp.v
 rtl/erm_add_lp.v
 rtl/erm_lzc.v
+rtl/erm_sr_lp.v
 rtl/erm_round_lp.v
 rtl/erm_cell_lp.v
 rtl/erm_stage.v

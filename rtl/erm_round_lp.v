@@ -1,8 +1,10 @@
 // LP normalize and round in P3. The magnitude is shifted left by its
 // leading-zero count, or by less on the denormal grid, or right when the sum
-// lies below the grid altogether. Rounding is one increment of the packed
-// exponent and fraction, so a fraction carry moves the exponent for free.
-// Special values, overflow, output flush and the INT8 result are selected last.
+// lies below the grid altogether. Rounding selects the packed exponent and
+// fraction or its increment, so a fraction carry moves the exponent for free,
+// and the increment is chosen to nearest even or, for stochastic rounding, by
+// the carry of the 16 bits below the fraction plus the random value. Special
+// values, overflow, output flush and the INT8 result are selected last.
 module erm_round_lp (
     input wire clk,
 
@@ -28,6 +30,10 @@ module erm_round_lp (
     input wire rnd_inf_neg_p3,
     input wire rnd_nv_p3,
     input wire rnd_zero_neg_p3,
+
+    // Stochastic rounding, P3
+    input wire        rnd_sr_p3,
+    input wire [15:0] rnd_rand_p3,
 
     // Registered result
     output reg  [31:0] rnd_r_out,
@@ -66,17 +72,25 @@ module erm_round_lp (
   wire rnd_guard_p3 = rnd_norm_p3[GUARD];
   wire rnd_rest_p3 = |rnd_norm_p3[GUARD-1:0] | (rnd_below_p3 & rnd_rlost_p3);
 
-  // Round to nearest even on the packed exponent and fraction. Overflow and
-  // the denormal result are found from the carry, not from the sum, to keep
-  // them off the incrementer path.
+  // Round up decision. Stochastic rounding adds r to the 16 bits below the
+  // kept LSB and rounds up on the carry out. The INT8 result never reads it.
+  wire [ERM_SR_W-1:0] rnd_tail_p3 = rnd_norm_p3[GUARD-:ERM_SR_W];
+  wire rnd_sr_up_p3 = rnd_tail_p3 > ~rnd_rand_p3;
+  wire rnd_near_up_p3 = rnd_guard_p3 & (rnd_rest_p3 | rnd_frac_p3[0]);
+  wire rnd_up_p3 = rnd_sr_p3 ? rnd_sr_up_p3 : rnd_near_up_p3;
+
+  // Overflow and the denormal result are found from the carry, not from the
+  // sum, and the decision only selects the incremented word, to keep both off
+  // the incrementer path.
   wire [EXP_W-1:0] rnd_exp_p3 = rnd_exp_base_p3 - {{(EXP_W - 6) {1'b0}}, rnd_lz_p3};
   wire rnd_exp_big_p3 = ~rnd_exp_p3[EXP_W-1] & |rnd_exp_p3[EXP_W-2:8];
   wire rnd_exp_max_p3 = ~rnd_exp_big_p3 & (&rnd_exp_p3[7:0]);
   wire rnd_exp_top_p3 = ~rnd_exp_big_p3 & (rnd_exp_p3[7:0] == 8'hFE);
   wire [7:0] rnd_exp_pre_p3 = rnd_normal_p3 ? rnd_exp_p3[7:0] : 8'd0;
-  wire rnd_up_p3 = rnd_guard_p3 & (rnd_rest_p3 | rnd_frac_p3[0]);
   wire rnd_carry_p3 = rnd_up_p3 & (&rnd_frac_p3);
-  wire [30:0] rnd_packed_p3 = {rnd_exp_pre_p3, rnd_frac_p3} + {30'd0, rnd_up_p3};
+  wire [30:0] rnd_kept_p3 = {rnd_exp_pre_p3, rnd_frac_p3};
+  wire [30:0] rnd_kept_inc_p3 = rnd_kept_p3 + 31'd1;
+  wire [30:0] rnd_packed_p3 = rnd_up_p3 ? rnd_kept_inc_p3 : rnd_kept_p3;
 
   wire rnd_ovf_p3 = rnd_normal_p3 & (rnd_exp_big_p3 | rnd_exp_max_p3
       | (rnd_exp_top_p3 & rnd_carry_p3));

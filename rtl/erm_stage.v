@@ -17,7 +17,7 @@ module erm_stage #(
     input wire rst_n,
 
     // Sideband and A beat, M0
-    input wire [     33:0] stg_sb_in,
+    input wire [     50:0] stg_sb_in,
     input wire [  A_W-1:0] stg_a_in,
     input wire [A_W/8-1:0] stg_apar_in,
 
@@ -39,7 +39,7 @@ module erm_stage #(
     input wire                      bh_bank1_tagpar,
 
     // Sideband and A beat to the next stage, L cycles later
-    output wire [     33:0] stg_sb_out,
+    output wire [     50:0] stg_sb_out,
     output wire [  A_W-1:0] stg_a_out,
     output wire [A_W/8-1:0] stg_apar_out,
 
@@ -207,10 +207,19 @@ module erm_stage #(
 
   generate
     if (VARIANT == ERM_VARIANT_LP) begin : g_lp
+      // Stochastic rounding fields of the row in P1. The stage and lane go in
+      // as tied ports rather than parameters, so one cell netlist serves
+      // every position.
+      localparam [2:0] SR_STAGE = STAGE[2:0];
+
+      wire [ERM_SB_W-1:0] stg_sb_p1 = stg_sb_skew_q[M_LAT];
+
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         erm_cell_lp u_cell (
             .clk           (clk),
             .rst_n         (rst_n),
+            .cell_stage    (SR_STAGE),
+            .cell_lane     (lane[ERM_LANE_IDX_W-1:0]),
             .cell_ctl_m0   (stg_ctl_step[ERM_STEP_M0]),
             .cell_ctl_m1   (stg_ctl_step[ERM_STEP_M1]),
             .cell_ctl_p0   (stg_ctl_step[ERM_STEP_P0]),
@@ -223,6 +232,9 @@ module erm_stage #(
             .cell_bpar_m0  (stg_bpar_m0[lane*LANE_PW+:LANE_PW]),
             .cell_c_p0     (stg_p_in[lane*LANE_W+:LANE_W]),
             .cell_cpar_p0  (stg_ppar_in[lane*LANE_PW+:LANE_PW]),
+            .cell_sr_p1    (stg_sb_p1[ERM_SB_SR]),
+            .cell_seed_p1  (stg_sb_p1[ERM_SB_SEED_LSB+:ERM_SR_W]),
+            .cell_row_p1   (stg_sb_p1[ERM_SB_ROW_LSB+:ERM_ROW_W]),
             .cell_r_out    (stg_p_out[lane*LANE_W+:LANE_W]),
             .cell_rpar_out (stg_ppar_out[lane*LANE_PW+:LANE_PW]),
             .cell_flags_out(stg_cell_flags[lane*ERM_FLAG_W+:ERM_FLAG_W]),

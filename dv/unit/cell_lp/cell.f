@@ -10,5 +10,6 @@ rtl/erm_lzc.v
 rtl/erm_unpack_lp.v
 rtl/erm_align_lp.v
 rtl/erm_add_lp.v
+rtl/erm_sr_lp.v
 rtl/erm_round_lp.v
 rtl/erm_cell_lp.v
