@@ -25,7 +25,15 @@ module erm_cell_lp_sva (
     input logic [8:0] cell_ctl_m1,
     input logic [8:0] cell_ctl_p0,
     input logic [8:0] cell_ctl_p1,
-    input logic [8:0] cell_ctl_p2
+    input logic [8:0] cell_ctl_p2,
+
+    input logic [ 2:0] cell_stage,
+    input logic [ 3:0] cell_lane,
+    input logic        cell_sr_p1,
+    input logic [15:0] cell_seed_p1,
+    input logic [ 2:0] cell_row_p1,
+    input logic        cell_sr_en_p3,
+    input logic [15:0] cell_sr_rand_p3
 );
 
   `include "erm_dpas_defs.vh"
@@ -117,7 +125,34 @@ module erm_cell_lp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_p3 && cell_below_p3 |-> !cell_normal_p3);
 
+  // Random value of stochastic rounding, from the row's fields in P1
+  function automatic logic [15:0] sr_hash(input logic [15:0] seed, input logic [2:0] row,
+                                          input logic [2:0] stage, input logic [3:0] lane);
+    logic [15:0] keys[4];
+    logic [15:0] x, y;
+    keys = '{ERM_SR_K0, ERM_SR_K1, ERM_SR_K2, ERM_SR_K3};
+    x = seed ^ (16'(lane) * 16'd64 + 16'(stage) * 16'd8 + 16'(row));
+    for (int i = 0; i < 4; i++) begin
+      y = x + keys[i];
+      x = y ^ ((y << 3) | (y >> 13)) ^ ((y << 10) | (y >> 6));
+    end
+    return x;
+  endfunction
+
+  a_sr_rand :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p3 && $past(
+      cell_ctl_p1[ERM_CTL_VALID], 2
+  ) |-> cell_sr_en_p3 == $past(
+      cell_sr_p1, 2
+  ) && cell_sr_rand_p3 == $past(
+      sr_hash(cell_seed_p1, cell_row_p1, cell_stage, cell_lane), 2
+  ));
+
   // Coverage
+  c_sr_float :
+  cover property (@(posedge clk) valid_p3 && float_p3 && cell_sr_en_p3);
+  c_sr_int8 :
+  cover property (@(posedge clk) valid_p3 && int8_p3 && cell_sr_en_p3);
   c_bf16 :
   cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_BF16);
   c_fp16 :
@@ -158,25 +193,32 @@ module erm_cell_lp_sva (
 endmodule
 
 bind erm_cell_lp erm_cell_lp_sva u_erm_cell_lp_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cell_ctl_m0   (cell_ctl_m0),
-    .cell_ctl_p3   (cell_ctl_p3),
-    .cell_mul_en_m0(cell_mul_en_m0),
-    .cell_mul_en_m1(cell_mul_en_m1),
-    .cell_normal_p3(cell_normal_p3),
-    .cell_below_p3 (cell_below_p3),
-    .cell_r_out    (cell_r_out),
-    .cell_rpar_out (cell_rpar_out),
-    .cell_flags_out(cell_flags_out),
-    .cell_chk_m0   (cell_chk_m0),
-    .cell_chk_m1   (cell_chk_m1),
-    .cell_chk_p0   (cell_chk_p0),
-    .cell_chk_p1   (cell_chk_p1),
-    .cell_chk_p2   (cell_chk_p2),
-    .cell_chk_p3   (cell_chk_p3),
-    .cell_ctl_m1   (cell_ctl_m1),
-    .cell_ctl_p0   (cell_ctl_p0),
-    .cell_ctl_p1   (cell_ctl_p1),
-    .cell_ctl_p2   (cell_ctl_p2)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cell_ctl_m0    (cell_ctl_m0),
+    .cell_ctl_p3    (cell_ctl_p3),
+    .cell_mul_en_m0 (cell_mul_en_m0),
+    .cell_mul_en_m1 (cell_mul_en_m1),
+    .cell_normal_p3 (cell_normal_p3),
+    .cell_below_p3  (cell_below_p3),
+    .cell_r_out     (cell_r_out),
+    .cell_rpar_out  (cell_rpar_out),
+    .cell_flags_out (cell_flags_out),
+    .cell_chk_m0    (cell_chk_m0),
+    .cell_chk_m1    (cell_chk_m1),
+    .cell_chk_p0    (cell_chk_p0),
+    .cell_chk_p1    (cell_chk_p1),
+    .cell_chk_p2    (cell_chk_p2),
+    .cell_chk_p3    (cell_chk_p3),
+    .cell_ctl_m1    (cell_ctl_m1),
+    .cell_ctl_p0    (cell_ctl_p0),
+    .cell_ctl_p1    (cell_ctl_p1),
+    .cell_ctl_p2    (cell_ctl_p2),
+    .cell_stage     (cell_stage),
+    .cell_lane      (cell_lane),
+    .cell_sr_p1     (cell_sr_p1),
+    .cell_seed_p1   (cell_seed_p1),
+    .cell_row_p1    (cell_row_p1),
+    .cell_sr_en_p3  (cell_sr_en_p3),
+    .cell_sr_rand_p3(cell_sr_rand_p3)
 );

@@ -35,7 +35,8 @@ module erm_stage_sva #(
     input wire [               8:0] stg_ctl_m0,
     input wire [               8:0] stg_ctl_p3,
     input wire                      stg_ctlpar_err_p3,
-    input wire [               1:0] stg_fail_m_p0
+    input wire [               1:0] stg_fail_m_p0,
+    input wire [              50:0] stg_sb_p1
 );
 
   `include "erm_dpas_defs.vh"
@@ -97,6 +98,10 @@ module erm_stage_sva #(
   ) && stg_apar_out == $past(
       stg_apar_in, ERM_L
   ));
+
+  // The cells read the row's stochastic rounding fields from this position
+  a_sb_p1 :
+  assert property (@(posedge clk) disable iff (!rst_n) warm > M_LAT |-> stg_sb_p1 == sb_d[M_LAT+1]);
 
   a_sb_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,5 +264,6 @@ bind erm_stage erm_stage_sva #(
     .stg_ctl_m0       (stg_ctl_m0),
     .stg_ctl_p3       (stg_ctl_step[STEPS-1]),
     .stg_ctlpar_err_p3(stg_ctlpar_err_p3),
-    .stg_fail_m_p0    (stg_fail_m_q[M_LAT])
+    .stg_fail_m_p0    (stg_fail_m_q[M_LAT]),
+    .stg_sb_p1        (stg_sb_skew_q[M_LAT])
 );
