@@ -75,7 +75,8 @@ module erm_round_lp (
   // Round up decision. Stochastic rounding adds r to the 16 bits below the
   // kept LSB and rounds up on the carry out. The INT8 result never reads it.
   wire [ERM_SR_W-1:0] rnd_tail_p3 = rnd_norm_p3[GUARD-:ERM_SR_W];
-  wire rnd_sr_up_p3 = rnd_tail_p3 > ~rnd_rand_p3;
+  wire [ERM_SR_W:0] rnd_sr_sum_p3 = {1'b0, rnd_tail_p3} + {1'b0, rnd_rand_p3};
+  wire rnd_sr_up_p3 = rnd_sr_sum_p3[ERM_SR_W];
   wire rnd_near_up_p3 = rnd_guard_p3 & (rnd_rest_p3 | rnd_frac_p3[0]);
   wire rnd_up_p3 = rnd_sr_p3 ? rnd_sr_up_p3 : rnd_near_up_p3;
 
