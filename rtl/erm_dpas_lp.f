@@ -15,6 +15,7 @@ rtl/erm_mod3.v
 rtl/erm_csa_32.v
 rtl/erm_csa_tree.v
 rtl/erm_mul_slice.v
+rtl/erm_dot4_lp.v
 rtl/erm_mul_lp.v
 rtl/erm_unpack_lp.v
 rtl/erm_align_lp.v

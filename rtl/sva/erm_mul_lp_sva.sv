@@ -16,6 +16,24 @@ module erm_mul_lp_sva (
     input wire [ 7:0] mul_res_p0,
     input wire [ 3:0] mul_res_err_p0,
 
+    input wire        mul_dot_en_m0,
+    input wire        mul_dot_en_m1,
+    input wire        mul_dot_sel_p0,
+    input wire [31:0] mul_a_m0,
+    input wire [31:0] mul_b_m0,
+    input wire        mul_a_signed_m0,
+    input wire        mul_b_signed_m0,
+
+    // Slice outputs ahead of the dot unit select, and the dot unit outputs
+    input wire [95:0] mul_slice_s_p0,
+    input wire [95:0] mul_slice_c_p0,
+    input wire [ 7:0] mul_slice_res_p0,
+    input wire [ 3:0] mul_slice_res_err_p0,
+    input wire [23:0] mul_dot_s_p0,
+    input wire [23:0] mul_dot_c_p0,
+    input wire [ 1:0] mul_dot_res_p0,
+    input wire        mul_dot_res_err_p0,
+
     // Slice internals, slice 0 in the low bits
     input wire [ 23:0] mul_neg_m0,
     input wire [ 23:0] mul_one_m0,
@@ -37,6 +55,7 @@ module erm_mul_lp_sva (
   localparam integer ROW_W = PROD_W + 1;
   localparam integer CUT_ROWS = 4;
   localparam integer WIDE_W = PROD_W + 8;
+  localparam integer ELEMS = 8;
 
   // Shift-and-add product, kept apart from the Booth datapath
   function automatic [PROD_W-1:0] sva_product;
@@ -108,8 +127,33 @@ module erm_mul_lp_sva (
 
   localparam [WIDE_W-1:0] OFFSET = WIDE_W'(1) << PROD_W;
 
+  // INT4 dot product as a plain sum of the extended elements
+  function automatic [PROD_W-1:0] sva_dot;
+    input [31:0] a;
+    input [31:0] b;
+    input a_signed;
+    input b_signed;
+    integer index;
+    integer a_elem;
+    integer b_elem;
+    integer sum;
+    begin
+      sum = 0;
+      for (index = 0; index < ELEMS; index = index + 1) begin
+        a_elem = int'(a[4*index+:4]);
+        b_elem = int'(b[4*index+:4]);
+        if (a_signed && a_elem >= 8) a_elem = a_elem - 16;
+        if (b_signed && b_elem >= 8) b_elem = b_elem - 16;
+        sum = sum + a_elem * b_elem;
+      end
+      sva_dot = PROD_W'(sum);
+    end
+  endfunction
+
   a_en_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mul_en_m0, mul_en_m1}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mul_en_m0, mul_en_m1, mul_dot_en_m0, mul_dot_en_m1, mul_dot_sel_p0}
+  ));
 
   c_half_rate :
   cover property (@(posedge clk) disable iff (!rst_n) mul_en_m1 == 4'b0011);
@@ -130,9 +174,9 @@ module erm_mul_lp_sva (
           mul_x_m0[slice_index*SLICE_W+:SLICE_W], mul_y_m0[slice_index*SLICE_W+:SLICE_W]);
     end
     sva_prod_p0  <= sva_prod_m1;
-    sva_s_last   <= mul_s_p0;
-    sva_c_last   <= mul_c_p0;
-    sva_res_last <= mul_res_p0;
+    sva_s_last   <= mul_slice_s_p0;
+    sva_c_last   <= mul_slice_c_p0;
+    sva_res_last <= mul_slice_res_p0;
   end
 
   // Slices whose M1 and P0 registers have been loaded since reset. The pair
@@ -153,13 +197,13 @@ module erm_mul_lp_sva (
   genvar slice;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      wire [  PROD_W-1:0] sva_s_p0 = mul_s_p0[slice*PROD_W+:PROD_W];
-      wire [  PROD_W-1:0] sva_c_p0 = mul_c_p0[slice*PROD_W+:PROD_W];
+      wire [  PROD_W-1:0] sva_s_p0 = mul_slice_s_p0[slice*PROD_W+:PROD_W];
+      wire [  PROD_W-1:0] sva_c_p0 = mul_slice_c_p0[slice*PROD_W+:PROD_W];
       wire [  PROD_W-1:0] sva_sum_p0 = sva_s_p0 + sva_c_p0;
       wire [2*PROD_W-1:0] sva_pair_p0 = {sva_s_p0, sva_c_p0};
       wire [ SLICE_W-1:0] sva_x_m0 = mul_x_m0[slice*SLICE_W+:SLICE_W];
       wire [ SLICE_W-1:0] sva_y_m0 = mul_y_m0[slice*SLICE_W+:SLICE_W];
-      wire [   RES_W-1:0] sva_res_p0 = mul_res_p0[slice*RES_W+:RES_W];
+      wire [   RES_W-1:0] sva_res_p0 = mul_slice_res_p0[slice*RES_W+:RES_W];
       wire [   RES_W-1:0] sva_res_expect_p0 = sva_mod3(sva_prod_p0[slice*PROD_W+:PROD_W]);
 
       wire [DIGITS-1:0] sva_neg_m0 = mul_neg_m0[slice*DIGITS+:DIGITS];
@@ -234,7 +278,7 @@ module erm_mul_lp_sva (
       a_residue :
       assert property (@(posedge clk) disable iff (!rst_n)
           mul_en_m0[slice] ##1 mul_en_m1[slice]
-          |=> sva_res_p0 == sva_res_expect_p0 && !mul_res_err_p0[slice]);
+          |=> sva_res_p0 == sva_res_expect_p0 && !mul_slice_res_err_p0[slice]);
 
       a_residue_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,7 +286,7 @@ module erm_mul_lp_sva (
 
       a_residue_known :
       assert property (@(posedge clk) disable iff (!rst_n) sva_loaded_p0[slice] |-> !$isunknown(
-          {mul_res_err_p0[slice], sva_res_p0}
+          {mul_slice_res_err_p0[slice], sva_res_p0}
       ));
 
       // Interesting cases
@@ -264,68 +308,158 @@ module erm_mul_lp_sva (
     end
   endgenerate
 
+  // Outputs, slice 0 replaced by the dot unit on an INT4 row
+  a_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_s_p0 == {mul_slice_s_p0[95:24], mul_dot_sel_p0 ? mul_dot_s_p0 : mul_slice_s_p0[23:0]}
+      && mul_c_p0 == {mul_slice_c_p0[95:24], mul_dot_sel_p0 ? mul_dot_c_p0 : mul_slice_c_p0[23:0]}
+      && mul_res_p0 == {mul_slice_res_p0[7:2], mul_dot_sel_p0 ? mul_dot_res_p0 : mul_slice_res_p0[1:0]}
+      && mul_res_err_p0 == {
+        mul_slice_res_err_p0[3:1], mul_dot_sel_p0 ? mul_dot_res_err_p0 : mul_slice_res_err_p0[0]
+      });
+
+  // Dot unit, expected sum and previous outputs
+  wire [PROD_W-1:0] sva_dot_m0 = sva_dot(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0);
+  reg [PROD_W-1:0] sva_dot_m1;
+  reg [PROD_W-1:0] sva_dot_p0;
+  reg [PROD_W-1:0] sva_dot_s_last;
+  reg [PROD_W-1:0] sva_dot_c_last;
+  reg [RES_W-1:0] sva_dot_res_last;
+  reg sva_dot_loaded_m1;
+  reg sva_dot_loaded_p0;
+
+  always @(posedge clk) begin
+    sva_dot_m1 <= sva_dot_m0;
+    sva_dot_p0 <= sva_dot_m1;
+    sva_dot_s_last <= mul_dot_s_p0;
+    sva_dot_c_last <= mul_dot_c_p0;
+    sva_dot_res_last <= mul_dot_res_p0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_dot_loaded_m1 <= 1'b0;
+      sva_dot_loaded_p0 <= 1'b0;
+    end else begin
+      sva_dot_loaded_m1 <= sva_dot_loaded_m1 | mul_dot_en_m0;
+      sva_dot_loaded_p0 <= sva_dot_loaded_p0 | (mul_dot_en_m1 & sva_dot_loaded_m1);
+    end
+  end
+
+  // The pair sums to the dot product plus 2^24 with no carry lost, so its
+  // low 24 bits are the product's pattern
+  wire [WIDE_W-1:0] sva_dot_pair_p0 = WIDE_W'(mul_dot_s_p0) + WIDE_W'(mul_dot_c_p0);
+  wire [WIDE_W-1:0] sva_dot_expect_p0 = {{(WIDE_W - PROD_W) {sva_dot_p0[PROD_W-1]}}, sva_dot_p0}
+      + OFFSET;
+  wire [RES_W-1:0] sva_dot_res_expect_p0 = sva_mod3(sva_dot_p0);
+
+  a_dot_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_dot_en_m0 ##1 mul_dot_en_m1 |=> sva_dot_pair_p0 == sva_dot_expect_p0);
+
+  a_dot_residue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_dot_en_m0 ##1 mul_dot_en_m1
+      |=> mul_dot_res_p0 == sva_dot_res_expect_p0 && !mul_dot_res_err_p0);
+
+  a_dot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mul_dot_en_m1
+      |=> mul_dot_s_p0 == sva_dot_s_last && mul_dot_c_p0 == sva_dot_c_last
+          && mul_dot_res_p0 == sva_dot_res_last);
+
+  a_dot_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_dot_loaded_p0 |-> !$isunknown(
+      {mul_dot_s_p0, mul_dot_c_p0, mul_dot_res_p0, mul_dot_res_err_p0}
+  ));
+
+  c_dot_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mul_dot_en_m0 ##1 mul_dot_en_m1 ##1 mul_dot_sel_p0);
+
+  c_dot_lowest :
+  cover property (@(posedge clk) disable iff (!rst_n) mul_dot_en_m0 && sva_dot_m0 == PROD_W'(-960));
+
+  c_dot_highest :
+  cover property (@(posedge clk) disable iff (!rst_n) mul_dot_en_m0 && sva_dot_m0 == PROD_W'(1800));
+
 endmodule
 
 bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .mul_en_m0     (mul_en_m0),
-    .mul_en_m1     (mul_en_m1),
-    .mul_x_m0      (mul_x_m0),
-    .mul_y_m0      (mul_y_m0),
-    .mul_s_p0      (mul_s_p0),
-    .mul_c_p0      (mul_c_p0),
-    .mul_res_p0    (mul_res_p0),
-    .mul_res_err_p0(mul_res_err_p0),
-    .mul_neg_m0    ({
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .mul_en_m0           (mul_en_m0),
+    .mul_en_m1           (mul_en_m1),
+    .mul_x_m0            (mul_x_m0),
+    .mul_y_m0            (mul_y_m0),
+    .mul_s_p0            (mul_s_p0),
+    .mul_c_p0            (mul_c_p0),
+    .mul_res_p0          (mul_res_p0),
+    .mul_res_err_p0      (mul_res_err_p0),
+    .mul_dot_en_m0       (mul_dot_en_m0),
+    .mul_dot_en_m1       (mul_dot_en_m1),
+    .mul_dot_sel_p0      (mul_dot_sel_p0),
+    .mul_a_m0            (mul_a_m0),
+    .mul_b_m0            (mul_b_m0),
+    .mul_a_signed_m0     (mul_a_signed_m0),
+    .mul_b_signed_m0     (mul_b_signed_m0),
+    .mul_slice_s_p0      (mul_slice_s_p0),
+    .mul_slice_c_p0      (mul_slice_c_p0),
+    .mul_slice_res_p0    (mul_slice_res_p0),
+    .mul_slice_res_err_p0(mul_slice_res_err_p0),
+    .mul_dot_s_p0        (mul_dot_s_p0),
+    .mul_dot_c_p0        (mul_dot_c_p0),
+    .mul_dot_res_p0      (mul_dot_res_p0),
+    .mul_dot_res_err_p0  (mul_dot_res_err_p0),
+    .mul_neg_m0          ({
       g_slice[3].u_slice.slice_neg_m0,
       g_slice[2].u_slice.slice_neg_m0,
       g_slice[1].u_slice.slice_neg_m0,
       g_slice[0].u_slice.slice_neg_m0
     }),
-    .mul_one_m0    ({
+    .mul_one_m0          ({
       g_slice[3].u_slice.slice_one_m0,
       g_slice[2].u_slice.slice_one_m0,
       g_slice[1].u_slice.slice_one_m0,
       g_slice[0].u_slice.slice_one_m0
     }),
-    .mul_two_m0    ({
+    .mul_two_m0          ({
       g_slice[3].u_slice.slice_two_m0,
       g_slice[2].u_slice.slice_two_m0,
       g_slice[1].u_slice.slice_two_m0,
       g_slice[0].u_slice.slice_two_m0
     }),
-    .mul_rows_m0   ({
+    .mul_rows_m0         ({
       g_slice[3].u_slice.slice_rows_m0,
       g_slice[2].u_slice.slice_rows_m0,
       g_slice[1].u_slice.slice_rows_m0,
       g_slice[0].u_slice.slice_rows_m0
     }),
-    .mul_cut_m0    ({
+    .mul_cut_m0          ({
       g_slice[3].u_slice.slice_cut_m0,
       g_slice[2].u_slice.slice_cut_m0,
       g_slice[1].u_slice.slice_cut_m0,
       g_slice[0].u_slice.slice_cut_m0
     }),
-    .mul_cut_m1    ({
+    .mul_cut_m1          ({
       g_slice[3].u_slice.slice_cut_m1,
       g_slice[2].u_slice.slice_cut_m1,
       g_slice[1].u_slice.slice_cut_m1,
       g_slice[0].u_slice.slice_cut_m1
     }),
-    .mul_pair_m1   ({
+    .mul_pair_m1         ({
       g_slice[3].u_slice.slice_pair_m1,
       g_slice[2].u_slice.slice_pair_m1,
       g_slice[1].u_slice.slice_pair_m1,
       g_slice[0].u_slice.slice_pair_m1
     }),
-    .mul_s_wide_p0 ({
+    .mul_s_wide_p0       ({
       g_slice[3].mul_s_slice_p0,
       g_slice[2].mul_s_slice_p0,
       g_slice[1].mul_s_slice_p0,
       g_slice[0].mul_s_slice_p0
     }),
-    .mul_c_wide_p0 ({
+    .mul_c_wide_p0       ({
       g_slice[3].mul_c_slice_p0,
       g_slice[2].mul_c_slice_p0,
       g_slice[1].mul_c_slice_p0,

@@ -26,17 +26,33 @@ module tb_mul_lp;
   wire [RES_W*SLICES-1:0] mul_res_p0;
   wire [SLICES-1:0] mul_res_err_p0;
 
+  // The INT4 dot unit stays idle here
+  logic mul_dot_en_m0 = 1'b0;
+  logic mul_dot_en_m1 = 1'b0;
+  logic mul_dot_sel_p0 = 1'b0;
+  logic [31:0] mul_a_m0 = '0;
+  logic [31:0] mul_b_m0 = '0;
+  logic mul_a_signed_m0 = 1'b0;
+  logic mul_b_signed_m0 = 1'b0;
+
   erm_mul_lp dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mul_en_m0     (mul_en_m0),
-      .mul_en_m1     (mul_en_m1),
-      .mul_x_m0      (mul_x_m0),
-      .mul_y_m0      (mul_y_m0),
-      .mul_s_p0      (mul_s_p0),
-      .mul_c_p0      (mul_c_p0),
-      .mul_res_p0    (mul_res_p0),
-      .mul_res_err_p0(mul_res_err_p0)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mul_en_m0      (mul_en_m0),
+      .mul_en_m1      (mul_en_m1),
+      .mul_x_m0       (mul_x_m0),
+      .mul_y_m0       (mul_y_m0),
+      .mul_dot_en_m0  (mul_dot_en_m0),
+      .mul_dot_en_m1  (mul_dot_en_m1),
+      .mul_dot_sel_p0 (mul_dot_sel_p0),
+      .mul_a_m0       (mul_a_m0),
+      .mul_b_m0       (mul_b_m0),
+      .mul_a_signed_m0(mul_a_signed_m0),
+      .mul_b_signed_m0(mul_b_signed_m0),
+      .mul_s_p0       (mul_s_p0),
+      .mul_c_p0       (mul_c_p0),
+      .mul_res_p0     (mul_res_p0),
+      .mul_res_err_p0 (mul_res_err_p0)
   );
 
   always #1 clk = ~clk;
@@ -269,6 +285,8 @@ module tb_mul_lp;
     int width;
     int file;
     int status;
+    int dot_bits;
+    dot_bits = 0;
     if (!$value$plusargs("root=%s", root) || !$value$plusargs("build=%s", build)) begin
       errors++;
       $display("ERROR +root and +build are needed for the flop list");
@@ -300,6 +318,12 @@ module tb_mul_lp;
         $display("ERROR unparsed line in %s: %s", path, line);
         break;
       end
+      // The dot unit only holds a live value for INT4 rows, which this sweep
+      // does not drive
+      if (name.substr(0, 5) == "u_dot.") begin
+        dot_bits += width;
+        continue;
+      end
       for (int bit_index = 0; bit_index < width; bit_index++) begin
         if (flop_count == MAX_FLOPS) begin
           errors++;
@@ -312,6 +336,7 @@ module tb_mul_lp;
       end
     end
     $fclose(file);
+    $display("flop list: %0d bits of the dot unit left out of the slice sweep", dot_bits);
     if (flop_count == 0) begin
       errors++;
       $display("ERROR empty flop list");
