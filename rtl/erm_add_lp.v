@@ -64,7 +64,8 @@ module erm_add_lp (
   localparam [EXP_W-1:0] RSHIFT_MAX = 11'd63;
 
   wire add_valid_p2 = add_ctl_p2[ERM_CTL_VALID];
-  wire add_int8_p2 = (add_ctl_p2[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8);
+  wire [3:0] add_fmt_p2 = add_ctl_p2[ERM_CTL_FMT_LSB+:4];
+  wire add_int_p2 = (add_fmt_p2 == ERM_FMT_INT8) | (add_fmt_p2 == ERM_FMT_INT4);
 
   wire [SUM_W-1:0] add_t0_p2 = add_term_p2[0*SUM_W+:SUM_W];
   wire [SUM_W-1:0] add_t1_p2 = add_term_p2[1*SUM_W+:SUM_W];
@@ -115,8 +116,7 @@ module erm_add_lp (
   wire [MAG_W-1:0] add_sum_m1_p2 = add_s5_p2 + add_c5_p2;
 
   wire add_neg_p2 = add_sum_p2[SUM_W-1];
-  wire [MAG_W-1:0] add_mag_p2 = (add_neg_p2 & ~add_int8_p2) ? ~add_sum_m1_p2
-      : add_sum_p2[MAG_W-1:0];
+  wire [MAG_W-1:0] add_mag_p2 = (add_neg_p2 & ~add_int_p2) ? ~add_sum_m1_p2 : add_sum_p2[MAG_W-1:0];
 
   // Leading zeros of the magnitude
   wire [LZ_W-1:0] add_lz_p2;
@@ -226,10 +226,11 @@ module erm_add_lp (
   end
 
   // P3 check of the registered magnitude. A negative float sum is kept as
-  // its magnitude, and the INT8 sum as its 51-bit pattern, which adds 2^51
+  // its magnitude, and an integer sum as its 51-bit pattern, which adds 2^51
   // (2 modulo 3) when negative.
   wire add_valid_p3 = add_ctl_p3[ERM_CTL_VALID];
-  wire add_int8_p3 = (add_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8);
+  wire [3:0] add_fmt_p3 = add_ctl_p3[ERM_CTL_FMT_LSB+:4];
+  wire add_int_p3 = (add_fmt_p3 == ERM_FMT_INT8) | (add_fmt_p3 == ERM_FMT_INT4);
   wire [1:0] add_mag_res_chk_p3;
 
   erm_mod3 #(
@@ -239,7 +240,7 @@ module erm_add_lp (
       .mod3_out(add_mag_res_chk_p3)
   );
 
-  assign add_mag_res_p3 = add_int8_p3 ? erm_mod3_add(
+  assign add_mag_res_p3 = add_int_p3 ? erm_mod3_add(
       add_sum_res_p3, {add_sign_p3, 1'b0}
   ) : add_sign_p3 ? erm_mod3_sub(
       2'd0, add_sum_res_p3

@@ -65,7 +65,7 @@ module erm_align_lp (
   wire aln_valid_p0 = aln_ctl_p0[ERM_CTL_VALID];
   wire [3:0] aln_fmt_p0 = aln_ctl_p0[ERM_CTL_FMT_LSB+:4];
   wire aln_in_flush_p0 = aln_ctl_p0[ERM_CTL_INFLUSH];
-  wire aln_int8_p0 = (aln_fmt_p0 == ERM_FMT_INT8);
+  wire aln_int_p0 = (aln_fmt_p0 == ERM_FMT_INT8) | (aln_fmt_p0 == ERM_FMT_INT4);
   wire aln_half_p0 = (aln_fmt_p0 == ERM_FMT_BF16) | (aln_fmt_p0 == ERM_FMT_FP16);
   wire aln_byte_p0 = (aln_fmt_p0 == ERM_FMT_E4M3) | (aln_fmt_p0 == ERM_FMT_E5M2);
   wire [PRODS-1:0] aln_used_p0 = {{2{aln_byte_p0}}, {2{aln_half_p0 | aln_byte_p0}}};
@@ -141,14 +141,14 @@ module erm_align_lp (
   wire aln_any_inf_pos_p0 = aln_inf_pos_p0 | (aln_part_inf_p0 & ~aln_part_sign_p0);
   wire aln_any_inf_neg_p0 = aln_inf_neg_p0 | (aln_part_inf_p0 & aln_part_sign_p0);
   wire aln_any_inf_both_p0 = aln_any_inf_pos_p0 & aln_any_inf_neg_p0;
-  wire aln_res_nan_p0 = ~aln_int8_p0 & (aln_any_nan_p0 | aln_inv_p0 | aln_any_inf_both_p0);
-  wire aln_res_inf_p0 = ~aln_int8_p0 & ~aln_res_nan_p0 & (aln_any_inf_pos_p0 | aln_any_inf_neg_p0);
-  wire aln_res_nv_p0 = ~aln_int8_p0
+  wire aln_res_nan_p0 = ~aln_int_p0 & (aln_any_nan_p0 | aln_inv_p0 | aln_any_inf_both_p0);
+  wire aln_res_inf_p0 = ~aln_int_p0 & ~aln_res_nan_p0 & (aln_any_inf_pos_p0 | aln_any_inf_neg_p0);
+  wire aln_res_nv_p0 = ~aln_int_p0
       & (aln_any_snan_p0 | aln_inv_p0 | (~aln_any_nan_p0 & aln_any_inf_both_p0));
   wire aln_res_zero_neg_p0 = aln_zero_neg_p0 & aln_part_zero_p0 & aln_part_sign_p0;
 
   // Registered partial and residue
-  wire [31:0] aln_part_load_p0 = aln_int8_p0 ? aln_part_p0 : {8'd0, aln_part_sig_p0};
+  wire [31:0] aln_part_load_p0 = aln_int_p0 ? aln_part_p0 : {8'd0, aln_part_sig_p0};
   wire [1:0] aln_part_res_p0;
 
   erm_mod3 #(
@@ -214,12 +214,15 @@ module erm_align_lp (
   wire aln_valid_p1 = aln_ctl_p1[ERM_CTL_VALID];
   wire [3:0] aln_fmt_p1 = aln_ctl_p1[ERM_CTL_FMT_LSB+:4];
   wire aln_int8_p1 = (aln_fmt_p1 == ERM_FMT_INT8);
+  wire aln_int4_p1 = (aln_fmt_p1 == ERM_FMT_INT4);
+  wire aln_int_p1 = aln_int8_p1 | aln_int4_p1;
   wire aln_bf16_p1 = (aln_fmt_p1 == ERM_FMT_BF16);
   wire aln_fp16_p1 = (aln_fmt_p1 == ERM_FMT_FP16);
   wire aln_e4m3_p1 = (aln_fmt_p1 == ERM_FMT_E4M3);
   wire aln_e5m2_p1 = (aln_fmt_p1 == ERM_FMT_E5M2);
   wire aln_quad_p1 = aln_e4m3_p1 | aln_e5m2_p1 | aln_int8_p1;
-  wire [PRODS-1:0] aln_used_p1 = {{2{aln_quad_p1}}, {2{aln_quad_p1 | aln_bf16_p1 | aln_fp16_p1}}};
+  wire aln_low_used_p1 = aln_quad_p1 | aln_bf16_p1 | aln_fp16_p1;
+  wire [PRODS-1:0] aln_used_p1 = {{2{aln_quad_p1}}, aln_low_used_p1, aln_low_used_p1 | aln_int4_p1};
 
   // Product resolve check
   wire [PRODS-1:0] aln_prod_err_p1;
@@ -285,7 +288,7 @@ module erm_align_lp (
 
   generate
     for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_win_res
-      assign aln_win_res_p1[2*prod+:2] = (aln_used_p1[prod] & ~aln_int8_p1)
+      assign aln_win_res_p1[2*prod+:2] = (aln_used_p1[prod] & ~aln_int_p1)
           ? aln_mul_res_p1[2*prod+:2] : 2'd0;
     end
   endgenerate
@@ -342,27 +345,32 @@ module erm_align_lp (
       ) : aln_mag_res_p1;
 
       // Sign extension of the 24-bit product adds 2^52 - 2^24 and that of the
-      // 32-bit partial 2^52 - 2^32, both multiples of 3
+      // 32-bit partial 2^52 - 2^32, both multiples of 3. INT4 uses product 0
+      // alone, and the held slices behind the others are zeroed here.
       if (term < PRODS) begin : g_int_prod
         wire [PROD_W-1:0] aln_raw_p1 = aln_prod_p1[PROD_W*term+:PROD_W];
-        assign aln_iterm_p1 = {{(SUM_W - PROD_W) {aln_raw_p1[PROD_W-1]}}, aln_raw_p1};
-        assign aln_ires_p1  = erm_mod3_add(aln_mul_res_p1[2*term+:2], {1'b0, aln_raw_p1[PROD_W-1]});
+        wire [SUM_W-1:0] aln_ext_p1 = {{(SUM_W - PROD_W) {aln_raw_p1[PROD_W-1]}}, aln_raw_p1};
+        wire [1:0] aln_ext_res_p1 = erm_mod3_add(
+            aln_mul_res_p1[2*term+:2], {1'b0, aln_raw_p1[PROD_W-1]}
+        );
+        assign aln_iterm_p1 = aln_used_p1[term] ? aln_ext_p1 : {SUM_W{1'b0}};
+        assign aln_ires_p1  = aln_used_p1[term] ? aln_ext_res_p1 : 2'd0;
       end else begin : g_int_part
         assign aln_iterm_p1 = {{(SUM_W - 32) {aln_part_p1[31]}}, aln_part_p1};
         assign aln_ires_p1  = aln_part_res_p1;
       end
 
       assign aln_sticky_p1[term] = aln_lost_p1;
-      assign aln_term_p1[SUM_W*term+:SUM_W] = aln_int8_p1 ? aln_iterm_p1 : aln_fterm_p1;
-      assign aln_inc_p1[term] = ~aln_int8_p1 & aln_term_neg_p1[term];
-      assign aln_term_res_p1[2*term+:2] = aln_int8_p1 ? aln_ires_p1 : aln_fres_p1;
+      assign aln_term_p1[SUM_W*term+:SUM_W] = aln_int_p1 ? aln_iterm_p1 : aln_fterm_p1;
+      assign aln_inc_p1[term] = ~aln_int_p1 & aln_term_neg_p1[term];
+      assign aln_term_res_p1[2*term+:2] = aln_int_p1 ? aln_ires_p1 : aln_fres_p1;
     end
   endgenerate
 
   // P1 to P2 registers
   reg  aln_side_par_p2;
 
-  wire aln_sticky_any_p1 = ~aln_int8_p1 & |aln_sticky_p1;
+  wire aln_sticky_any_p1 = ~aln_int_p1 & |aln_sticky_p1;
 
   always @(posedge clk) begin
     if (aln_valid_p1) begin

@@ -136,6 +136,11 @@ module erm_cell_lp (
   wire [SLICES-1:0] cell_mul_en_m1 = {SLICES{cell_valid_m1}} & cell_slice_en_m1;
   wire [SLICES-1:0] cell_mul_en_p0 = {SLICES{cell_valid_p0}} & cell_slice_en_p0;
 
+  // INT4 dot unit enables and the slice 0 select
+  wire cell_dot_en_m0 = cell_valid_m0 & (cell_ctl_m0[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT4);
+  wire cell_dot_en_m1 = cell_valid_m1 & (cell_fmt_m1 == ERM_FMT_INT4);
+  wire cell_dot_sel_p0 = cell_valid_p0 & (cell_fmt_p0 == ERM_FMT_INT4);
+
   // Multiplier
   wire [SLICES*24-1:0] cell_mul_s_p0;
   wire [SLICES*24-1:0] cell_mul_c_p0;
@@ -143,19 +148,29 @@ module erm_cell_lp (
   wire [SLICES-1:0] cell_mul_res_err_p0;
 
   erm_mul_lp u_mul (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mul_en_m0     (cell_mul_en_m0),
-      .mul_en_m1     (cell_mul_en_m1),
-      .mul_x_m0      (cell_mul_x_m0),
-      .mul_y_m0      (cell_mul_y_m0),
-      .mul_s_p0      (cell_mul_s_p0),
-      .mul_c_p0      (cell_mul_c_p0),
-      .mul_res_p0    (cell_mul_res_p0),
-      .mul_res_err_p0(cell_mul_res_err_p0)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mul_en_m0      (cell_mul_en_m0),
+      .mul_en_m1      (cell_mul_en_m1),
+      .mul_x_m0       (cell_mul_x_m0),
+      .mul_y_m0       (cell_mul_y_m0),
+      .mul_dot_en_m0  (cell_dot_en_m0),
+      .mul_dot_en_m1  (cell_dot_en_m1),
+      .mul_dot_sel_p0 (cell_dot_sel_p0),
+      .mul_a_m0       (cell_a_m0),
+      .mul_b_m0       (cell_b_m0),
+      .mul_a_signed_m0(cell_ctl_m0[ERM_CTL_ASIGNED]),
+      .mul_b_signed_m0(cell_ctl_m0[ERM_CTL_BSIGNED]),
+      .mul_s_p0       (cell_mul_s_p0),
+      .mul_c_p0       (cell_mul_c_p0),
+      .mul_res_p0     (cell_mul_res_p0),
+      .mul_res_err_p0 (cell_mul_res_err_p0)
   );
 
-  assign cell_mulres_err_p0 = |(cell_mul_res_err_p0 & cell_mul_en_p0);
+  // Bit 0 carries the dot unit's check on an INT4 row
+  wire [SLICES-1:0] cell_mulres_mask_p0 = cell_mul_en_p0 | {{(SLICES - 1) {1'b0}}, cell_dot_sel_p0};
+
+  assign cell_mulres_err_p0 = |(cell_mul_res_err_p0 & cell_mulres_mask_p0);
 
   // Product side data beside the multiplier, M0 to M1 to P0, with one parity
   // bit per slice and one over the special values. The parity is carried, not
