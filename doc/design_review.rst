@@ -221,3 +221,32 @@ Row  Case                                      Severity  Design                 
      stage.                                                                                          fails ``column2_prove`` and no
                                                                                                      one-stage proof.
 ===  ========================================  ========  ==========================================  =======================================
+
+Stochastic rounding and INT4
+----------------------------
+
+The stochastic rounding and INT4 additions of the LP build were reviewed
+against the requirements, the released design and this specification before
+any RTL was written. The rows keep the names the review gave them.
+
+====  ========================================  ========  ==========================================  =======================================
+Row   Case                                      Severity  Design                                      Closed by
+====  ========================================  ========  ==========================================  =======================================
+SR-1  A threshold of 2^16 - r wraps to zero at  Serious   The round-up is the carry out of D + r,     ``sr_directed`` (r = 0 and r = 0xFFFF
+      r = 0, so BF16 1.0 * 1.0 + 1.0 (D = 0)              a 16-bit compare of D with ~r that is not   against D = 0 and D = 0xFFFF, bit for
+      rounds 2.0 up to 0x40000001 with inexact            registered. r and the partly hashed word    bit with the model). The model's
+      clear, and the replay repeats it. A                 are registered with parity and checked      self-checks. The short LP campaign and
+      registered complement of r would have               where they are used.                        the stage flip sweep with stochastic
+      no parity.                                                                                      rows.
+SR-2  The addends' sticky bits reach D through  Minor     D is taken from S' as the adder produces    ``sr_directed`` (the case's row at
+      the carries of S'. BF16, C = 1.0, a0 =              it.                                         r = 0xFFFF, bit for bit with the
+      1.1111111b x 2^-40, b0 = 1, a1 = 2^-60,                                                         model).
+      b1 = 2^-40 gives D = 1, and a rule that
+      leaves the sticky bits out gives D = 0.
+SR-3  A DP command with ``sr`` clear and bit    Minor     Bits 13 and 39:24 stay reserved in the DP   The DP protocol-error test with bit 13,
+      24 set was illegal in release 1.0, and              build, and the sequencer decodes them by    each of bits 24 to 39 and ``fmt`` 5.
+      the first draft made it run.                        build.
+SR-4  Stage and lane numbers as cell            Minor     Stage and lane enter the cell as input      ``make synth`` of the full-size LP top
+      parameters give 128 different cells in             ports that ``erm_stage`` ties to            with one cell model.
+      the full-size synthesis.                            constants.
+====  ========================================  ========  ==========================================  =======================================
