@@ -114,7 +114,7 @@ def round_to_f32(value, out_flush):
 
 
 # Independent check of one LP stage result
-def check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result):
+def check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=0, r=0):
     """None when the result obeys the specification, else a description."""
     r_bits, r_flags = result
     if fmt == fp.FMT_INT8:
@@ -124,6 +124,15 @@ def check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dwor
         if (r_bits, r_flags) != (expect, 0):
             return f"int8 expected {expect:08x} 0"
         return None
+    if fmt == fp.FMT_INT4:
+        a_vals = [int4_value((a_dword >> (4 * i)) & 0xF, a_signed) for i in range(8)]
+        b_vals = [int4_value((b_dword >> (4 * i)) & 0xF, b_signed) for i in range(8)]
+        expect = (c_bits + sum(x * y for x, y in zip(a_vals, b_vals))) % (1 << 32)
+        if (r_bits, r_flags) != (expect, 0):
+            return f"int4 expected {expect:08x} 0"
+        return None
+    if sr:
+        return check_sr_stage(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r, result)
 
     oracle = ORACLES[fmt]
     terms = TERMS[fmt]
@@ -236,6 +245,103 @@ def check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dwor
     return None
 
 
+# Stochastic rounding restated with rational arithmetic
+class SrExpect:
+    def __init__(self, bits, flags, d, exact, slack):
+        self.bits = bits
+        self.flags = flags
+        self.d = d
+        self.exact = exact
+        self.slack = slack
+
+
+def sr_expect(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r):
+    """Expected stochastic result, or None where the rounding mode plays no part."""
+    oracle = ORACLES[fmt]
+    terms = TERMS[fmt]
+    table = oracle.flushed if in_flush else oracle.values
+    a_codes = [(a_dword >> (oracle.width * i)) & oracle.mask for i in range(terms)]
+    b_codes = [(b_dword >> (oracle.width * i)) & oracle.mask for i in range(terms)]
+    a_vals = [table[x] for x in a_codes]
+    b_vals = [table[x] for x in b_codes]
+    c_val = f32_value(c_bits)
+    if in_flush and 0 < abs(c_val) < FP32_MIN_NORMAL:
+        c_val = math.copysign(0.0, c_val)
+    if any(math.isnan(x) or math.isinf(x) for x in a_vals + b_vals + [c_val]):
+        return None
+    terms_f = [Fraction(x) * Fraction(y) for x, y in zip(a_vals, b_vals)] + [Fraction(c_val)]
+    tops = [oracle.tops[x] + oracle.tops[y] for x, y, p in zip(a_codes, b_codes, terms_f) if p]
+    if c_val != 0:
+        tops.append(f32_top(c_val))
+    if not tops:
+        return None
+
+    # Window sum, each addend truncated with its sticky bit in bit 0
+    unit = Fraction(2) ** (max(tops) - fp.LP_WIN)
+    window_sum = 0
+    sticky = False
+    for term in terms_f:
+        scaled = abs(term) / unit
+        truncated = math.floor(scaled)
+        if scaled.denominator != 1:
+            truncated |= 1
+            sticky = True
+        window_sum += -truncated if term < 0 else truncated
+    if window_sum == 0:
+        return None
+    value = abs(window_sum) * unit
+    sign = int(window_sum < 0)
+
+    # Kept part at the FP32 rounding position 2^q, and the 16 bits below it
+    lead = math.floor(math.log2(value))
+    while Fraction(2) ** lead > value:
+        lead -= 1
+    while Fraction(2) ** (lead + 1) <= value:
+        lead += 1
+    q = max(lead - 23, -149)
+    ulp = Fraction(2) ** q
+    kept = math.floor(value / ulp)
+    rest = value - kept * ulp
+    d = math.floor(rest * 2**16 / ulp)
+    magnitude = (kept + (d + r >= 1 << 16)) * ulp
+
+    flags = fp.FLAG_NX if rest or sticky else 0
+    if flags and value < Fraction(FP32_MIN_NORMAL):
+        flags |= fp.FLAG_UF
+    if magnitude >= Fraction(2) ** 128:
+        bits, flags = fp.FP32_INF, fp.FLAG_OF | fp.FLAG_NX
+    elif magnitude < Fraction(FP32_MIN_NORMAL):
+        bits = int(magnitude / Fraction(2) ** -149)
+        if out_flush and bits:
+            bits, flags = 0, flags | fp.FLAG_UF | fp.FLAG_NX
+    else:
+        bits = f32_bits_of(float(magnitude))
+    exact = sum(terms_f)
+    return SrExpect((sign << 31) | bits, flags, d, exact, (terms + 1) * unit)
+
+
+def check_sr_stage(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r, result):
+    expect = sr_expect(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r)
+    if expect is None:
+        # Special values and exact zeros come out as with round to nearest
+        return check_lp_stage(fmt, in_flush, out_flush, 0, 0, a_dword, b_dword, c_bits, result)
+    if result != (expect.bits, expect.flags):
+        return f"stochastic rule (D={expect.d:04x} r={r:04x}) expected {expect.bits:08x} {expect.flags:x}"
+
+    # Error bound of stochastic rounding
+    r_bits = result[0]
+    if (r_bits & 0x7F800000) == 0x7F800000 or (out_flush and r_bits & 0x7FFFFFFF == 0):
+        return None
+    error = abs(Fraction(f32_value(r_bits)) - expect.exact)
+    if error >= f32_ulp(r_bits) + expect.slack:
+        return f"stochastic error bound exceeded by {float(error):g}"
+    return None
+
+
+def int4_value(nibble, signed):
+    return nibble - 16 if signed and nibble >= 8 else nibble
+
+
 def lowest_bit(value):
     """Exponent of the lowest set bit of a non-zero binary64 value."""
     num, den = value.as_integer_ratio()
@@ -250,11 +356,13 @@ class StageChecker:
         self.count = 0
         self.failures = []
 
-    def __call__(self, fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result):
+    def __call__(self, fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=0, r=0):
         self.count += 1
-        error = check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result)
+        error = check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr, r)
         if error and len(self.failures) < MAX_REPORTED:
             args = f"fmt={fmt} modes={in_flush}{out_flush}{a_signed}{b_signed} a={a_dword:08x} b={b_dword:08x} c={c_bits:08x}"
+            if sr:
+                args += f" r={r:04x}"
             self.failures.append(f"{args} got {result[0]:08x} {result[1]:x}: {error}")
         elif error:
             self.failures.append(None)

@@ -10,17 +10,26 @@ FMT_FP16 = 1
 FMT_E4M3 = 2
 FMT_E5M2 = 3
 FMT_INT8 = 4
+FMT_INT4 = 5
 FMT_FP64 = 8
 FMT_FP32 = 9
 
 LP_FORMATS = (FMT_BF16, FMT_FP16, FMT_E4M3, FMT_E5M2, FMT_INT8)
 DP_FORMATS = (FMT_FP64, FMT_FP32)
+
+# Legal formats per build. LP_FORMATS keeps the release 1.0 set, because the
+# generators draw from it and have no INT4 operands yet.
+LP_BUILD_FORMATS = LP_FORMATS + (FMT_INT4,)
+DP_BUILD_FORMATS = DP_FORMATS
+FLOAT_FORMATS = (FMT_BF16, FMT_FP16, FMT_E4M3, FMT_E5M2)
+INT_FORMATS = (FMT_INT8, FMT_INT4)
 FMT_NAMES = {
     FMT_BF16: "bf16",
     FMT_FP16: "fp16",
     FMT_E4M3: "e4m3",
     FMT_E5M2: "e5m2",
     FMT_INT8: "int8",
+    FMT_INT4: "int4",
     FMT_FP64: "fp64",
     FMT_FP32: "fp32",
 }
@@ -37,6 +46,13 @@ LP_SUM_W = 52
 FP32_QNAN = 0x7FC00000
 FP32_INF = 0x7F800000
 MASK32 = 0xFFFFFFFF
+
+# Stochastic rounding
+SR_W = 16
+SR_MASK = (1 << SR_W) - 1
+SR_ROT_A = 3
+SR_ROT_B = 10
+SR_K = (0x9E37, 0x79B9, 0x7F4A, 0x7C15)
 
 # Element kinds
 ZERO = 0
@@ -67,8 +83,8 @@ ELEM_FORMATS = {
 FP32_FORMAT = ElemFormat("fp32", 32, 8, 23, False)
 
 # Products per stage (n of DPn.5) and element width
-DOT_TERMS = {FMT_BF16: 2, FMT_FP16: 2, FMT_E4M3: 4, FMT_E5M2: 4, FMT_INT8: 4}
-ELEM_WIDTH = {FMT_BF16: 16, FMT_FP16: 16, FMT_E4M3: 8, FMT_E5M2: 8, FMT_INT8: 8}
+DOT_TERMS = {FMT_BF16: 2, FMT_FP16: 2, FMT_E4M3: 4, FMT_E5M2: 4, FMT_INT8: 4, FMT_INT4: 8}
+ELEM_WIDTH = {FMT_BF16: 16, FMT_FP16: 16, FMT_E4M3: 8, FMT_E5M2: 8, FMT_INT8: 8, FMT_INT4: 4}
 
 
 def split_dword(fmt, dword):
@@ -140,14 +156,39 @@ def c_addend(dc):
     return (dc[1], dc[2], dc[3] - 126, 24)
 
 
-def round_fp32(sign, mag, lsb_exp, sticky, out_flush):
-    """Round sign * mag * 2^lsb_exp to FP32 (RNE), returning (bits, flags).
+def _inexact_flags(inexact, tiny):
+    if not inexact:
+        return 0
+    return FLAG_NX | FLAG_UF if tiny else FLAG_NX
 
-    Tininess is detected before rounding. A set sticky bit makes the result
-    inexact even when the rounding itself is exact.
+
+def _pack_fp32(sign, sig, keep_lsb, flags, out_flush):
+    """FP32 of sign * sig * 2^keep_lsb after rounding, sig at most 2^24."""
+    if sig >> 24:
+        sig >>= 1
+        keep_lsb += 1
+    if sig >> 23:
+        biased = keep_lsb + 150
+        if biased >= 255:
+            return ((sign << 31) | FP32_INF, FLAG_OF | FLAG_NX)
+        return ((sign << 31) | (biased << 23) | (sig & 0x7FFFFF), flags)
+    if sig and out_flush:
+        return (sign << 31, flags | FLAG_UF | FLAG_NX)
+    return ((sign << 31) | sig, flags)
+
+
+def round_fp32(sign, mag, lsb_exp, sticky, out_flush, r=None):
+    """Round sign * mag * 2^lsb_exp to FP32, returning (bits, flags).
+
+    Rounds to nearest even, or stochastically with the 16-bit random value r
+    when one is given. Tininess is detected before rounding. A set sticky bit
+    makes the result inexact even when the rounding itself is exact.
     """
     if mag == 0:
         return (sign << 31, FLAG_NX if sticky else 0)
+    if r is not None:
+        d, down, up = sr_split(sign, mag, lsb_exp, sticky, out_flush)
+        return up if d + r > SR_MASK else down
 
     # Unbounded exponent first
     msb_exp = mag.bit_length() - 1 + lsb_exp
@@ -164,23 +205,30 @@ def round_fp32(sign, mag, lsb_exp, sticky, out_flush):
         dropped = rem != 0
         if rem > half or (rem == half and (sig & 1)):
             sig += 1
-    if sig >> 24:
-        sig >>= 1
-        keep_lsb += 1
+    return _pack_fp32(sign, sig, keep_lsb, _inexact_flags(dropped or sticky, tiny), out_flush)
 
-    flags = FLAG_NX if (dropped or sticky) else 0
-    if tiny and flags:
-        flags |= FLAG_UF
 
-    # Range
-    if sig >> 23:
-        biased = keep_lsb + 150
-        if biased >= 255:
-            return ((sign << 31) | FP32_INF, FLAG_OF | FLAG_NX)
-        return ((sign << 31) | (biased << 23) | (sig & 0x7FFFFF), flags)
-    if sig and out_flush:
-        return (sign << 31, flags | FLAG_UF | FLAG_NX)
-    return ((sign << 31) | sig, flags)
+def sr_split(sign, mag, lsb_exp, sticky, out_flush):
+    """D and both stochastic candidates of a non-zero sign * mag * 2^lsb_exp.
+
+    Returns (D, truncated, rounded up), each result as (bits, flags). The
+    rounded-up candidate is only ever taken with D > 0.
+    """
+    msb_exp = mag.bit_length() - 1 + lsb_exp
+    keep_lsb = max(msb_exp - 23, -149)
+    shift = keep_lsb - lsb_exp
+    if shift <= 0:
+        sig = mag << -shift
+        d = 0
+        dropped = False
+    else:
+        sig = mag >> shift
+        d = ((mag << SR_W) >> shift) & SR_MASK
+        dropped = mag & ((1 << shift) - 1) != 0
+    flags = _inexact_flags(dropped or sticky, msb_exp < -126)
+    down = _pack_fp32(sign, sig, keep_lsb, flags, out_flush)
+    up = _pack_fp32(sign, sig + 1, keep_lsb, flags, out_flush)
+    return d, down, up
 
 
 class StageTrace:
@@ -196,8 +244,11 @@ class StageTrace:
         self.sticky = False
 
 
-def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None):
-    """Fused DPn.5 of one lane for a floating format, returning (bits, flags)."""
+def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None, r=None):
+    """Fused DPn.5 of one lane for a floating format, returning (bits, flags).
+
+    A random value r selects stochastic rounding in place of nearest even.
+    """
     width = ELEM_WIDTH[fmt]
     mask = (1 << width) - 1
     table = _decode_table(fmt, bool(in_flush))
@@ -249,8 +300,8 @@ def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None):
     if total == 0:
         return (0, FLAG_NX if sticky else 0)
     if total < 0:
-        return round_fp32(1, -total, base, sticky, out_flush)
-    return round_fp32(0, total, base, sticky, out_flush)
+        return round_fp32(1, -total, base, sticky, out_flush, r)
+    return round_fp32(0, total, base, sticky, out_flush, r)
 
 
 def _lp_special(da, db, dc):
@@ -280,33 +331,135 @@ def _lp_special(da, db, dc):
     return ((inf_signs.pop() << 31) | FP32_INF, 0)
 
 
-def _int8_elems(dword, signed):
-    elems = split_dword(FMT_INT8, dword)
+def int_elems(fmt, dword, signed):
+    """INT8 or INT4 elements of a dword as integers, element 0 first."""
+    sign_bit = 1 << (ELEM_WIDTH[fmt] - 1)
+    elems = split_dword(fmt, dword)
     if signed:
-        return [x - 256 if x & 0x80 else x for x in elems]
+        return [x - 2 * sign_bit if x & sign_bit else x for x in elems]
     return elems
 
 
-def lp_stage_int8(a_signed, b_signed, a_dword, b_dword, c_bits):
-    a_vals = _int8_elems(a_dword, a_signed)
-    b_vals = _int8_elems(b_dword, b_signed)
+def lp_stage_int(fmt, a_signed, b_signed, a_dword, b_dword, c_bits):
+    a_vals = int_elems(fmt, a_dword, a_signed)
+    b_vals = int_elems(fmt, b_dword, b_signed)
     total = c_bits + sum(x * y for x, y in zip(a_vals, b_vals))
     return (total & MASK32, 0)
+
+
+def lp_stage_int8(a_signed, b_signed, a_dword, b_dword, c_bits):
+    return lp_stage_int(FMT_INT8, a_signed, b_signed, a_dword, b_dword, c_bits)
+
+
+def lp_stage_int4(a_signed, b_signed, a_dword, b_dword, c_bits):
+    return lp_stage_int(FMT_INT4, a_signed, b_signed, a_dword, b_dword, c_bits)
 
 
 # Called with the arguments and the result of every LP stage evaluation
 stage_observer = None
 
 
-def lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, trace=None):
-    """One LP stage for one lane: p = round(sum of n products + c)."""
-    if fmt == FMT_INT8:
-        result = lp_stage_int8(a_signed, b_signed, a_dword, b_dword, c_bits)
+def lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, trace=None, sr=0, r=0):
+    """One LP stage for one lane: p = round(sum of n products + c).
+
+    With sr set, a floating format rounds stochastically with the 16-bit
+    random value r. The integer formats ignore both.
+    """
+    if fmt in INT_FORMATS:
+        result = lp_stage_int(fmt, a_signed, b_signed, a_dword, b_dword, c_bits)
     else:
-        result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace)
+        result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace, r if sr else None)
+
+    # Observers from before stochastic rounding take nine arguments, so sr
+    # and r are passed only when sr is set.
     if stage_observer is not None:
-        stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result)
+        if sr:
+            stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=1, r=r)
+        else:
+            stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result)
     return result
+
+
+class SrCandidates:
+    """Stochastic rounding decision of one stage, for test generators."""
+
+    __slots__ = ("fixed", "d", "down", "up", "sticky")
+
+    def __init__(self, fixed, d, down, up, sticky):
+        # fixed: a special value or an exact zero, which no r changes
+        self.fixed = fixed
+        self.d = d
+        self.down = down
+        self.up = up
+        self.sticky = sticky
+
+    def result(self, r):
+        return self.up if self.d + r > SR_MASK else self.down
+
+    def threshold(self):
+        """Smallest r that rounds up, or None when none does."""
+        return SR_MASK + 1 - self.d if self.d else None
+
+
+def sr_candidates(fmt, in_flush, out_flush, a_dword, b_dword, c_bits):
+    """D and the truncated and rounded-up results of a floating LP stage."""
+    if fmt not in FLOAT_FORMATS:
+        raise ValueError(f"format {fmt} has no stochastic rounding")
+    trace = StageTrace()
+    result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace)
+    if trace.special or trace.sum == 0:
+        return SrCandidates(True, 0, result, result, trace.sticky)
+    sign = int(trace.sum < 0)
+    d, down, up = sr_split(sign, abs(trace.sum), trace.top - LP_WIN, trace.sticky, out_flush)
+    return SrCandidates(False, d, down, up, trace.sticky)
+
+
+# Random value of stochastic rounding
+def sr_position(row, stage, lane):
+    return 64 * lane + 8 * stage + row
+
+
+def _rotl16(x, count):
+    return ((x << count) | (x >> (SR_W - count))) & SR_MASK
+
+
+def _sr_spread(x):
+    return x ^ _rotl16(x, SR_ROT_A) ^ _rotl16(x, SR_ROT_B)
+
+
+def _sr_unspread(x):
+    # Over GF(2), (1 + x^3 + x^10)^16 = 1 + x^48 + x^160, which is 1 modulo
+    # x^16 - 1. The spread map therefore has order 16, and 15 applications
+    # invert it.
+    for _ in range(15):
+        x = _sr_spread(x)
+    return x
+
+
+def sr_mix(x0):
+    """The four rounds of H on a 16-bit word."""
+    x = x0 & SR_MASK
+    for constant in SR_K:
+        x = _sr_spread((x + constant) & SR_MASK)
+    return x
+
+
+def sr_unmix(value):
+    """Inverse of sr_mix."""
+    x = value & SR_MASK
+    for constant in reversed(SR_K):
+        x = (_sr_unspread(x) - constant) & SR_MASK
+    return x
+
+
+def sr_random(seed, row, stage, lane):
+    """Random value r of one (row, stage, lane) for a command seed."""
+    return sr_mix((seed ^ sr_position(row, stage, lane)) & SR_MASK)
+
+
+def seed_for(r, row, stage, lane):
+    """The seed that gives random value r at one (row, stage, lane)."""
+    return sr_unmix(r) ^ sr_position(row, stage, lane)
 
 
 def _softfloat_flags():

@@ -6,13 +6,17 @@ VARIANT_LP = 0
 VARIANT_DP = 1
 
 # Command word fields
-CMD_RSVD_MASK = 0xFFFFFFFFFF00E080
+CMD_RSVD_MASK_LP = 0xFFFFFF000000C080
+CMD_RSVD_MASK_DP = 0xFFFFFFFFFF00E080
 CMD_INFLUSH_BIT = 8
 CMD_OUTFLUSH_BIT = 9
 CMD_ASIGNED_BIT = 10
 CMD_BSIGNED_BIT = 11
 CMD_CZERO_BIT = 12
+CMD_SR_BIT = 13
 CMD_TAG_LSB = 16
+CMD_SEED_LSB = 24
+CMD_SEED_W = 16
 
 # Result TUSER fields
 RU_POISON_BIT = 0
@@ -27,6 +31,15 @@ PE_LONG = {"a": 2, "b": 5, "c": 8}
 PE_STRAY = {"a": 3, "b": 6, "c": 9}
 
 STAGES = 8
+SLOTS = 10
+
+# CONFIG register fields
+CONFIG_VARIANT_LSB = 0
+CONFIG_LANES_LSB = 8
+CONFIG_STAGES_LSB = 16
+CONFIG_SLOTS_LSB = 24
+CONFIG_SR_BIT = 28
+CONFIG_INT4_BIT = 29
 
 
 class Geometry:
@@ -40,7 +53,20 @@ class Geometry:
         self.a_w = 256 if variant == VARIANT_LP else 512
         self.c_w = 512 if variant == VARIANT_LP else 256
         self.b_beats = 8 if variant == VARIANT_LP else 4
-        self.formats = fp.LP_FORMATS if variant == VARIANT_LP else fp.DP_FORMATS
+        self.formats = fp.LP_BUILD_FORMATS if variant == VARIANT_LP else fp.DP_BUILD_FORMATS
+        self.rsvd_mask = CMD_RSVD_MASK_LP if variant == VARIANT_LP else CMD_RSVD_MASK_DP
+        self.has_sr = variant == VARIANT_LP
+        self.has_int4 = variant == VARIANT_LP
+
+    def config(self):
+        """Value of the CONFIG register."""
+        word = self.variant << CONFIG_VARIANT_LSB
+        word |= self.lanes << CONFIG_LANES_LSB
+        word |= self.stages << CONFIG_STAGES_LSB
+        word |= SLOTS << CONFIG_SLOTS_LSB
+        word |= int(self.has_sr) << CONFIG_SR_BIT
+        word |= int(self.has_int4) << CONFIG_INT4_BIT
+        return word
 
 
 class Command:
@@ -57,7 +83,11 @@ class Command:
         self.b_signed = (word >> CMD_BSIGNED_BIT) & 1
         self.c_zero = (word >> CMD_CZERO_BIT) & 1
         self.tag = (word >> CMD_TAG_LSB) & 0xFF
-        self.illegal = bool(word & CMD_RSVD_MASK) or self.fmt not in geometry.formats
+        self.illegal = bool(word & geometry.rsvd_mask) or self.fmt not in geometry.formats
+
+        # In the DP build these bits are reserved, so a legal command has them clear
+        self.sr = (word >> CMD_SR_BIT) & 1
+        self.seed = (word >> CMD_SEED_LSB) & ((1 << CMD_SEED_W) - 1)
 
     def beats(self, port, geometry):
         """Beat count of one operand packet, or 0 when none is sent."""
@@ -68,14 +98,16 @@ class Command:
         return self.rows
 
 
-def encode_command(fmt, rows, tag, in_flush=0, out_flush=0, a_signed=0, b_signed=0, c_zero=0, extra=0):
+def encode_command(fmt, rows, tag, in_flush=0, out_flush=0, a_signed=0, b_signed=0, c_zero=0, extra=0, sr=0, seed=0):
     word = (fmt & 0xF) | ((rows - 1) << 4)
     word |= in_flush << CMD_INFLUSH_BIT
     word |= out_flush << CMD_OUTFLUSH_BIT
     word |= a_signed << CMD_ASIGNED_BIT
     word |= b_signed << CMD_BSIGNED_BIT
     word |= c_zero << CMD_CZERO_BIT
+    word |= sr << CMD_SR_BIT
     word |= (tag & 0xFF) << CMD_TAG_LSB
+    word |= (seed & ((1 << CMD_SEED_W) - 1)) << CMD_SEED_LSB
     return word | extra
 
 
@@ -142,13 +174,18 @@ def field(value, index, width):
     return (value >> (index * width)) & ((1 << width) - 1)
 
 
-def lp_row(cmd, geometry, a_row, b_beats, c_row):
-    """One result row of the LP array: lane values and the row's flags."""
+def lp_row(cmd, geometry, a_row, b_beats, c_row, row=0):
+    """One result row of the LP array: lane values and the row's flags.
+
+    The row index within the instruction picks the random values of
+    stochastic rounding.
+    """
     lanes = []
     flags = 0
     for lane in range(geometry.lanes):
         partial = 0 if cmd.c_zero else field(c_row, lane, 32)
         for stage in range(geometry.stages):
+            r = fp.sr_random(cmd.seed, row, stage, lane) if cmd.sr else 0
             partial, stage_flags = fp.lp_stage(
                 cmd.fmt,
                 cmd.in_flush,
@@ -158,6 +195,8 @@ def lp_row(cmd, geometry, a_row, b_beats, c_row):
                 field(a_row, stage, 32),
                 field(b_beats[stage], lane, 32),
                 partial,
+                sr=cmd.sr,
+                r=r,
             )
             flags |= stage_flags
         lanes.append(partial)
@@ -168,7 +207,7 @@ def dp_b_value(b_beats, stage, lane):
     return field(b_beats[stage // 2], lane + 4 * (stage % 2), 64)
 
 
-def dp_row(cmd, geometry, a_row, b_beats, c_row):
+def dp_row(cmd, geometry, a_row, b_beats, c_row, row=0):
     """One result row of the DP array (binary32 in the low half of a lane)."""
     lanes = []
     flags = 0
@@ -259,7 +298,7 @@ def run(words, a_beats, b_beats, c_beats, geometry=None):
                 row_poison = 1
             else:
                 c_row = None if cmd.c_zero else operands["c"][row]
-                lanes, row_flags = row_func(cmd, geometry, operands["a"][row], operands["b"], c_row)
+                lanes, row_flags = row_func(cmd, geometry, operands["a"][row], operands["b"], c_row, row)
                 data = pack_lanes(lanes, lane_w)
                 flags |= row_flags
                 row_poison = 0
