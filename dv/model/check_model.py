@@ -6,6 +6,7 @@ import math
 import multiprocessing
 import os
 import random
+import re
 import struct
 import sys
 import time
@@ -1081,6 +1082,453 @@ def coverage_failures(fmt_name, seed, count):
     return checks, failures
 
 
+# Random value of stochastic rounding, restated with NumPy
+def defs_constants():
+    """Localparams of the shared definitions file, by name."""
+    path = os.path.join(gen.repo_root(), "rtl", "erm_dpas_defs.vh")
+    values = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            match = re.match(r"\s*localparam\s+(?:integer|\[\d+:0\])\s+(\w+)\s*=\s*([^;]+);", line)
+            if not match:
+                continue
+            text = match.group(2).strip().replace("_", "")
+            sized = re.fullmatch(r"\d+'([hd])([0-9a-fA-F]+)", text)
+            if sized:
+                values[match.group(1)] = int(sized.group(2), 16 if sized.group(1) == "h" else 10)
+            elif re.fullmatch(r"-?\d+", text):
+                values[match.group(1)] = int(text)
+    return values
+
+
+def position_of(row, stage, lane):
+    return (lane << 6) | (stage << 3) | row
+
+
+def h_reference(seeds, position):
+    x = (np.asarray(seeds, dtype=np.uint32) ^ position) & 0xFFFF
+    for constant in (0x9E37, 0x79B9, 0x7F4A, 0x7C15):
+        y = (x + constant) & 0xFFFF
+        x = y ^ (((y << 3) | (y >> 13)) & 0xFFFF) ^ (((y << 10) | (y >> 6)) & 0xFFFF)
+    return x
+
+
+def sr_hash_failures(seed):
+    failures = []
+    checks = 0
+    rng = random.Random(seed)
+    all_seeds = np.arange(1 << 16, dtype=np.uint32)
+
+    # Constants against the shared definitions
+    defs = defs_constants()
+    expect = {
+        "ERM_SR_W": fp.SR_W,
+        "ERM_SR_ROT_A": fp.SR_ROT_A,
+        "ERM_SR_ROT_B": fp.SR_ROT_B,
+        "ERM_SR_K0": fp.SR_K[0],
+        "ERM_SR_K1": fp.SR_K[1],
+        "ERM_SR_K2": fp.SR_K[2],
+        "ERM_SR_K3": fp.SR_K[3],
+        "ERM_CMD_SR_BIT": model.CMD_SR_BIT,
+        "ERM_CMD_SEED_LSB": model.CMD_SEED_LSB,
+        "ERM_CMD_SEED_W": model.CMD_SEED_W,
+        "ERM_CMD_RSVD_MASK_LP": model.CMD_RSVD_MASK_LP,
+        "ERM_CMD_RSVD_MASK_DP": model.CMD_RSVD_MASK_DP,
+        "ERM_FMT_INT4": fp.FMT_INT4,
+        "ERM_INT4_ELEMS": fp.DOT_TERMS[fp.FMT_INT4],
+        "ERM_CONFIG_SR_BIT": model.CONFIG_SR_BIT,
+        "ERM_CONFIG_INT4_BIT": model.CONFIG_INT4_BIT,
+    }
+    for name, value in expect.items():
+        checks += 1
+        if defs.get(name) != value:
+            failures.append(f"{name} is {defs.get(name)} in the definitions, {value} in the model")
+
+    # Bijection over the seeds, and the model against the NumPy form
+    positions = [0, 1, 7, 8, 63, 64, 511, 512, 1023] + [rng.randrange(1024) for _ in range(3)]
+    for position in positions:
+        values = h_reference(all_seeds, position)
+        checks += 1
+        if len(np.unique(values)) != 1 << 16:
+            failures.append(f"position {position}: H is not a bijection of the seeds")
+        row, stage, lane = position % 8, (position // 8) % 8, position // 64
+        if fp.sr_position(row, stage, lane) != position or position_of(row, stage, lane) != position:
+            failures.append(f"position of row {row} stage {stage} lane {lane}")
+        got = np.array([fp.sr_random(s, row, stage, lane) for s in range(1 << 16)], dtype=np.uint32)
+        checks += 1
+        if not np.array_equal(got, values):
+            first = int(np.argmax(got != values))
+            failures.append(f"position {position} seed {first:04x}: model {got[first]:04x}, reference {values[first]:04x}")
+
+    # Every position of one instruction gets its own value
+    for value in [0, 0xFFFF] + [rng.getrandbits(16) for _ in range(62)]:
+        table = np.array([h_reference([value], p)[0] for p in range(1024)])
+        checks += 1
+        if len(np.unique(table)) != 1024:
+            failures.append(f"seed {value:04x}: two positions share a random value")
+
+    # Inverse
+    for _ in range(4000):
+        r = rng.getrandbits(16)
+        row, stage, lane = rng.randrange(8), rng.randrange(8), rng.randrange(16)
+        found = fp.seed_for(r, row, stage, lane)
+        checks += 1
+        if not 0 <= found <= 0xFFFF or int(h_reference([found], position_of(row, stage, lane))[0]) != r:
+            failures.append(f"seed_for({r:04x}, {row}, {stage}, {lane}) gave {found:04x}")
+    for r in (0, 0xFFFF):
+        for row, stage, lane in ((0, 0, 0), (7, 7, 15)):
+            checks += 1
+            if fp.sr_random(fp.seed_for(r, row, stage, lane), row, stage, lane) != r:
+                failures.append(f"seed_for({r:04x}) at row {row} stage {stage} lane {lane}")
+    return checks, failures[:MAX_REPORTED]
+
+
+# Stochastic stages worked by hand:
+# (label, fmt, in_flush, out_flush, a, b, c, D, [(r, bits, flags)])
+SR_DIRECTED = (
+    ("exact sum never rounds up", fp.FMT_BF16, 0, 0, 0x00003F80, 0x00003F80, 0x3F800000, 0x0000,
+     [(0, 0x40000000, 0), (0x8000, 0x40000000, 0), (0xFFFF, 0x40000000, 0)]),
+    ("2^-7 ulp above the kept value", fp.FMT_BF16, 0, 0, 0x00003080, 0x00003F80, 0x3F800001, 0x0200,
+     [(0, 0x3F800001, 8), (0xFDFF, 0x3F800001, 8), (0xFE00, 0x3F800002, 8), (0xFFFF, 0x3F800002, 8)]),
+    ("D all ones", fp.FMT_BF16, 0, 0, 0x2FFF33FF, 0x3F803F80, 0x3F800000, 0xFFFF,
+     [(0, 0x3F800000, 8), (1, 0x3F800001, 8), (0xFFFF, 0x3F800001, 8)]),
+    ("sticky carry into D", fp.FMT_BF16, 0, 0, 0x21802BFF, 0x2B803F80, 0x3F800000, 0x0001,
+     [(0, 0x3F800000, 8), (0xFFFE, 0x3F800000, 8), (0xFFFF, 0x3F800001, 8)]),
+    ("same without the sticky addend", fp.FMT_BF16, 0, 0, 0x00002BFF, 0x2B803F80, 0x3F800000, 0x0000,
+     [(0, 0x3F800000, 8), (0xFFFF, 0x3F800000, 8)]),
+    ("sticky-only addend below D", fp.FMT_BF16, 0, 0, 0x00000D80, 0x3F803F80, 0x3F800000, 0x0000,
+     [(0xFFFF, 0x3F800000, 8)]),
+    ("window LSB inside D after cancellation", fp.FMT_BF16, 0, 0, 0x0D80BF80, 0x3F803F80, 0x3F800008, 0x2000,
+     [(0xDFFF, 0x35800000, 8), (0xE000, 0x35800001, 8)]),
+    ("round up into the exponent", fp.FMT_BF16, 0, 0, 0x00003080, 0x00003F80, 0x3FFFFFFF, 0x0200,
+     [(0xFDFF, 0x3FFFFFFF, 8), (0xFE00, 0x40000000, 8)]),
+    ("round up to infinity", fp.FMT_BF16, 0, 0, 0x00007180, 0x00003F80, 0x7F7FFFFF, 0x1000,
+     [(0xEFFF, 0x7F7FFFFF, 8), (0xF000, 0x7F800000, 10)]),
+    ("round up to negative infinity", fp.FMT_BF16, 0, 0, 0x00007180, 0x0000BF80, 0xFF7FFFFF, 0x1000,
+     [(0, 0xFF7FFFFF, 8), (0xFFFF, 0xFF800000, 10)]),
+    ("2^128 before rounding", fp.FMT_BF16, 0, 0, 0x00007F00, 0x00003F80, 0x7F7FFFFF, 0x8000,
+     [(0, 0x7F800000, 10), (0xFFFF, 0x7F800000, 10)]),
+    ("denormal grid", fp.FMT_BF16, 0, 0, 0x00001A00, 0x00001980, 0x00000001, 0x4000,
+     [(0xBFFF, 0x00000001, 12), (0xC000, 0x00000002, 12)]),
+    ("denormal up to the smallest normal", fp.FMT_BF16, 0, 0, 0x00001A00, 0x00001980, 0x007FFFFF, 0x4000,
+     [(0, 0x007FFFFF, 12), (0xC000, 0x00800000, 12)]),
+    ("tiny under output flush", fp.FMT_BF16, 0, 1, 0x00001A00, 0x00001980, 0x00000001, 0x4000,
+     [(0, 0x00000000, 12), (0xFFFF, 0x00000000, 12)]),
+    ("negative tiny under output flush", fp.FMT_BF16, 0, 1, 0x00001A00, 0x00009980, 0x80000001, 0x4000,
+     [(0xFFFF, 0x80000000, 12)]),
+    ("output flush kept after rounding up", fp.FMT_BF16, 0, 1, 0x00001A00, 0x00001980, 0x007FFFFF, 0x4000,
+     [(0xBFFF, 0x00000000, 12), (0xC000, 0x00800000, 12)]),
+    ("exact cancellation", fp.FMT_BF16, 0, 0, 0x00003F80, 0x00003F80, 0xBF800000, 0x0000,
+     [(0, 0x00000000, 0), (0xFFFF, 0x00000000, 0)]),
+    ("negative zeros", fp.FMT_BF16, 0, 0, 0x80008000, 0x3F803F80, 0x80000000, 0x0000,
+     [(0xFFFF, 0x80000000, 0)]),
+    ("infinity", fp.FMT_BF16, 0, 0, 0x00003F80, 0x00003F80, 0x7F800000, 0x0000,
+     [(0xFFFF, 0x7F800000, 0)]),
+    ("signaling NaN", fp.FMT_BF16, 0, 0, 0x00007F81, 0x00003F80, 0x3F800000, 0x0000,
+     [(0xFFFF, 0x7FC00000, 1)]),
+    ("e5m2 half way", fp.FMT_E5M2, 0, 0, 0x0000000C, 0x0000000C, 0x3F800000, 0x8000,
+     [(0x7FFF, 0x3F800000, 8), (0x8000, 0x3F800001, 8)]),
+)
+
+
+def sr_directed_failures():
+    failures = []
+    checks = 0
+    for label, fmt, in_flush, out_flush, a_dword, b_dword, c_bits, d, cases in SR_DIRECTED:
+        split = fp.sr_candidates(fmt, in_flush, out_flush, a_dword, b_dword, c_bits)
+        checks += 1
+        if split.d != d:
+            failures.append(f"{label}: D {split.d:04x}, expected {d:04x}")
+        for r, bits, flags in cases:
+            checks += 1
+            got = fp.lp_stage(fmt, in_flush, out_flush, 0, 0, a_dword, b_dword, c_bits, sr=1, r=r)
+            if got != (bits, flags):
+                failures.append(f"{label} r={r:04x}: {got[0]:08x} {got[1]:x}, expected {bits:08x} {flags:x}")
+            checks += 1
+            if split.result(r) != got:
+                failures.append(f"{label} r={r:04x}: candidates disagree with the stage")
+        if d and split.threshold() != (1 << 16) - d:
+            failures.append(f"{label}: threshold {split.threshold()}")
+
+    # Rows through the instruction model, with the seed chosen for one position.
+    # The stage of the row holds the 2^-7 ulp case in every lane, and every
+    # other stage passes the partial through exactly.
+    geometry = model.Geometry()
+    for row, stage, lane in ((0, 0, 0), (7, 7, 15), (3, 5, 9), (1, 6, 2), (6, 0, 11), (2, 7, 0)):
+        for target, up in ((0xFE00, True), (0xFDFF, False), (0xFFFF, True), (0, False)):
+            seed = fp.seed_for(target, row, stage, lane)
+            rows = row + 1
+            word = model.encode_command(fp.FMT_BF16, rows, 0, sr=1, seed=seed)
+            a_rows = [0] * rows
+            a_rows[row] = 0x00003080 << (32 * stage)
+            b_beats = [0] * 8
+            b_beats[stage] = gen.pack_words([0x00003F80] * 16, 32)
+            c_row = gen.pack_words([0x3F800001] * 16, 32)
+            a = [model.Beat(int(i == rows - 1), 0, data) for i, data in enumerate(a_rows)]
+            b = [model.Beat(int(i == 7), 0, data) for i, data in enumerate(b_beats)]
+            c = [model.Beat(int(i == rows - 1), 0, c_row) for i in range(rows)]
+            outcomes, _, _ = model.run([word], a, b, c, geometry)
+            beat = outcomes[0].beats[row]
+            checks += 1
+            got = (beat.data >> (32 * lane)) & fp.MASK32
+            if got != (0x3F800002 if up else 0x3F800001):
+                failures.append(f"row {row} stage {stage} lane {lane} r={target:04x}: {got:08x}")
+            position_r = [int(h_reference([seed], position_of(row, stage, other))[0]) for other in range(16)]
+            expect = gen.pack_words([0x3F800002 if x >= 0xFE00 else 0x3F800001 for x in position_r], 32)
+            checks += 1
+            if beat.data != expect or (beat.tuser >> 1) & 0xF != fp.FLAG_NX:
+                failures.append(f"row {row} stage {stage} r={target:04x}: other lanes or flags")
+            for other in range(rows - 1):
+                checks += 1
+                if outcomes[0].beats[other].data != c_row:
+                    failures.append(f"row {other} of the row {row} case changed")
+    return checks, failures[:MAX_REPORTED]
+
+
+# Round-up rate over consecutive seeds against D / 2^16
+def bf16_bits(value):
+    return int(np.array(value, dtype=ml_dtypes.bfloat16).view(np.uint16))
+
+
+def rate_case(d):
+    """Stage operands with c = 1.0 that give a chosen D, and the two results."""
+    high, low = d >> 8, d & 0xFF
+    a_dword = bf16_bits(math.ldexp(high, -31)) | (bf16_bits(math.ldexp(low, -39)) << 16)
+    return a_dword, 0x3F803F80, 0x3F800000
+
+
+def sr_rate_failures(d, start, count, row, stage, lane):
+    failures = []
+    a_dword, b_dword, c_bits = rate_case(d)
+    ups = 0
+    for seed in range(start, start + count):
+        r = fp.sr_random(seed & 0xFFFF, row, stage, lane)
+        bits, _ = fp.lp_stage_fp(fp.FMT_BF16, 0, 0, a_dword, b_dword, c_bits, r=r)
+        if bits == 0x3F800001:
+            ups += 1
+        elif bits != 0x3F800000:
+            failures.append(f"D={d:04x} seed {seed:04x}: {bits:08x} is neither neighbour")
+            break
+    p = d / (1 << 16)
+    mean = count * p
+    bound = 5 * math.sqrt(count * p * (1 - p))
+    if abs(ups - mean) > bound:
+        failures.append(f"D={d:04x}: {ups} round-ups in {count} seeds, expected {mean:.1f} within {bound:.1f}")
+
+    # A bijection over all seeds rounds up for exactly D of them
+    if count == 1 << 16 and ups != d:
+        failures.append(f"D={d:04x}: {ups} round-ups over every seed")
+    return count, failures
+
+
+# Random stochastic stages, every floating format
+SR_BINS = ("round up", "round down with D > 0", "exact", "carry into the exponent", "overflow",
+           "denormal result", "flushed result", "sticky addend", "D = 0 inexact")
+
+
+# Products of these formats are below 2^88, which a partial next to 2^128
+# needs for a D above zero.
+SR_UNREACHABLE = {(fp.FMT_FP16, "overflow"), (fp.FMT_E4M3, "overflow"), (fp.FMT_E5M2, "overflow")}
+
+
+def sr_random_failures(fmt, seed, count):
+    rng = random.Random(seed)
+    bins = dict.fromkeys(SR_BINS, 0)
+    failures = []
+    for _ in range(count):
+        in_flush, out_flush, _, _, a_dword, b_dword, c_bits = gen.cell_operands(fmt, rng)
+        # Partials at the top of their binade, so that rounding up carries into the exponent
+        pick = rng.random()
+        if pick < 0.05:
+            form = fp.ELEM_FORMATS[fmt]
+            a_elems = [0] * fp.DOT_TERMS[fmt]
+            b_elems = [0] * fp.DOT_TERMS[fmt]
+            a_elems[0] = gen.pack(form, 0, form.bias - rng.randint(4, 6), rng.getrandbits(form.frac_bits))
+            b_elems[0] = gen.pack(form, 0, form.bias, 0)
+            a_dword = fp.join_dword(fmt, a_elems)
+            b_dword = fp.join_dword(fmt, b_elems)
+            c_bits = (rng.getrandbits(1) << 31) | (147 << 23) | 0x7FFFFF
+        elif pick < 0.15 and c_bits & fp.FP32_INF != fp.FP32_INF:
+            c_bits |= 0x7FFFFF
+        split = fp.sr_candidates(fmt, in_flush, out_flush, a_dword, b_dword, c_bits)
+        pick = rng.random()
+        if split.d and pick < 0.4:
+            r = split.threshold() - rng.getrandbits(1)
+        elif pick < 0.5:
+            r = rng.choice((0, 0xFFFF))
+        else:
+            r = rng.getrandbits(16)
+        result = fp.lp_stage(fmt, in_flush, out_flush, 0, 0, a_dword, b_dword, c_bits, sr=1, r=r)
+        if split.result(r) != result and len(failures) < MAX_REPORTED:
+            failures.append(f"fmt={fmt} a={a_dword:08x} b={b_dword:08x} c={c_bits:08x} r={r:04x}: candidates disagree")
+
+        # Corners reached
+        if split.fixed:
+            continue
+        went_up = split.d + r >= 1 << 16
+        bins["round up"] += went_up
+        bins["round down with D > 0"] += bool(split.d) and not went_up
+        bins["exact"] += not split.down[1] & fp.FLAG_NX
+        bins["carry into the exponent"] += went_up and (split.up[0] >> 23) != (split.down[0] >> 23)
+        bins["overflow"] += bool(result[1] & fp.FLAG_OF)
+        bins["denormal result"] += result[0] & 0x7F800000 == 0 and result[0] & 0x7FFFFF != 0
+        bins["flushed result"] += bool(out_flush and result[0] & 0x7FFFFFFF == 0 and result[1] & fp.FLAG_UF)
+        bins["sticky addend"] += split.sticky
+        bins["D = 0 inexact"] += split.d == 0 and bool(split.down[1] & fp.FLAG_NX)
+    for name, hits in bins.items():
+        if hits < 5 and (fmt, name) not in SR_UNREACHABLE:
+            failures.append(f"{fp.FMT_NAMES[fmt]}: {name} hit {hits} times")
+    return count, failures
+
+
+# Stochastic and INT4 instruction streams, every stage checked by the observer
+def sr_stream_items(seed, count):
+    rng = random.Random(seed)
+    tags = gen.TagCounter(rng.randrange(256))
+    items = []
+    for _ in range(count):
+        fmt = rng.choice(fp.LP_BUILD_FORMATS)
+        rows = rng.randint(1, 8)
+        c_zero = int(rng.random() < 0.2)
+        tag = tags.next()
+        if fmt == fp.FMT_INT4:
+            item = gen.Item(model.encode_command(fmt, rows, tag, a_signed=rng.getrandbits(1), b_signed=rng.getrandbits(1), c_zero=c_zero))
+            a_rows = [rng.getrandbits(256) for _ in range(rows)]
+            b_beats = [rng.getrandbits(512) for _ in range(8)]
+            c_rows = [rng.getrandbits(512) for _ in range(rows)]
+            item.add_packet("a", tag, a_rows)
+            item.add_packet("b", tag, b_beats)
+            if not c_zero:
+                item.add_packet("c", tag, c_rows)
+        else:
+            item = gen.good_item(rng, fmt, rows, tag, c_zero)
+        item.word = model.encode_command(0, 1, 0, sr=1, seed=rng.getrandbits(16)) | item.word
+        items.append(item)
+    return items
+
+
+def sr_stream_failures(seed, count):
+    checker, _ = with_checker(run_items, sr_stream_items(seed, count))
+    return checker.count, checker.failures
+
+
+# INT4 against NumPy
+def int4_numpy(nibbles, signed):
+    values = nibbles.astype(np.int32)
+    return np.where(values >= 8, values - 16, values) if signed else values
+
+
+def int4_pack(nibbles):
+    """Dwords of nibble arrays whose last axis is the eight elements."""
+    shifts = np.arange(8, dtype=np.uint64) * 4
+    return (nibbles.astype(np.uint64) << shifts).sum(axis=-1).astype(np.uint64)
+
+
+def int4_chain_failures(seed, rows):
+    rng = np.random.default_rng(seed)
+    failures = []
+    count = 0
+    geometry = model.Geometry()
+    for a_signed in (0, 1):
+        for b_signed in (0, 1):
+            a_nib = rng.integers(0, 16, size=(rows, 8, 8), dtype=np.uint8)
+            b_nib = rng.integers(0, 16, size=(8, 16, 8), dtype=np.uint8)
+            extremes = np.array([0x0, 0x7, 0x8, 0xF], dtype=np.uint8)
+            a_nib[: rows // 8] = rng.choice(extremes, size=(rows // 8, 8, 8))
+            b_nib[:2] = rng.choice(extremes, size=(2, 16, 8))
+            c_words = rng.integers(0, 1 << 32, size=(rows, 16), dtype=np.uint32)
+            c_words[0, :4] = np.array([0x7FFFFFFF, 0x80000000, 0xFFFFFFFF, 0], dtype=np.uint32)
+
+            a_int = int4_numpy(a_nib, a_signed)
+            b_int = int4_numpy(b_nib, b_signed)
+            expect = c_words.view(np.int32).copy()
+            with np.errstate(over="ignore"):
+                for stage in range(8):
+                    expect = expect + np.einsum("re,le->rl", a_int[:, stage, :], b_int[stage, :, :]).astype(np.int32)
+            expect = expect.view(np.uint32)
+
+            # The modes that INT4 ignores are set to show that they are ignored
+            word = model.encode_command(fp.FMT_INT4, 1, 0, a_signed=a_signed, b_signed=b_signed, in_flush=1, out_flush=1, sr=1, seed=0x5A5A)
+            cmd = model.Command(word, geometry)
+            a_words = int4_pack(a_nib)
+            b_words = int4_pack(b_nib)
+            b_beats = [gen.pack_words([int(x) for x in b_words[s]], 32) for s in range(8)]
+            for row in range(rows):
+                a_row = gen.pack_words([int(x) for x in a_words[row]], 32)
+                c_row = gen.pack_words([int(x) for x in c_words[row]], 32)
+                lanes, flags = model.lp_row(cmd, geometry, a_row, b_beats, c_row, row % 8)
+                count += 1
+                if lanes != [int(x) for x in expect[row]] or flags:
+                    failures.append(f"int4 signed={a_signed}{b_signed} row {row}")
+    return count, failures[:MAX_REPORTED]
+
+
+def int4_product_failures(seed):
+    """Every pair of one element position, with random other elements and c."""
+    rng = np.random.default_rng(seed)
+    failures = []
+    count = 0
+    pairs = np.array([(x, y) for x in range(16) for y in range(16)], dtype=np.uint8)
+    for a_signed in (0, 1):
+        for b_signed in (0, 1):
+            for position in range(8):
+                a_nib = rng.integers(0, 16, size=(256, 8), dtype=np.uint8)
+                b_nib = rng.integers(0, 16, size=(256, 8), dtype=np.uint8)
+                a_nib[:, position] = pairs[:, 0]
+                b_nib[:, position] = pairs[:, 1]
+                c_words = rng.integers(0, 1 << 32, size=256, dtype=np.uint32)
+                with np.errstate(over="ignore"):
+                    dots = (int4_numpy(a_nib, a_signed) * int4_numpy(b_nib, b_signed)).sum(axis=1).astype(np.int32)
+                    expect = (c_words.view(np.int32) + dots).view(np.uint32)
+                a_words = int4_pack(a_nib)
+                b_words = int4_pack(b_nib)
+                for i in range(256):
+                    count += 1
+                    got = fp.lp_stage(fp.FMT_INT4, 0, 0, a_signed, b_signed, int(a_words[i]), int(b_words[i]), int(c_words[i]))
+                    if got != (int(expect[i]), 0):
+                        failures.append(
+                            f"signed={a_signed}{b_signed} a={int(a_words[i]):08x} b={int(b_words[i]):08x} c={int(c_words[i]):08x}: {got[0]:08x}"
+                        )
+    return count, failures[:MAX_REPORTED]
+
+
+# Command legality and decoding per build
+def command_failures():
+    failures = []
+    checks = 0
+    reserved = {
+        model.VARIANT_LP: {7, 14, 15} | set(range(40, 64)),
+        model.VARIANT_DP: {7, 13, 14, 15} | set(range(24, 64)),
+    }
+    formats = {model.VARIANT_LP: {0, 1, 2, 3, 4, 5}, model.VARIANT_DP: {8, 9}}
+    for variant in (model.VARIANT_LP, model.VARIANT_DP):
+        geometry = model.Geometry(variant)
+        base_fmt = min(formats[variant])
+        for fmt in range(16):
+            checks += 1
+            if model.Command(model.encode_command(fmt, 1, 0), geometry).illegal != (fmt not in formats[variant]):
+                failures.append(f"variant {variant} format {fmt}")
+        for bit in range(4, 64):
+            word = model.encode_command(base_fmt, 1, 0) | (1 << bit)
+            checks += 1
+            if model.Command(word, geometry).illegal != (bit in reserved[variant]):
+                failures.append(f"variant {variant} bit {bit}")
+    geometry = model.Geometry()
+    cmd = model.Command(model.encode_command(fp.FMT_E5M2, 3, 0xA5, sr=1, seed=0xBEEF), geometry)
+    checks += 1
+    if (cmd.sr, cmd.seed, cmd.tag, cmd.rows, cmd.illegal) != (1, 0xBEEF, 0xA5, 3, False):
+        failures.append("sr and seed fields")
+    checks += 1
+    if model.encode_command(fp.FMT_BF16, 1, 0, sr=1, seed=0xFFFF) != 0xFFFF002000:
+        failures.append("encoded sr and seed")
+    expect_config = {model.VARIANT_LP: 0x3A081000, model.VARIANT_DP: 0x0A080401}
+    for variant, value in expect_config.items():
+        checks += 1
+        if model.Geometry(variant).config() != value:
+            failures.append(f"CONFIG of variant {variant}: {model.Geometry(variant).config():08x}")
+    return checks, failures
+
+
 def run_task(task):
     kind, args = task
     if kind == "top":
@@ -1140,6 +1588,18 @@ def main():
     for test in gen.TOP_TESTS:
         parts = SELF_SPLIT.get(test, 1)
         add(f"top vectors {test}, every stage", [("top", (test, part, parts)) for part in range(parts)])
+
+    add("sr random value", [("sr_hash_failures", (SEED + 10,))])
+    add("sr directed cases", [("sr_directed_failures", ())])
+    rate_tasks = [("sr_rate_failures", (d, 0x1234, 8192, 5, 3, 9)) for d in (1, 0x10, 0x200, 0x4000, 0x8000, 0xC000, 0xFFF0, 0xFFFF)]
+    rate_tasks += [("sr_rate_failures", (d, 0, 1 << 16, 7, 7, 15)) for d in (1, 0x8000, 0xFFFF)]
+    add("sr round-up rate against D", rate_tasks)
+    for fmt in fp.FLOAT_FORMATS:
+        add(f"sr random stages {fp.FMT_NAMES[fmt]}", [("sr_random_failures", (fmt, SEED + 11 + fmt, 15000))])
+    add("sr and int4 instruction streams", [("sr_stream_failures", (SEED + 20 + part, 15)) for part in range(4)])
+    add("int4 chains against numpy", [("int4_chain_failures", (SEED + 21, 64))])
+    add("int4 products, every pair", [("int4_product_failures", (SEED + 22,))])
+    add("command legality per build", [("command_failures", ())])
 
     add("dp directed corners", [("dp_directed_failures", ())])
     for test in gen.DP_TESTS:

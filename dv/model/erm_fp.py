@@ -428,9 +428,9 @@ def _sr_spread(x):
 
 
 def _sr_unspread(x):
-    # Over GF(2), (1 + x^3 + x^10)^16 = 1 + x^48 + x^160, which is 1 modulo
-    # x^16 - 1. The spread map therefore has order 16, and 15 applications
-    # invert it.
+    # As a polynomial over GF(2), (1 + z^3 + z^10)^16 = 1 + z^48 + z^160,
+    # which is 1 modulo z^16 - 1. Sixteen spreads are the identity, so
+    # fifteen invert one.
     for _ in range(15):
         x = _sr_spread(x)
     return x
