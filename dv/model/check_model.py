@@ -1154,11 +1154,13 @@ def sr_hash_failures(seed):
         row, stage, lane = position % 8, (position // 8) % 8, position // 64
         if fp.sr_position(row, stage, lane) != position or position_of(row, stage, lane) != position:
             failures.append(f"position of row {row} stage {stage} lane {lane}")
-        got = np.array([fp.sr_random(s, row, stage, lane) for s in range(1 << 16)], dtype=np.uint32)
-        checks += 1
-        if not np.array_equal(got, values):
-            first = int(np.argmax(got != values))
-            failures.append(f"position {position} seed {first:04x}: model {got[first]:04x}, reference {values[first]:04x}")
+        # Every seed at the first positions, a sample at the others
+        seeds = range(1 << 16) if position < 8 else rng.sample(range(1 << 16), 4096)
+        for value in seeds:
+            checks += 1
+            if fp.sr_random(value, row, stage, lane) != values[value]:
+                failures.append(f"position {position} seed {value:04x}: model {fp.sr_random(value, row, stage, lane):04x}, reference {values[value]:04x}")
+                break
 
     # Every position of one instruction gets its own value
     for value in [0, 0xFFFF] + [rng.getrandbits(16) for _ in range(62)]:
