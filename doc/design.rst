@@ -380,10 +380,12 @@ leading bit of abs(S') * 2^(E-48), the kept LSB has weight 2^q, q = max(m - 23,
 
     D = floor(abs(S') * 2^(E - 48 - q + 16)) mod 2^16
 
-Bits that the window does not have are zero, so D = 0 whenever q - 16 is at or
+Bits that the window does not have are zero, so D = 0 whenever q is at or
 below the window's LSB weight E - 48. D is taken from S' as the adder produces
-it, so an addend's sticky bit reaches D only through the carries of the sum.
-Window bits below D play no other part in the decision. The magnitude is
+it. An addend's sticky bit is bit 0 of its term, so it usually reaches D only
+through the carries of the sum, and after a cancellation that leaves the
+window's LSB within 16 bits of q it is a bit of D itself. Window bits below D
+play no other part in the decision. The magnitude is
 truncated at 2^q and one unit of 2^q is added when D + r >= 2^16, which is the
 carry out of the 16-bit sum D + r (D > ~r). A carry out of the fraction moves
 the exponent as usual.
