@@ -74,7 +74,7 @@ module erm_round_lp (
   wire rnd_rest_p3 = |rnd_norm_p3[GUARD-1:0] | (rnd_below_p3 & rnd_rlost_p3);
 
   // Round up decision. Stochastic rounding adds r to the 16 bits below the
-  // kept LSB and rounds up on the carry out. The INT8 result never reads it.
+  // kept LSB and rounds up on the carry out. An integer result never reads it.
   wire [ERM_SR_W-1:0] rnd_tail_p3 = rnd_norm_p3[GUARD-:ERM_SR_W];
   wire [ERM_SR_W:0] rnd_sr_sum_p3 = {1'b0, rnd_tail_p3} + {1'b0, rnd_rand_p3};
   wire rnd_sr_up_p3 = rnd_sr_sum_p3[ERM_SR_W];
