@@ -504,8 +504,10 @@ the word after two rounds of H and a parity bit over both, checked in P2 (type
 rounding uses them. The stage and lane numbers enter as input ports tied to
 constants, so one synthesized cell serves every position. No complement or
 threshold of r is registered. The increment that the decision selects is part
-of the rounding residue prediction, so a wrong decision in the rounding logic
-is a rounding residue error, while a flip of r or ``sr`` is a parity error.
+of the rounding residue prediction, so a flip that spoils the packed result
+after the select is a rounding residue error, while a flip of r or ``sr`` is a
+parity error. The decision itself is combinational and, as for round to
+nearest, no check sees a wrong one. The fault model has register upsets only.
 
 Exponents, field tops, shift amounts, signs, sticky and special-value bits have
 one parity bit per register group. The sign, zero flag, leading-zero count,
