@@ -57,7 +57,7 @@ module erm_seq #(
     output wire       seq_iss_czero,
 
     // Row sideband at stage 0, cycle t0 + 2
-    output wire [33:0] seq_sb,
+    output wire [50:0] seq_sb,
 
     // Restart
     input wire       chk_restart_valid,
@@ -106,16 +106,26 @@ module erm_seq #(
       ({{(ERM_CMD_W - 1) {1'b0}}, 1'b1} << ERM_CMD_CZERO_BIT) |
       ({{(ERM_CMD_W - ERM_CMD_REP_W) {1'b0}}, {ERM_CMD_REP_W{1'b1}}} << ERM_CMD_REP_LSB);
 
-  // Slot modes, sideband order
+  // Slot modes, sideband order. Stochastic rounding and its seed follow in
+  // the LP build only, so the DP slot records and issue registers lack them.
   localparam integer MODE_FMT_LSB = 0;
   localparam integer MODE_INFLUSH = 4;
   localparam integer MODE_OUTFLUSH = 5;
   localparam integer MODE_ASIGNED = 6;
   localparam integer MODE_BSIGNED = 7;
-  localparam integer MODE_W = 8;
+  localparam integer MODE_SR = 8;
+  localparam integer MODE_SEED_LSB = 9;
+  localparam integer MODE_BASE_W = MODE_SR;
+  localparam integer ROUND_W = 1 + ERM_CMD_SEED_W;
+  localparam integer MODE_W = (VARIANT == ERM_VARIANT_DP) ? MODE_BASE_W : MODE_BASE_W + ROUND_W;
 
-  // Row fields of the sideband, bits 26:0
+  // Row fields of the sideband, bits 26:0, then sr and seed in the LP build
   localparam integer SB_ROWF_W = ERM_SB_PRE_VALID;
+  localparam integer SB_T1_W = SB_ROWF_W + MODE_W - MODE_BASE_W;
+
+  // Reserved command bits and formats of this build
+  localparam [ERM_CMD_W-1:0] RSVD_MASK =
+      (VARIANT == ERM_VARIANT_DP) ? ERM_CMD_RSVD_MASK_DP : ERM_CMD_RSVD_MASK_LP;
 
   localparam [SW-1:0] LAST_SLOT = NSLOT[SW-1:0] - 1'b1;
 
@@ -351,8 +361,8 @@ module erm_seq #(
   wire seq_dec_par_err = ^{seq_dec_rest, seq_cq_par_q[seq_cq_rd_q]};
   wire [ERM_CMD_FMT_W-1:0] seq_dec_fmt = seq_dec_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
   wire seq_dec_fmt_ok = (VARIANT == ERM_VARIANT_DP) ?
-      (seq_dec_fmt == ERM_FMT_FP64 || seq_dec_fmt == ERM_FMT_FP32) : (seq_dec_fmt <= ERM_FMT_INT8);
-  wire seq_dec_illegal = |(seq_dec_cmd & ERM_CMD_RSVD_MASK) || !seq_dec_fmt_ok;
+      (seq_dec_fmt == ERM_FMT_FP64 || seq_dec_fmt == ERM_FMT_FP32) : (seq_dec_fmt <= ERM_FMT_INT4);
+  wire seq_dec_illegal = |(seq_dec_cmd & RSVD_MASK) || !seq_dec_fmt_ok;
   wire seq_dec_czero = seq_dec_cmd[ERM_CMD_CZERO_BIT];
 
   wire [MODE_W-1:0] seq_dec_mode;
@@ -361,6 +371,13 @@ module erm_seq #(
   assign seq_dec_mode[MODE_OUTFLUSH] = seq_dec_cmd[ERM_CMD_OUTFLUSH_BIT];
   assign seq_dec_mode[MODE_ASIGNED] = seq_dec_cmd[ERM_CMD_ASIGNED_BIT];
   assign seq_dec_mode[MODE_BSIGNED] = seq_dec_cmd[ERM_CMD_BSIGNED_BIT];
+
+  generate
+    if (VARIANT != ERM_VARIANT_DP) begin : g_dec_round
+      assign seq_dec_mode[MODE_SR] = seq_dec_cmd[ERM_CMD_SR_BIT];
+      assign seq_dec_mode[MODE_SEED_LSB+:ERM_CMD_SEED_W] = seq_dec_cmd[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W];
+    end
+  endgenerate
   wire [ERM_ROW_W-1:0] seq_dec_rep = seq_dec_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
   wire [ERM_TAG_W-1:0] seq_dec_tag = seq_dec_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
 
@@ -419,7 +436,9 @@ module erm_seq #(
     end
   endgenerate
 
-  erm_seq_slots u_slots (
+  erm_seq_slots #(
+      .MODE_W(MODE_W)
+  ) u_slots (
       .clk            (clk),
       .rst_n          (rst_n),
       .slt_alloc      (seq_alloc_fire),
@@ -610,7 +629,7 @@ module erm_seq #(
     end
   end
 
-  // Modes of the issued row, covered by the sideband parity
+  // Modes, sr and seed of the issued row, covered by the sideband parity
   reg [MODE_W-1:0] seq_iss_mode_t0;
   reg seq_iss_mpar_t0;
 
@@ -705,29 +724,40 @@ module erm_seq #(
 
   // Sideband: row fields two cycles after issue, preload mark with the
   // segment's first row
-  wire [SB_ROWF_W-1:0] seq_iss_rowf_t0;
+  wire [SB_T1_W-1:0] seq_iss_rowf_t0;
   assign seq_iss_rowf_t0[ERM_SB_VALID] = seq_iss_valid_t0;
   assign seq_iss_rowf_t0[ERM_SB_SLOT_LSB+:SW] = seq_iss_slot_t0;
   assign seq_iss_rowf_t0[ERM_SB_ROW_LSB+:ERM_ROW_W] = seq_iss_row_t0;
   assign seq_iss_rowf_t0[ERM_SB_ISN_LSB+:ERM_ISN_W] = seq_iss_isn_t0;
-  assign seq_iss_rowf_t0[ERM_SB_FMT_LSB+:MODE_W] = seq_iss_mode_t0;
+  assign seq_iss_rowf_t0[ERM_SB_FMT_LSB+:MODE_BASE_W] = seq_iss_mode_t0[MODE_BASE_W-1:0];
   assign seq_iss_rowf_t0[ERM_SB_BSEL] = seq_iss_bsel_t0;
   assign seq_iss_rowf_t0[ERM_SB_FIRST] = seq_iss_first_t0;
   assign seq_iss_rowf_t0[ERM_SB_LAST] = seq_iss_last_t0;
 
-  wire [ERM_SB_W-1:ERM_SB_PRE_VALID] seq_pre_next;
+  wire [ERM_SB_PRE_BANK:ERM_SB_PRE_VALID] seq_pre_next;
   assign seq_pre_next[ERM_SB_PRE_VALID] = seq_new_seg;
   assign seq_pre_next[ERM_SB_PRE_SLOT_LSB+:SW] = seq_new_seg ? seq_iss_cur_slot : {SW{1'b0}};
   assign seq_pre_next[ERM_SB_PRE_BANK] = seq_new_seg && seq_seg_bank;
-  assign seq_pre_next[ERM_SB_PAR] = 1'b0;
 
-  reg [SB_ROWF_W-1:0] seq_sb_t1;
+  reg [SB_T1_W-1:0] seq_sb_t1;
   reg seq_sb_par_t1;
   reg [ERM_SB_W-1:0] seq_sb_t2;
 
+  // The DP build has no sr or seed bits to carry and drives them as zero
+  wire [ERM_SB_PAR-1:ERM_SB_SR] seq_sb_round_t1;
+
+  generate
+    if (VARIANT == ERM_VARIANT_DP) begin : g_round_dp
+      assign seq_sb_round_t1 = {ROUND_W{1'b0}};
+    end else begin : g_round_lp
+      assign seq_iss_rowf_t0[SB_T1_W-1:SB_ROWF_W] = seq_iss_mode_t0[MODE_W-1:MODE_BASE_W];
+      assign seq_sb_round_t1 = seq_sb_t1[SB_T1_W-1:SB_ROWF_W];
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_sb_t1 <= {SB_ROWF_W{1'b0}};
+      seq_sb_t1 <= {SB_T1_W{1'b0}};
       seq_sb_par_t1 <= 1'b0;
       seq_sb_t2 <= {ERM_SB_W{1'b0}};
     end else begin
@@ -736,7 +766,7 @@ module erm_seq #(
         seq_iss_valid_t0, seq_iss_slot_t0, seq_iss_row_t0, seq_iss_isn_t0, seq_iss_bsel_t0, seq_iss_first_t0, seq_iss_last_t0
       });
       seq_sb_t2 <= {
-        seq_sb_par_t1 ^ (^seq_pre_next), seq_pre_next[ERM_SB_PAR-1:ERM_SB_PRE_VALID], seq_sb_t1
+        seq_sb_par_t1 ^ (^seq_pre_next), seq_sb_round_t1, seq_pre_next, seq_sb_t1[SB_ROWF_W-1:0]
       };
     end
   end

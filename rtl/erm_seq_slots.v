@@ -2,7 +2,10 @@
 // Every record is kept in three copies that are voted bit by bit, and all three
 // load the next value computed from the vote. The fill pointer of a port is the
 // oldest slot in use that still lacks the operand.
-module erm_seq_slots (
+module erm_seq_slots #(
+    // Modes in sideband order, plus sr and seed in the LP build (8 in DP)
+    parameter integer MODE_W = 25
+) (
     input wire clk,
     input wire rst_n,
 
@@ -13,11 +16,11 @@ module erm_seq_slots (
     input wire [9:0] slt_use,
 
     // Decoded queue head
-    input wire [7:0] slt_new_mode,
-    input wire [2:0] slt_new_rep,
-    input wire       slt_new_czero,
-    input wire [7:0] slt_new_tag,
-    input wire       slt_new_poison,
+    input wire [MODE_W-1:0] slt_new_mode,
+    input wire [       2:0] slt_new_rep,
+    input wire              slt_new_czero,
+    input wire [       7:0] slt_new_tag,
+    input wire              slt_new_poison,
 
     // Operand packets taken or bad
     input wire       slt_a_done,
@@ -37,13 +40,13 @@ module erm_seq_slots (
     input wire [3:0] slt_cred_slot,
 
     // Record fields of every slot
-    output wire [79:0] slt_tags,
-    output wire [79:0] slt_modes,
-    output wire [29:0] slt_reps,
-    output wire [ 9:0] slt_czero,
-    output wire [ 9:0] slt_poison,
-    output wire [ 9:0] slt_ready,
-    output wire [ 9:0] slt_cred,
+    output wire [         79:0] slt_tags,
+    output wire [10*MODE_W-1:0] slt_modes,
+    output wire [         29:0] slt_reps,
+    output wire [          9:0] slt_czero,
+    output wire [          9:0] slt_poison,
+    output wire [          9:0] slt_ready,
+    output wire [          9:0] slt_cred,
 
     // Next fill pointers, {found, slot}
     output wire [4:0] slt_a_pick,
@@ -66,18 +69,18 @@ module erm_seq_slots (
   localparam integer NSLOT = ERM_SLOTS;
   localparam integer SW = ERM_SLOT_W;
 
-  // Record fields, modes in the low byte in sideband order
+  // Record fields, modes lowest
   localparam integer REC_MODE_LSB = 0;
-  localparam integer REC_MODE_W = 8;
-  localparam integer REC_REP_LSB = 8;
-  localparam integer REC_CZERO = 11;
-  localparam integer REC_TAG_LSB = 12;
-  localparam integer REC_POISON = 20;
-  localparam integer REC_ADONE = 21;
-  localparam integer REC_BDONE = 22;
-  localparam integer REC_CDONE = 23;
-  localparam integer REC_CRED = 24;
-  localparam integer REC_W = 25;
+  localparam integer REC_MODE_W = MODE_W;
+  localparam integer REC_REP_LSB = REC_MODE_LSB + REC_MODE_W;
+  localparam integer REC_CZERO = REC_REP_LSB + ERM_ROW_W;
+  localparam integer REC_TAG_LSB = REC_CZERO + 1;
+  localparam integer REC_POISON = REC_TAG_LSB + ERM_TAG_W;
+  localparam integer REC_ADONE = REC_POISON + 1;
+  localparam integer REC_BDONE = REC_ADONE + 1;
+  localparam integer REC_CDONE = REC_BDONE + 1;
+  localparam integer REC_CRED = REC_CDONE + 1;
+  localparam integer REC_W = REC_CRED + 1;
 
   // Oldest set bit in age order from head, {found, slot}
   function [SW:0] pick_oldest;

@@ -3,7 +3,9 @@
 // The checker samples rst_n for disable iff, the design uses it as an
 // asynchronous reset.
 // verilator lint_off SYNCASYNCNET
-module erm_seq_sva (
+module erm_seq_sva #(
+    parameter integer VARIANT = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -41,7 +43,7 @@ module erm_seq_sva (
     input logic [ 7:0] seq_iss_isn,
     input logic        seq_iss_poison,
     input logic        seq_iss_czero,
-    input logic [33:0] seq_sb,
+    input logic [50:0] seq_sb,
 
     input logic       chk_restart_valid,
     input logic [3:0] chk_restart_slot,
@@ -122,6 +124,7 @@ module erm_seq_sva (
   logic [3:0] sva_m[NSLOT];
   logic [NSLOT-1:0] sva_czero;
   logic [NSLOT-1:0] sva_par_bad;
+  logic [ERM_CMD_SEED_W:0] sva_round[NSLOT];
 
   wire [63:0] sva_head = sva_cmd[sva_cq_rd];
 
@@ -134,7 +137,8 @@ module erm_seq_sva (
       for (int i = 0; i < CQ_DEPTH; i++) sva_cmd[i] <= '0;
       for (int i = 0; i < NSLOT; i++) begin
         sva_tag[i] <= 8'd0;
-        sva_m[i]   <= 4'd0;
+        sva_m[i] <= 4'd0;
+        sva_round[i] <= '0;
       end
     end else begin
       if (seq_cq_push) begin
@@ -147,6 +151,9 @@ module erm_seq_sva (
         sva_m[seq_sl_tail_q] <= {1'b0, sva_head[ERM_CMD_REP_LSB+:ERM_CMD_REP_W]} + 4'd1;
         sva_czero[seq_sl_tail_q] <= sva_head[ERM_CMD_CZERO_BIT];
         sva_par_bad[seq_sl_tail_q] <= seq_dec_par_err;
+        sva_round[seq_sl_tail_q] <= {
+          sva_head[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W], sva_head[ERM_CMD_SR_BIT]
+        };
       end
     end
   end
@@ -363,6 +370,20 @@ module erm_seq_sva (
   a_sb_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !seq_iss_valid |-> ##2 !seq_sb[ERM_SB_VALID]);
+
+  // sr and seed of the command as accepted, zero without a row and in DP
+  wire [ERM_CMD_SEED_W:0] sva_iss_round =
+      (VARIANT == ERM_VARIANT_DP || !seq_iss_valid) ? '0 : sva_round[seq_iss_slot];
+  wire [ERM_CMD_SEED_W:0] sva_sb_round = seq_sb[ERM_SB_PAR-1:ERM_SB_SR];
+
+  a_sb_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(seq_iss_valid && sva_par_bad[seq_iss_slot]) |-> ##2 sva_sb_round == $past(
+      sva_iss_round, 2
+  ));
+  a_sb_round_dp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      VARIANT == ERM_VARIANT_DP |-> sva_sb_round == '0);
   a_preload_first_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sb[ERM_SB_PRE_VALID] |-> seq_iss_valid &&
@@ -507,8 +528,7 @@ module erm_seq_sva (
   initial upsets = $test$plusargs("erm_upsets");
 
   a_vote_agree :
-  assert property (@(posedge clk) disable iff (!rst_n || upsets)
-      !seq_ctl_err && !seq_rec_vote_err);
+  assert property (@(posedge clk) disable iff (!rst_n || upsets) !seq_ctl_err && !seq_rec_vote_err);
 
   a_vote_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || upsets) !seq_vote_fix);
@@ -532,4 +552,4 @@ module erm_seq_sva (
 
 endmodule
 
-bind erm_seq erm_seq_sva u_erm_seq_sva (.*);
+bind erm_seq erm_seq_sva #(.VARIANT(VARIANT)) u_erm_seq_sva (.*);
