@@ -58,10 +58,6 @@ module erm_apb_regs #(
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
 
   // Field positions
-  localparam integer CONFIG_VARIANT_LSB = 0;
-  localparam integer CONFIG_LANES_LSB = 8;
-  localparam integer CONFIG_STAGES_LSB = 16;
-  localparam integer CONFIG_SLOTS_LSB = 24;
   localparam integer CTRL_ENABLE = 0;
   localparam integer STATUS_IDLE = 0;
   localparam integer STATUS_SLOTS_LSB = 8;
@@ -78,6 +74,8 @@ module erm_apb_regs #(
   localparam [4:0] CONFIG_LANES = LANES[4:0];
   localparam [3:0] CONFIG_STAGES = STAGES[3:0];
   localparam [3:0] CONFIG_SLOTS = ERM_SLOTS[3:0];
+  localparam [0:0] CONFIG_SR = (VARIANT == ERM_VARIANT_LP) ? 1'b1 : 1'b0;
+  localparam [0:0] CONFIG_INT4 = (VARIANT == ERM_VARIANT_LP) ? 1'b1 : 1'b0;
 
   reg                  reg_live_q;
   reg                  reg_ctrl_enable_q;
@@ -274,10 +272,12 @@ module erm_apb_regs #(
 
   always @* begin
     reg_rd_config = 32'd0;
-    reg_rd_config[CONFIG_VARIANT_LSB+:2] = CONFIG_VARIANT;
-    reg_rd_config[CONFIG_LANES_LSB+:5] = CONFIG_LANES;
-    reg_rd_config[CONFIG_STAGES_LSB+:4] = CONFIG_STAGES;
-    reg_rd_config[CONFIG_SLOTS_LSB+:4] = CONFIG_SLOTS;
+    reg_rd_config[ERM_CONFIG_VARIANT_LSB+:2] = CONFIG_VARIANT;
+    reg_rd_config[ERM_CONFIG_LANES_LSB+:5] = CONFIG_LANES;
+    reg_rd_config[ERM_CONFIG_STAGES_LSB+:4] = CONFIG_STAGES;
+    reg_rd_config[ERM_CONFIG_SLOTS_LSB+:4] = CONFIG_SLOTS;
+    reg_rd_config[ERM_CONFIG_SR_BIT] = CONFIG_SR;
+    reg_rd_config[ERM_CONFIG_INT4_BIT] = CONFIG_INT4;
 
     reg_rd_ctrl = 32'd0;
     reg_rd_ctrl[CTRL_ENABLE] = reg_ctrl_enable_q;
