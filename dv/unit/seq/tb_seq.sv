@@ -15,7 +15,7 @@ module tb_seq;
   localparam int TAP_DRN = TAP_ARR + 1;
   localparam int TAP_ACC = TAP_ARR + 2;
 
-  localparam int MAXCMD = 512;
+  localparam int MAXCMD = 1024;
   localparam int REPLAY_LIMIT = 48;
   localparam int RING = 256;
   localparam int RECQ = 4;
@@ -23,6 +23,11 @@ module tb_seq;
   localparam int PHASE_CYCLES = 20000;
   localparam int WATCHDOG = 400000;
   localparam int NONE = -1000;
+
+  // Reserved command bits and formats from the command word table, LP and DP
+  localparam logic [63:0] SPEC_RSVD_LP = 64'hFFFF_FF00_0000_C080;
+  localparam logic [63:0] SPEC_RSVD_DP = 64'hFFFF_FFFF_FF00_E080;
+  localparam int SPEC_FMT_MAX_LP = 5;
 
   // ---------------------------------------------------------------------
   // Clock, reset, cycle count
@@ -83,7 +88,7 @@ module tb_seq;
   logic [7:0] iss_isn;
   logic iss_poison;
   logic iss_czero;
-  logic [33:0] sb;
+  logic [50:0] sb;
 
   logic rs_valid;
   logic [3:0] rs_slot;
@@ -605,6 +610,13 @@ module tb_seq;
     return {c[11], c[10], c[9], c[8], c[3:0]};
   endfunction
 
+  // Rows whose sideband carried sr set, INT4, or sr and seed on a replayed
+  // instruction, over the whole run
+  int n_sb_sr_rows = 0;
+  int n_sb_int4_rows = 0;
+  int n_sb_replay_rows = 0;
+  bit iss_rp_at[RING];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < RING; i++) begin
@@ -743,6 +755,7 @@ module tb_seq;
         iss_row_at[r] = ptr_row;
         iss_bank_at[r] = seg_bank;
         iss_isn_at[r] = int'(iss_isn);
+        iss_rp_at[r] = rp_ref[k];
         cp[r] = '{
             valid: 1,
             cmd: k,
@@ -840,11 +853,24 @@ module tb_seq;
                   sb[ERM_SB_ISN_LSB+:8] != 8'(iss_isn_at[r2]))
             fail("sideband row identity");
           if (sb[ERM_SB_FMT_LSB+:8] != mode_bits(k2)) fail("sideband modes");
+          if (sb[ERM_SB_SR] != cmds[k2][13] || sb[ERM_SB_SEED_LSB+:16] != cmds[k2][39:24])
+            fail($sformatf(
+                 "cmd %0d row %0d sideband sr %0b seed %04h, expected %0b %04h",
+                 k2,
+                 iss_row_at[r2],
+                 sb[ERM_SB_SR],
+                 sb[ERM_SB_SEED_LSB+:16],
+                 cmds[k2][13],
+                 cmds[k2][39:24]
+                 ));
+          if (cmds[k2][13]) n_sb_sr_rows++;
+          if (cmds[k2][3:0] == 4'd5) n_sb_int4_rows++;
+          if (iss_rp_at[r2] && cmds[k2][13] && cmds[k2][39:24] != 16'd0) n_sb_replay_rows++;
           if (sb[ERM_SB_BSEL] != iss_bank_at[r2][0]) fail("sideband bank select");
           if (sb[ERM_SB_FIRST] != (iss_row_at[r2] == 0) ||
               sb[ERM_SB_LAST] != (iss_row_at[r2] == cmd_m[k2] - 1))
             fail("sideband first or last");
-        end else if (sb[ERM_SB_PRE_VALID-1:0] != '0) begin
+        end else if (sb[ERM_SB_PRE_VALID-1:0] != '0 || sb[ERM_SB_PAR-1:ERM_SB_SR] != '0) begin
           fail("sideband fields without a row");
         end
         if (sb[ERM_SB_PRE_VALID] != seg_new) fail("preload mark");
@@ -1106,6 +1132,192 @@ module tb_seq;
   end
 
   // ---------------------------------------------------------------------
+  // DP build beside the LP one. Its packets complete as soon as a pointer
+  // names them and slots never retire, so a batch of at most ten commands
+  // runs between resets. Every command must allocate with the illegal event
+  // the reserved mask of its build calls for, and every row must issue with
+  // that poison and with sr and seed zero in the sideband.
+
+  localparam int DP_MAXCMD = 64;
+  localparam int DP_RING = 8;
+
+  logic dp_cmd_valid;
+  logic dp_cmd_ready;
+  logic [63:0] dp_cmd_data;
+  logic dp_afill_valid, dp_bfill_valid, dp_cfill_valid;
+  logic dp_alloc_valid;
+  logic [3:0] dp_alloc_slot;
+  logic dp_iss_valid;
+  logic [3:0] dp_iss_slot;
+  logic [2:0] dp_iss_row;
+  logic dp_iss_poison;
+  logic [50:0] dp_sb;
+  logic dp_illegal_evt;
+
+  erm_seq #(
+      .VARIANT(ERM_VARIANT_DP)
+  ) u_seq_dp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_cmd_valid     (dp_cmd_valid),
+      .seq_cmd_ready     (dp_cmd_ready),
+      .seq_cmd_data      (dp_cmd_data),
+      .reg_enable        (1'b1),
+      .seq_afill_valid   (dp_afill_valid),
+      .seq_afill_slot    (),
+      .seq_afill_tag     (),
+      .seq_afill_beats   (),
+      .sbuf_adone        (dp_afill_valid),
+      .sbuf_abad         (1'b0),
+      .seq_bfill_valid   (dp_bfill_valid),
+      .seq_bfill_slot    (),
+      .seq_bfill_tag     (),
+      .seq_bfill_beats   (),
+      .sbuf_bdone        (dp_bfill_valid),
+      .sbuf_bbad         (1'b0),
+      .seq_cfill_valid   (dp_cfill_valid),
+      .seq_cfill_slot    (),
+      .seq_cfill_tag     (),
+      .seq_cfill_beats   (),
+      .sbuf_cdone        (dp_cfill_valid),
+      .sbuf_cbad         (1'b0),
+      .seq_alloc_valid   (dp_alloc_valid),
+      .seq_alloc_slot    (dp_alloc_slot),
+      .seq_alloc_rows    (),
+      .seq_alloc_tag     (),
+      .seq_slot_tags     (),
+      .drn_cred_avail    (7'd64),
+      .seq_cred_take     (),
+      .seq_cred_num      (),
+      .seq_iss_valid     (dp_iss_valid),
+      .seq_iss_slot      (dp_iss_slot),
+      .seq_iss_row       (dp_iss_row),
+      .seq_iss_isn       (),
+      .seq_iss_poison    (dp_iss_poison),
+      .seq_iss_czero     (),
+      .seq_sb            (dp_sb),
+      .chk_restart_valid (1'b0),
+      .chk_restart_slot  (4'd0),
+      .chk_restart_row   (3'd0),
+      .chk_restart_poison(1'b0),
+      .seq_next_valid    (),
+      .seq_next_slot     (),
+      .seq_next_row      (),
+      .drn_retire_valid  (1'b0),
+      .drn_retire_slot   (4'd0),
+      .seq_idle          (),
+      .seq_slots_used    (),
+      .seq_illegal_evt   (dp_illegal_evt),
+      .seq_state_err     (),
+      .seq_vote_fix      ()
+  );
+
+  logic [63:0] dp_cmds[DP_MAXCMD];
+  int dp_cmd_m[DP_MAXCMD];
+  bit dp_cmd_illegal[DP_MAXCMD];
+  int dp_n_cmds = 0;
+  int dp_first = 0;
+  int dp_last = 0;
+  int dp_sent;
+  int dp_n_alloc;
+  int dp_slot_cmd[16];
+  int dp_rows_issued[DP_MAXCMD];
+  int dp_n_rows = 0;
+  int dp_n_poison_rows = 0;
+  int dp_n_illegal_evt = 0;
+  bit dp_row_at[DP_RING];
+  int dp_cmd_at[DP_RING];
+
+  assign dp_cmd_valid = rst_n && (dp_sent < dp_last);
+  assign dp_cmd_data  = dp_cmds[dp_sent];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_sent <= dp_first;
+      dp_n_alloc = dp_first;
+      for (int i = 0; i < DP_RING; i++) dp_row_at[i] = 1'b0;
+    end else begin
+      automatic int r = cyc % DP_RING;
+      automatic int r2 = (cyc + DP_RING - 2) % DP_RING;
+      if (dp_cmd_valid && dp_cmd_ready) dp_sent <= dp_sent + 1;
+
+      if (dp_alloc_valid) begin
+        if (dp_n_alloc >= dp_last) begin
+          fail("DP: allocation without a command");
+        end else begin
+          if (dp_illegal_evt != dp_cmd_illegal[dp_n_alloc])
+            fail($sformatf(
+                 "DP: cmd %016h illegal event %0b, expected %0b",
+                 dp_cmds[dp_n_alloc],
+                 dp_illegal_evt,
+                 dp_cmd_illegal[dp_n_alloc]
+                 ));
+          dp_slot_cmd[dp_alloc_slot] = dp_n_alloc;
+          dp_n_alloc++;
+        end
+      end else if (dp_illegal_evt) begin
+        fail("DP: illegal event without an allocation");
+      end
+      if (dp_illegal_evt) dp_n_illegal_evt++;
+
+      dp_row_at[r] = dp_iss_valid;
+      if (dp_iss_valid) begin
+        automatic int k = dp_slot_cmd[dp_iss_slot];
+        dp_cmd_at[r] = k;
+        if (int'(dp_iss_row) != dp_rows_issued[k])
+          fail($sformatf("DP: cmd %0d issued row %0d out of order", k, dp_iss_row));
+        dp_rows_issued[k]++;
+        if (dp_iss_poison != dp_cmd_illegal[k])
+          fail($sformatf("DP: cmd %016h row poison %0b", dp_cmds[k], dp_iss_poison));
+        dp_n_rows++;
+        if (dp_iss_poison) dp_n_poison_rows++;
+      end
+
+      if (^dp_sb !== 1'b0) fail("DP: sideband parity");
+      if (dp_sb[ERM_SB_VALID] != dp_row_at[r2]) fail("DP: sideband valid");
+      if (dp_sb[ERM_SB_SR] !== 1'b0 || dp_sb[ERM_SB_SEED_LSB+:16] !== 16'd0)
+        fail($sformatf(
+             "DP: sideband sr %0b seed %04h, expected zero",
+             dp_sb[ERM_SB_SR],
+             dp_sb[ERM_SB_SEED_LSB+:16]
+             ));
+      if (dp_row_at[r2] && dp_sb[ERM_SB_FMT_LSB+:4] != dp_cmds[dp_cmd_at[r2]][3:0])
+        fail("DP: sideband format");
+    end
+  end
+
+  function automatic void dp_add(input int fmt, input int m, input logic [63:0] bits);
+    logic [63:0] c = bits;
+    c[3:0] = 4'(fmt);
+    c[6:4] = 3'(m - 1);
+    c[23:16] = 8'(dp_n_cmds * 5 + 1);
+    dp_cmds[dp_n_cmds] = c;
+    dp_cmd_m[dp_n_cmds] = m;
+    dp_cmd_illegal[dp_n_cmds] = !(fmt == 8 || fmt == 9) || ((c & SPEC_RSVD_DP) != 0);
+    dp_rows_issued[dp_n_cmds] = 0;
+    dp_n_cmds++;
+  endfunction
+
+  // One batch from dp_first, all of it allocated and issued before the end
+  task automatic run_dp_batch(input int first, input int count);
+    int start;
+    rst_n = 1'b0;
+    dp_first = first;
+    dp_last = first + count;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    start = cyc;
+    while (cyc - start < 400) @(posedge clk);
+    for (int k = first; k < first + count; k++) begin
+      if (dp_rows_issued[k] != dp_cmd_m[k])
+        fail($sformatf("DP: cmd %0d issued %0d of %0d rows", k, dp_rows_issued[k], dp_cmd_m[k]));
+    end
+    if (dp_n_alloc != first + count)
+      fail($sformatf("DP: %0d of %0d commands allocated", dp_n_alloc - first, count));
+    dp_first = dp_last;
+  endtask
+
+  // ---------------------------------------------------------------------
   // Phases
 
   // ---------------------------------------------------------------------
@@ -1315,7 +1527,9 @@ module tb_seq;
     c[10] = 1'($urandom_range(1));
     c[11] = 1'($urandom_range(1));
     c[12] = czero;
+    c[13] = 1'($urandom_range(1));
     c[23:16] = 8'(k * 7 + 3);
+    c[39:24] = 16'($urandom);
     return c;
   endfunction
 
@@ -1382,14 +1596,15 @@ module tb_seq;
     cmds[k] = make_cmd(k, m, czero, fmt) | rsvd;
     cmd_m[k] = m;
     cmd_czero[k] = czero;
-    cmd_illegal[k] = (fmt > 4) || (rsvd != 0);
+    cmd_illegal[k] = (fmt > SPEC_FMT_MAX_LP) || ((cmds[k] & SPEC_RSVD_LP) != 0);
     if (cmd_illegal[k]) for (int rr = 0; rr < 8; rr++) exp_poison[k][rr] = 1'b1;
     n_cmds++;
   endtask
 
   task automatic add_random(input int n);
     for (int i = 0; i < n; i++)
-      add_cmd($urandom_range(1, 8), 1'($urandom_range(3) == 0), $urandom_range(4), 64'd0);
+      add_cmd($urandom_range(1, 8), 1'($urandom_range(3) == 0), $urandom_range(SPEC_FMT_MAX_LP),
+              64'd0);
   endtask
 
   task automatic add_trig(input int cmd, input int row, input bit want_rp, input int stage,
@@ -1498,6 +1713,18 @@ module tb_seq;
     add_random(3);
     add_cmd(5, 1'b0, 2, 64'h80);
     add_random(3);
+
+    // LP decode: format 6 and bits 14, 15 and 63 are illegal, while INT4, sr
+    // and every seed bit are legal
+    add_cmd(2, 1'b0, 6, 64'd0);
+    add_cmd(1, 1'b0, 0, 64'h0000_0000_0000_4000);
+    add_cmd(3, 1'b1, 0, 64'h0000_0000_0000_8000);
+    add_cmd(2, 1'b0, 1, 64'h8000_0000_0000_0000);
+    add_cmd(4, 1'b0, 5, 64'h0000_00FF_FF00_2000);
+    add_cmd(3, 1'b1, 3, 64'h0000_00FF_FF00_2000);
+    add_cmd(2, 1'b0, 5, 64'h0000_00A5_5A00_0000);
+    if (cmd_illegal[n_cmds-3] || cmd_illegal[n_cmds-2] || cmd_illegal[n_cmds-1])
+      fail("legal LP command taken as illegal by the bench");
     cmd_abad[2]  = 1'b1;
     cmd_czero[7] = 1'b0;
     cmds[7][12]  = 1'b0;
@@ -1508,7 +1735,7 @@ module tb_seq;
     end
     port_stall_pct = 10;
     run_phase("illegal", 0, 0);
-    if (n_illegal_evt != 3) fail($sformatf("%0d illegal events, expected 3", n_illegal_evt));
+    if (n_illegal_evt != 7) fail($sformatf("%0d illegal events, expected 7", n_illegal_evt));
 
     // Command parity: a stored bit flips while the command waits in the queue
     clear_phase();
@@ -1534,7 +1761,7 @@ module tb_seq;
     // cycle, and no row changes.
     clear_phase();
     list_flops("dv/unit/seq/slots.f", "erm_seq_slots", "slots");
-    add_random(330);
+    add_random(600);
     port_stall_pct = 20;
     cmd_gap_pct = 10;
     cred_delay = 3;
@@ -1908,6 +2135,41 @@ module tb_seq;
     run_phase("realloc", 0, 0);
     $display("  %0d allocations into a slot freed by a retire", n_realloc);
     if (n_realloc < 20) fail($sformatf("realloc: only %0d allocations at a retire", n_realloc));
+
+    // DP build: bit 13 and each of bits 24 to 39 make a command illegal, as do
+    // the LP formats, while the DP formats with every mode bit run
+    begin
+      automatic int n_dp_illegal = 0;
+      automatic int m = 1;
+      clear_phase();
+      dp_add(8, 2, 64'h1F00);
+      dp_add(9, 3, 64'd0);
+      dp_add(8, 1, 64'h1 << 13);
+      for (int b = 24; b < 40; b++) begin
+        dp_add((b % 2 == 0) ? 8 : 9, m, 64'h1 << b);
+        m = (m % 4) + 1;
+        if (b % 6 == 0) dp_add(9, 2, 64'h0F00);
+      end
+      dp_add(ERM_FMT_INT4, 1, 64'd0);
+      dp_add(ERM_FMT_INT8, 2, 64'd0);
+      dp_add(ERM_FMT_BF16, 1, 64'd0);
+      dp_add(8, 1, 64'h80);
+      dp_add(9, 4, 64'h1F00);
+      for (int k = 0; k < dp_n_cmds; k++) if (dp_cmd_illegal[k]) n_dp_illegal++;
+      for (int k = 0; k < dp_n_cmds; k += 10)
+        run_dp_batch(k, (dp_n_cmds - k < 10) ? dp_n_cmds - k : 10);
+      if (dp_n_illegal_evt != n_dp_illegal)
+        fail($sformatf("DP: %0d illegal events, expected %0d", dp_n_illegal_evt, n_dp_illegal));
+      $display("phase %-12s commands %0d illegal %0d rows %0d poisoned %0d %s", "dpdecode",
+               dp_n_cmds, dp_n_illegal_evt, dp_n_rows, dp_n_poison_rows,
+               (dp_n_illegal_evt == n_dp_illegal) ? "ok" : "FAILED");
+    end
+
+    // sr and seed seen in the sideband over the whole run
+    $display("  sideband rows with sr %0d, INT4 %0d, sr and seed on a replayed instruction %0d",
+             n_sb_sr_rows, n_sb_int4_rows, n_sb_replay_rows);
+    if (n_sb_sr_rows == 0 || n_sb_int4_rows == 0 || n_sb_replay_rows == 0)
+      fail("sr, INT4 or a replayed sr row never reached the sideband");
 
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
