@@ -12,7 +12,9 @@ module tb_apb_regs;
   // Values from the register table of the interface document
   localparam [31:0] SPEC_ID = 32'h4450_4153;
   localparam [31:0] SPEC_VERSION = 32'h0001_0000;
-  localparam [31:0] SPEC_CONFIG_LP = (32'd0 << 0) | (32'd16 << 8) | (32'd8 << 16) | (32'd10 << 24);
+  localparam [31:0] SPEC_CONFIG_LP = (32'd0 << 0) | (32'd16 << 8) | (32'd8 << 16) | (32'd10 << 24) |
+      (32'd1 << 28) | (32'd1 << 29);
+  localparam [31:0] SPEC_CONFIG_DP = (32'd1 << 0) | (32'd4 << 8) | (32'd8 << 16) | (32'd10 << 24);
   localparam [11:0] OFS_ID = 12'h000;
   localparam [11:0] OFS_VERSION = 12'h004;
   localparam [11:0] OFS_CONFIG = 12'h008;
@@ -106,6 +108,53 @@ module tb_apb_regs;
       .irq              (irq)
   );
 
+  // DP build on the same bus and inputs, which must read as the LP one
+  // except for CONFIG
+  wire [31:0] prdata_dp;
+  wire        pready_dp;
+  wire        pslverr_dp;
+  wire        reg_enable_dp;
+  wire        irq_dp;
+
+  erm_apb_regs #(
+      .VARIANT(ERM_VARIANT_DP),
+      .LANES  (4),
+      .STAGES (8)
+  ) dut_dp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .prdata           (prdata_dp),
+      .pready           (pready_dp),
+      .pslverr          (pslverr_dp),
+      .reg_enable       (reg_enable_dp),
+      .seq_idle         (seq_idle),
+      .seq_slots_used   (seq_slots_used),
+      .drn_empty        (drn_empty),
+      .pe_evt           (pe_evt),
+      .drn_retire_valid (drn_retire_valid),
+      .drn_retire_slot  (drn_retire_slot),
+      .drn_retire_poison(drn_retire_poison),
+      .drn_retire_flags (drn_retire_flags),
+      .chk_replayed     (chk_replayed),
+      .chk_log_valid    (chk_log_valid),
+      .chk_log_tag      (chk_log_tag),
+      .chk_log_slot     (chk_log_slot),
+      .chk_log_row      (chk_log_row),
+      .chk_log_stage    (chk_log_stage),
+      .chk_log_lane     (chk_log_lane),
+      .chk_log_type     (chk_log_type),
+      .chk_log_multi    (chk_log_multi),
+      .chk_uncorr_evt   (chk_uncorr_evt),
+      .ctl_vote_fix     (ctl_vote_fix),
+      .irq              (irq_dp)
+  );
+
   initial begin
     clk   = 1'b0;
     rst_n = 1'b0;
@@ -121,6 +170,8 @@ module tb_apb_regs;
   integer n_reads = 0;
   integer n_writes = 0;
   integer n_slverr = 0;
+  integer n_reads_dp = 0;
+  integer n_config_dp = 0;
   bit     monitor_on = 1'b0;
   bit     random_events = 1'b0;
 
@@ -135,6 +186,8 @@ module tb_apb_regs;
   task automatic finish_test;
     $display("checks %0d, errors %0d, reads %0d, writes %0d, slverr %0d", checks, errors, n_reads,
              n_writes, n_slverr);
+    $display("DP build: reads %0d, CONFIG reads %0d", n_reads_dp, n_config_dp);
+    if (n_config_dp == 0) check(1'b0, "CONFIG of the DP build never read");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -321,6 +374,8 @@ module tb_apb_regs;
       check(reg_enable == m_enable, $sformatf("reg_enable %0b, expected %0b", reg_enable, m_enable
             ));
       if (!pready) check(!pslverr, "pslverr while pready is low");
+      check({pready_dp, pslverr_dp, irq_dp, reg_enable_dp} == {pready, pslverr, irq, reg_enable},
+            "DP build outputs differ from the LP build");
     end
   end
 
@@ -387,6 +442,9 @@ module tb_apb_regs;
     penable = 1'b1;
   endtask
 
+  // Read data of the DP build in the last completed transfer
+  bit [31:0] rdata_dp;
+
   task automatic apb_access_end(output [31:0] rdata, output bit err, output integer waits);
     waits = 0;
     #1;
@@ -402,6 +460,7 @@ module tb_apb_regs;
       end
     end
     rdata = prdata;
+    rdata_dp = prdata_dp;
     err   = pslverr;
     if (pwrite) n_writes++;
     else n_reads++;
@@ -420,9 +479,17 @@ module tb_apb_regs;
     expected = model_read(addr);
     check(err == !is_mapped(addr), $sformatf(
           "%s 0x%03h pslverr %0b", write ? "write" : "read", addr, err));
-    if (!write)
+    if (!write) begin
       check(rdata == expected, $sformatf(
             "read 0x%03h returned 0x%08h, expected 0x%08h", addr, rdata, expected));
+      if (addr == OFS_CONFIG) begin
+        expected = SPEC_CONFIG_DP;
+        n_config_dp++;
+      end
+      check(rdata_dp == expected, $sformatf(
+            "DP build: read 0x%03h returned 0x%08h, expected 0x%08h", addr, rdata_dp, expected));
+      n_reads_dp++;
+    end
     check(waits == 0, $sformatf("access to 0x%03h waited %0d cycles", addr, waits));
   endtask
 
@@ -535,8 +602,7 @@ module tb_apb_regs;
     check_define(defines, "ERM_DPAS_ID_RESET", 32'(SPEC_ID));
     check_define(defines, "ERM_DPAS_VERSION_RESET", 32'(SPEC_VERSION));
     check_define(defines, "ERM_DPAS_CONFIG_RESET_LP", 32'(SPEC_CONFIG_LP));
-    check_define(defines, "ERM_DPAS_CONFIG_RESET_DP",
-                 (32'd1 << 0) | (32'd4 << 8) | (32'd8 << 16) | (32'd10 << 24));
+    check_define(defines, "ERM_DPAS_CONFIG_RESET_DP", 32'(SPEC_CONFIG_DP));
     check_define(defines, "ERM_DPAS_CTRL_RESET", 32'h1);
     check_define(defines, "ERM_DPAS_STATUS_RESET", 32'h1);
     check_define(defines, "ERM_DPAS_INT_STATUS_RESET", 32'h0);
@@ -555,6 +621,8 @@ module tb_apb_regs;
     check_field(defines, "ERM_DPAS_CONFIG_LANES", 8, 5);
     check_field(defines, "ERM_DPAS_CONFIG_STAGES", 16, 4);
     check_field(defines, "ERM_DPAS_CONFIG_SLOTS", 24, 4);
+    check_field(defines, "ERM_DPAS_CONFIG_SR", 28, 1);
+    check_field(defines, "ERM_DPAS_CONFIG_INT4", 29, 1);
     check_field(defines, "ERM_DPAS_CTRL_ENABLE", 0, 1);
     check_field(defines, "ERM_DPAS_STATUS_IDLE", 0, 1);
     check_field(defines, "ERM_DPAS_STATUS_SLOTS", 8, 4);
@@ -954,6 +1022,9 @@ module tb_apb_regs;
     force dut.reg_cnt_corr_q = cnt_preset;
     force dut.reg_cnt_uncorr_q = cnt_preset;
     force dut.reg_cnt_retired_q = cnt_preset;
+    force dut_dp.reg_cnt_corr_q = cnt_preset;
+    force dut_dp.reg_cnt_uncorr_q = cnt_preset;
+    force dut_dp.reg_cnt_retired_q = cnt_preset;
     force m_cnt_corr = cnt_preset;
     force m_cnt_uncorr = cnt_preset;
     force m_cnt_retired = cnt_preset;
@@ -961,6 +1032,9 @@ module tb_apb_regs;
     release dut.reg_cnt_corr_q;
     release dut.reg_cnt_uncorr_q;
     release dut.reg_cnt_retired_q;
+    release dut_dp.reg_cnt_corr_q;
+    release dut_dp.reg_cnt_uncorr_q;
+    release dut_dp.reg_cnt_retired_q;
     release m_cnt_corr;
     release m_cnt_uncorr;
     release m_cnt_retired;
