@@ -337,6 +337,11 @@ module tb_drain #(
   int n_rec[16];
   int n_fault_seen[F_COUNT];
   int n_fault_dead;
+
+  // Sideband parity faults alternate between the parity bit and a random bit
+  // of sr or seed
+  int n_sb_par_faults;
+  int n_sb_round_flips;
   int n_poison_beats;
   int n_lost_poisoned;
   int n_drop_dead;
@@ -488,7 +493,16 @@ module tb_drain #(
       endcase
     end
     sb[ERM_SB_PAR] = ^sb[ERM_SB_PAR-1:0];
-    if (e.valid && e.fault == F_SB_PAR) sb[ERM_SB_PAR] = ~sb[ERM_SB_PAR];
+    if (e.valid && e.fault == F_SB_PAR) begin
+      if (n_sb_par_faults % 2 == 0) begin
+        sb[ERM_SB_PAR] = ~sb[ERM_SB_PAR];
+      end else begin
+        bit_idx = ERM_SB_SR + rnd_below(ERM_SB_PAR - ERM_SB_SR);
+        sb[bit_idx] = ~sb[bit_idx];
+        n_sb_round_flips++;
+      end
+      n_sb_par_faults++;
+    end
     if (!e.valid && rnd_below(4) == 0) sb[ERM_SB_PAR] = ~sb[ERM_SB_PAR];
     drn_sb_in <= sb;
 
@@ -1268,6 +1282,8 @@ module tb_drain #(
     for (int k = 0; k < F_COUNT; k++) n_fault_seen[k] = 0;
     for (int k = 0; k < 6; k++) n_flips[k] = 0;
     n_fault_dead = 0;
+    n_sb_par_faults = 0;
+    n_sb_round_flips = 0;
     n_poison_beats = 0;
     n_lost_poisoned = 0;
     n_drop_dead = 0;
@@ -1604,6 +1620,7 @@ module tb_drain #(
     if (n_rec[ERM_CHK_LOST] == 0 || n_rec[ERM_CHK_PPAR] == 0 || n_rec[ERM_CHK_FLGPAR] == 0)
       fail("a record type was never seen");
     if (n_fault_dead == 0) fail("no fault on a dead row");
+    if (n_sb_round_flips == 0) fail("no sideband fault on sr or seed");
     if (n_lost_poisoned == 0) fail("no lost row left poisoned");
     if (n_poison_beats == 0) fail("no poisoned beat");
     if (n_drop_dead == 0 || n_drop_unexpected == 0 || n_drop_hist == 0)
@@ -1652,6 +1669,8 @@ module tb_drain #(
              n_rec[ERM_CHK_LOST], n_rec[ERM_CHK_PPAR], n_rec[ERM_CHK_FLGPAR], n_drop_dead,
              n_drop_unexpected, n_drop_failed);
     $display("failed rows without a record %0d, each given a drain record", n_orphan);
+    $display("sideband parity faults %0d, %0d of them on sr or seed", n_sb_par_faults,
+             n_sb_round_flips);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -318,7 +318,7 @@ module tb_stage_buf;
   function automatic logic [ERM_SB_W-1:0] make_sb(input logic pre_valid, input logic [3:0] slot,
                                                   input logic bank, input logic [31:0] noise);
     logic [ERM_SB_W-1:0] sb;
-    sb = {1'b0, noise[0], noise[31:0]};
+    sb = ERM_SB_W'({noise, noise});
     sb[ERM_SB_PRE_VALID] = pre_valid;
     if (pre_valid) begin
       sb[ERM_SB_PRE_SLOT_LSB+:4] = slot;
