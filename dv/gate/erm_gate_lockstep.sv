@@ -50,12 +50,12 @@ module erm_gate_lockstep #(
     input wire [               2:0] sbuf_bwr_beat,
     input wire [             511:0] sbuf_bwr_data,
     input wire [              63:0] sbuf_bwr_par,
-    input wire [              33:0] seq_sb,
+    input wire [              50:0] seq_sb,
     input wire [           A_W-1:0] sbuf_a_row,
     input wire [         A_W/8-1:0] sbuf_apar_row,
     input wire [  LANES*LANE_W-1:0] sbuf_c_row,
     input wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
-    input wire [              33:0] drn_sb_in,
+    input wire [              50:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
     input wire [               3:0] drn_flags_in,
@@ -98,7 +98,7 @@ module erm_gate_lockstep #(
   wire [               2:0] gate_bwr_beat;
   wire [             511:0] gate_bwr_data;
   wire [              63:0] gate_bwr_par;
-  wire [              33:0] gate_seq_sb;
+  wire [              50:0] gate_seq_sb;
   wire [           A_W-1:0] gate_a_row;
   wire [         A_W/8-1:0] gate_apar_row;
   wire [  LANES*LANE_W-1:0] gate_c_row;
@@ -176,7 +176,7 @@ module erm_gate_lockstep #(
   // Control outputs match in every cycle. A data word is compared only with
   // its valid, because registers without reset start from different random
   // values in the two copies.
-  wire [43:0] gate_control = {
+  wire [60:0] gate_control = {
     gate_s_cmd_ready,
     gate_s_a_tready,
     gate_s_b_tready,
@@ -189,7 +189,7 @@ module erm_gate_lockstep #(
     gate_bwr_valid,
     gate_seq_sb
   };
-  wire [43:0] rtl_control = {
+  wire [60:0] rtl_control = {
     s_cmd_ready,
     s_a_tready,
     s_b_tready,
@@ -210,10 +210,10 @@ module erm_gate_lockstep #(
         $error(
             "gate: control output differs from the RTL in cycle %0d, readies cmd a b c %b, RTL %b, tvalid pready pslverr irq rst_n_sync bwr_valid %b, RTL %b, seq_sb %h, RTL %h",
             cycle,
-            gate_control[43:40],
-            rtl_control[43:40],
-            gate_control[39:34],
-            rtl_control[39:34],
+            gate_control[60:57],
+            rtl_control[60:57],
+            gate_control[56:51],
+            rtl_control[56:51],
             gate_seq_sb,
             seq_sb
         );

@@ -35,7 +35,7 @@ module tb_gate_reset;
   wire [      2:0] sbuf_bwr_beat;
   wire [    511:0] sbuf_bwr_data;
   wire [     63:0] sbuf_bwr_par;
-  wire [     33:0] seq_sb;
+  wire [     50:0] seq_sb;
   wire [  A_W-1:0] sbuf_a_row;
   wire [A_W/8-1:0] sbuf_apar_row;
   wire [  P_W-1:0] sbuf_c_row;
@@ -89,7 +89,7 @@ module tb_gate_reset;
       .sbuf_apar_row (sbuf_apar_row),
       .sbuf_c_row    (sbuf_c_row),
       .sbuf_cpar_row (sbuf_cpar_row),
-      .drn_sb_in     (34'd0),
+      .drn_sb_in     (51'd0),
       .drn_p_in      ({P_W{1'b0}}),
       .drn_ppar_in   ({P_W / 8{1'b0}}),
       .drn_flags_in  (4'd0),

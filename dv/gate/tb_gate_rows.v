@@ -41,7 +41,7 @@ module tb_gate_rows;
   wire             rtl_a_ready;
   wire             rtl_b_ready;
   wire             rtl_c_ready;
-  wire [     33:0] rtl_sb;
+  wire [     50:0] rtl_sb;
   wire [  A_W-1:0] rtl_a_row;
   wire [A_W/8-1:0] rtl_apar_row;
   wire [  P_W-1:0] rtl_c_row;
@@ -50,7 +50,7 @@ module tb_gate_rows;
   wire             gate_a_ready;
   wire             gate_b_ready;
   wire             gate_c_ready;
-  wire [     33:0] gate_sb;
+  wire [     50:0] gate_sb;
   wire [  A_W-1:0] gate_a_row;
   wire [A_W/8-1:0] gate_apar_row;
   wire [  P_W-1:0] gate_c_row;
@@ -108,7 +108,7 @@ module tb_gate_rows;
       .sbuf_apar_row (rtl_apar_row),
       .sbuf_c_row    (rtl_c_row),
       .sbuf_cpar_row (rtl_cpar_row),
-      .drn_sb_in     (34'd0),
+      .drn_sb_in     (51'd0),
       .drn_p_in      ({P_W{1'b0}}),
       .drn_ppar_in   ({P_W / 8{1'b0}}),
       .drn_flags_in  (4'd0),
@@ -166,7 +166,7 @@ module tb_gate_rows;
       .sbuf_apar_row (gate_apar_row),
       .sbuf_c_row    (gate_c_row),
       .sbuf_cpar_row (gate_cpar_row),
-      .drn_sb_in     (34'd0),
+      .drn_sb_in     (51'd0),
       .drn_p_in      ({P_W{1'b0}}),
       .drn_ppar_in   ({P_W / 8{1'b0}}),
       .drn_flags_in  (4'd0),
