@@ -384,6 +384,7 @@ module erm_seq_sva #(
   a_sb_round_dp :
   assert property (@(posedge clk) disable iff (!rst_n)
       VARIANT == ERM_VARIANT_DP |-> sva_sb_round == '0);
+
   a_preload_first_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sb[ERM_SB_PRE_VALID] |-> seq_iss_valid &&

@@ -461,7 +461,7 @@ module tb_apb_regs;
     end
     rdata = prdata;
     rdata_dp = prdata_dp;
-    err   = pslverr;
+    err = pslverr;
     if (pwrite) n_writes++;
     else n_reads++;
     if (err) n_slverr++;

@@ -2156,8 +2156,9 @@ module tb_seq;
       dp_add(8, 1, 64'h80);
       dp_add(9, 4, 64'h1F00);
       for (int k = 0; k < dp_n_cmds; k++) if (dp_cmd_illegal[k]) n_dp_illegal++;
-      for (int k = 0; k < dp_n_cmds; k += 10)
+      for (int k = 0; k < dp_n_cmds; k += 10) begin
         run_dp_batch(k, (dp_n_cmds - k < 10) ? dp_n_cmds - k : 10);
+      end
       if (dp_n_illegal_evt != n_dp_illegal)
         fail($sformatf("DP: %0d illegal events, expected %0d", dp_n_illegal_evt, n_dp_illegal));
       $display("phase %-12s commands %0d illegal %0d rows %0d poisoned %0d %s", "dpdecode",
