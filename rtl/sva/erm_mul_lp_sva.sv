@@ -34,6 +34,10 @@ module erm_mul_lp_sva (
     input wire [ 1:0] mul_dot_res_p0,
     input wire        mul_dot_res_err_p0,
 
+    // Dot unit rows, 13 bits each
+    input wire [519:0] mul_dot_rows_m0,
+    input wire [ 38:0] mul_dot_cut_m0,
+
     // Slice internals, slice 0 in the low bits
     input wire [ 23:0] mul_neg_m0,
     input wire [ 23:0] mul_one_m0,
@@ -56,6 +60,10 @@ module erm_mul_lp_sva (
   localparam integer CUT_ROWS = 4;
   localparam integer WIDE_W = PROD_W + 8;
   localparam integer ELEMS = 8;
+  localparam integer DOT_ROW_W = 13;
+  localparam integer DOT_ROWS = 40;
+  localparam integer DOT_CUT_ROWS = 3;
+  localparam [WIDE_W-1:0] DOT_BIAS = WIDE_W'(1) << 12;
 
   // Shift-and-add product, kept apart from the Booth datapath
   function automatic [PROD_W-1:0] sva_product;
@@ -346,6 +354,32 @@ module erm_mul_lp_sva (
     end
   end
 
+  // Dot unit rows and cut, which sum to the dot product plus 2^12
+  function automatic [WIDE_W-1:0] sva_dot_row_sum;
+    input [DOT_ROWS*DOT_ROW_W-1:0] rows;
+    input integer count;
+    integer index;
+    begin
+      sva_dot_row_sum = {WIDE_W{1'b0}};
+      for (index = 0; index < count; index = index + 1) begin
+        sva_dot_row_sum = sva_dot_row_sum + WIDE_W'(rows[index*DOT_ROW_W+:DOT_ROW_W]);
+      end
+    end
+  endfunction
+
+  wire [WIDE_W-1:0] sva_dot_biased_m0 = {{(WIDE_W - PROD_W) {sva_dot_m0[PROD_W-1]}}, sva_dot_m0}
+      + DOT_BIAS;
+  wire [WIDE_W-1:0] sva_dot_cut_sum_m0 = sva_dot_row_sum(
+      {{((DOT_ROWS - DOT_CUT_ROWS) * DOT_ROW_W) {1'b0}}, mul_dot_cut_m0}, DOT_CUT_ROWS
+  );
+
+  a_dot_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_dot_row_sum(mul_dot_rows_m0, DOT_ROWS) == sva_dot_biased_m0);
+
+  a_dot_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_dot_cut_sum_m0 == sva_dot_biased_m0);
+
   // The pair sums to the dot product plus 2^24 with no carry lost, so its
   // low 24 bits are the product's pattern
   wire [WIDE_W-1:0] sva_dot_pair_p0 = WIDE_W'(mul_dot_s_p0) + WIDE_W'(mul_dot_c_p0);
@@ -411,6 +445,8 @@ bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
     .mul_dot_c_p0        (mul_dot_c_p0),
     .mul_dot_res_p0      (mul_dot_res_p0),
     .mul_dot_res_err_p0  (mul_dot_res_err_p0),
+    .mul_dot_rows_m0     (u_dot.dot_rows_m0),
+    .mul_dot_cut_m0      (u_dot.dot_cut_m0),
     .mul_neg_m0          ({
       g_slice[3].u_slice.slice_neg_m0,
       g_slice[2].u_slice.slice_neg_m0,
