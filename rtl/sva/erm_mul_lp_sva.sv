@@ -34,9 +34,9 @@ module erm_mul_lp_sva (
     input wire [ 1:0] mul_dot_res_p0,
     input wire        mul_dot_res_err_p0,
 
-    // Dot unit rows, 13 bits each
-    input wire [519:0] mul_dot_rows_m0,
-    input wire [ 38:0] mul_dot_cut_m0,
+    // Dot unit pair ahead of its P0 register
+    input wire [11:0] mul_dot_s_m1,
+    input wire [11:0] mul_dot_c_m1,
 
     // Slice internals, slice 0 in the low bits
     input wire [ 23:0] mul_neg_m0,
@@ -60,9 +60,6 @@ module erm_mul_lp_sva (
   localparam integer CUT_ROWS = 4;
   localparam integer WIDE_W = PROD_W + 8;
   localparam integer ELEMS = 8;
-  localparam integer DOT_ROW_W = 13;
-  localparam integer DOT_ROWS = 40;
-  localparam integer DOT_CUT_ROWS = 3;
   localparam [WIDE_W-1:0] DOT_BIAS = WIDE_W'(1) << 12;
 
   // Shift-and-add product, kept apart from the Booth datapath
@@ -354,31 +351,14 @@ module erm_mul_lp_sva (
     end
   end
 
-  // Dot unit rows and cut, which sum to the dot product plus 2^12
-  function automatic [WIDE_W-1:0] sva_dot_row_sum;
-    input [DOT_ROWS*DOT_ROW_W-1:0] rows;
-    input integer count;
-    integer index;
-    begin
-      sva_dot_row_sum = {WIDE_W{1'b0}};
-      for (index = 0; index < count; index = index + 1) begin
-        sva_dot_row_sum = sva_dot_row_sum + WIDE_W'(rows[index*DOT_ROW_W+:DOT_ROW_W]);
-      end
-    end
-  endfunction
-
-  wire [WIDE_W-1:0] sva_dot_biased_m0 = {{(WIDE_W - PROD_W) {sva_dot_m0[PROD_W-1]}}, sva_dot_m0}
+  // The M1 pair sums to the dot product plus 2^12
+  wire [WIDE_W-1:0] sva_dot_pair_m1 = WIDE_W'(mul_dot_s_m1) + WIDE_W'(mul_dot_c_m1);
+  wire [WIDE_W-1:0] sva_dot_biased_m1 = {{(WIDE_W - PROD_W) {sva_dot_m1[PROD_W-1]}}, sva_dot_m1}
       + DOT_BIAS;
-  wire [WIDE_W-1:0] sva_dot_cut_sum_m0 = sva_dot_row_sum(
-      {{((DOT_ROWS - DOT_CUT_ROWS) * DOT_ROW_W) {1'b0}}, mul_dot_cut_m0}, DOT_CUT_ROWS
-  );
 
-  a_dot_rows :
+  a_dot_pair_m1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_dot_row_sum(mul_dot_rows_m0, DOT_ROWS) == sva_dot_biased_m0);
-
-  a_dot_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_dot_cut_sum_m0 == sva_dot_biased_m0);
+      mul_dot_en_m0 |=> sva_dot_pair_m1 == sva_dot_biased_m1);
 
   // The pair sums to the dot product plus 2^24 with no carry lost, so its
   // low 24 bits are the product's pattern
@@ -445,8 +425,8 @@ bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
     .mul_dot_c_p0        (mul_dot_c_p0),
     .mul_dot_res_p0      (mul_dot_res_p0),
     .mul_dot_res_err_p0  (mul_dot_res_err_p0),
-    .mul_dot_rows_m0     (u_dot.dot_rows_m0),
-    .mul_dot_cut_m0      (u_dot.dot_cut_m0),
+    .mul_dot_s_m1        (u_dot.dot_s_m1),
+    .mul_dot_c_m1        (u_dot.dot_c_m1),
     .mul_neg_m0          ({
       g_slice[3].u_slice.slice_neg_m0,
       g_slice[2].u_slice.slice_neg_m0,
