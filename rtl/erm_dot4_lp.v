@@ -185,9 +185,9 @@ module erm_dot4_lp (
       .mod3_out(dot_res_m0)
   );
 
-  // M0 product bits by column. A negative cross term is stored inverted,
-  // which adds 2^4 to 2^7 per term and 2^12 - 2^8 over the eight products,
-  // so one more bit in column 8 brings the bias to 2^12.
+  // M0 product bits by column. Each product keeps its two negative cross
+  // terms inverted, which adds 2^8 - 2^4 twice and 2^12 - 2^8 over the eight
+  // products, so one more bit in column 8 brings the bias to 2^12.
   wire [level_shape(0, COLS, SHAPE_OFFSET)-1:0] dot_bits_m0;
 
   genvar col;
