@@ -134,6 +134,10 @@ module erm_dot4_lp (
 
   localparam integer CUT_W = level_shape(CUT_LEVEL, COLS, SHAPE_OFFSET);
 
+  // Other rows see zero operands, so the tree does not toggle for them
+  wire [31:0] dot_a_in_m0 = dot_a_m0 & {32{dot_en_m0}};
+  wire [31:0] dot_b_in_m0 = dot_b_m0 & {32{dot_en_m0}};
+
   // M0 element signs and residues
   wire [ELEMS-1:0] dot_a_neg_m0;
   wire [ELEMS-1:0] dot_b_neg_m0;
@@ -142,8 +146,8 @@ module erm_dot4_lp (
   genvar elem;
   generate
     for (elem = 0; elem < ELEMS; elem = elem + 1) begin : g_elem
-      wire [ELEM_W-1:0] dot_a_elem_m0 = dot_a_m0[ELEM_W*elem+:ELEM_W];
-      wire [ELEM_W-1:0] dot_b_elem_m0 = dot_b_m0[ELEM_W*elem+:ELEM_W];
+      wire [ELEM_W-1:0] dot_a_elem_m0 = dot_a_in_m0[ELEM_W*elem+:ELEM_W];
+      wire [ELEM_W-1:0] dot_b_elem_m0 = dot_b_in_m0[ELEM_W*elem+:ELEM_W];
 
       // Bit 4 of the extended element, weight -16
       assign dot_a_neg_m0[elem] = dot_a_signed_m0 & dot_a_elem_m0[ELEM_W-1];
@@ -202,13 +206,13 @@ module erm_dot4_lp (
         localparam integer BASE = OFS + elem * elem_bits(col);
 
         for (idx = 0; idx < ANDS; idx = idx + 1) begin : g_and
-          assign dot_bits_m0[BASE+idx] = dot_a_m0[ELEM_W*elem+A_LOW+idx]
-              & dot_b_m0[ELEM_W*elem+col-A_LOW-idx];
+          assign dot_bits_m0[BASE+idx] = dot_a_in_m0[ELEM_W*elem+A_LOW+idx]
+              & dot_b_in_m0[ELEM_W*elem+col-A_LOW-idx];
         end
 
         if (col >= 4 && col <= 7) begin : g_cross
-          assign dot_bits_m0[BASE+ANDS]   = ~(dot_a_neg_m0[elem] & dot_b_m0[ELEM_W*elem+col-4]);
-          assign dot_bits_m0[BASE+ANDS+1] = ~(dot_b_neg_m0[elem] & dot_a_m0[ELEM_W*elem+col-4]);
+          assign dot_bits_m0[BASE+ANDS]   = ~(dot_a_neg_m0[elem] & dot_b_in_m0[ELEM_W*elem+col-4]);
+          assign dot_bits_m0[BASE+ANDS+1] = ~(dot_b_neg_m0[elem] & dot_a_in_m0[ELEM_W*elem+col-4]);
         end
 
         if (col == 8) begin : g_sign
