@@ -428,7 +428,10 @@ INT4 dot unit
 eight A and B elements to 5 bits by ``a_signed`` and ``b_signed``, forms the
 eight exact products in M0 and reduces them with a compressor tree over M0 and
 M1 to one carry-save pair, registered for P0. The dot sum lies between -960
-and 1,800, so 14 bits of the pair carry it. For an INT4 row the slices are held
+and 1,800, so the tree adds a bias of 2^12 and works on 12 bits with no carry
+lost, and P0 turns the bias into 2^24 with constant bits. The tree is a Dadda
+column compressor, because the row tree of the slices came out about 40%
+larger for these short rows. For an INT4 row the slices are held
 by their enables and slice 0's outputs to P0 (pair, residue and mismatch) come
 from the dot unit instead, with (s + c) mod 2^24 equal to the dot sum as a
 24-bit pattern, so the alignment step takes it as a single INT8-style product
@@ -465,7 +468,8 @@ example x = -3 and y = 5 give -15, residue 0, and a pair summing to 2^24 - 15,
 residue 1). ``mul_res_p0`` holds slice k's residue in bits 2k+1:2k (a product
 of -1 gives 2). Bit k of ``mul_res_err_p0`` is asserted when slice k's pair
 disagrees or the register holds the unused code 3, and the cell masks these
-bits with the row's valid and the slices in use. The one carry the M1 counters
+bits with the row's valid and the slices in use, keeping bit 0 for an INT4 row,
+where it carries the dot unit's check. The one carry the M1 counters
 can drop, at bit 24, moves the sum by 2^24 - 2^25, which is 2 mod 3, so it is
 detected like any single flip of the rows or the pair.
 

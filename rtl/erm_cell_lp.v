@@ -1,9 +1,10 @@
 // One LP lane of one stage, the fused sum of the A by B element products and
-// the incoming FP32 partial (or the INT32 sum for INT8), rounded once. M0
-// unpacks, M1 finishes the products, P0 and P1 align every addend into the
-// window, P2 adds, and P3 rounds and packs. Operand parity is checked in M0 and
-// partial parity in P0, and every later register is checked in the step after
-// it is written against a residue, a parity bit or a duplicate.
+// the incoming FP32 partial (or the INT32 sum for INT8 and INT4), rounded once
+// to nearest even or stochastically. M0 unpacks, M1 finishes the products, P0
+// and P1 align every addend into the window, P2 adds, and P3 rounds and packs.
+// Operand parity is checked in M0 and partial parity in P0, and every later
+// register is checked in the step after it is written against a residue, a
+// parity bit or a duplicate.
 module erm_cell_lp (
     input wire clk,
     input wire rst_n,

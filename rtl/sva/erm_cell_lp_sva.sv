@@ -50,7 +50,7 @@ module erm_cell_lp_sva (
   wire [3:0] fmt_p3 = cell_ctl_p3[ERM_CTL_FMT_LSB+:4];
   wire half_m0 = (fmt_m0 == ERM_FMT_BF16) || (fmt_m0 == ERM_FMT_FP16);
   wire float_p3 = (fmt_p3 <= ERM_FMT_E5M2);
-  wire int8_p3 = (fmt_p3 == ERM_FMT_INT8);
+  wire int_p3 = (fmt_p3 == ERM_FMT_INT8) || (fmt_p3 == ERM_FMT_INT4);
 
   wire [3:0] rpar_calc = {
     ^cell_r_out[31:24], ^cell_r_out[23:16], ^cell_r_out[15:8], ^cell_r_out[7:0]
@@ -102,9 +102,9 @@ module erm_cell_lp_sva (
   ));
   a_rpar :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |=> cell_rpar_out == rpar_calc);
-  a_int8_no_flags :
+  a_int_no_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && int8_p3 |=> cell_flags_out == 4'd0);
+      valid_p3 && int_p3 |=> cell_flags_out == 4'd0);
   a_nan_canonical :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_p3 && float_p3 |=> !r_nan || cell_r_out == ERM_FP32_QNAN);
@@ -151,8 +151,8 @@ module erm_cell_lp_sva (
   // Coverage
   c_sr_float :
   cover property (@(posedge clk) valid_p3 && float_p3 && cell_sr_en_p3);
-  c_sr_int8 :
-  cover property (@(posedge clk) valid_p3 && int8_p3 && cell_sr_en_p3);
+  c_sr_int :
+  cover property (@(posedge clk) valid_p3 && int_p3 && cell_sr_en_p3);
   c_bf16 :
   cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_BF16);
   c_fp16 :
@@ -162,7 +162,7 @@ module erm_cell_lp_sva (
   c_e5m2 :
   cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E5M2);
   c_int8 :
-  cover property (@(posedge clk) valid_p3 && int8_p3);
+  cover property (@(posedge clk) valid_p3 && int_p3);
   c_back_to_back :
   cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3);
   c_bubble :
