@@ -430,8 +430,9 @@ eight exact products in M0 and reduces them with a compressor tree over M0 and
 M1 to one carry-save pair, registered for P0. The dot sum lies between -960
 and 1,800, so the tree adds a bias of 2^12 and works on 12 bits with no carry
 lost, and P0 turns the bias into 2^24 with constant bits. The tree is a Dadda
-column compressor, because the row tree of the slices came out about 40%
-larger for these short rows. For an INT4 row the slices are held
+column compressor, because the row tree of the slices came out at about 2,800
+cells against 2,036 for these short rows (``make synth-cell_lp``). For an INT4
+row the slices are held
 by their enables and slice 0's outputs to P0 (pair, residue and mismatch) come
 from the dot unit instead, with (s + c) mod 2^24 equal to the dot sum as a
 24-bit pattern, so the alignment step takes it as a single INT8-style product
