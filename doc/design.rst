@@ -172,9 +172,11 @@ Protection         Registers
 Three copies       Command queue keys, pointers and count, slot head, tail, count and in-use
                    bits, operand fill pointers, ``seq_alloc_*``, issue pointer, spacing
                    counter, bank bit, ISN counter, ``seq_iss_*``, ``seq_cred_*``, slot records
-                   (modes, M, tag, C = 0, poison, operand done and credit bits)
+                   (modes, ``sr`` and ``seed`` in LP, M, tag, C = 0, poison, operand done and
+                   credit bits)
 Parity             ``seq_cq_data_q``, ``seq_cq_par_q``, the slot is poisoned
-Sideband parity    ``seq_iss_mode_t0``, ``seq_sb_t1``, ``seq_sb_t2``, checked at stage 0
+Sideband parity    ``seq_iss_mode_t0`` (with ``sr`` and ``seed`` in LP), ``seq_sb_t1``,
+                   ``seq_sb_t2``, checked at stage 0
 None               ``seq_up_q`` (a flip lowers ``s_cmd_ready`` for one cycle), and
                    ``seq_illegal_evt_q``, ``seq_state_err_q``, ``seq_vote_fix_q`` (a flip
                    loses or adds one report and changes no row)

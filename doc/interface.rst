@@ -104,7 +104,8 @@ Bits     Field           Meaning
 A command is illegal if a reserved bit is set or ``fmt`` names a format that the
 build does not have. In the DP build bits 13 and 39:24 are reserved as in
 release 1.0, so a DP command with any of them set is illegal. In the LP build a
-command with bits 39:24 set was illegal in release 1.0 and now runs. The INT8
+command with bit 13 or any of bits 39:24 set was illegal in release 1.0 and now
+runs. The INT8
 and INT4 modes are ignored for the floating formats, and the denormal modes and
 ``sr`` are ignored for INT8 and INT4.
 
