@@ -4,13 +4,16 @@ module tb_cell_lp;
 
   `include "erm_dpas_defs.vh"
 
-  localparam integer MAX_VECS = 200000;
-  localparam integer FMTS = 6;
+  localparam integer MAX_VECS = 300000;
+  localparam integer FMTS = 7;
   localparam integer SEED_DEFAULT = 1;
   localparam integer GEN_COUNT = 100000;
   localparam integer CORNER_REPEAT = 100;
   localparam integer RAND_OPS = 1000000;
   localparam integer RAND_IDX = -2;
+  localparam integer SR_COUNT = 40000;
+  localparam integer INT4_COUNT = 10000;
+  localparam integer ANY_PLACE = -1;
 
   // Clock and reset
   logic clk;
@@ -29,6 +32,11 @@ module tb_cell_lp;
   logic [31:0] vec_c[MAX_VECS];
   logic [31:0] vec_r[MAX_VECS];
   logic [3:0] vec_flags[MAX_VECS];
+  logic vec_sr[MAX_VECS];
+  logic [15:0] vec_seed[MAX_VECS];
+  logic [2:0] vec_row[MAX_VECS];
+  integer vec_stage[MAX_VECS];
+  integer vec_lane[MAX_VECS];
   integer vec_count;
   integer load_errors;
 
@@ -39,20 +47,38 @@ module tb_cell_lp;
       ERM_FMT_E4M3: return "e4m3";
       ERM_FMT_E5M2: return "e5m2";
       ERM_FMT_INT8: return "int8";
+      ERM_FMT_INT4: return "int4";
       default: return "other";
     endcase
   endfunction
 
   function automatic integer fmt_index(input logic [3:0] fmt);
-    return (fmt <= ERM_FMT_INT8) ? int'(fmt) : FMTS - 1;
+    return (fmt <= ERM_FMT_INT4) ? int'(fmt) : FMTS - 1;
+  endfunction
+
+  function automatic integer field_count(input string line);
+    integer count;
+    bit in_field;
+    count = 0;
+    in_field = 1'b0;
+    for (int k = 0; k < line.len(); k++) begin
+      if (line[k] == " " || line[k] == "\t" || line[k] == "\n" || line[k] == "\r") in_field = 1'b0;
+      else if (!in_field) begin
+        in_field = 1'b1;
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   task automatic load_vectors(input string path, input bit required);
     integer fd;
     integer fields;
+    integer expected;
     integer lines;
     string  line;
     logic [31:0] f_fmt, f_in, f_out, f_as, f_bs, f_a, f_b, f_c, f_r, f_flags;
+    logic [31:0] f_sr, f_seed, f_row, f_stage, f_lane;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       if (required) begin
@@ -69,21 +95,41 @@ module tb_cell_lp;
       void'($fgets(line, fd));
       lines++;
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
-      fields = $sscanf(
-          line,
-          "%h %h %h %h %h %h %h %h %h %h",
-          f_fmt,
-          f_in,
-          f_out,
-          f_as,
-          f_bs,
-          f_a,
-          f_b,
-          f_c,
-          f_r,
-          f_flags
-      );
-      if (fields != 10) begin
+      // Release 1.0 lines have no stochastic rounding fields and fit any stage
+      // and lane
+      expected = field_count(line);
+      fields = -1;
+      if (expected == 10) begin
+        fields = $sscanf(
+            line, "%h %h %h %h %h %h %h %h %h %h", f_fmt, f_in, f_out, f_as, f_bs, f_a, f_b, f_c, f_r,
+            f_flags);
+        f_sr = '0;
+        f_seed = $urandom;
+        f_row = $urandom;
+        f_stage = ANY_PLACE;
+        f_lane = ANY_PLACE;
+      end else if (expected == 15) begin
+        fields = $sscanf(
+            line,
+            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            f_fmt,
+            f_in,
+            f_out,
+            f_as,
+            f_bs,
+            f_sr,
+            f_seed,
+            f_row,
+            f_stage,
+            f_lane,
+            f_a,
+            f_b,
+            f_c,
+            f_r,
+            f_flags
+        );
+      end
+      if (fields != expected || (expected != 10 && expected != 15)) begin
         $display("ERROR: %s line %0d: %0d fields", path, lines, fields);
         load_errors++;
         continue;
@@ -100,6 +146,11 @@ module tb_cell_lp;
       vec_c[vec_count] = f_c;
       vec_r[vec_count] = f_r;
       vec_flags[vec_count] = f_flags[3:0];
+      vec_sr[vec_count] = f_sr[0];
+      vec_seed[vec_count] = f_seed[15:0];
+      vec_row[vec_count] = f_row[2:0];
+      vec_stage[vec_count] = int'($signed(f_stage));
+      vec_lane[vec_count] = int'($signed(f_lane));
       vec_count++;
     end
     $fclose(fd);
@@ -110,6 +161,11 @@ module tb_cell_lp;
   logic [8:0] ctl_m0, ctl_m1, ctl_p0, ctl_p1, ctl_p2, ctl_p3;
   logic [31:0] a_m0, b_m0, c_p0;
   logic [3:0] apar_m0, bpar_m0, cpar_p0;
+  logic [2:0] stage_tie;
+  logic [3:0] lane_tie;
+  logic sr_p1;
+  logic [15:0] seed_p1;
+  logic [2:0] row_p1;
   wire [31:0] r_out;
   wire [ 3:0] rpar_out;
   wire [ 3:0] flags_out;
@@ -130,6 +186,11 @@ module tb_cell_lp;
       .cell_bpar_m0  (bpar_m0),
       .cell_c_p0     (c_p0),
       .cell_cpar_p0  (cpar_p0),
+      .cell_stage    (stage_tie),
+      .cell_lane     (lane_tie),
+      .cell_sr_p1    (sr_p1),
+      .cell_seed_p1  (seed_p1),
+      .cell_row_p1   (row_p1),
       .cell_r_out    (r_out),
       .cell_rpar_out (rpar_out),
       .cell_flags_out(flags_out),
@@ -207,10 +268,10 @@ module tb_cell_lp;
     logic [15:0] elem_a[4];
     logic [15:0] elem_b[4];
     int count;
-    fmt = 4'($urandom_range(0, 4));
+    fmt = 4'($urandom_range(0, 5));
     modes = 4'($urandom);
     c = random_fp32();
-    if (fmt == ERM_FMT_INT8) begin
+    if (fmt == ERM_FMT_INT8 || fmt == ERM_FMT_INT4) begin
       a = $urandom;
       b = $urandom;
       if ($urandom_range(0, 3) == 0)
@@ -257,10 +318,12 @@ module tb_cell_lp;
   integer rand_failed;
   logic [31:0] rand_c_m0, rand_c_m1;
   integer checked[FMTS];
+  integer checked_sr;
   integer failed[FMTS];
   integer chk_failed;
   integer chk_faults;
   integer bubbles;
+  integer moves;
   integer cycle;
   integer watchdog_limit;
   integer seed;
@@ -306,6 +369,32 @@ module tb_cell_lp;
     cpar_p0 <= byte_par(c) ^ par_flip;
     fault_c_p0 <= |par_flip;
   endtask
+
+  // Sideband fields of step P1: the row's own, random ones for a random row
+  // and noise behind a bubble
+  task automatic drive_side(input integer idx, input logic valid);
+    if (valid && idx >= 0) begin
+      sr_p1   <= vec_sr[idx];
+      seed_p1 <= vec_seed[idx];
+      row_p1  <= vec_row[idx];
+    end else begin
+      sr_p1   <= 1'($urandom);
+      seed_p1 <= 16'($urandom);
+      row_p1  <= 3'($urandom);
+    end
+  endtask
+
+  // A row that names its stage and lane waits until the pipeline is empty
+  // before the two constants change
+  function automatic bit placed(input integer idx);
+    if (idx >= vec_count || vec_stage[idx] == ANY_PLACE) return 1'b1;
+    return stage_tie == 3'(vec_stage[idx]) && lane_tie == 4'(vec_lane[idx]);
+  endfunction
+
+  function automatic bit pipe_empty();
+    return !(ctl_m0[ERM_CTL_VALID] || ctl_m1[ERM_CTL_VALID] || ctl_p0[ERM_CTL_VALID] ||
+             ctl_p1[ERM_CTL_VALID] || ctl_p2[ERM_CTL_VALID] || ctl_p3[ERM_CTL_VALID]);
+  endfunction
 
   task automatic drive_bubble();
     // Bubbles carry random fields and parity faults, which must all be ignored
@@ -359,33 +448,18 @@ module tb_cell_lp;
     integer total_failed;
     fi = fmt_index(vec_fmt[idx]);
     checked[fi]++;
+    if (vec_sr[idx] && !int_fmt(vec_fmt[idx])) checked_sr++;
     if (r_out !== vec_r[idx] || flags_out !== vec_flags[idx] || rpar_out !== byte_par(r_out)) begin
       failed[fi]++;
       total_failed = 0;
       for (int k = 0; k < FMTS; k++) total_failed += failed[k];
       if (total_failed <= 20)
-        $display(
-            {
-              "MISMATCH vec %0d %s in%0d out%0d as%0d bs%0d a %h b %h c %h: ",
-              "got %h/%h par %h, exp %h/%h"
-            },
-            idx,
-            fmt_name(
-                vec_fmt[idx]
-            ),
-            vec_modes[idx][0],
-            vec_modes[idx][1],
-            vec_modes[idx][2],
-            vec_modes[idx][3],
-            vec_a[idx],
-            vec_b[idx],
-            vec_c[idx],
-            r_out,
-            flags_out,
-            rpar_out,
-            vec_r[idx],
-            vec_flags[idx]
-        );
+        $display("MISMATCH vec %0d %s in%0d out%0d as%0d bs%0d sr%0d seed %h row %0d %s", idx,
+                 fmt_name(vec_fmt[idx]), vec_modes[idx][0], vec_modes[idx][1], vec_modes[idx][2],
+                 vec_modes[idx][3], vec_sr[idx], vec_seed[idx], vec_row[idx], $sformatf(
+                 "stage %0d lane %0d a %h b %h c %h: got %h/%h par %h, exp %h/%h", stage_tie,
+                 lane_tie, vec_a[idx], vec_b[idx], vec_c[idx], r_out, flags_out, rpar_out,
+                 vec_r[idx], vec_flags[idx]));
     end
   endtask
 
@@ -404,7 +478,15 @@ module tb_cell_lp;
       cycle <= cycle + 1;
 
       // Input side, M0
-      if (next_vec < total_ops && $urandom_range(0, 3) != 0) begin
+      if (next_vec < total_ops && !placed(next_vec)) begin
+        if (pipe_empty()) begin
+          stage_tie <= 3'(vec_stage[next_vec]);
+          lane_tie  <= 4'(vec_lane[next_vec]);
+          moves <= moves + 1;
+        end
+        drive_bubble();
+        bubbles <= bubbles + 1;
+      end else if (next_vec < total_ops && $urandom_range(0, 3) != 0) begin
         if (next_vec < vec_count) drive_row(next_vec);
         else drive_random();
         next_vec <= next_vec + 1;
@@ -428,6 +510,7 @@ module tb_cell_lp;
       end
       ctl_p1 <= ctl_p0;
       idx_p1 <= idx_p0;
+      drive_side(idx_p0, ctl_p0[ERM_CTL_VALID]);
       ctl_p2 <= ctl_p1;
       idx_p2 <= idx_p1;
       ctl_p3 <= ctl_p2;
@@ -465,7 +548,7 @@ module tb_cell_lp;
   localparam string DUT_SCOPE = "tb_cell_lp.dut.";
   localparam integer FLIP_CYCLES = 7;
   localparam integer MAX_REGS = 256;
-  localparam integer MAX_OPS = 24;
+  localparam integer MAX_OPS = 40;
   localparam integer MISS_PRINT = 300;
 
   string flop_path[MAX_REGS];
@@ -526,11 +609,19 @@ module tb_cell_lp;
 
   // One row alone in the cell, with an optional flip in one cycle of its life.
   // Checks are sampled at each rising edge, before the registers move on.
+  task automatic place_row(input integer idx);
+    if (vec_stage[idx] != ANY_PLACE) begin
+      stage_tie <= 3'(vec_stage[idx]);
+      lane_tie  <= 4'(vec_lane[idx]);
+    end
+  endtask
+
   task automatic run_row(input integer idx, input string path, input integer bit_index,
-                         input integer flip_cycle, output logic [15:0] chk_seen,
+                         input integer flip_cycle, output logic [15:0] chk_step[6],
                          output logic [31:0] result, output logic [3:0] flags,
                          output logic par_bad);
     @(posedge clk);
+    place_row(idx);
     ctl_m0 <= {
       vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
     };
@@ -538,7 +629,7 @@ module tb_cell_lp;
     b_m0 <= vec_b[idx];
     apar_m0 <= byte_par(vec_a[idx]);
     bpar_m0 <= byte_par(vec_b[idx]);
-    chk_seen = '0;
+    for (int step = 0; step < 6; step++) chk_step[step] = '0;
     result = '0;
     flags = '0;
     par_bad = 1'b0;
@@ -549,7 +640,12 @@ module tb_cell_lp;
         camp_errors++;
       end
       @(posedge clk);
-      chk_seen |= chk_m0 | chk_m1 | chk_p0 | chk_p1 | chk_p2 | chk_p3;
+      chk_step[0] |= chk_m0;
+      chk_step[1] |= chk_m1;
+      chk_step[2] |= chk_p0;
+      chk_step[3] |= chk_p1;
+      chk_step[4] |= chk_p2;
+      chk_step[5] |= chk_p3;
       if (flip_at == FLIP_CYCLES - 1) begin
         result  = r_out;
         flags   = flags_out;
@@ -563,17 +659,26 @@ module tb_cell_lp;
       ctl_p3 <= ctl_p2;
       c_p0 <= (flip_at == 1) ? vec_c[idx] : 32'd0;
       cpar_p0 <= (flip_at == 1) ? byte_par(vec_c[idx]) : 4'd0;
+      sr_p1 <= (flip_at == 2) ? vec_sr[idx] : 1'b0;
+      seed_p1 <= (flip_at == 2) ? vec_seed[idx] : 16'd0;
+      row_p1 <= (flip_at == 2) ? vec_row[idx] : 3'd0;
     end
   endtask
 
   // Rows for the campaign: per format the first model rows with a finite
-  // non-zero result, and one row each with a special, a denormal and a zero
-  // float result
+  // non-zero result, one row each with a special, a denormal and a zero float
+  // result, and per floating format the first stochastic rows
   localparam integer ROWS_PER_FMT = 3;
+  localparam integer SR_ROWS_PER_FMT = 2;
+
+  function automatic bit int_fmt(input logic [3:0] fmt);
+    return fmt == ERM_FMT_INT8 || fmt == ERM_FMT_INT4;
+  endfunction
 
   task automatic pick_rows(input integer first, output integer rows[MAX_OPS],
                            output integer row_count);
     integer per_fmt[FMTS];
+    integer sr_per_fmt[FMTS];
     bit have_special, have_denorm, have_zero;
     logic [31:0] r;
     integer fi;
@@ -581,11 +686,19 @@ module tb_cell_lp;
     have_special = 1'b0;
     have_denorm = 1'b0;
     have_zero = 1'b0;
-    for (int k = 0; k < FMTS; k++) per_fmt[k] = 0;
+    for (int k = 0; k < FMTS; k++) begin
+      per_fmt[k] = 0;
+      sr_per_fmt[k] = 0;
+    end
     for (int idx = first; idx < vec_count && row_count < MAX_OPS; idx++) begin
       r  = vec_r[idx];
       fi = fmt_index(vec_fmt[idx]);
-      if (vec_fmt[idx] == ERM_FMT_INT8 || (r[30:23] != 8'hFF && r[30:23] != 8'd0)) begin
+      if (vec_sr[idx] && !int_fmt(vec_fmt[idx])) begin
+        if (sr_per_fmt[fi] < SR_ROWS_PER_FMT) begin
+          sr_per_fmt[fi]++;
+          rows[row_count++] = idx;
+        end
+      end else if (int_fmt(vec_fmt[idx]) || (r[30:23] != 8'hFF && r[30:23] != 8'd0)) begin
         if (per_fmt[fi] < ROWS_PER_FMT) begin
           per_fmt[fi]++;
           rows[row_count++] = idx;
@@ -603,16 +716,65 @@ module tb_cell_lp;
     end
   endtask
 
+  // The registers of stochastic rounding and of the INT4 dot unit must be
+  // caught by their own checks, and they are flipped in full on the rows that
+  // use them. Every other register may be caught by any check.
+  localparam integer C_OTHER = 0;
+  localparam integer C_SR = 1;
+  localparam integer C_DOT = 2;
+  localparam integer CLASSES = 3;
+
+  function automatic integer flop_class(input string path);
+    if (path.len() > 5 && path.substr(0, 4) == "u_sr.") return C_SR;
+    if (path.len() > 6 && path.substr(0, 5) == "u_mul." &&
+        !(path.len() > 13 && path.substr(0, 12) == "u_mul.g_slice"))
+      return C_DOT;
+    return C_OTHER;
+  endfunction
+
+  function automatic bit full_sweep(input integer flop_cls, input integer idx);
+    if (flop_cls == C_SR) return vec_sr[idx] && !int_fmt(vec_fmt[idx]);
+    if (flop_cls == C_DOT) return vec_fmt[idx] == ERM_FMT_INT4;
+    return 1'b0;
+  endfunction
+
+  function automatic string class_name(input integer flop_cls);
+    case (flop_cls)
+      C_SR: return "stochastic rounding";
+      C_DOT: return "INT4 dot unit";
+      default: return "other";
+    endcase
+  endfunction
+
+  // Type 7 in P2 or type 9 in P3 for stochastic rounding, type 6 in any step
+  // for the dot unit
+  function automatic bit class_caught(input integer flop_cls, input logic [15:0] chk_step[6]);
+    case (flop_cls)
+      C_SR: return chk_step[4][ERM_CHK_ALNRES] || chk_step[5][ERM_CHK_RNDRES];
+      C_DOT: begin
+        for (int step = 0; step < 6; step++) if (chk_step[step][ERM_CHK_MULRES]) return 1'b1;
+        return 1'b0;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
   task automatic fault_campaign(input integer first, output bit camp_pass);
     integer rows[MAX_OPS];
     integer row_count;
     integer flips, altered, detected, missed, benign_detected;
     integer reg_missed[MAX_REGS];
+    integer reg_class[MAX_REGS];
+    integer class_regs[CLASSES];
+    integer class_flips[CLASSES];
+    integer class_altered[CLASSES];
+    integer class_other[CLASSES];
+    logic [15:0] chk_step[6];
     logic [15:0] chk_seen;
     logic [31:0] gold_r, result;
     logic [3:0] gold_flags, flags;
     logic par_bad;
-    bit alters, caught;
+    bit alters, caught, own;
 
     pick_rows(first, rows, row_count);
     flips = 0;
@@ -620,10 +782,21 @@ module tb_cell_lp;
     detected = 0;
     missed = 0;
     benign_detected = 0;
-    for (int k = 0; k < flop_count; k++) reg_missed[k] = 0;
+    for (int k = 0; k < CLASSES; k++) begin
+      class_regs[k] = 0;
+      class_flips[k] = 0;
+      class_altered[k] = 0;
+      class_other[k] = 0;
+    end
+    for (int k = 0; k < flop_count; k++) begin
+      reg_missed[k] = 0;
+      reg_class[k]  = flop_class(flop_path[k]);
+      class_regs[reg_class[k]]++;
+    end
 
     for (int row = 0; row < row_count; row++) begin
-      run_row(rows[row], "", 0, -1, chk_seen, gold_r, gold_flags, par_bad);
+      run_row(rows[row], "", 0, -1, chk_step, gold_r, gold_flags, par_bad);
+      chk_seen = chk_step[0] | chk_step[1] | chk_step[2] | chk_step[3] | chk_step[4] | chk_step[5];
       if (chk_seen != 0 || par_bad || gold_r !== vec_r[rows[row]]
           || gold_flags !== vec_flags[rows[row]]) begin
         $display("ERROR: fault-free campaign row %0d: chk %h par_bad %0d r %h/%h exp %h/%h",
@@ -634,24 +807,34 @@ module tb_cell_lp;
       for (int reg_idx = 0; reg_idx < flop_count; reg_idx++) begin
         for (int bit_index = 0; bit_index < flop_width[reg_idx]; bit_index++) begin
           for (int flip_cycle = 0; flip_cycle < FLIP_CYCLES; flip_cycle++) begin
-            if (!sample_keep(row * MAX_REGS + reg_idx, bit_index, flip_cycle) &&
+            if (!full_sweep(reg_class[reg_idx], rows[row]) &&
+                !sample_keep(row * MAX_REGS + reg_idx, bit_index, flip_cycle) &&
                 !(bit_index == sample_pick(row, reg_idx, flop_width[reg_idx]) &&
                   flip_cycle == sample_pick(row, reg_idx + MAX_REGS, FLIP_CYCLES)))
               continue;
-            run_row(rows[row], flop_path[reg_idx], bit_index, flip_cycle, chk_seen, result, flags,
+            run_row(rows[row], flop_path[reg_idx], bit_index, flip_cycle, chk_step, result, flags,
                     par_bad);
+            chk_seen = chk_step[0] | chk_step[1] | chk_step[2] | chk_step[3] | chk_step[4] |
+                chk_step[5];
             flips++;
+            class_flips[reg_class[reg_idx]]++;
             alters = (result !== gold_r) || (flags !== gold_flags);
             caught = (chk_seen != 0) || par_bad;
-            if (alters) altered++;
-            if (alters && caught) detected++;
+            own = reg_class[reg_idx] == C_OTHER ? caught : class_caught(reg_class[reg_idx], chk_step);
+            if (alters) begin
+              altered++;
+              class_altered[reg_class[reg_idx]]++;
+            end
+            if (alters && own) detected++;
             if (!alters && caught) benign_detected++;
-            if (alters && !caught) begin
+            if (alters && !own) begin
               missed++;
               reg_missed[reg_idx]++;
+              if (caught) class_other[reg_class[reg_idx]]++;
               if (missed <= MISS_PRINT)
                 $display(
-                    "MISS %s bit %0d step %s row %0d %s: r %h/%h, fault-free %h/%h",
+                    "%s %s bit %0d step %s row %0d %s sr%0d: r %h/%h, fault-free %h/%h, checks %h %h %h %h %h %h",
+                    caught ? "OTHER CHECK" : "MISS",
                     flop_path[reg_idx],
                     bit_index,
                     cycle_name(
@@ -661,10 +844,17 @@ module tb_cell_lp;
                     fmt_name(
                         vec_fmt[rows[row]]
                     ),
+                    vec_sr[rows[row]],
                     result,
                     flags,
                     gold_r,
-                    gold_flags
+                    gold_flags,
+                    chk_step[0],
+                    chk_step[1],
+                    chk_step[2],
+                    chk_step[3],
+                    chk_step[4],
+                    chk_step[5]
                 );
             end
           end
@@ -676,10 +866,21 @@ module tb_cell_lp;
              flop_bits, flips);
     $display("  result-altering %0d, detected %0d, missed %0d, detected without effect %0d",
              altered, detected, missed, benign_detected);
+    for (int k = 0; k < CLASSES; k++)
+      $display("  %-20s %3d registers, %6d flips, %5d result-altering, %0d caught by another check",
+               class_name(k), class_regs[k], class_flips[k], class_altered[k], class_other[k]);
     for (int k = 0; k < flop_count; k++)
       if (reg_missed[k] != 0) $display("  missed in %s: %0d", flop_path[k], reg_missed[k]);
     if (altered > 0)
       $display("  detected %0.3f%% of result-altering flips", 100.0 * detected / altered);
+
+    // A class whose flips never changed a row has not been tested
+    for (int k = 0; k < CLASSES; k++) begin
+      if (class_regs[k] == 0 || class_altered[k] == 0) begin
+        $display("ERROR: no result-altering flip among the %s registers", class_name(k));
+        camp_errors++;
+      end
+    end
     camp_pass = (camp_errors == 0) && (row_count > 0) && (flop_count > 0) && (missed == 0)
         && (flips > 0) && (sample_errors == 0);
   endtask
@@ -776,6 +977,7 @@ module tb_cell_lp;
                             output logic [15:0] chk_step[6]);
     integer at;
     @(posedge clk);
+    place_row(idx);
     ctl_m0 <= {
       vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
     };
@@ -804,6 +1006,9 @@ module tb_cell_lp;
       ctl_p3 <= ctl_p2;
       c_p0 <= (flip_at == 1) ? vec_c[idx] : 32'd0;
       cpar_p0 <= (flip_at == 1) ? byte_par(vec_c[idx]) : 4'd0;
+      sr_p1 <= (flip_at == 2) ? vec_sr[idx] : 1'b0;
+      seed_p1 <= (flip_at == 2) ? vec_seed[idx] : 16'd0;
+      row_p1 <= (flip_at == 2) ? vec_row[idx] : 3'd0;
     end
     if (at + 1 >= FLIP_CYCLES) force_off(point);
   endtask
@@ -814,7 +1019,7 @@ module tb_cell_lp;
     logic [31:0] r;
     r = vec_r[idx];
     if (point != 3) return 1'b1;
-    return vec_fmt[idx] != ERM_FMT_INT8 && r[30:23] != 8'hFF && r[30:23] != 8'd0;
+    return !int_fmt(vec_fmt[idx]) && r[30:23] != 8'hFF && r[30:23] != 8'd0;
   endfunction
 
   task automatic force_campaign(input integer first, output bit force_pass);
@@ -847,8 +1052,9 @@ module tb_cell_lp;
 
   // Main sequence
   initial begin
-    string root, build, vec_path, directed_path, corner_path, flop_list, cmd;
+    string root, build, vec_path, directed_path, corner_path, sr_path, flop_list, cmd;
     integer model_first;
+    integer sr_count, int4_count;
     bit camp_pass;
     bit force_pass;
     integer total_checked, total_failed;
@@ -914,12 +1120,37 @@ module tb_cell_lp;
     end
     load_vectors(corner_path, 1'b1);
 
+    // Stochastic rounding and INT4 rows from the model
+    if (!$value$plusargs("sr_count=%d", sr_count)) sr_count = SR_COUNT;
+    if (!$value$plusargs("int4_count=%d", int4_count)) int4_count = INT4_COUNT;
+    sr_path = {build, "/cell_sr_int4.txt"};
+    cmd = $sformatf(
+        {
+          "rm -f \"%s\" && \"${PY:-python3}\" \"%s/dv/unit/cell_lp/gen_cell_lp.py\"",
+          " --seed %0d --sr-count %0d --int4-count %0d --out \"%s\""
+        },
+        sr_path,
+        root,
+        seed,
+        sr_count,
+        int4_count,
+        sr_path
+    );
+    $display("generating: %s", cmd);
+    if ($system(cmd) != 0) begin
+      $display("ERROR: stochastic rounding and INT4 generation failed");
+      load_errors++;
+    end
+    load_vectors(sr_path, 1'b1);
+
     if (!$value$plusargs("rand_ops=%d", rand_ops)) rand_ops = RAND_OPS;
     total_ops = vec_count + rand_ops;
     ops_out = 0;
     rand_checked = 0;
     rand_failed = 0;
     rand_c_m0 = '0;
+    checked_sr = 0;
+    moves = 0;
 
     for (int k = 0; k < FMTS; k++) begin
       checked[k] = 0;
@@ -943,6 +1174,11 @@ module tb_cell_lp;
     apar_m0 = '0;
     bpar_m0 = '0;
     cpar_p0 = '0;
+    stage_tie = '0;
+    lane_tie = '0;
+    sr_p1 = 1'b0;
+    seed_p1 = '0;
+    row_p1 = '0;
     idx_m0 = -1;
     next_vec = 0;
     chk_failed = 0;
@@ -966,8 +1202,10 @@ module tb_cell_lp;
     end
     $display("  rows %0d of %0d, bubbles %0d, parity faults %0d, check mismatches %0d",
              total_checked, vec_count, bubbles, chk_faults, chk_failed);
+    $display("  stochastic rows %0d, stage and lane changes %0d", checked_sr, moves);
     pass = (load_errors == 0) && (total_failed == 0) && (chk_failed == 0)
-        && (total_checked == vec_count) && (vec_count > 0);
+        && (total_checked == vec_count) && (vec_count > 0) && (checked_sr > 0)
+        && (checked[fmt_index(ERM_FMT_INT4)] > 0);
     $display("  random rows %0d of %0d, result parity mismatches %0d", rand_checked, rand_ops,
              rand_failed);
     pass = pass && (rand_checked == rand_ops) && (rand_failed == 0) && (rand_ops > 0);
