@@ -30,7 +30,9 @@ def row(rng, form, lanes, first=None):
         words.append(lane(rng, form, in_flush, out_flush, a, b, c))
     if form is FP32:
         a |= rng.getrandbits(32) << 32
-    return f"{form.code:x} {int(in_flush)} {int(out_flush)} 0 0 {a:016x} " + " ".join(words)
+    # The DP cells have no stochastic rounding, so sr, seed and row index are noise
+    side = f"{rng.getrandbits(1)} {rng.getrandbits(16):04x} {rng.randrange(8):x}"
+    return f"{form.code:x} {int(in_flush)} {int(out_flush)} 0 0 {side} {a:016x} " + " ".join(words)
 
 
 def main():

@@ -31,7 +31,7 @@ module stage_bench #(
   localparam integer MAX_ROWS = 50000;
   localparam integer HIST = 32;
   localparam integer WARM = 16;
-  localparam integer FIELDS = 6 + 4 * LANES;
+  localparam integer FIELDS = 9 + 4 * LANES;
 
   // A value driven in cycle n is registered at edge n+1 and read here one
   // edge later, so a path through k registers is seen k+1 cycles on.
@@ -71,7 +71,9 @@ module stage_bench #(
   localparam integer G_REC = 4;
   localparam integer G_PART = 5;
   localparam integer G_LANE_FLAGS = 6;
-  localparam integer GROUPS = 7;
+  localparam integer G_SR = 7;
+  localparam integer G_DOT = 8;
+  localparam integer GROUPS = 9;
 
   // Outcomes of a flip
   localparam integer O_FLIPS = 0;
@@ -99,6 +101,9 @@ module stage_bench #(
   // Vector store
   logic [3:0] vec_fmt[MAX_ROWS];
   logic [3:0] vec_modes[MAX_ROWS];
+  logic vec_sr[MAX_ROWS];
+  logic [15:0] vec_seed[MAX_ROWS];
+  logic [2:0] vec_row[MAX_ROWS];
   logic [63:0] vec_a[MAX_ROWS];
   logic [63:0] vec_b[MAX_ROWS][LANES];
   logic [63:0] vec_c[MAX_ROWS][LANES];
@@ -136,12 +141,15 @@ module stage_bench #(
       end
       vec_fmt[vec_count] = word[0][3:0];
       vec_modes[vec_count] = {word[4][0], word[3][0], word[2][0], word[1][0]};
-      vec_a[vec_count] = word[5];
+      vec_sr[vec_count] = word[5][0];
+      vec_seed[vec_count] = word[6][15:0];
+      vec_row[vec_count] = word[7][2:0];
+      vec_a[vec_count] = word[8];
       for (int lane = 0; lane < LANES; lane++) begin
-        vec_b[vec_count][lane] = word[6+4*lane];
-        vec_c[vec_count][lane] = word[7+4*lane];
-        vec_r[vec_count][lane] = word[8+4*lane];
-        vec_flags[vec_count][lane] = word[9+4*lane][3:0];
+        vec_b[vec_count][lane] = word[9+4*lane];
+        vec_c[vec_count][lane] = word[10+4*lane];
+        vec_r[vec_count][lane] = word[11+4*lane];
+        vec_flags[vec_count][lane] = word[12+4*lane][3:0];
       end
       vec_count++;
     end
@@ -291,11 +299,14 @@ module stage_bench #(
 
   function automatic string row_text(input int row, input int lane);
     return $sformatf(
-        "row %0d lane %0d fmt %h modes %b a %h b %h c %h",
+        "row %0d lane %0d fmt %h modes %b sr %b seed %h row index %0d a %h b %h c %h",
         row,
         lane,
         vec_fmt[row],
         vec_modes[row],
+        vec_sr[row],
+        vec_seed[row],
+        vec_row[row],
         vec_a[row],
         vec_b[row][lane],
         vec_c[row][lane]
@@ -540,6 +551,9 @@ module stage_bench #(
       sb[ERM_SB_OUTFLUSH] = vec_modes[row][1];
       sb[ERM_SB_ASIGNED] = vec_modes[row][2];
       sb[ERM_SB_BSIGNED] = vec_modes[row][3];
+      sb[ERM_SB_ROW_LSB+:ERM_ROW_W] = vec_row[row];
+      sb[ERM_SB_SR] = vec_sr[row];
+      sb[ERM_SB_SEED_LSB+:ERM_SR_W] = vec_seed[row];
     end
     sb[ERM_SB_PAR] = 1'b0;
     sb[ERM_SB_PAR] = ^sb;
@@ -738,6 +752,11 @@ module stage_bench #(
     return text.len() >= tail.len() && text.substr(text.len() - tail.len(), text.len() - 1) == tail;
   endfunction
 
+  // Stochastic rounding and the dot unit exist only in the LP cell
+  function automatic bit group_used(input int group);
+    return VARIANT == ERM_VARIANT_LP || group < G_SR;
+  endfunction
+
   function automatic string group_name(input int group);
     case (group)
       G_A: return "A skew";
@@ -746,6 +765,8 @@ module stage_bench #(
       G_FLAGS: return "failed and flags";
       G_REC: return "records";
       G_PART: return "lane result";
+      G_SR: return "random value";
+      G_DOT: return "INT4 dot unit";
       default: return "lane flags";
     endcase
   endfunction
@@ -758,6 +779,8 @@ module stage_bench #(
       return "control parity (10) in this stage's P3 record, lane 0, or a lower type of lane 0";
       G_FLAGS: return "flags parity (11) of the next stage";
       G_REC: return "none, a record bit only replays the row";
+      G_SR: return "type 7 in the P2 record or type 9 in the P3 record, same lane";
+      G_DOT: return "type 6 in a record of the same lane";
       default: return "partial parity (4) of the next stage in the same lane";
     endcase
   endfunction
@@ -789,7 +812,15 @@ module stage_bench #(
         if (ends_with(path, "rnd_r_out") || ends_with(path, "rnd_rpar_q")) return G_PART;
         if (ends_with(path, "rnd_flags_out") || ends_with(path, "rnd_fpar_q")) return G_LANE_FLAGS;
       end
+      if (VARIANT == ERM_VARIANT_LP) begin
+        prefix = $sformatf("g_lp.g_lane[%0d].u_cell.", k);
+        lane = k;
+        if (starts_with(path, {prefix, "u_sr."})) return G_SR;
+        if (starts_with(path, {prefix, "u_mul."}) && !starts_with(path, {prefix, "u_mul.g_slice"}))
+          return G_DOT;
+      end
     end
+    lane = 0;
     return -1;
   endfunction
 
@@ -846,9 +877,10 @@ module stage_bench #(
     if (flop_count == 0) errors++;
   endtask
 
-  // A sampled sweep still flips one bit of every register
+  // A sampled sweep still flips one bit of every register. The random value
+  // and dot unit registers are few and new, so they are flipped in full.
   function automatic bit flip_kept(input int index, input int bit_index, input int round);
-    return sample_keep(index, bit_index, round) ||
+    return flop_group[index] >= G_SR || sample_keep(index, bit_index, round) ||
         (bit_index == sample_pick(index, 0, flop_width[index]) &&
          round == sample_pick(index, 1, FLIP_ROUNDS));
   endfunction
@@ -933,6 +965,17 @@ module stage_bench #(
       end
       G_FLAGS: specified = obs_fpar;
       G_REC: specified = 1'b0;
+      G_SR:
+      specified = (obs_rec[STEP_P0+2] && obs_rec_lane[STEP_P0+2] == 4'(lane) &&
+                   obs_rec_type[STEP_P0+2] == 4'(ERM_CHK_ALNRES)) ||
+          (obs_rec[STEPS-1] && obs_rec_lane[STEPS-1] == 4'(lane) &&
+           obs_rec_type[STEPS-1] == 4'(ERM_CHK_RNDRES));
+      G_DOT: begin
+        specified = 1'b0;
+        for (int step = 0; step < STEPS; step++)
+          specified |= obs_rec[step] && obs_rec_lane[step] == 4'(lane) &&
+              obs_rec_type[step] == 4'(ERM_CHK_MULRES);
+      end
       default: specified = obs_p_par[lane];
     endcase
 
@@ -1021,6 +1064,7 @@ module stage_bench #(
              "specified", "shadowed", "other", "missed", "waived", "flagged", "none");
     missed = 0;
     for (int group = 0; group < GROUPS; group++) begin
+      if (!group_used(group)) continue;
       $display("  %-17s %6d %8d %10d %9d %6d %7d %7d %8d %7d", group_name(group),
                outcome[group][O_FLIPS], outcome[group][O_CHANGED], outcome[group][O_SPECIFIED],
                outcome[group][O_SHADOWED], outcome[group][O_OTHER], outcome[group][O_MISSED],
@@ -1028,6 +1072,10 @@ module stage_bench #(
       missed += outcome[group][O_OTHER] + outcome[group][O_MISSED];
       if (outcome[group][O_FLIPS] == 0) begin
         $display("ERROR: no flip in group %s", group_name(group));
+        errors++;
+      end
+      if (group >= G_SR && outcome[group][O_CHANGED] == 0) begin
+        $display("ERROR: no flip in group %s changed a row", group_name(group));
         errors++;
       end
     end
@@ -1081,11 +1129,12 @@ module stage_bench #(
     errors += sample_errors;
 
     // Vectors from the reference, made again on every run
+    // The LP rows need the stage number for their random values
     vec_path = {build, "/", BENCH, "_vectors.txt"};
     cmd = $sformatf(
         {
           "rm -f \"%s\" && \"${PY:-python3}\" \"%s/dv/unit/%s/gen_%s.py\"",
-          " --seed %0d --count %0d --lanes %0d --out \"%s\""
+          " --seed %0d --count %0d --lanes %0d%s --out \"%s\""
         },
         vec_path,
         root,
@@ -1094,6 +1143,7 @@ module stage_bench #(
         seed,
         count,
         LANES,
+        (VARIANT == ERM_VARIANT_LP) ? $sformatf(" --stage %0d", STAGE) : "",
         vec_path
     );
     $display("generating: %s", cmd);

@@ -6,22 +6,99 @@ import os
 import random
 import sys
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "cell_lp"))
 
 import erm_fp as fp  # noqa: E402
-from erm_gen import cell_operands  # noqa: E402
+from erm_gen import cell_operands, random_int32  # noqa: E402
+from gen_cell_lp import d_operands, int4_dword  # noqa: E402
+
+FORMATS = fp.FLOAT_FORMATS + fp.INT_FORMATS
+STAGES = 8
+LANES = 16
+ROWS = 8
+
+# Stochastic rows must tell the stage, every lane and every row index from
+# the others at least this often, or the generator fails
+MIN_TELLS = 3
+
+# Kinds of D rows whose result depends on r
+RANDOM_KINDS = ("ffff", "ffff_sticky", "one", "half", "carry")
 
 
-def row(rng, fmt, lanes):
-    # Every lane takes the stage's one A dword, so the other lanes keep only B and C of their draw
+def operands(fmt, rng):
+    """Modes and a, b, c of one lane."""
+    if fmt == fp.FMT_INT4:
+        modes = tuple(rng.getrandbits(1) for _ in range(4))
+        return modes, int4_dword(rng), int4_dword(rng), random_int32(rng)
     in_flush, out_flush, a_signed, b_signed, a, b, c = cell_operands(fmt, rng)
-    words = []
-    for lane in range(lanes):
-        if lane:
-            _, _, _, _, _, b, c = cell_operands(fmt, rng)
-        r, flags = fp.lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a, b, c)
-        words.append(f"{b:08x} {c:08x} {r:08x} {flags:x}")
-    return f"{fmt:x} {in_flush} {out_flush} {a_signed} {b_signed} {a:08x} " + " ".join(words)
+    return (in_flush, out_flush, a_signed, b_signed), a, b, c
+
+
+class StageRow:
+    """One row of the stage: the shared A dword and the B and C of every lane."""
+
+    def __init__(self, fmt, modes, sr, seed, row, a, lanes):
+        self.fmt = fmt
+        self.modes = modes
+        self.sr = sr
+        self.seed = seed
+        self.row = row
+        self.a = a
+        self.lanes = lanes
+
+    def results(self, stage, lane_numbers=None, row=None):
+        row = self.row if row is None else row
+        numbers = lane_numbers or range(len(self.lanes))
+        in_flush, out_flush, a_signed, b_signed = self.modes
+        return [fp.lp_stage(self.fmt, in_flush, out_flush, a_signed, b_signed, self.a, b, c, sr=self.sr,
+                            r=fp.sr_random(self.seed, row, stage, number))
+                for number, (b, c) in zip(numbers, self.lanes)]
+
+    def line(self, stage):
+        words = [f"{b:08x} {c:08x} {r:08x} {flags:x}" for (b, c), (r, flags) in zip(self.lanes, self.results(stage))]
+        head = " ".join(str(m) for m in self.modes)
+        return f"{self.fmt:x} {head} {self.sr} {self.seed:04x} {self.row:x} {self.a:08x} " + " ".join(words)
+
+
+def random_row(rng, fmt, lanes, sr):
+    modes, a, b, c = operands(fmt, rng)
+    cells = [(b, c)]
+    for _ in range(1, lanes):
+        _, _, b, c = operands(fmt, rng)
+        cells.append((b, c))
+    return StageRow(fmt, modes, sr, rng.getrandbits(16), rng.randrange(ROWS), a, cells)
+
+
+def same_lanes_row(rng, fmt, lanes, stage):
+    """A row with a chosen D and the same B and C in every lane, so only r tells the lanes apart."""
+    made = None
+    while made is None:
+        made = d_operands(fmt, rng.choice(RANDOM_KINDS), rng)
+    modes, a, b, c, d = made
+    row = rng.randrange(ROWS)
+    seed = fp.seed_for(rng.choice((0, fp.SR_MASK, fp.SR_MASK + 1 - d if d else 0)), row, stage, 0)
+    return StageRow(fmt, modes, 1, seed, row, a, [(b, c)] * lanes)
+
+
+def tells(rows, stage, lanes):
+    """Stochastic rows whose results change when the stage, a lane number or the row index changes."""
+    counts = {"stage": [0] * STAGES, "lane": [0] * LANES, "row": [0] * ROWS, "same lanes": 0}
+    for row in rows:
+        if not row.sr or row.fmt not in fp.FLOAT_FORMATS:
+            continue
+        own = row.results(stage)
+        if len(set(own)) > 1 and len(set(row.lanes)) == 1:
+            counts["same lanes"] += 1
+        for other in range(STAGES):
+            counts["stage"][other] += other != stage and row.results(other) != own
+        for other in range(LANES):
+            moved = [other if number == 0 else number for number in range(lanes)]
+            counts["lane"][other] += other != 0 and row.results(stage, moved) != own
+        for other in range(ROWS):
+            counts["row"][other] += other != row.row and row.results(stage, row=other) != own
+    return counts
 
 
 def main():
@@ -29,15 +106,34 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=3000)
     parser.add_argument("--lanes", type=int, default=2)
+    parser.add_argument("--stage", type=int, required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
-    # Every format in turn first, then at random
+    # Every format in turn first, with and without stochastic rounding, then at random
     rng = random.Random(args.seed)
-    lines = [row(rng, fmt, args.lanes) for _ in range(8) for fmt in fp.LP_FORMATS]
-    lines += [row(rng, rng.choice(fp.LP_FORMATS), args.lanes) for _ in range(args.count)]
+    rows = [random_row(rng, fmt, args.lanes, sr) for _ in range(4) for sr in (0, 1) for fmt in FORMATS]
+    rows += [same_lanes_row(rng, fmt, args.lanes, args.stage) for _ in range(4) for fmt in fp.FLOAT_FORMATS]
+    for _ in range(args.count):
+        fmt = rng.choice(FORMATS)
+        if fmt in fp.FLOAT_FORMATS and rng.randrange(8) == 0:
+            rows.append(same_lanes_row(rng, fmt, args.lanes, args.stage))
+        else:
+            rows.append(random_row(rng, fmt, args.lanes, rng.getrandbits(1)))
+
+    # Position coverage, from the first few hundred stochastic rows
+    counts = tells(rows[:600], args.stage, args.lanes)
+    short = [f"{name} {index}" for name in ("stage", "lane", "row") for index, count in enumerate(counts[name])
+             if count < MIN_TELLS and not (name == "stage" and index == args.stage) and not (name == "lane" and index == 0)]
+    other_stages = [count for index, count in enumerate(counts["stage"]) if index != args.stage]
+    print(f"gen_stage_lp.py: stochastic rows that change at another stage {min(other_stages)}, "
+          f"another lane {min(counts['lane'][1:])}, another row index {min(counts['row'])} at least, "
+          f"{counts['same lanes']} rows with equal lanes and different results")
+    if short or counts["same lanes"] < MIN_TELLS:
+        sys.exit(f"gen_stage_lp.py: too few stochastic rows that tell apart: {', '.join(short) or 'equal lanes'}")
+
     with open(args.out, "w", encoding="ascii") as out:
-        out.write("\n".join(lines) + "\n")
+        out.write("\n".join(row.line(args.stage) for row in rows) + "\n")
 
 
 if __name__ == "__main__":
