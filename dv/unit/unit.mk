@@ -9,7 +9,8 @@ SAMPLE_SEED ?= 1
 # include are not taken for units
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-UNIT_ARGS_cell_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +count=50000 +rand_ops=100000
+UNIT_ARGS_cell_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +count=50000 +rand_ops=100000 \
+	+sr_count=10000 +int4_count=2000
 UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silent=100000
 UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
@@ -23,7 +24,7 @@ UNIT_ARGS_drain ?= +erm_upsets
 UNIT_ARGS_drain_wait ?= +erm_upsets
 
 # Full sweeps, the same runs as the testbench defaults
-SOAK_ARGS_cell_lp := +sample=1000 +count=100000 +rand_ops=1000000
+SOAK_ARGS_cell_lp := +sample=1000 +count=100000 +rand_ops=1000000 +sr_count=40000 +int4_count=10000
 SOAK_ARGS_cell_dp := +sample=1000 +count=200000 +silent=850000
 SOAK_ARGS_mul_lp := +sample=1000 +products=1000000
 SOAK_ARGS_mul_dp := +sample=1000 +products=1000000

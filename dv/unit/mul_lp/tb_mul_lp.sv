@@ -11,6 +11,8 @@ module tb_mul_lp;
   localparam longint RANDOM_PRODUCTS_MIN = 1000000;
   localparam longint WATCHDOG_CYCLES = 64'd6000000;
   localparam longint MAX_REPORTS = 20;
+  localparam integer ELEMS = 8;
+  localparam integer DOT_RANDOM_MIN = 100000;
 
   `include "erm_sample.svh"
 
@@ -26,14 +28,13 @@ module tb_mul_lp;
   wire [RES_W*SLICES-1:0] mul_res_p0;
   wire [SLICES-1:0] mul_res_err_p0;
 
-  // The INT4 dot unit stays idle here
-  logic mul_dot_en_m0 = 1'b0;
-  logic mul_dot_en_m1 = 1'b0;
-  logic mul_dot_sel_p0 = 1'b0;
-  logic [31:0] mul_a_m0 = '0;
-  logic [31:0] mul_b_m0 = '0;
-  logic mul_a_signed_m0 = 1'b0;
-  logic mul_b_signed_m0 = 1'b0;
+  logic mul_dot_en_m0;
+  logic mul_dot_en_m1;
+  logic mul_dot_sel_p0;
+  logic [31:0] mul_a_m0;
+  logic [31:0] mul_b_m0;
+  logic mul_a_signed_m0;
+  logic mul_b_signed_m0;
 
   erm_mul_lp dut (
       .clk            (clk),
@@ -94,6 +95,50 @@ module tb_mul_lp;
   // Booth digit patterns seen, per slice and digit position
   bit [7:0] booth_seen[SLICES][DIGITS];
 
+  // Reference of the dot unit: the plain sum of the eight products
+  function automatic longint dot_sum(input logic [31:0] a, input logic [31:0] b, input bit a_signed,
+                                     input bit b_signed);
+    longint sum;
+    sum = 0;
+    for (int i = 0; i < ELEMS; i++) begin
+      longint x;
+      longint y;
+      x = a_signed ? longint'($signed(a[4*i+:4])) : longint'(a[4*i+:4]);
+      y = b_signed ? longint'($signed(b[4*i+:4])) : longint'(b[4*i+:4]);
+      sum += x * y;
+    end
+    return sum;
+  endfunction
+
+  longint dot_m1;
+  longint dot_p0;
+  bit dot_valid_m1;
+  bit dot_valid_p0;
+  bit dot_fresh_m1;
+  bit dot_fresh_p0;
+  bit dot_held;
+  bit track_dot_held;
+  logic [PROD_W-1:0] last_dot_s;
+  logic [PROD_W-1:0] last_dot_c;
+  longint dot_checks;
+  longint dot_sums;
+  longint dot_holds;
+
+  always @(posedge clk) begin
+    if (mul_dot_en_m0) begin
+      dot_m1 <= dot_sum(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0);
+      dot_valid_m1 <= 1'b1;
+      dot_fresh_m1 <= 1'b1;
+    end
+    if (mul_dot_en_m1) begin
+      dot_p0 <= dot_m1;
+      dot_valid_p0 <= dot_valid_m1;
+      if (!mul_dot_en_m0) dot_fresh_m1 <= 1'b0;
+    end
+    dot_fresh_p0 <= mul_dot_en_m1 && dot_fresh_m1;
+    dot_held <= !mul_dot_en_m1;
+  end
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     for (int k = 0; k < SLICES; k++) begin
@@ -129,13 +174,53 @@ module tb_mul_lp;
     return RES_W'(remainder);
   endfunction
 
+  // Slice 0's outputs when they come from the dot unit
+  task automatic check_dot();
+    logic [PROD_W-1:0] s;
+    logic [PROD_W-1:0] c;
+    logic [PROD_W-1:0] total;
+    logic [ RES_W-1:0] residue;
+    s = mul_s_p0[PROD_W-1:0];
+    c = mul_c_p0[PROD_W-1:0];
+    total = s + c;
+    residue = mul_res_p0[RES_W-1:0];
+    if (dot_valid_p0) begin
+      dot_checks++;
+      if (dot_fresh_p0) dot_sums++;
+      if (track_dot_held && dot_held) begin
+        dot_holds++;
+        if (s !== last_dot_s || c !== last_dot_c) begin
+          errors++;
+          if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: held dot outputs changed", cycles);
+        end
+      end
+      if (total !== PROD_W'(dot_p0) || residue !== residue_of(dot_p0) ||
+          mul_res_err_p0[0] !== 1'b0) begin
+        errors++;
+        if (errors <= MAX_REPORTS)
+          $display("ERROR cycle %0d dot: s + c = %06h residue %0d error %b, expected %06h (%0d)",
+                   cycles, total, residue, mul_res_err_p0[0], PROD_W'(dot_p0), dot_p0);
+      end
+    end
+    last_dot_s = s;
+    last_dot_c = c;
+    track_dot_held = dot_valid_p0;
+  endtask
+
   // Checks half a cycle after the edge
   task automatic check_outputs();
+    if (mul_dot_sel_p0) check_dot();
+    else track_dot_held = 1'b0;
     for (int k = 0; k < SLICES; k++) begin
       logic [PROD_W-1:0] s;
       logic [PROD_W-1:0] c;
       logic [PROD_W-1:0] total;
       logic [ RES_W-1:0] residue;
+      // Slice 0's own registers are not visible on an INT4 row
+      if (k == 0 && mul_dot_sel_p0) begin
+        track_held[0] = 1'b0;
+        continue;
+      end
       s = mul_s_p0[k*PROD_W+:PROD_W];
       c = mul_c_p0[k*PROD_W+:PROD_W];
       total = s + c;
@@ -205,6 +290,54 @@ module tb_mul_lp;
     @(posedge clk);
   endtask
 
+  // Dot unit inputs for the next drive(), sampled at the same edge
+  task automatic dot_inputs(input bit en_m0, input bit en_m1, input bit sel_p0,
+                            input logic [31:0] a, input logic [31:0] b, input bit a_signed,
+                            input bit b_signed);
+    mul_dot_en_m0 <= en_m0;
+    mul_dot_en_m1 <= en_m1;
+    mul_dot_sel_p0 <= sel_p0;
+    mul_a_m0 <= a;
+    mul_b_m0 <= b;
+    mul_a_signed_m0 <= a_signed;
+    mul_b_signed_m0 <= b_signed;
+  endtask
+
+  function automatic logic [31:0] rng_word();
+    return 32'(rng_next() >> 16);
+  endfunction
+
+  // INT4 elements weighted towards the ends of both ranges
+  function automatic logic [31:0] pick_int4_word();
+    logic [31:0] word;
+    word = rng_word();
+    for (int i = 0; i < ELEMS; i++) begin
+      logic [7:0] draw;
+      draw = 8'(rng_next() >> 24);
+      if (draw[7:6] == 2'd0) word[4*i+:4] = draw[3] ? (draw[2] ? 4'h7 : 4'h8) : (draw[2] ? 4'hF : 4'h0);
+    end
+    return word;
+  endfunction
+
+  // Full-rate INT4 rows with the slices held: the row two cycles back is at
+  // P0 and selected
+  task automatic dot_stream(input logic [31:0] a, input logic [31:0] b, input bit a_signed,
+                            input bit b_signed);
+    dot_inputs(1'b1, 1'b1, 1'b1, a, b, a_signed, b_signed);
+    drive('0, '0, {rng_bits(), rng_bits(), rng_bits(), rng_bits()}, {
+          rng_bits(), rng_bits(), rng_bits(), rng_bits()});
+  endtask
+
+  // Last INT4 row through M1, one cycle of it held at P0, then idle
+  task automatic dot_flush();
+    dot_inputs(1'b0, 1'b1, 1'b1, rng_word(), rng_word(), 1'(rng_next()), 1'(rng_next() >> 1));
+    idle(1);
+    dot_inputs(1'b0, 1'b0, 1'b1, rng_word(), rng_word(), 1'(rng_next()), 1'(rng_next() >> 1));
+    idle(1);
+    dot_inputs(1'b0, 1'b0, 1'b0, rng_word(), rng_word(), 1'(rng_next()), 1'(rng_next() >> 1));
+    idle(2);
+  endtask
+
   // Idle inputs are random, so nothing may depend on them
   task automatic idle(input int count);
     repeat (count) begin
@@ -266,7 +399,9 @@ module tb_mul_lp;
 
   string flop_name[MAX_FLOPS];
   int flop_bit[MAX_FLOPS];
+  bit flop_dot[MAX_FLOPS];
   int flop_count;
+  int dot_bits;
   longint injections;
   longint detections;
   longint detected_unchanged;
@@ -285,7 +420,6 @@ module tb_mul_lp;
     int width;
     int file;
     int status;
-    int dot_bits;
     dot_bits = 0;
     if (!$value$plusargs("root=%s", root) || !$value$plusargs("build=%s", build)) begin
       errors++;
@@ -318,12 +452,7 @@ module tb_mul_lp;
         $display("ERROR unparsed line in %s: %s", path, line);
         break;
       end
-      // The dot unit only holds a live value for INT4 rows, which this sweep
-      // does not drive
-      if (name.substr(0, 5) == "u_dot.") begin
-        dot_bits += width;
-        continue;
-      end
+      if (name.substr(0, 5) == "u_dot.") dot_bits += width;
       for (int bit_index = 0; bit_index < width; bit_index++) begin
         if (flop_count == MAX_FLOPS) begin
           errors++;
@@ -332,14 +461,14 @@ module tb_mul_lp;
         end
         flop_name[flop_count] = {"tb_mul_lp.dut.", name};
         flop_bit[flop_count]  = bit_index;
+        flop_dot[flop_count]  = name.substr(0, 5) == "u_dot.";
         flop_count++;
       end
     end
     $fclose(file);
-    $display("flop list: %0d bits of the dot unit left out of the slice sweep", dot_bits);
-    if (flop_count == 0) begin
+    if (flop_count == 0 || dot_bits == 0) begin
       errors++;
-      $display("ERROR empty flop list");
+      $display("ERROR flop list without slice or dot unit registers");
     end
   endtask
 
@@ -351,6 +480,70 @@ module tb_mul_lp;
       default: return '0;
     endcase
   endfunction
+
+  // Operand sets of the dot unit: random, all -8 signed, 15 and 7 in the
+  // three signedness mixes, and zero
+  task automatic dot_fault_word(input int kind, output logic [31:0] a, output logic [31:0] b,
+                                output bit a_signed, output bit b_signed);
+    case (kind)
+      0: begin
+        a = pick_int4_word();
+        b = pick_int4_word();
+        a_signed = 1'(rng_next());
+        b_signed = 1'(rng_next() >> 1);
+      end
+      1: {a, b, a_signed, b_signed} = {32'h8888_8888, 32'h8888_8888, 2'b11};
+      2: {a, b, a_signed, b_signed} = {32'hF7F7_F7F7, 32'h7F7F_7F7F, 2'b10};
+      default: {a, b, a_signed, b_signed} = {32'h0000_0000, 32'h0000_0000, 2'b00};
+    endcase
+  endtask
+
+  // One INT4 row with one bit of the dot unit flipped, in M1 (early) or in
+  // P0 (late). Returns whether slice 0's error was raised for it.
+  task automatic inject_dot(input int flop, input bit late, input int kind, output bit detected);
+    int status;
+    logic [31:0] a;
+    logic [31:0] b;
+    bit a_signed;
+    bit b_signed;
+    logic [PROD_W-1:0] total;
+    logic [PROD_W-1:0] expected;
+
+    dot_fault_word(kind, a, b, a_signed, b_signed);
+    dot_inputs(1'b1, 1'b0, 1'b1, a, b, a_signed, b_signed);
+    idle(1);
+    dot_inputs(1'b0, 1'b1, 1'b1, rng_word(), rng_word(), 1'b0, 1'b0);
+    if (!late) begin
+      @(negedge clk);
+      status = erm_flip(flop_name[flop], flop_bit[flop]);
+    end
+    @(posedge clk);
+    mul_dot_en_m1 <= 1'b0;
+    if (late) begin
+      @(negedge clk);
+      status = erm_flip(flop_name[flop], flop_bit[flop]);
+    end
+    if (status != 0) begin
+      errors++;
+      $display("ERROR flip of %s[%0d] returned %0d", flop_name[flop], flop_bit[flop], status);
+    end
+
+    @(posedge clk);
+    @(negedge clk);
+    injections++;
+    total = mul_s_p0[PROD_W-1:0] + mul_c_p0[PROD_W-1:0];
+    expected = PROD_W'(dot_sum(a, b, a_signed, b_signed));
+    detected = mul_res_err_p0[0];
+    if (total !== expected && !detected) begin
+      escapes++;
+      $display("ESCAPE %s[%0d] flipped in %s: dot %06h, expected %06h", flop_name[flop],
+               flop_bit[flop], late ? "P0" : "M1", total, expected);
+    end
+    if (detected) detections++;
+    if (detected && total === expected) detected_unchanged++;
+    @(posedge clk);
+    mul_dot_sel_p0 <= 1'b0;
+  endtask
 
   // One live operation on all slices with one bit flipped, in M1 (early) or
   // in P0 (late). Returns whether any slice raised its error.
@@ -417,7 +610,7 @@ module tb_mul_lp;
     for (int flop = 0; flop < flop_count; flop++) begin
       int best;
       best = 0;
-      if (!sample_keep(flop, 0, 3) && flop_bit[flop] != 0) begin
+      if (!flop_dot[flop] && !sample_keep(flop, 0, 3) && flop_bit[flop] != 0) begin
         skipped_flops++;
         continue;
       end
@@ -426,8 +619,10 @@ module tb_mul_lp;
         caught = 0;
         for (int kind = 0; kind < FAULT_OPERANDS; kind++) begin
           bit detected;
-          inject(flop, timing == 1, fault_word(kind), fault_word((kind + 1) % FAULT_OPERANDS),
-                 detected);
+          if (flop_dot[flop]) inject_dot(flop, timing == 1, kind, detected);
+          else
+            inject(flop, timing == 1, fault_word(kind), fault_word((kind + 1) % FAULT_OPERANDS),
+                   detected);
           if (detected) caught++;
         end
         if (caught > best) best = caught;
@@ -441,8 +636,8 @@ module tb_mul_lp;
     idle(2);
     if (escapes != 0 || undetected_flops != 0) errors++;
     $display(
-        "fault injection: %0d flop bits (%0d not sampled), %0d flips, %0d detected (%0d with the product unchanged), %0d escapes, %0d flop bits undetected",
-        flop_count, skipped_flops, injections, detections, detected_unchanged, escapes,
+        "fault injection: %0d flop bits (%0d of the dot unit, %0d not sampled), %0d flips, %0d detected (%0d with the product unchanged), %0d escapes, %0d flop bits undetected",
+        flop_count, dot_bits, skipped_flops, injections, detections, detected_unchanged, escapes,
         undetected_flops);
     if (injections == 0) begin
       errors++;
@@ -481,11 +676,29 @@ module tb_mul_lp;
     longint random_first;
     longint random_min;
     longint exhaustive_pairs;
+    longint dot_first;
+    bit int4_m0;
+    bit int4_m1;
 
     mul_en_m0 = '0;
     mul_en_m1 = '0;
     mul_x_m0  = '0;
     mul_y_m0  = '0;
+    mul_dot_en_m0 = 1'b0;
+    mul_dot_en_m1 = 1'b0;
+    mul_dot_sel_p0 = 1'b0;
+    mul_a_m0 = '0;
+    mul_b_m0 = '0;
+    mul_a_signed_m0 = 1'b0;
+    mul_b_signed_m0 = 1'b0;
+    dot_valid_m1 = 1'b0;
+    dot_valid_p0 = 1'b0;
+    dot_fresh_m1 = 1'b0;
+    dot_fresh_p0 = 1'b0;
+    track_dot_held = 1'b0;
+    dot_checks = 0;
+    dot_sums = 0;
+    dot_holds = 0;
     for (int k = 0; k < SLICES; k++) begin
       model_valid_m1[k] = 1'b0;
       model_valid_p0[k] = 1'b0;
@@ -572,20 +785,62 @@ module tb_mul_lp;
     idle(2);
     $display("random enables done, %0d products, %0d holds", products, holds);
 
-    // Row streams with bubbles, 16-bit rows hold slices 2 and 3
-    valid_m0 = '0;
-    valid_m1 = '0;
-    for (longint n = 0; n < STREAM_CYCLES * random_min / RANDOM_PRODUCTS_MIN; n++) begin
+    // INT4 rows, every value pair at each element position in the four
+    // signedness modes, the other elements random
+    for (int elem = 0; elem < ELEMS; elem++) begin
+      for (int mode = 0; mode < 4; mode++) begin
+        for (int pair = 0; pair < 256; pair++) begin
+          logic [31:0] a;
+          logic [31:0] b;
+          a = rng_word();
+          b = rng_word();
+          a[4*elem+:4] = 4'(pair >> 4);
+          b[4*elem+:4] = 4'(pair);
+          dot_stream(a, b, mode[1], mode[0]);
+        end
+      end
+    end
+    dot_flush();
+    dot_first = dot_sums;
+    $display("INT4 pairs done, %0d dot sums", dot_sums);
+
+    // Random INT4 rows with independent enables and select
+    for (longint n = 0; n < DOT_RANDOM_MIN * random_min / RANDOM_PRODUCTS_MIN; n++) begin
       longint unsigned draw;
       draw = rng_next();
+      dot_inputs(draw[1:0] != 2'd0, draw[3:2] != 2'd0, draw[5:4] != 2'd0, pick_int4_word(),
+                 pick_int4_word(), draw[6], draw[7]);
+      drive('0, '0, pick_word(), pick_word());
+    end
+    dot_flush();
+    $display("random INT4 rows done, %0d dot sums, %0d dot holds", dot_sums, dot_holds);
+
+    // Row streams with bubbles, 16-bit rows hold slices 2 and 3 and INT4 rows
+    // hold all four
+    valid_m0 = '0;
+    valid_m1 = '0;
+    int4_m0 = 1'b0;
+    int4_m1 = 1'b0;
+    for (longint n = 0; n < STREAM_CYCLES * random_min / RANDOM_PRODUCTS_MIN; n++) begin
+      longint unsigned draw;
+      bit int4_p0;
+      draw = rng_next();
       valid_m1 = valid_m0;
+      int4_p0 = int4_m1;
+      int4_m1 = int4_m0;
+      int4_m0 = 1'b0;
       if (draw[3:0] < 4'd3) valid_m0 = '0;
       else if (draw[5:4] == 2'd0) valid_m0 = 4'b0011;
-      else valid_m0 = 4'b1111;
+      else if (draw[7:6] == 2'd0) begin
+        valid_m0 = '0;
+        int4_m0  = 1'b1;
+      end else valid_m0 = 4'b1111;
+      dot_inputs(int4_m0, int4_m1, int4_p0, pick_int4_word(), pick_int4_word(), draw[8], draw[9]);
       drive(valid_m0, valid_m1, pick_word(), pick_word());
     end
-    idle(4);
-    $display("row streams done, %0d products, %0d holds", products, holds);
+    idle(1);
+    dot_flush();
+    $display("row streams done, %0d products, %0d holds, %0d dot sums", products, holds, dot_sums);
 
     run_faults();
 
@@ -607,10 +862,17 @@ module tb_mul_lp;
       $display("ERROR too few checks, %0d random products, %0d holds", products - random_first,
                holds);
     end
+    if (dot_first < ELEMS * 4 * 256 || dot_sums - dot_first < DOT_RANDOM_MIN / 4 * random_min /
+        RANDOM_PRODUCTS_MIN || dot_holds == 0) begin
+      errors++;
+      $display("ERROR too few INT4 checks, %0d pair sums, %0d random, %0d holds", dot_first,
+               dot_sums - dot_first, dot_holds);
+    end
 
     $display(
-        "cycles %0d, products %0d (random %0d), checks %0d, holds %0d, residue checks %0d, errors %0d",
-        cycles, products, products - random_first, checks, holds, residue_checks, errors);
+        "cycles %0d, products %0d (random %0d), checks %0d, holds %0d, residue checks %0d, dot sums %0d, dot checks %0d, dot holds %0d, errors %0d",
+        cycles, products, products - random_first, checks, holds, residue_checks, dot_sums,
+        dot_checks, dot_holds, errors);
     errors += sample_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

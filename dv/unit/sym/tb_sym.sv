@@ -2,6 +2,9 @@
 // Copy 1 takes random instructions, copy 2 the same with two lane columns of
 // B and C exchanged, and copy 3 the same with two rows of A and C exchanged in
 // every instruction. The symmetry checkers of the proofs compare the results.
+// Stochastic rounding stays off (sr = 0) with a random seed, because its
+// random value depends on the row and the lane and so is outside both
+// symmetries.
 module tb_sym #(
     parameter int LANES  = 2,
     parameter int STAGES = 1
@@ -44,7 +47,7 @@ module tb_sym #(
 
   function automatic logic [63:0] random_cmd(int index, int rows);
     logic [63:0] word = 64'd0;
-    word[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] = 4'($urandom_range(0, 4));
+    word[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] = 4'($urandom_range(0, int'(ERM_FMT_INT4)));
     word[ERM_CMD_REP_LSB+:ERM_CMD_REP_W] = 3'(rows - 1);
     word[ERM_CMD_INFLUSH_BIT] = 1'($urandom);
     word[ERM_CMD_OUTFLUSH_BIT] = 1'($urandom);
@@ -52,6 +55,7 @@ module tb_sym #(
     word[ERM_CMD_BSIGNED_BIT] = 1'($urandom);
     word[ERM_CMD_CZERO_BIT] = $urandom_range(0, 3) == 0;
     word[ERM_CMD_TAG_LSB+:ERM_TAG_W] = 8'(index);
+    word[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W] = 16'($urandom);
     return word;
   endfunction
 
@@ -424,6 +428,7 @@ module tb_sym #(
   // Test
   int seed;
   int total_rows;
+  int int4_cmds;
   int cycles;
 
   initial begin
@@ -437,20 +442,22 @@ module tb_sym #(
     lane1 = 4'($urandom_range(0, LANES - 1));
     lane2 = 4'((int'(lane1) + $urandom_range(1, LANES - 1)) % LANES);
     total_rows = 0;
+    int4_cmds = 0;
     for (int index = 0; index < num_cmd; index++) begin
       cmd_rows[index] = $urandom_range(1, 8);
       cmd_word[index] = random_cmd(index, cmd_rows[index]);
       row1[index] = 3'($urandom_range(0, cmd_rows[index] - 1));
       row2[index] = 3'($urandom_range(0, cmd_rows[index] - 1));
       total_rows += cmd_rows[index];
+      if (cmd_word[index][ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] == ERM_FMT_INT4) int4_cmds++;
       for (int beat = 0; beat < 8; beat++) begin
         a_rows[index][beat] = A_W'(random_beat());
         b_beats[index][beat] = random_beat();
         c_rows[index][beat] = random_beat();
       end
     end
-    $display("tb_sym: %0d instructions, %0d rows, lanes %0d and %0d exchanged", num_cmd,
-             total_rows, lane1, lane2);
+    $display("tb_sym: %0d instructions (%0d INT4), %0d rows, lanes %0d and %0d exchanged",
+             num_cmd, int4_cmds, total_rows, lane1, lane2);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -465,7 +472,7 @@ module tb_sym #(
     $display("tb_sym: %0d beats in %0d cycles, %0d poisoned, %0d changed by the lane exchange, %0d by the row exchange",
              beats, cycles, poisoned, column_diff, row_diff);
     if (r_cmd == num_cmd && beats == total_rows && poisoned == 0 && column_diff > 0 &&
-        row_diff > 0)
+        row_diff > 0 && int4_cmds > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
