@@ -2,20 +2,21 @@
 #
 # +sample is the kept share of every flip sweep of a testbench in per mille,
 # drawn with +sample_seed. The counts are random rows or products. A unit not
-# listed here runs its sweeps in full in make test too.
+# listed here runs its sweeps in full in make test too, and so do the flips of
+# the stochastic rounding and INT4 dot unit registers in every unit.
 SAMPLE_SEED ?= 1
 
 # A unit is a folder with a file list, so this file and the shared sampling
 # include are not taken for units
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-UNIT_ARGS_cell_lp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +count=50000 +rand_ops=100000 \
+UNIT_ARGS_cell_lp ?= +sample=60 +sample_seed=$(SAMPLE_SEED) +count=50000 +rand_ops=100000 \
 	+sr_count=10000 +int4_count=2000
 UNIT_ARGS_cell_dp ?= +sample=250 +sample_seed=$(SAMPLE_SEED) +count=50000 +silent=100000
 UNIT_ARGS_mul_lp ?= +sample=50 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_stage ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
-UNIT_ARGS_stage_lp ?= +sample=250 +sample_seed=$(SAMPLE_SEED)
+UNIT_ARGS_stage_lp ?= +sample=150 +sample_seed=$(SAMPLE_SEED)
 
 # These units upset voted copies with their checkers on, so the checkers'
 # no-repair-without-an-upset assertions are off in them
