@@ -607,8 +607,6 @@ module tb_cell_lp;
     $display("flop list %s: %0d registers, %0d bits", path, flop_count, flop_bits);
   endtask
 
-  // One row alone in the cell, with an optional flip in one cycle of its life.
-  // Checks are sampled at each rising edge, before the registers move on.
   task automatic place_row(input integer idx);
     if (vec_stage[idx] != ANY_PLACE) begin
       stage_tie <= 3'(vec_stage[idx]);
@@ -616,6 +614,8 @@ module tb_cell_lp;
     end
   endtask
 
+  // One row alone in the cell, with an optional flip in one cycle of its life.
+  // Checks are sampled at each rising edge, before the registers move on.
   task automatic run_row(input integer idx, input string path, input integer bit_index,
                          input integer flip_cycle, output logic [15:0] chk_step[6],
                          output logic [31:0] result, output logic [3:0] flags,

@@ -314,7 +314,8 @@ module tb_mul_lp;
     for (int i = 0; i < ELEMS; i++) begin
       logic [7:0] draw;
       draw = 8'(rng_next() >> 24);
-      if (draw[7:6] == 2'd0) word[4*i+:4] = draw[3] ? (draw[2] ? 4'h7 : 4'h8) : (draw[2] ? 4'hF : 4'h0);
+      if (draw[7:6] == 2'd0)
+        word[4*i+:4] = draw[3] ? (draw[2] ? 4'h7 : 4'h8) : (draw[2] ? 4'hF : 4'h0);
     end
     return word;
   endfunction

@@ -972,9 +972,10 @@ module stage_bench #(
            obs_rec_type[STEPS-1] == 4'(ERM_CHK_RNDRES));
       G_DOT: begin
         specified = 1'b0;
-        for (int step = 0; step < STEPS; step++)
+        for (int step = 0; step < STEPS; step++) begin
           specified |= obs_rec[step] && obs_rec_lane[step] == 4'(lane) &&
               obs_rec_type[step] == 4'(ERM_CHK_MULRES);
+        end
       end
       default: specified = obs_p_par[lane];
     endcase
@@ -1098,6 +1099,7 @@ module stage_bench #(
   string root;
   string build;
   string vec_path;
+  string stage_arg;
   string list_path;
   string cmd;
   int seed;
@@ -1131,6 +1133,7 @@ module stage_bench #(
     // Vectors from the reference, made again on every run
     // The LP rows need the stage number for their random values
     vec_path = {build, "/", BENCH, "_vectors.txt"};
+    stage_arg = (VARIANT == ERM_VARIANT_LP) ? $sformatf(" --stage %0d", STAGE) : "";
     cmd = $sformatf(
         {
           "rm -f \"%s\" && \"${PY:-python3}\" \"%s/dv/unit/%s/gen_%s.py\"",
@@ -1143,7 +1146,7 @@ module stage_bench #(
         seed,
         count,
         LANES,
-        (VARIANT == ERM_VARIANT_LP) ? $sformatf(" --stage %0d", STAGE) : "",
+        stage_arg,
         vec_path
     );
     $display("generating: %s", cmd);
