@@ -243,10 +243,24 @@ def decisions(rows):
     return table
 
 
-def place_in_runs(rows, rng, run):
+class Places:
+    """Stages and lanes in a shuffled order that takes every pair before it repeats one."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.order = []
+
+    def next(self):
+        if not self.order:
+            self.order = [(stage, lane) for stage in range(STAGES) for lane in range(LANES)]
+            self.rng.shuffle(self.order)
+        return self.order.pop()
+
+
+def place_in_runs(rows, rng, places, run):
     """Rows in runs of one stage and lane, because the cell takes both as constants."""
     for start in range(0, len(rows), run):
-        stage, lane = rng.randrange(STAGES), rng.randrange(LANES)
+        stage, lane = places.next()
         for row in rows[start:start + run]:
             row.place((rng.randrange(ROWS), stage, lane))
     return rows
@@ -263,9 +277,10 @@ def main():
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    corners = place_in_runs(corner_rows(rng, args.repeat), rng, args.run)
-    randoms = place_in_runs(random_sr_rows(rng, args.sr_count), rng, args.run)
-    ints = place_in_runs(int4_rows(rng, args.int4_count), rng, args.run)
+    places = Places(rng)
+    corners = place_in_runs(corner_rows(rng, args.repeat), rng, places, args.run)
+    randoms = place_in_runs(random_sr_rows(rng, args.sr_count), rng, places, args.run)
+    ints = place_in_runs(int4_rows(rng, args.int4_count), rng, places, args.run)
 
     # Every format must have rows whose r rounds up and rows whose r rounds down
     failed = False
