@@ -482,8 +482,8 @@ module tb_mul_lp;
     endcase
   endfunction
 
-  // Operand sets of the dot unit: random, all -8 signed, 15 and 7 in the
-  // three signedness mixes, and zero
+  // Operand sets of the dot unit: random, all -8 signed, 15 and 7 with A
+  // signed and B unsigned, and zero
   task automatic dot_fault_word(input int kind, output logic [31:0] a, output logic [31:0] b,
                                 output bit a_signed, output bit b_signed);
     case (kind)

@@ -694,8 +694,10 @@ module stage_bench #(
   // Flip sweep over the stage's own registers from the flop list: the A skew
   // with its parity, the sideband skew, the step controls with their parity,
   // the failed and flags path, the records, and the lane output registers of
-  // the result and flags. The cell's inner registers are swept by the cell
-  // testbenches.
+  // the result and flags. In LP the random value and dot unit registers of
+  // each lane are swept too, because they take their position, sideband
+  // fields and INT4 enables from the stage. The other cell registers are swept
+  // by the cell testbenches.
   string flop_path[MAX_FLOPS];
   int flop_width[MAX_FLOPS];
   int flop_group[MAX_FLOPS];
@@ -878,7 +880,7 @@ module stage_bench #(
   endtask
 
   // A sampled sweep still flips one bit of every register. The random value
-  // and dot unit registers are few and new, so they are flipped in full.
+  // and dot unit registers are few, so they are flipped in full.
   function automatic bit flip_kept(input int index, input int bit_index, input int round);
     return flop_group[index] >= G_SR || sample_keep(index, bit_index, round) ||
         (bit_index == sample_pick(index, 0, flop_width[index]) &&
