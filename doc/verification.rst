@@ -445,19 +445,30 @@ Unit            Stimulus and checks
                 400-cycle port stall, no timeout) and ``retire field flips`` (one ``CNT_CORR`` count each, no log). Every beat in order,
                 and the log, counters and interrupt read over APB after each phase.
 ``cell_lp``     Rows with results from the model (random vectors, the corners of ``dv/unit/cell_lp/cell_corners.py``, directed cases),
-                then random rows for silence of the checks and result parity. Every bit of every register flipped in each of the seven
-                cycles of an isolated row for 18 rows, and a result-altering flip must be detected. Then the forced faults.
+                then random rows for silence of the checks and result parity. Stochastic rows of every floating format from
+                ``gen_cell_lp.py``: corner rows with a chosen D (0, 0xFFFF, 0xFFFF through a sticky bit, 1, 0x8000, a carry into the
+                exponent), each at r = 0, 0xFFFF and either side of its threshold with the seed from the model's inverse of H, the
+                design document's examples, the sticky carry, a round-up to infinity and tiny sums with and without output flush, and
+                every stage and lane number. INT4 rows: every value pair at each element position in all four signedness mixes, and
+                random rows. Every bit of every register flipped in each of the seven cycles of an isolated row, and a result-altering
+                flip must be detected. Flips of the random value registers (``u_sr``) must be caught by type 7 in P2 or type 9 in P3,
+                and of the dot unit (``u_mul.u_dot``) by type 6, on rows that use them. Then the forced faults.
 ``cell_dp``     SoftFloat comparison on the directed corners and random vectors of ``gen_cell_dp.py``, then silent random operations.
                 Every bit of every register flipped for seven operations. A result-altering flip no check catches fails unless waived in
                 ``flip_waivers.txt``, and at least one flip must be caught by the adder's top bits. Then the forced faults.
 ``mul_lp``      All 2^24 operand pairs, every Booth digit pattern and random products with random enables against the integer product and
                 its residue. Every flop bit flipped in M1 and P0 with four operand sets, and a changed product without an error bit fails.
+                INT4 dot sums over every element pair (8,192) and random rows against a plain sum of products, with the residue, the
+                holds and mixed streams of floating, INT4 and empty rows, and every flop bit of the dot unit flipped.
 ``mul_dp``      Random products with the step enables toggling against a 128-bit product and its residue. Every register bit flipped for
                 18 operand sets, with the faulty value predicted from the testbench's own digits. An escape outside the classes of the
                 design document fails.
 ``stage``       One DP ``erm_stage`` of 3 lanes at stage 5 driven from its ports, then a flip sweep of its registers, see below.
-``stage_lp``    The same bench on one LP ``erm_stage`` of 2 lanes at stage 2, with rows of every LP format from the reference model.
-``sym``         Lane and row symmetry of the LP block, see "Symmetry".
+``stage_lp``    The same bench on one LP ``erm_stage`` of 2 lanes at stage 2, with rows of every LP format from the reference model,
+                INT4 and stochastic rows among them, and ``sr``, ``seed`` and the row index in the 51-bit sideband. The generator
+                requires stochastic rows whose result changes with the stage, lane or row, and rows with equal lanes that differ only
+                through r.
+``sym``         Lane and row symmetry of the LP block with INT4 among the formats and ``sr`` clear, see "Symmetry".
 ==============  ==========================================================================================================================
 
 In ``unit-stage`` the record tree has a padded leaf and the A slice is not the
@@ -492,6 +503,8 @@ Sideband skew                                                       Sideband par
 ``stg_pfpar_q``
 Records                                                             None, a record bit only replays the row
 Lane result and flags registers                                     Partial parity (4) of the next stage in the same lane
+Random value registers (``u_sr``)                                   Type 7 in the P2 or type 9 in the P3 record, same lane
+Dot unit (``u_mul.u_dot``)                                          Multiplier residue (6) in the P0 record, same lane
 ==================================================================  =============================================================
 
 Sampled sweeps
@@ -510,12 +523,13 @@ row or product is checked, and on a sweep with no flip or a ``+sample`` outside
 ==============  =================================================  =================================================
 Unit            ``make test`` (``UNIT_ARGS_<unit>``)               ``make soak`` (``SOAK_ARGS_<unit>``)
 ==============  =================================================  =================================================
-``cell_lp``     ``+sample=100 +count=50000 +rand_ops=100000``      ``+sample=1000 +count=100000 +rand_ops=1000000``
+``cell_lp``     ``+sample=60 +count=50000 +rand_ops=100000         ``+sample=1000 +count=100000 +rand_ops=1000000
+                +sr_count=10000 +int4_count=2000``                 +sr_count=40000 +int4_count=10000``
 ``cell_dp``     ``+sample=250 +count=50000 +silent=100000``        ``+sample=1000 +count=200000 +silent=850000``
 ``mul_lp``      ``+sample=50 +products=100000``                    ``+sample=1000 +products=1000000``
 ``mul_dp``      ``+sample=100 +products=100000``                   ``+sample=1000 +products=1000000``
 ``stage``       ``+sample=100``                                    ``+sample=1000``
-``stage_lp``    ``+sample=250``                                    ``+sample=1000``
+``stage_lp``    ``+sample=150``                                    ``+sample=1000``
 ==============  =================================================  =================================================
 
 Fault campaign
