@@ -286,9 +286,11 @@ aimed only at a row whose removal leaves the vector flags known.
 
 ``dv/fault/erm_cell_targets.py`` sorts the registers of a lane cell into the
 classes multiplier, aligner, adder and rounder by path and step suffix, and
-stops the build when a class matches no register or a step cannot be read from
-a name. The stage partial and its parity stay out, because the stage partial
-target flips them. The classes take turns, and each flip hits a random bit of a
+stops the build when a class matches no register, a step cannot be read from
+a name or a register falls in no class. The random value registers (``u_sr``)
+join the adder class (``_p2``) and the rounder class (``_p3``) by the step they
+are read in. The stage partial and its parity stay out, because the stage
+partial target flips them. The classes take turns, and each flip hits a random bit of a
 register of the class in a random lane and stage, in the step its suffix names,
 with the LP carry-save product (``slice_s_q``, ``slice_c_q``) at P0.
 
@@ -557,8 +559,9 @@ which a row is in it, widened by one cycle on each side. Stage s starts at t0 +
 follows the arrival at t0 + 34 + M_LAT. Hold RAMs, held B stores, banks, port
 slices and the result FIFO are storage and have no window.
 
-A trial resets the block, plays the first six instructions of ``fmt_random``
-(LP) or ``dp_random`` (DP) with 10% operand stalls, and flips one bit, from the
+A trial resets the block, plays the first six instructions of ``fault_mix_lp``
+(LP, with stochastic rounding and INT4 rows among its formats) or
+``dp_random`` (DP) with 10% operand stalls, and flips one bit, from the
 control population in 20% of the trials. Three trials in four draw the bit
 uniformly over the population and are the only ones in the population figures,
 and every fourth draws a class first (``+classevery=4``). A register with a
@@ -604,7 +607,20 @@ Target                   Trials                       Fails when
                          ``fault-full-dp``)
 ``make fault-selftest``  Every bit of a small         A listed bit does not flip, a path or width differs from the list, a flip is not
                          design, by task and by VPI   seen, or a wrong target is accepted
+``top-run-faults_``      54, seed 303, port ready     A flip is not corrected by a restart at the aimed row and tag, or poisoned and
+``directed_lp``                                       counted in ``CNT_UNCORR``, within the replay limit
 =======================  ===========================  ================================================================================
+
+Random draws reach the registers of stochastic rounding and INT4 too rarely to
+count on them (about one trial in 300 lands on an ``sr`` or ``seed`` bit of a
+sideband skew register), so ``top-run-faults_directed_lp`` flips them on
+purpose. ``dv/fault/erm_directed_lp.txt`` lists nine register groups: the
+partly hashed word, r, the ``sr`` bits with their parity, the ``seed`` and
+``sr`` fields of the stage sideband skew, the sequencer's sideband and mode
+registers, and the dot unit's rows and pair. ``erm_directed.py`` gives each
+register the cycle after issue in which it holds its row. The groups take turns
+over 54 trials on ``fault_mix_lp``, and each flip lands on a live row of its
+kind (floating rows with ``sr`` set, or INT4 rows) in that cycle.
 
 Formal proofs
 -------------
