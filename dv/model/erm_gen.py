@@ -14,6 +14,19 @@ FP32_MAX_EXP = 254
 FP64_FORMAT = fp.ElemFormat("fp64", 64, 11, 52, False)
 DP_FORMS = {fp.FMT_FP64: FP64_FORMAT, fp.FMT_FP32: fp.FP32_FORMAT}
 
+# Stochastic rounding fields of the LP command word
+CMD_SR_BIT = 13
+CMD_SEED_LSB = 24
+
+# Formats of release 1.0, which keep the older vector sets unchanged
+RELEASE_LP_FORMATS = (fp.FMT_BF16, fp.FMT_FP16, fp.FMT_E4M3, fp.FMT_E5M2, fp.FMT_INT8)
+FP_LP_FORMATS = (fp.FMT_BF16, fp.FMT_FP16, fp.FMT_E4M3, fp.FMT_E5M2)
+INT_FORMATS = (fp.FMT_INT8, fp.FMT_INT4)
+
+
+def sr_fields(sr, seed):
+    return (sr << CMD_SR_BIT) | ((seed & 0xFFFF) << CMD_SEED_LSB)
+
 
 def pack(form, sign, exp, frac):
     return (sign << (form.width - 1)) | (exp << form.frac_bits) | frac
@@ -99,6 +112,12 @@ def random_int8_elem(rng):
     if pick < 0.3:
         return rng.choice((0x00, 0x01, 0x7F, 0x80, 0x81, 0xFF))
     return rng.getrandbits(8)
+
+
+def random_int4_elem(rng):
+    if rng.random() < 0.3:
+        return rng.choice((0x0, 0x1, 0x7, 0x8, 0x9, 0xF))
+    return rng.getrandbits(4)
 
 
 def random_int32(rng):
@@ -290,6 +309,10 @@ def cell_operands(fmt, rng):
         a = fp.join_dword(fmt, [random_int8_elem(rng) for _ in range(4)])
         b = fp.join_dword(fmt, [random_int8_elem(rng) for _ in range(4)])
         return (in_flush, out_flush, a_signed, b_signed, a, b, random_int32(rng))
+    if fmt == fp.FMT_INT4:
+        a = fp.join_dword(fmt, [random_int4_elem(rng) for _ in range(8)])
+        b = fp.join_dword(fmt, [random_int4_elem(rng) for _ in range(8)])
+        return (in_flush, out_flush, a_signed, b_signed, a, b, random_int32(rng))
     form = fp.ELEM_FORMATS[fmt]
     count = fp.DOT_TERMS[fmt]
     funcs = [f for f, _ in SCENARIOS]
@@ -304,7 +327,7 @@ def cell_vectors(fmt_name, seed, count):
     lines = []
     for _ in range(count):
         if fmt_name == "mixed":
-            fmt = rng.choice(fp.LP_FORMATS)
+            fmt = rng.choice(RELEASE_LP_FORMATS)
         else:
             fmt = fp.FMT_CODES[fmt_name]
         in_flush, out_flush, a_signed, b_signed, a, b, c = cell_operands(fmt, rng)
@@ -328,6 +351,8 @@ def moderate_value(form, rng, spread):
 def lp_element(fmt, rng, spicy):
     if fmt == fp.FMT_INT8:
         return random_int8_elem(rng)
+    if fmt == fp.FMT_INT4:
+        return random_int4_elem(rng)
     form = fp.ELEM_FORMATS[fmt]
     if spicy and rng.random() < 0.03:
         return random_value(form, rng, 0.5)
@@ -335,7 +360,7 @@ def lp_element(fmt, rng, spicy):
 
 
 def lp_c_value(fmt, rng, spicy):
-    if fmt == fp.FMT_INT8:
+    if fmt in INT_FORMATS:
         return random_int32(rng)
     if spicy and rng.random() < 0.05:
         return random_value(fp.FP32_FORMAT, rng, 0.3)
@@ -425,7 +450,7 @@ def dp_operands(fmt, rows, rng, spicy):
     return a_rows, b_beats, c_rows
 
 
-def good_item(rng, fmt, rows, tag, c_zero=0, spicy=None, comment=""):
+def good_item(rng, fmt, rows, tag, c_zero=0, spicy=None, comment="", extra=0):
     """A legal instruction with random modes and data."""
     if spicy is None:
         spicy = rng.random() < 0.25
@@ -438,6 +463,7 @@ def good_item(rng, fmt, rows, tag, c_zero=0, spicy=None, comment=""):
         a_signed=rng.getrandbits(1),
         b_signed=rng.getrandbits(1),
         c_zero=c_zero,
+        extra=extra,
     )
     item = Item(word, comment)
     a_rows, b_beats, c_rows = random_operands(fmt, rows, rng, spicy)
@@ -458,7 +484,10 @@ class TagCounter:
         return tag
 
 
-def random_stream(seed, count, formats, c_zero_rate=0.2, rows=None):
+def random_stream(seed, count, formats, c_zero_rate=0.2, rows=None, sr_rate=None):
+    """Random instructions. With sr_rate given, that share of them rounds
+    stochastically, and every command carries a seed, which a command without
+    sr must ignore."""
     rng = random.Random(seed)
     tags = TagCounter(rng.randrange(256))
     items = []
@@ -466,17 +495,22 @@ def random_stream(seed, count, formats, c_zero_rate=0.2, rows=None):
         fmt = rng.choice(formats)
         m = rows if rows else rng.randint(1, 8)
         c_zero = int(rng.random() < c_zero_rate)
-        items.append(good_item(rng, fmt, m, tags.next(), c_zero))
+        extra = 0
+        if sr_rate is not None:
+            extra = sr_fields(int(rng.random() < sr_rate), rng.getrandbits(16))
+        items.append(good_item(rng, fmt, m, tags.next(), c_zero, extra=extra))
     return items
 
 
 # Protocol error stream
 LP_ILLEGAL = (
     (1 << 7, fp.FMT_BF16, 0, "illegal, reserved bit 7"),
-    (0, 5, 0, "illegal, format 5"),
+    (0, 6, 0, "illegal, format 6"),
     (0, fp.FMT_FP64, 1, "illegal, binary64 format in the LP build"),
-    (1 << 13, fp.FMT_INT8, 1, "illegal, reserved bit 13"),
+    (1 << 14, fp.FMT_INT8, 1, "illegal, reserved bit 14"),
+    (1 << 15, fp.FMT_INT4, 0, "illegal, reserved bit 15"),
     (1 << 40, fp.FMT_E4M3, 0, "illegal, reserved bit 40"),
+    ((1 << 63) | sr_fields(1, 0x1234), fp.FMT_BF16, 0, "illegal, reserved bit 63 beside sr and a seed"),
     (0, 0xF, 0, "illegal, format 15"),
 )
 
@@ -488,6 +522,11 @@ DP_ILLEGAL = (
     (1 << 40, fp.FMT_FP64, 0, "illegal, reserved bit 40"),
     (0, 10, 0, "illegal, format 10"),
     (0, 0xF, 0, "illegal, format 15"),
+    (0, fp.FMT_INT4, 0, "illegal, INT4 format in the DP build"),
+    (1 << 13, fp.FMT_FP64, 0, "illegal, sr in the DP build"),
+) + tuple(
+    (1 << bit, (fp.FMT_FP64, fp.FMT_FP32)[bit % 2], bit % 3 == 0, f"illegal, seed bit {bit} in the DP build")
+    for bit in range(24, 40)
 )
 
 
@@ -585,6 +624,175 @@ def proto_items(seed, geometry=None):
     return items
 
 
+# Stochastic rounding directed rows
+def product_pair(fmt, value):
+    """Elements a and b with a * b equal to a signed power-of-two multiple."""
+    form = fp.ELEM_FORMATS[fmt]
+    mag = abs(Fraction(value))
+    odd, power = mag.numerator, -(mag.denominator.bit_length() - 1)
+    while odd % 2 == 0:
+        odd //= 2
+        power += 1
+    for shift in sorted(range(-300, 300), key=lambda k: abs(2 * k - power)):
+        a = exact_bits(form, odd * Fraction(2) ** shift)
+        b = exact_bits(form, Fraction(2) ** (power - shift))
+        if a is not None and b is not None:
+            return a | (int(value < 0) << (form.width - 1)), b
+    raise SystemExit(f"{form.name} has no element pair for {value}")
+
+
+class SrCase:
+    """One stage operation at a chosen r. Taking r at both ends tells whether
+    D is zero, so up says which neighbour r must pick and differs whether the
+    two neighbours differ in the final result."""
+
+    def __init__(self, fmt, label, c, products, r, up, differs, out_flush=0, elems=None):
+        self.fmt = fmt
+        self.label = label
+        self.c = exact_bits(fp.FP32_FORMAT, c)
+        if self.c is None:
+            raise SystemExit(f"{label}: C {c} is not an FP32 value")
+        count = fp.DOT_TERMS[fmt]
+        if elems is None:
+            pairs = [product_pair(fmt, value) for value in products]
+            elems = ([a for a, _ in pairs], [b for _, b in pairs])
+        self.a = list(elems[0]) + [0] * (count - len(elems[0]))
+        self.b = list(elems[1]) + [0] * (count - len(elems[1]))
+        self.r = r
+        self.up = up
+        self.differs = differs
+        self.out_flush = out_flush
+
+
+# Base exponent of C per format, so that the 16 bits below the FP32 LSB
+# (2^(m-39) upwards) are reachable by one product of two elements
+SR_BASE_EXP = {fp.FMT_BF16: 0, fp.FMT_FP16: 0, fp.FMT_E4M3: 24, fp.FMT_E5M2: 10}
+
+
+def sr_cases(fmt):
+    two = Fraction(2)
+    m = SR_BASE_EXP[fmt]
+    q = m - 23
+    ulp = two**q
+    base = Fraction(3, 2) * two**m
+    top = (2 - two**-23) * two**m
+    denorm = 5 * two**-149
+    cases = [
+        SrCase(fmt, "exact sum at r 0xffff", base, [ulp], 0xFFFF, False, False),
+        SrCase(fmt, "exact sum at r 0", base, [ulp], 0x0000, False, False),
+        SrCase(fmt, "D 0xffff at r 0", base, [-(two ** (q - 16))], 0x0000, False, True),
+        SrCase(fmt, "D 0xffff at r 1", base, [-(two ** (q - 16))], 0x0001, True, True),
+        SrCase(fmt, "D 0xffff at r 0xffff", base, [-(two ** (q - 16))], 0xFFFF, True, True),
+        SrCase(fmt, "D 0x8000 at r 0x8000", base, [two ** (q - 1)], 0x8000, True, True),
+        SrCase(fmt, "D 0x8000 at r 0x7fff", base, [two ** (q - 1)], 0x7FFF, False, True),
+        SrCase(fmt, "D 1 at r 0xffff", base, [two ** (q - 16)], 0xFFFF, True, True),
+        SrCase(fmt, "D 1 at r 0xfffe", base, [two ** (q - 16)], 0xFFFE, False, True),
+        SrCase(fmt, "D 0x0200 from two products at r 0xfe00", base + ulp, [two ** (q - 8), two ** (q - 8)], 0xFE00, True, True),
+        SrCase(fmt, "D 0x0200 from two products at r 0xfdff", base + ulp, [two ** (q - 8), two ** (q - 8)], 0xFDFF, False, True),
+        SrCase(fmt, "negative, D 0x8000 at r 0x8000", -base, [-(two ** (q - 1))], 0x8000, True, True),
+        SrCase(fmt, "negative, D 0x8000 at r 0x7fff", -base, [-(two ** (q - 1))], 0x7FFF, False, True),
+        SrCase(fmt, "round-up carries into the exponent", top, [two ** (q - 1)], 0xFFFF, True, True),
+        SrCase(fmt, "no round-up below the binade", top, [two ** (q - 1)], 0x0000, False, True),
+        SrCase(fmt, "total cancellation", Fraction(-3, 2), [Fraction(1), Fraction(1, 2)], 0xFFFF, False, False),
+        SrCase(fmt, "exact denormal under output flush", denorm, [], 0xFFFF, False, False, out_flush=1),
+    ]
+    if fmt != fp.FMT_BF16:
+        return cases
+
+    # Overflow and the denormal grid are out of reach of the other formats'
+    # products next to an FP32 partial
+    flt_max = (2 - two**-23) * two**127
+    one = exact_bits(fp.ELEM_FORMATS[fmt], 1)
+    review = (
+        [exact_bits(fp.ELEM_FORMATS[fmt], Fraction(255, 128) * two**-40), exact_bits(fp.ELEM_FORMATS[fmt], two**-60)],
+        [one, exact_bits(fp.ELEM_FORMATS[fmt], two**-40)],
+    )
+    cases += [
+        SrCase(fmt, "design example, exact at r 0xffff", Fraction(1), [Fraction(1)], 0xFFFF, False, False),
+        SrCase(fmt, "design example, D 0x0200 at r 0xfe00", 1 + two**-23, [two**-30], 0xFE00, True, True),
+        SrCase(fmt, "design example, D 0x0200 at r 0xfdff", 1 + two**-23, [two**-30], 0xFDFF, False, True),
+        SrCase(fmt, "sticky carry gives D 1, r 0xffff", Fraction(1), [], 0xFFFF, True, True, elems=review),
+        SrCase(fmt, "sticky carry gives D 1, r 0xfffe", Fraction(1), [], 0xFFFE, False, True, elems=review),
+        SrCase(fmt, "round-up to infinity", flt_max, [two**103], 0xFFFF, True, True),
+        SrCase(fmt, "largest finite kept at r 0", flt_max, [two**103], 0x0000, False, True),
+        SrCase(fmt, "negative round-up to infinity", -flt_max, [-(two**103)], 0x8000, True, True),
+        SrCase(fmt, "sum reaches 2^128 at r 0", flt_max, [two**104], 0x0000, False, False),
+        SrCase(fmt, "denormal grid, D 0x8000 at r 0x8000", denorm, [two**-150], 0x8000, True, True),
+        SrCase(fmt, "denormal grid, D 0x8000 at r 0x7fff", denorm, [two**-150], 0x7FFF, False, True),
+        SrCase(fmt, "negative denormal grid at r 0xffff", -denorm, [-(two**-152)], 0xFFFF, True, True),
+        SrCase(fmt, "tiny result flushed at r 0xffff", denorm, [two**-150], 0xFFFF, True, False, out_flush=1),
+        SrCase(fmt, "largest denormal rounds up to normal", (2**23 - 1) * two**-149, [two**-150], 0xFFFF, True, True, out_flush=1),
+        SrCase(fmt, "largest denormal flushed at r 0", (2**23 - 1) * two**-149, [two**-150], 0x0000, False, True, out_flush=1),
+    ]
+    return cases
+
+
+def sr_case_item(case, tag, row, stage, lane, r, rng):
+    """Instruction of rows 0 to row with the case at (row, stage, lane).
+
+    The case's row has zero A elements outside its stage, so the partial
+    reaches the stage as C and leaves it unchanged, and the other lanes
+    and rows are random stochastic rows of their own.
+    """
+    fmt = case.fmt
+    per = 32 // fp.ELEM_WIDTH[fmt]
+    seed = fp.seed_for(r, row, stage, lane)
+    word = model.encode_command(fmt, row + 1, tag, out_flush=case.out_flush, extra=sr_fields(1, seed))
+    item = Item(word, f"{case.label}, row {row} stage {stage} lane {lane}")
+    a_rows = [[lp_dword(fmt, rng, False) for _ in range(8)] for _ in range(row)]
+    a_rows.append([fp.join_dword(fmt, case.a) if s == stage else 0 for s in range(8)])
+    b_beats = [[lp_dword(fmt, rng, False) for _ in range(16)] for _ in range(8)]
+    b_beats[stage][lane] = fp.join_dword(fmt, case.b)
+    c_rows = [[lp_c_value(fmt, rng, False) for _ in range(16)] for _ in range(row + 1)]
+    c_rows[row][lane] = case.c
+    assert per == len(case.a)
+    item.add_packet("a", tag, [pack_words(words, 32) for words in a_rows])
+    item.add_packet("b", tag, [pack_words(words, 32) for words in b_beats])
+    item.add_packet("c", tag, [pack_words(words, 32) for words in c_rows])
+    return item
+
+
+def lane_result(item, row, lane):
+    streams = {port: [beat for packet in item.packets[port] for beat in packet] for port in "abc"}
+    outcomes, _, _ = model.run([item.word], streams["a"], streams["b"], streams["c"])
+    return model.field(outcomes[0].beats[row].data, lane, 32)
+
+
+def same_value(x, y):
+    return x == y or (x & 0x7FFFFFFF) == 0 == (y & 0x7FFFFFFF)
+
+
+def sr_directed_items(seed):
+    """Every case at a random position, checked at r = 0 and r = 0xFFFF as
+    well, so that a case built wrong stops the generator."""
+    rng = random.Random(seed)
+    tags = TagCounter(0x20)
+    items = []
+    for fmt in FP_LP_FORMATS:
+        for case in sr_cases(fmt):
+            row = rng.randint(0, 7) if rng.random() < 0.3 else rng.randint(0, 2)
+            stage = rng.randint(0, 7)
+            lane = rng.randint(0, 15)
+            # A denormal C under output flush would be flushed by the stages before
+            if case.out_flush:
+                stage = 0
+            state = rng.getstate()
+            tag = tags.next()
+            results = {}
+            for r in (0x0000, 0xFFFF, case.r):
+                rng.setstate(state)
+                item = sr_case_item(case, tag, row, stage, lane, r, rng)
+                results[r] = lane_result(item, row, lane)
+            wanted = results[0xFFFF] if case.up else results[0x0000]
+            if not same_value(results[case.r], wanted) or same_value(results[0], results[0xFFFF]) == case.differs:
+                raise SystemExit(
+                    f"{fp.FMT_NAMES[fmt]} {case.label}: results {results[0]:08x} at r 0, "
+                    f"{results[0xFFFF]:08x} at r 0xffff, {results[case.r]:08x} at r {case.r:04x}"
+                )
+            items.append(item)
+    return items
+
+
 # Directed cases
 def parse_value(fmt, text, is_c):
     """Bits of a value written in a case file."""
@@ -595,9 +803,9 @@ def parse_value(fmt, text, is_c):
     if text.lstrip("-").startswith("0x"):
         bits = int(text.lstrip("-"), 16) & ((1 << width) - 1)
         return bits | (1 << (width - 1)) if text.startswith("-") else bits
-    if fmt == fp.FMT_INT8:
+    if fmt in INT_FORMATS:
         value = int(text, 0)
-        return value & (0xFFFFFFFF if is_c else 0xFF)
+        return value & (0xFFFFFFFF if is_c else (1 << width) - 1)
     return parse_float(fp.FP32_FORMAT if is_c else fp.ELEM_FORMATS[fmt], text)
 
 
@@ -630,6 +838,11 @@ def parse_float(form, text):
         value = Fraction(mantissa) * Fraction(2) ** int(power)
     else:
         value = Fraction(name)
+    return float_bits(form, sign, value, text)
+
+
+def float_bits(form, sign, value, text=None):
+    """Bits of a non-negative value that the format holds exactly."""
     if value == 0:
         return pack(form, sign, 0, 0)
     exp = value.numerator.bit_length() - value.denominator.bit_length()
@@ -646,8 +859,16 @@ def parse_float(form, text):
         scaled = value / Fraction(2) ** (1 - form.bias) * (1 << form.frac_bits)
         field = 0
     if scaled.denominator != 1 or field > exp_max(form) or scaled.numerator > frac_max(form, field):
-        raise ValueError(f"{text} is not exact in {form.name}")
+        raise ValueError(f"{text or value} is not exact in {form.name}")
     return pack(form, sign, field, int(scaled))
+
+
+def exact_bits(form, value):
+    """Bits of a signed rational value, or None when the format lacks it."""
+    try:
+        return float_bits(form, int(value < 0), abs(Fraction(value)))
+    except ValueError:
+        return None
 
 
 def index_range(text, limit):
@@ -660,11 +881,12 @@ def index_range(text, limit):
 
 
 class CaseInstr:
-    def __init__(self, label, fmt, rows, modes, rng, high=0):
+    def __init__(self, label, fmt, rows, modes, rng, high=0, seed=0):
         self.label = label
         self.fmt = fmt
         self.rows = rows
         self.modes = modes
+        self.seed = seed
         self.dp = fmt in fp.DP_FORMATS
         self.lanes = 4 if self.dp else 16
         self.per = 1 if self.dp else 32 // fp.ELEM_WIDTH[fmt]
@@ -725,7 +947,8 @@ class CaseInstr:
 
     def item(self, tag):
         modes = {name: 1 for name in self.modes}
-        word = model.encode_command(self.fmt, self.rows, tag, **modes)
+        extra = sr_fields(modes.pop("sr", 0), self.seed)
+        word = model.encode_command(self.fmt, self.rows, tag, extra=extra, **modes)
         item = Item(word, self.label)
         if self.dp:
             return self.dp_item(item, tag, modes.get("c_zero"))
@@ -737,7 +960,7 @@ class CaseInstr:
         return item
 
 
-MODE_NAMES = ("in_flush", "out_flush", "a_signed", "b_signed", "c_zero")
+MODE_NAMES = ("in_flush", "out_flush", "a_signed", "b_signed", "c_zero", "sr")
 
 
 def parse_cases(path, seed):
@@ -760,7 +983,8 @@ def parse_cases(path, seed):
                             raise ValueError(f"unknown mode {mode}")
                     fmt = fp.FMT_CODES[opts.get("fmt", "bf16")]
                     high = int(opts.get("high", "0"), 16)
-                    current = CaseInstr(line[1], fmt, int(opts.get("rows", "1")), modes, rng, high)
+                    seed = int(opts.get("seed", "0"), 16)
+                    current = CaseInstr(line[1], fmt, int(opts.get("rows", "1")), modes, rng, high, seed)
                     instrs.append(current)
                 elif keyword == "fill":
                     current.fill(line[1], line[2])
@@ -808,8 +1032,32 @@ def repo_root():
     return os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 
+def fault_mix_items(seed):
+    """Six instructions for the fault campaign, shaped like the first six of
+    fmt_random (rows and C), so that a trial takes as long as before."""
+    rng = random.Random(seed + 15000)
+    tags = TagCounter(0x20)
+    plan = (
+        (fp.FMT_BF16, 1),
+        (fp.FMT_INT4, 0),
+        (fp.FMT_E4M3, 1),
+        (fp.FMT_INT8, 0),
+        (fp.FMT_FP16, 0),
+        (fp.FMT_E5M2, 1),
+    )
+    shape = random_stream(seed + 2000, len(plan), RELEASE_LP_FORMATS)
+    items = []
+    for (fmt, sr), old in zip(plan, shape):
+        command = model.Command(old.word, model.Geometry())
+        items.append(good_item(rng, fmt, command.rows, tags.next(), command.c_zero, extra=sr_fields(sr, rng.getrandbits(16))))
+    return items
+
+
+MIX_FORMATS = FP_LP_FORMATS + INT_FORMATS
+
+
 def top_items(test, seed):
-    formats_lp = [f for f in fp.LP_FORMATS]
+    formats_lp = list(RELEASE_LP_FORMATS)
     if test == "bf16_directed":
         return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "bf16_directed.txt"), seed)
     if test == "bf16_random":
@@ -824,6 +1072,18 @@ def top_items(test, seed):
         return random_stream(seed + 4000, 100, [fp.FMT_BF16])
     if test == "rate":
         return random_stream(seed + 5000, 1000, [fp.FMT_BF16], c_zero_rate=0.0, rows=8)
+    if test == "sr_directed":
+        return sr_directed_items(seed + 13000)
+    if test == "int4_directed":
+        return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "int4_directed.txt"), seed)
+    if test == "mix_stall":
+        return random_stream(seed + 11000, 150, MIX_FORMATS, sr_rate=0.5)
+    if test == "rate_sr_int4":
+        return random_stream(seed + 12000, 1000, MIX_FORMATS + (fp.FMT_INT4,), c_zero_rate=0.0, rows=8, sr_rate=0.6)
+    if test == "fault_sr_int4":
+        return random_stream(seed + 14000, 48, FP_LP_FORMATS + (fp.FMT_INT4,) * 4, sr_rate=1.0)
+    if test == "fault_mix_lp":
+        return fault_mix_items(seed)
     dp_formats = list(fp.DP_FORMATS)
     if test == "dp_directed":
         return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "dp_directed.txt"), seed)
@@ -841,6 +1101,7 @@ def top_items(test, seed):
 
 
 TOP_TESTS = ("bf16_directed", "bf16_random", "bf16_stall", "fmt_random", "proto_errors", "reset_traffic", "rate")
+SR_INT4_TESTS = ("sr_directed", "int4_directed", "mix_stall", "rate_sr_int4", "fault_sr_int4", "fault_mix_lp")
 DP_TESTS = ("dp_directed", "dp_random", "dp_stall", "dp_proto_errors", "dp_reset_traffic", "dp_rate")
 
 
@@ -860,10 +1121,10 @@ def main(argv=None):
     cell = sub.add_parser("cell", help="single-stage vectors for the LP cell")
     cell.add_argument("--seed", type=int, default=1)
     cell.add_argument("--count", type=int, default=20000)
-    cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "mixed"], default="mixed")
+    cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "int4", "mixed"], default="mixed")
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
-    top.add_argument("--test", choices=TOP_TESTS + DP_TESTS, required=True)
+    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     args = parser.parse_args(argv)

@@ -83,6 +83,12 @@ module erm_tb_fault
     OP_FLIP
   } op_t;
 
+  // Rows by what their instruction rounds or multiplies
+  localparam int ROW_OTHER = 0;
+  localparam int ROW_SR = 1;
+  localparam int ROW_INT4 = 2;
+  localparam int ROW_CLASSES = 3;
+
   // One flip: where, and the row it hit
   typedef struct {
     kind_t      kind;
@@ -142,6 +148,11 @@ module erm_tb_fault
   int                     cell_no_effect   [CELL_CLASSES];
   int                     cell_wrong       [CELL_CLASSES];
   int                     double_corrected;
+
+  // Corrected rows by row class, and whether sideband flips may hit the
+  // stochastic rounding fields
+  int                     class_corrected  [ ROW_CLASSES];
+  bit                     sb_seed_targets;
 
   function automatic void fail(string text);
     $display("ERROR: cycle %0d: fault: %s", cycle, text);
@@ -291,6 +302,8 @@ module erm_tb_fault
     foreach (log_valid[i]) log_valid[i] = 1'b0;
     cell_class_next  = 0;
     double_corrected = 0;
+    sb_seed_targets  = $test$plusargs("sbseed");
+    foreach (class_corrected[i]) class_corrected[i] = 0;
     foreach (cell_injected[i]) begin
       cell_injected[i]  = 0;
       cell_corrected[i] = 0;
@@ -605,13 +618,14 @@ module erm_tb_fault
         flip.slice = pick(flip.stage + 1, STAGES - 1);
       end
       K_SBDATA: begin
-        // ISN, format or row field
+        // ISN, format, row, or sr and seed
         case (pick(
-            0, 2
+            0, sb_seed_targets ? 3 : 2
         ))
           0: flip.bit_index = pick(ERM_SB_ISN_LSB, ERM_SB_ISN_LSB + ERM_ISN_W - 1);
           1: flip.bit_index = pick(ERM_SB_FMT_LSB, ERM_SB_FMT_LSB + 3);
-          default: flip.bit_index = pick(ERM_SB_ROW_LSB, ERM_SB_ROW_LSB + ERM_ROW_W - 1);
+          2: flip.bit_index = pick(ERM_SB_ROW_LSB, ERM_SB_ROW_LSB + ERM_ROW_W - 1);
+          default: flip.bit_index = pick(ERM_SB_SR, ERM_SB_SEED_LSB + ERM_CMD_SEED_W - 1);
         endcase
       end
       K_SBVALID: flip.bit_index = ERM_SB_VALID;
@@ -835,10 +849,12 @@ module erm_tb_fault
     longint                   taken;
     logic   [ERM_RUSER_W-1:0] user;
     int                       latency;
+    int                       row_kind;
 
     kind = kind_t'(kind_index);
     inject(kind, -1, 0, 0, flip);
     if (flip.slot < 0) return;
+    row_kind = row_class(flip.tag, flip.row);
     wait_detection(flip, fired);
     if (fired < 0) return;
     wait_restart(flip, restart_at);
@@ -851,8 +867,12 @@ module erm_tb_fault
     if (latency > latency_worst) latency_worst = latency;
     if (latency > REPLAY_LIMIT)
       fail($sformatf("replay latency %0d above %0d", latency, REPLAY_LIMIT));
-    if (user[ERM_RU_POISON_BIT]) fail("replayed row left poisoned");
-    else corrected[kind]++;
+    if (user[ERM_RU_POISON_BIT]) begin
+      fail("replayed row left poisoned");
+    end else begin
+      corrected[kind]++;
+      class_corrected[row_kind]++;
+    end
   endtask
 
   // A live flip whose check restarts its instruction, for tests that look at
@@ -910,6 +930,19 @@ module erm_tb_fault
     $display("  second %s, %0d rows poisoned", describe(second), rows);
     check_uncorr(second, rows, stage, lane, check, uncorr_expected);
   endtask
+
+  // Class of the instruction of a row still to leave
+  function automatic int row_class(logic [7:0] tag, int row);
+    int          index;
+    logic [63:0] cmd;
+    index = beat_index(tag, row);
+    if (index < 0) return ROW_OTHER;
+    cmd = erm_tb_top.vectors.instr[erm_tb_top.u_scoreboard.expected_instr[index]].cmd;
+    if (DP) return ROW_OTHER;
+    if (cmd_fmt(cmd) == ERM_FMT_INT4) return ROW_INT4;
+    if (cmd_sr(cmd) && cmd_fmt(cmd) <= ERM_FMT_E5M2) return ROW_SR;
+    return ROW_OTHER;
+  endfunction
 
   // Expected beat of a row still to leave
   function automatic int beat_index(logic [7:0] tag, int row);
@@ -1174,6 +1207,7 @@ module erm_tb_fault
     longint                   taken;
     logic   [ERM_RUSER_W-1:0] user;
     int                       latency;
+    int                       row_kind;
 
     if (!CELL_BUILT) begin
       fail("no cell targets in this build");
@@ -1182,6 +1216,7 @@ module erm_tb_fault
     cell_class_next = class_index;
     inject(K_CELL, -1, 0, 0, flip);
     if (flip.slot < 0) return;
+    row_kind = row_class(flip.tag, flip.row);
     cell_injected[class_index]++;
     cell_outcome(flip, detected, fired);
     if (!detected) return;
@@ -1201,6 +1236,7 @@ module erm_tb_fault
     end else begin
       corrected[K_CELL]++;
       cell_corrected[class_index]++;
+      class_corrected[row_kind]++;
     end
   endtask
 
@@ -1293,6 +1329,8 @@ module erm_tb_fault
   endtask
 
   task automatic report();
+    $display("corrected rows: stochastic %0d, INT4 %0d, other %0d", class_corrected[ROW_SR],
+             class_corrected[ROW_INT4], class_corrected[ROW_OTHER]);
     for (int kind = 0; kind < K_CELL; kind++)
       $display(
           "fault target %-15s injected %0d, corrected %0d, rows poisoned %0d",

@@ -47,13 +47,22 @@ package erm_tb_pkg;
     return cmd[ERM_CMD_CZERO_BIT];
   endfunction
 
-  // Legal: no reserved bit and a format of the build
+  function automatic bit cmd_sr(logic [63:0] cmd);
+    return cmd[ERM_CMD_SR_BIT];
+  endfunction
+
+  // Legal: no reserved bit of the build and a format of the build
   function automatic bit cmd_illegal(logic [63:0] cmd, int variant);
     bit known_fmt;
-    if (variant == ERM_VARIANT_DP)
+    logic [63:0] reserved;
+    if (variant == ERM_VARIANT_DP) begin
       known_fmt = cmd_fmt(cmd) == ERM_FMT_FP64 || cmd_fmt(cmd) == ERM_FMT_FP32;
-    else known_fmt = cmd_fmt(cmd) <= ERM_FMT_INT8;
-    return ((cmd & ERM_CMD_RSVD_MASK) != 64'd0) || !known_fmt;
+      reserved  = ERM_CMD_RSVD_MASK_DP;
+    end else begin
+      known_fmt = cmd_fmt(cmd) <= ERM_FMT_INT4;
+      reserved  = ERM_CMD_RSVD_MASK_LP;
+    end
+    return ((cmd & reserved) != 64'd0) || !known_fmt;
   endfunction
 
   class tb_vectors;

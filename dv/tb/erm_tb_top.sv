@@ -16,8 +16,9 @@ module erm_tb_top
   // A BF16 dword holds two products, a DP lane one FMA
   localparam int PEAK_OPS = LANES * STAGES * (DP ? 1 : 2);
   localparam logic [3:0] RATE_FMT = DP ? ERM_FMT_FP64 : ERM_FMT_BF16;
+  // Stochastic rounding and INT4 exist in the LP build only
   localparam logic [31:0] CONFIG_VALUE = {
-    4'd0, 4'(ERM_SLOTS), 4'd0, 4'(STAGES), 3'd0, 5'(LANES), 6'd0, 2'(VARIANT)
+    2'd0, !DP, !DP, 4'(ERM_SLOTS), 4'd0, 4'(STAGES), 3'd0, 5'(LANES), 6'd0, 2'(VARIANT)
   };
   localparam int RESET_CYCLES = 6;
   localparam int DRAIN_CYCLES = 64;
@@ -492,25 +493,40 @@ module erm_tb_top
     check_end_registers(vectors.instr.size(), flags_of(0, vectors.instr.size()), proto);
   endtask
 
-  // Back-to-back repeat-8 at full rate, BF16 or binary64
+  // Back-to-back repeat-8 at full rate, BF16 or binary64. With +ratemix the
+  // vectors may mix every format of the build, and stochastic and INT4
+  // instructions must both be among them.
   task automatic run_rate();
     int     bad_instrs;
+    int     sr_instrs;
+    int     int4_instrs;
+    bit     mixed;
     longint span;
     real    rate;
 
+    mixed = $test$plusargs("ratemix");
     bad_instrs = 0;
+    sr_instrs = 0;
+    int4_instrs = 0;
     foreach (vectors.instr[i]) begin
-      if (cmd_fmt(vectors.instr[i].cmd) != RATE_FMT || cmd_rows(vectors.instr[i].cmd) != 8)
+      logic [63:0] cmd;
+      cmd = vectors.instr[i].cmd;
+      if (cmd_rows(cmd) != 8 || (mixed ? cmd_illegal(cmd, VARIANT) : cmd_fmt(cmd) != RATE_FMT))
         bad_instrs++;
+      if (cmd_sr(cmd) && cmd_fmt(cmd) <= ERM_FMT_E5M2) sr_instrs++;
+      if (cmd_fmt(cmd) == ERM_FMT_INT4) int4_instrs++;
     end
     if (vectors.instr.size() < RATE_INSTRS || bad_instrs != 0) begin
       fail($sformatf(
-           "rate vectors: %0d instructions, %0d not format %0d with M = 8",
+           "rate vectors: %0d instructions, %0d not %s with M = 8",
            vectors.instr.size(),
            bad_instrs,
-           RATE_FMT
+           mixed ? "legal" : $sformatf("format %0d", RATE_FMT)
            ));
     end
+    if (mixed && (sr_instrs == 0 || int4_instrs == 0))
+      fail($sformatf("rate mix has %0d stochastic and %0d INT4 instructions", sr_instrs,
+                     int4_instrs));
 
     queue_instrs(0, vectors.instr.size());
     expect_instrs(0, vectors.instr.size());
@@ -520,8 +536,12 @@ module erm_tb_top
     span = u_scoreboard.last_beat_cycle - u_feed_cmd.first_handshake + 1;
     rate = 100.0 * real'(u_scoreboard.checked) / real'(span);
     $display("rate: %0d rows in %0d cycles", u_scoreboard.checked, span);
-    $display("%s rate: %0.2f%% of peak (%0d %ss/cycle)", DP ? "FMA" : "MAC", rate, PEAK_OPS,
-             DP ? "FMA" : "MAC");
+    if (mixed)
+      $display("row rate: %0.2f%% of one row per cycle (%0d stochastic, %0d INT4 instructions)",
+               rate, sr_instrs, int4_instrs);
+    else
+      $display("%s rate: %0.2f%% of peak (%0d %ss/cycle)", DP ? "FMA" : "MAC", rate, PEAK_OPS,
+               DP ? "FMA" : "MAC");
     if (rate < RATE_MIN) fail($sformatf("rate below %0.1f%%", RATE_MIN));
     if (u_feed_a.gap_cycles + u_feed_b.gap_cycles + u_feed_c.gap_cycles + u_sink.stall_cycles != 0)
       fail("stalls seen in the rate test");
@@ -689,6 +709,10 @@ module erm_tb_top
     expect_reg(ERM_REG_ID, ERM_ID_VALUE, "reset value");
     expect_reg(ERM_REG_VERSION, ERM_VERSION_VALUE, "reset value");
     expect_reg(ERM_REG_CONFIG, CONFIG_VALUE, "reset value");
+    u_apb.read(ERM_REG_CONFIG, value);
+    if (value[ERM_CONFIG_SR_BIT] !== !DP || value[ERM_CONFIG_INT4_BIT] !== !DP)
+      fail($sformatf("CONFIG sr %b and int4 %b in the %s build", value[ERM_CONFIG_SR_BIT],
+                     value[ERM_CONFIG_INT4_BIT], DP ? "DP" : "LP"));
     expect_reg(ERM_REG_CTRL, 32'h1, "reset value");
     expect_reg(ERM_REG_STATUS, 32'h1, "reset value");
     expect_reg(ERM_REG_INT_STATUS, 32'h0, "reset value");
@@ -895,6 +919,10 @@ module erm_tb_top
 
     u_fault.report();
     if (cell_mode) u_fault.cell_report();
+    if ($test$plusargs("needsrint4") &&
+        (u_fault.class_corrected[u_fault.ROW_SR] == 0 ||
+         u_fault.class_corrected[u_fault.ROW_INT4] == 0))
+      fail("no corrected stochastic or no corrected INT4 row");
     if (!double_mode && !hold_mode) begin
       $display("replay latency: worst %0d cycles over %0d faults (limit %0d)",
                u_fault.latency_worst, u_fault.latency_count, u_fault.REPLAY_LIMIT);

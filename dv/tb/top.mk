@@ -163,6 +163,28 @@ $(foreach class,$(TOP_CTL_TESTS),$(eval TOP_ARGS_review_$(class) := +mode=review
 $(foreach class,$(TOP_CTL_TESTS),$(eval TOP_ARGS_dp_review_$(class) := +mode=review \
 	+review=$(class) +seed=41 +stall=10 +rstall=10 +passes=4))
 
+# Stochastic rounding and INT4 in the LP build
+TOP_SR_INT4_TESTS := sr_directed int4_directed mix_stall rate_sr_int4 fault_sr_int4 \
+	fault_cell_sr_int4
+TOP_TESTS_LP += $(TOP_SR_INT4_TESTS)
+TOP_TESTS += $(TOP_SR_INT4_TESTS)
+TOP_VEC_sr_directed := sr_directed
+TOP_VEC_int4_directed := int4_directed
+TOP_VEC_mix_stall := mix_stall
+TOP_VEC_rate_sr_int4 := rate_sr_int4
+TOP_VEC_fault_sr_int4 := fault_sr_int4
+TOP_VEC_fault_cell_sr_int4 := fault_sr_int4
+TOP_ARGS_sr_directed := +mode=stream +seed=50 +stall=10 +rstall=10
+TOP_ARGS_int4_directed := +mode=stream +seed=51 +stall=10 +rstall=10
+TOP_ARGS_mix_stall := +mode=stream +seed=52 +stall=30 +rstall=30
+TOP_ARGS_rate_sr_int4 := +mode=rate +seed=53 +ratemix
+# Sideband flips include sr and the seed, and each test must correct at least
+# one stochastic and one INT4 row
+TOP_ARGS_fault_sr_int4 := +mode=fault +fault=transient +seed=54 +stall=10 +rstall=0 +passes=4 \
+	+sbseed +needsrint4
+TOP_ARGS_fault_cell_sr_int4 := +mode=fault +fault=cell +seed=55 +stall=10 +rstall=0 +passes=4 \
+	+needsrint4
+
 TOP_CELL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/fault/erm_cell_targets.py
 TOP_CELL := $(TOP_DIR)/cell/erm_tb_cell_targets.svh
 TOP_CELL_DP := $(TOP_DIR_DP)/cell/erm_tb_cell_targets.svh
