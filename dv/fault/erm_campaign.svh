@@ -25,6 +25,30 @@
   int                  camp_target_class  [$];
   int                  camp_class_id      [string];
   int                  camp_pool_classes  [2]      [$];
+  int                  camp_target_by_path[string];
+
+  // Directed groups from erm_directed.py. Trial n takes group (n - 1) mod the
+  // group count, then a register line, a bit and a row copy of the group's
+  // row kind at random.
+  localparam int CAMP_ROWS_ANY = 0;
+  localparam int CAMP_ROWS_SR = 1;
+  localparam int CAMP_ROWS_INT4 = 2;
+
+  typedef struct {
+    int target_index;
+    int low;
+    int high;
+    int flip_at;
+  } camp_directed_t;
+
+  camp_directed_t      camp_directed      [$];
+  string               camp_group_name    [$];
+  int                  camp_group_rows    [$];
+  int                  camp_group_first   [$];
+  int                  camp_group_count   [$];
+  int                  camp_kind_copies   [3]      [$];
+  int                  camp_copy_row      [$];
+  logic         [ 7:0] camp_copy_tag      [$];
 
   // Expected beats of the workload and what the port delivered
   tb_result_t          camp_expected      [$];
@@ -250,6 +274,7 @@
         continue;
       end
       camp_targets.push_back(target);
+      camp_target_by_path[target.path] = camp_targets.size() - 1;
       pool = (target.population == "datapath") ? 0 : 1;
       if (!camp_class_id.exists(target.class_name)) begin
         camp_class_id[target.class_name] = camp_class_id.num();
@@ -307,6 +332,124 @@
     return 1;
   endfunction
 
+  function automatic int camp_load_directed(string path);
+    int             fd;
+    int             problems;
+    int             rows_code;
+    int             last;
+    string          line;
+    string          group;
+    string          rows;
+    string          target_path;
+    camp_directed_t entry;
+
+    problems = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open the directed list ", path});
+      return 1;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(
+              line, "%s %s %s %d %d %d", group, rows, target_path, entry.low, entry.high, entry.flip_at
+          ) != 6) begin
+        fail({"unparsed directed line: ", line});
+        problems++;
+        continue;
+      end
+      case (rows)
+        "any": rows_code = CAMP_ROWS_ANY;
+        "sr": rows_code = CAMP_ROWS_SR;
+        "int4": rows_code = CAMP_ROWS_INT4;
+        default: begin
+          fail({"unknown row kind in directed line: ", line});
+          problems++;
+          continue;
+        end
+      endcase
+      if (!camp_target_by_path.exists(target_path)) begin
+        fail({"directed line names no flip target: ", line});
+        problems++;
+        continue;
+      end
+      entry.target_index = camp_target_by_path[target_path];
+      if (entry.low < 0 || entry.high < entry.low ||
+          entry.high >= camp_targets[entry.target_index].width || entry.flip_at < 0) begin
+        fail({"directed line outside its register or before the issue: ", line});
+        problems++;
+        continue;
+      end
+
+      // Lines of one group are consecutive and share the row kind
+      last = camp_group_name.size() - 1;
+      if (last < 0 || camp_group_name[last] != group) begin
+        foreach (camp_group_name[index]) begin
+          if (camp_group_name[index] == group) begin
+            fail({"directed group split by another: ", group});
+            problems++;
+          end
+        end
+        camp_group_name.push_back(group);
+        camp_group_rows.push_back(rows_code);
+        camp_group_first.push_back(camp_directed.size());
+        camp_group_count.push_back(0);
+        last++;
+      end else if (camp_group_rows[last] != rows_code) begin
+        fail({"directed group with two row kinds: ", group});
+        problems++;
+      end
+      camp_directed.push_back(entry);
+      camp_group_count[last]++;
+    end
+    $fclose(fd);
+    if (camp_group_name.size() == 0) begin
+      fail({"directed list without a group: ", path});
+      problems++;
+    end
+    $display("CAMPAIGN directed %0d groups, %0d registers", camp_group_name.size(),
+             camp_directed.size());
+    return problems;
+  endfunction
+
+  // Row copies of the fault-free trial by the kind of their instruction. They
+  // issue in command order because nothing is replayed. Poisoned rows count
+  // only as any.
+  function automatic int camp_sort_copies(int instrs);
+    logic       [63:0] cmd;
+    logic       [ 3:0] fmt;
+    tb_result_t        beat;
+    int                copy;
+    int                rows;
+    bit                clean;
+
+    copy = 0;
+    for (int i = 0; i < instrs; i++) begin
+      cmd  = vectors.instr[i].cmd;
+      fmt  = cmd_fmt(cmd);
+      rows = cmd_rows(cmd);
+      for (int row = 0; row < rows; row++) begin
+        clean = vectors.instr[i].r_count == rows;
+        if (clean) begin
+          beat  = vectors.r_beats[vectors.instr[i].r_first+row];
+          clean = beat.user[ERM_RU_POISON_BIT] == 1'b0;
+        end
+        camp_kind_copies[CAMP_ROWS_ANY].push_back(copy);
+        if (clean && cmd[ERM_CMD_SR_BIT] && fmt <= ERM_FMT_E5M2)
+          camp_kind_copies[CAMP_ROWS_SR].push_back(copy);
+        if (clean && fmt == ERM_FMT_INT4) camp_kind_copies[CAMP_ROWS_INT4].push_back(copy);
+        camp_copy_row.push_back(row);
+        camp_copy_tag.push_back(cmd_tag(cmd));
+        copy++;
+      end
+    end
+    $display("CAMPAIGN row copies %0d, stochastic %0d, INT4 %0d", copy,
+             camp_kind_copies[CAMP_ROWS_SR].size(), camp_kind_copies[CAMP_ROWS_INT4].size());
+    return copy;
+  endfunction
+
   task automatic camp_reset();
     hold_all(1'b1);
     u_feed_cmd.flush();
@@ -327,7 +470,8 @@
   // aimed at a live row lands flip_at cycles after the issue of row copy
   // issue_index.
   task automatic camp_trial(int trial, string sampling, bit stalled, int instrs, int target_index,
-                            int bit_index, int issue_index, int flip_at, output longint span);
+                            int bit_index, int issue_index, int flip_at, string aim,
+                            output longint span);
     longint        start;
     longint        flip_tick;
     int            status;
@@ -476,6 +620,7 @@
       else detail = "";
     end
 
+    if (aim != "") detail = {detail, (detail == "") ? "" : ", ", aim};
     if (target_index >= 0)
       $display(
           "TRIAL %0d %s %s %s %0d %0d %s %0d %0d %s",
@@ -512,8 +657,15 @@
     int     bit_index;
     int     pool;
     string  sampling;
+    string  directed_path;
+    string  aim;
+    int     group;
+    int     line_index;
+    int     copy_index;
+    camp_directed_t entry;
 
     target_path = "";
+    directed_path = "";
     trials = 100;
     instrs = 6;
     control_percent = 20;
@@ -527,6 +679,7 @@
     void'($value$plusargs("controlpct=%d", control_percent));
     void'($value$plusargs("stallevery=%d", camp_stall_every));
     void'($value$plusargs("stallpct=%d", camp_stall_percent));
+    void'($value$plusargs("directed=%s", directed_path));
     camp_rng = seed ^ 32'hC0FF_EE01;
     if (camp_rng == 0) camp_rng = 32'h1;
     if (instrs > vectors.instr.size()) instrs = vectors.instr.size();
@@ -535,6 +688,7 @@
     if (camp_stall_every < 0 || camp_stall_percent < 1 || camp_stall_percent > 90)
       fail("+stallevery below 0 or +stallpct outside 1 to 90");
     if (camp_load(target_path) != 0) return;
+    if (directed_path != "" && camp_load_directed(directed_path) != 0) return;
 
     // Checkers assert the fault-free behaviour of every register. Their
     // assertions stay off for the campaign, their covers stay on.
@@ -542,13 +696,13 @@
     u_scoreboard.extra = 1_000_000;
     u_sink.parity_fatal = 1'b0;
 
-    camp_trial(0, "-", 1'b0, instrs, -1, 0, -1, 0, golden_span);
+    camp_trial(0, "-", 1'b0, instrs, -1, 0, -1, 0, "", golden_span);
     camp_golden_issues = camp_issue_ticks.size();
     $display("CAMPAIGN workload %0d instructions, %0d beats, %0d row copies, %0d cycles", instrs,
              camp_expected.size(), camp_golden_issues, golden_span);
     stalled_span = golden_span;
     if (camp_stall_every > 0) begin
-      camp_trial(0, "-", 1'b1, instrs, -1, 0, -1, 0, stalled_span);
+      camp_trial(0, "-", 1'b1, instrs, -1, 0, -1, 0, "", stalled_span);
       $display("CAMPAIGN backpressure in every %0d trials, TREADY low %0d%%, %0d cycles",
                camp_stall_every, camp_stall_percent, stalled_span);
     end
@@ -558,7 +712,47 @@
       return;
     end
 
+    // Every directed group needs a row of its kind in the workload
+    if (camp_group_name.size() != 0) begin
+      if (camp_sort_copies(instrs) != camp_golden_issues) begin
+        fail($sformatf("the workload has %0d rows, the fault-free trial issued %0d",
+                       camp_kind_copies[CAMP_ROWS_ANY].size(), camp_golden_issues));
+        return;
+      end
+      foreach (camp_group_name[index]) begin
+        if (camp_kind_copies[camp_group_rows[index]].size() == 0) begin
+          fail({"no row of its kind in the workload for directed group ", camp_group_name[index]});
+          return;
+        end
+      end
+    end
+
     for (int trial = 1; trial <= trials; trial++) begin
+      aim = "";
+      // Stalled trials are the ones between the class draws, so that the
+      // draws of the ready trials stay those of a campaign without them
+      stalled = camp_stall_every > 0 && trial % camp_stall_every == camp_stall_every / 2;
+
+      // Directed groups in turn, each flip on a live row of the group's kind
+      if (camp_group_name.size() != 0) begin
+        // Each draw goes through a variable first, because a function call
+        // in an array index stops Verilator 5.052 with an internal error
+        group = (trial - 1) % camp_group_name.size();
+        line_index = int'(camp_random() % unsigned'(camp_group_count[group]));
+        entry = camp_directed[camp_group_first[group]+line_index];
+        target_index = entry.target_index;
+        bit_index = entry.low + int'(camp_random() % unsigned'(entry.high - entry.low + 1));
+        copy_index = int'(camp_random() % unsigned'(camp_kind_copies[camp_group_rows[group]].size()));
+        issue_index = camp_kind_copies[camp_group_rows[group]][copy_index];
+        flip_at = entry.flip_at;
+        sampling = {"directed:", camp_group_name[group]};
+        aim = $sformatf("aimed at row %0d tag %02h", camp_copy_row[issue_index],
+                        camp_copy_tag[issue_index]);
+        camp_trial(trial, sampling, stalled, instrs, target_index, bit_index, issue_index, flip_at,
+                   aim, span);
+        continue;
+      end
+
       // Every class_every-th trial draws a class first, the others draw over
       // the bits of a population
       pool = (int'(camp_random() % 100) < control_percent) ? 1 : 0;
@@ -572,9 +766,6 @@
         end
         sampling = "class";
       end
-      // Stalled trials are the ones between the class draws, so that the
-      // draws of the ready trials stay those of a campaign without them
-      stalled = camp_stall_every > 0 && trial % camp_stall_every == camp_stall_every / 2;
       if (camp_targets[target_index].live) begin
         issue_index = int'(camp_random() % unsigned'(camp_golden_issues));
         flip_at = camp_targets[target_index].live_first + int'(camp_random() % unsigned'(
@@ -584,7 +775,7 @@
         flip_at = 1 + int'(camp_random() % unsigned'(stalled ? stalled_span : golden_span));
       end
       camp_trial(trial, sampling, stalled, instrs, target_index, bit_index, issue_index, flip_at,
-                 span);
+                 aim, span);
     end
     $display("CAMPAIGN DONE %0d trials", trials);
 

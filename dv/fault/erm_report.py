@@ -11,9 +11,12 @@ from erm_targets import read_classes
 OUTCOMES = ("none", "corrected", "poisoned", "received", "silent")
 REPLAY_LIMIT = 48
 CONFIDENCE = 0.95
-TRIAL = re.compile(r"^TRIAL (\d+) (?:(bit|class) )?(?:(ready|stall) )?(\S+) (\d+) (-?\d+) (\w+) "
+TRIAL = re.compile(r"^TRIAL (\d+) (?:(bit|class|directed:\w+) )?(?:(ready|stall) )?(\S+) (\d+) (-?\d+) (\w+) "
                    r"(-?\d+) (-?\d+) ?(.*)$")
 FIELDS = ("number", "sampling", "port", "path", "bit", "cycle", "outcome", "latency", "row", "detail")
+RESTART = re.compile(r"restart at row (\d+) tag (\w+)")
+AIM = re.compile(r"aimed at row (\d+) tag (\w+)")
+UNCORRECTED = re.compile(r"CNT_UNCORR (\d+)")
 
 
 def lower_bound(successes, trials):
@@ -44,6 +47,42 @@ def row_text(name, counts, note=""):
             f"{counts['poisoned']:>8} {counts['received']:>8} {counts['silent']:>6}  {note}")
 
 
+def directed_checks(trials, groups):
+    """Group table of a directed run, and what it left unmet."""
+    header = f"{'trials':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} {'receiver':>8} {'silent':>6}"
+    print(f"Directed groups\n{'group':<18} {'rows':<5} {header}")
+    for group, rows in groups.items():
+        subset = [trial for trial in trials if trial["sampling"] == f"directed:{group}"]
+        counts = tally(subset)
+        print(f"{group:<18} {rows:<5} {counts['hits']:>6} {counts['none']:>9} {counts['corrected']:>9} "
+              f"{counts['poisoned']:>8} {counts['received']:>8} {counts['silent']:>6}")
+    print()
+
+    # Every flip must be caught on the row it was aimed at, and a poisoned
+    # beat must have been counted as uncorrected
+    unmet = [f"directed group {group} not drawn" for group in groups
+             if not any(trial["sampling"] == f"directed:{group}" for trial in trials)]
+    unmet += [f"trial {trial['number']} is not directed" for trial in trials
+              if trial["sampling"][len("directed:"):] not in groups][:1]
+    for trial in trials:
+        aim, restart = AIM.search(trial["detail"]), RESTART.search(trial["detail"])
+        uncorrected = UNCORRECTED.search(trial["detail"])
+        where = f"trial {trial['number']} {trial['path']} bit {trial['bit']}"
+        if trial["outcome"] not in ("corrected", "poisoned"):
+            unmet.append(f"{where} ended {trial['outcome']}: {trial['detail']}")
+        elif not aim:
+            unmet.append(f"{where} names no aimed row")
+        elif trial["outcome"] == "corrected" and (not restart or restart.groups() != aim.groups()):
+            unmet.append(f"{where} restarted another row: {trial['detail']}")
+        elif trial["outcome"] == "poisoned" and (not uncorrected or uncorrected.group(1) == "0"):
+            unmet.append(f"{where} poisoned without an uncorrected count: {trial['detail']}")
+    for text in unmet:
+        print(f"  {text}")
+    if unmet:
+        print()
+    return unmet
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     for name in ("--log", "--targets", "--classes", "--build"):
@@ -51,6 +90,7 @@ def main():
     for name in ("--trials", "--stall-every"):
         parser.add_argument(name, type=int, required=True)
     parser.add_argument("--target", type=float, help="detection target in percent")
+    parser.add_argument("--directed", help="directed list of erm_directed.py, whose every flip must be caught")
     args = parser.parse_args()
     build = args.build.upper()
     try:
@@ -60,6 +100,11 @@ def main():
                 name, _, _, population, class_name, state, _ = line.split()
                 targets[name] = (population, class_name, state)
         checks = {rule["class"]: rule["check"] for rule in read_classes(args.classes, args.build)}
+        groups = {}
+        for line in open(args.directed) if args.directed else ():
+            if line.strip() and not line.startswith("#"):
+                group, rows = line.split()[:2]
+                groups[group] = rows
         log = open(args.log).read()
     except (OSError, ValueError) as error:
         print(f"FAULT CAMPAIGN {args.build}: cannot run: {error}")
@@ -104,32 +149,43 @@ def main():
     print(f"Run time {run_time}\n")
 
     # Populations count only the trials drawn uniformly over their bits, the
-    # classes count every trial
+    # classes count every trial. A directed run shows its groups instead of
+    # the populations.
     header = f"{'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} {'receiver':>8} {'silent':>6}"
-    figures = {}
-    print(f"Trials drawn uniformly over the bits of a population\n{'population':<18} {header}")
+    figures, directed_unmet = {}, []
+    if args.directed:
+        directed_unmet = directed_checks(trials, groups)
+        if not groups:
+            problems.append(f"directed list {args.directed} has no group")
+    else:
+        print(f"Trials drawn uniformly over the bits of a population\n{'population':<18} {header}")
     for population in ("datapath", "control"):
         counts = tally([trial for trial in trials
                         if trial["sampling"] == "bit" and trial["population"] == population])
-        print(row_text(population, counts))
         detected = counts["corrected"] + counts["poisoned"] + counts["received"]
         figures[population] = (detected, detected + counts["silent"])
-    print(f"\nEvery trial, by register class\n{'class':<18} {header}")
+        if not args.directed:
+            print(row_text(population, counts))
+    if not args.directed:
+        print()
+    print(f"Every trial, by register class\n{'class':<18} {header}")
     for population, name in sorted({(population, name) for population, name, _ in targets.values()
                                     if population != "none"}):
         state = next(state for _, cls, state in targets.values() if cls == name)
         subset = [trial for trial in trials if trial["class"] == name]
-        print(row_text(name, tally(subset), f"{state}, {population}") if subset
-              else f"{name:<18} {'not hit':>6}  {state}, {population}")
+        if subset or not args.directed:
+            print(row_text(name, tally(subset), f"{state}, {population}") if subset
+                  else f"{name:<18} {'not hit':>6}  {state}, {population}")
     for name in sorted({name for population, name, _ in targets.values() if population == "none"}):
         print(f"{name:<18} not flipped: {checks.get(name, '')}")
     print()
-    for population, (detected, altering) in figures.items():
-        print(f"{population} detection: {detected} of {altering} result-altering flips, "
-              f"{100.0 * detected / altering:.2f}%, one-sided {100 * CONFIDENCE:.0f}% lower bound "
-              f"{100.0 * lower_bound(detected, altering):.2f}%" if altering
-              else f"{population} detection: no result-altering flip")
-    print()
+    if not args.directed:
+        for population, (detected, altering) in figures.items():
+            print(f"{population} detection: {detected} of {altering} result-altering flips, "
+                  f"{100.0 * detected / altering:.2f}%, one-sided {100 * CONFIDENCE:.0f}% lower bound "
+                  f"{100.0 * lower_bound(detected, altering):.2f}%" if altering
+                  else f"{population} detection: no result-altering flip")
+        print()
 
     # Misses
     misses = [trial for trial in trials if trial["outcome"] == "silent"]
@@ -145,20 +201,22 @@ def main():
     # Result FIFO and output register, which only backpressure fills. An
     # output register flip is detected only by the receiver's parity check.
     stalled = [trial for trial in trials if trial["port"] == "stall"]
-    print(f"Result backpressure: {len(stalled)} of {len(trials)} trials with TREADY low "
-          f"{stall_percent}% of cycles" if stalled else f"Result backpressure: none of {len(trials)} trials")
-    for class_name in ("result_fifo", "output_register"):
-        for port, setting in (("ready", "port ready"), ("stall", "port stalled")):
-            subset = [trial for trial in trials if trial["class"] == class_name and trial["port"] == port]
-            share = f"{100.0 * len(subset) / len(trials):.1f}%" if trials else "-"
-            print(f"  {class_name}, {setting}: {len(subset)} trials ({share} of all), "
-                  + ", ".join(f"{count} {outcome}" for outcome, count in list(tally(subset).items())[1:]))
     output_other = [trial for trial in trials if trial["class"] == "output_register"
                     and trial["outcome"] not in ("none", "received")]
+    if not args.directed:
+        print(f"Result backpressure: {len(stalled)} of {len(trials)} trials with TREADY low "
+              f"{stall_percent}% of cycles" if stalled else f"Result backpressure: none of {len(trials)} trials")
+        for class_name in ("result_fifo", "output_register"):
+            for port, setting in (("ready", "port ready"), ("stall", "port stalled")):
+                subset = [trial for trial in trials if trial["class"] == class_name and trial["port"] == port]
+                share = f"{100.0 * len(subset) / len(trials):.1f}%" if trials else "-"
+                print(f"  {class_name}, {setting}: {len(subset)} trials ({share} of all), "
+                      + ", ".join(f"{count} {outcome}" for outcome, count in list(tally(subset).items())[1:]))
     for trial in output_other:
         print(f"  output register flip not caught by the receiver: trial {trial['number']} "
               f"{trial['path']} bit {trial['bit']} {trial['outcome']}")
-    print()
+    if output_other or not args.directed:
+        print()
 
     # The latency limit holds with the port ready, so stalled trials are
     # shown apart and not held to it
@@ -191,6 +249,8 @@ def main():
         (late, f"{len(late)} replays above {REPLAY_LIMIT} cycles"),
         (unmeasured, f"{len(unmeasured)} corrected trials without a latency"),
         (not measured["ready"], "no corrected trial, so the replay latency was not measured")) if found]
+    if directed_unmet:
+        verdict.append(f"{len(directed_unmet)} directed flips or groups unmet")
     bound = 100.0 * lower_bound(*figures["datapath"])
     if args.target is not None and (figures["datapath"][1] == 0 or bound < args.target):
         verdict.append(f"datapath detection lower bound {bound:.2f}% below the {args.target:g}% target")

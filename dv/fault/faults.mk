@@ -24,11 +24,22 @@ FAULT_FULL_SEED := 202
 # Every fourth trial, between the class draws, runs with TREADY low in half
 # the cycles, so that rows wait in the result FIFO and on the port
 FAULT_STALL_EVERY := 4
-FAULT_ARGS := +mode=campaign +stall=10 +rstall=0 +workload=6 +controlpct=20 +classevery=4 \
-	+stallevery=$(FAULT_STALL_EVERY) +stallpct=50 +idlecycles=1000000000 +maxcycles=1000000000000
+FAULT_RUN_ARGS := +mode=campaign +stall=10 +rstall=0 +idlecycles=1000000000 +maxcycles=1000000000000
+FAULT_ARGS := $(FAULT_RUN_ARGS) +workload=6 +controlpct=20 +classevery=4 \
+	+stallevery=$(FAULT_STALL_EVERY) +stallpct=50
+
+# Directed flips of the stochastic rounding registers, the sr and seed fields
+# of the sideband and the INT4 dot unit, each on a live row of its kind. The
+# groups take turns, so every group gets the same number of trials.
+FAULT_DIRECTED_GROUPS := dv/fault/erm_directed_lp.txt
+FAULT_DIRECTED_VEC := fault_mix_lp
+FAULT_DIRECTED_TRIALS := 56
+FAULT_DIRECTED_SEED := 303
+FAULT_DIRECTED_ARGS := $(FAULT_RUN_ARGS) +workload=6 +stallevery=0 \
+	+directed=$(abspath $(FAULT_DIR)/lp.directed)
 
 .PHONY: fault-selftest faults faults-short fault-full-lp fault-full-dp \
-	top-run-faults_short_lp top-run-faults_short_dp
+	top-run-faults_short_lp top-run-faults_short_dp top-run-faults_directed_lp
 
 # Both flip mechanisms on a small design of their own: the generated flip task
 # of the campaign and the VPI library of the unit testbenches
@@ -69,17 +80,23 @@ endef
 
 $(foreach build,lp dp,$(eval $(call FAULT_BUILD_RULES,$(build))))
 
-# Campaign run: build, run name, trials, seed, report options
+$(FAULT_DIR)/lp.directed: $(FAULT_DIR)/lp.targets $(FAULT_DIRECTED_GROUPS) dv/fault/erm_directed.py
+	$(PYTHON) dv/fault/erm_directed.py --targets $< --groups $(FAULT_DIRECTED_GROUPS) --build lp \
+		--out $@
+
+# Campaign run: build, run name, trials, seed, report options, and for other
+# than the random campaigns the vector set, the plusargs and the stall period
 define FAULT_RUN
 	@mkdir -p $(FAULT_DIR)/$(1)/$(2)
 	@cd $(FAULT_DIR)/$(1)/$(2) && start=$$$$(date +%s) && $(abspath $(FAULT_BIN_$(1))) $(RUN_FLAGS) \
-		+vec=$(abspath $(BUILD)/vectors/$(FAULT_VEC_$(1)).vec) \
-		+targets=$(abspath $(FAULT_DIR)/$(1).targets) +trials=$(3) +seed=$(4) $(FAULT_ARGS) \
+		+vec=$(abspath $(BUILD)/vectors/$(or $(6),$(FAULT_VEC_$(1))).vec) \
+		+targets=$(abspath $(FAULT_DIR)/$(1).targets) +trials=$(3) +seed=$(4) $(or $(7),$(FAULT_ARGS)) \
 		> run.log 2>&1; echo "simulator exit status $$$$?" >> run.log; \
 		echo "run time $$$$(($$$$(date +%s) - start)) s" >> run.log
 	$(PYTHON) dv/fault/erm_report.py --log $(FAULT_DIR)/$(1)/$(2)/run.log \
 		--targets $(FAULT_DIR)/$(1).targets --classes $(FAULT_CLASSES) --build $(1) \
-		--trials $(3) --stall-every $(FAULT_STALL_EVERY) $(5) > $(FAULT_DIR)/$(1)/$(2)/report.txt; \
+		--trials $(3) --stall-every $(or $(8),$(FAULT_STALL_EVERY)) $(5) \
+		> $(FAULT_DIR)/$(1)/$(2)/report.txt; \
 		status=$$$$?; cat $(FAULT_DIR)/$(1)/$(2)/report.txt; exit $$$$status
 endef
 
@@ -95,6 +112,19 @@ fault-full-$(1): $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targets $(BUILD)/vectors/$(
 endef
 
 $(foreach build,lp dp,$(eval $(call FAULT_RUN_RULES,$(build))))
+
+# The directed run is part of make test
+define FAULT_DIRECTED_RULES
+TEST_NEEDS_top-run-faults_directed_lp := $(FAULT_BIN_lp) $(FAULT_DIR)/lp.targets \
+	$(FAULT_DIR)/lp.directed $(BUILD)/vectors/$(FAULT_DIRECTED_VEC).vec
+
+top-run-faults_directed_lp: $$(TEST_NEEDS_top-run-faults_directed_lp)
+	$(call FAULT_RUN,lp,directed,$(FAULT_DIRECTED_TRIALS),$(FAULT_DIRECTED_SEED),--directed \
+		$(FAULT_DIR)/lp.directed,$(FAULT_DIRECTED_VEC),$(FAULT_DIRECTED_ARGS),0)
+endef
+
+$(eval $(FAULT_DIRECTED_RULES))
+TOP_TESTS += faults_directed_lp
 
 # Both builds, the second runs even when the first fails
 faults-short:
