@@ -34,6 +34,10 @@ module erm_mul_lp_sva (
     input wire [ 1:0] mul_dot_res_p0,
     input wire        mul_dot_res_err_p0,
 
+    // Dot unit pair ahead of its P0 register
+    input wire [11:0] mul_dot_s_m1,
+    input wire [11:0] mul_dot_c_m1,
+
     // Slice internals, slice 0 in the low bits
     input wire [ 23:0] mul_neg_m0,
     input wire [ 23:0] mul_one_m0,
@@ -56,6 +60,7 @@ module erm_mul_lp_sva (
   localparam integer CUT_ROWS = 4;
   localparam integer WIDE_W = PROD_W + 8;
   localparam integer ELEMS = 8;
+  localparam [WIDE_W-1:0] DOT_BIAS = WIDE_W'(1) << 12;
 
   // Shift-and-add product, kept apart from the Booth datapath
   function automatic [PROD_W-1:0] sva_product;
@@ -346,6 +351,15 @@ module erm_mul_lp_sva (
     end
   end
 
+  // The M1 pair sums to the dot product plus 2^12
+  wire [WIDE_W-1:0] sva_dot_pair_m1 = WIDE_W'(mul_dot_s_m1) + WIDE_W'(mul_dot_c_m1);
+  wire [WIDE_W-1:0] sva_dot_biased_m1 = {{(WIDE_W - PROD_W) {sva_dot_m1[PROD_W-1]}}, sva_dot_m1}
+      + DOT_BIAS;
+
+  a_dot_pair_m1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mul_dot_en_m0 |=> sva_dot_pair_m1 == sva_dot_biased_m1);
+
   // The pair sums to the dot product plus 2^24 with no carry lost, so its
   // low 24 bits are the product's pattern
   wire [WIDE_W-1:0] sva_dot_pair_p0 = WIDE_W'(mul_dot_s_p0) + WIDE_W'(mul_dot_c_p0);
@@ -411,6 +425,8 @@ bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
     .mul_dot_c_p0        (mul_dot_c_p0),
     .mul_dot_res_p0      (mul_dot_res_p0),
     .mul_dot_res_err_p0  (mul_dot_res_err_p0),
+    .mul_dot_s_m1        (u_dot.dot_s_m1),
+    .mul_dot_c_m1        (u_dot.dot_c_m1),
     .mul_neg_m0          ({
       g_slice[3].u_slice.slice_neg_m0,
       g_slice[2].u_slice.slice_neg_m0,
