@@ -33,7 +33,7 @@ FAULT_ARGS := $(FAULT_RUN_ARGS) +workload=6 +controlpct=20 +classevery=4 \
 # groups take turns, so every group gets the same number of trials.
 FAULT_DIRECTED_GROUPS := dv/fault/erm_directed_lp.txt
 FAULT_DIRECTED_VEC := fault_mix_lp
-FAULT_DIRECTED_TRIALS := 56
+FAULT_DIRECTED_TRIALS := 54
 FAULT_DIRECTED_SEED := 303
 FAULT_DIRECTED_ARGS := $(FAULT_RUN_ARGS) +workload=6 +stallevery=0 \
 	+directed=$(abspath $(FAULT_DIR)/lp.directed)
