@@ -13,7 +13,7 @@ FAULT_PARAMS_lp := VARIANT=0 LANES=16
 FAULT_PARAMS_dp := VARIANT=1 LANES=4
 FAULT_BIN_lp := $(TOP_BIN)
 FAULT_BIN_dp := $(TOP_BIN_DP)
-FAULT_VEC_lp := fmt_random
+FAULT_VEC_lp := fault_mix_lp
 FAULT_VEC_dp := dp_random
 
 # Trials: the short runs are part of make test, the full ones are make faults
