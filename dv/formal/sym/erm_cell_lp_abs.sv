@@ -2,10 +2,15 @@
 // symmetry proofs. It keeps the real cell's ports and step timing: operands
 // and controls are taken at M0, the partial at P0, and the result leaves
 // registered at the end of P3 with its byte parity. Every lane of both copies
-// computes the same function and no check ever fires.
+// computes the same function and no check ever fires. With sr set, the seed,
+// row, stage and lane are mixed in at P1 as the random value would be, so a
+// row or lane exchange changes the result.
 module erm_cell_lp (
     input wire clk,
     input wire rst_n,
+
+    input wire [2:0] cell_stage,
+    input wire [3:0] cell_lane,
 
     input wire [8:0] cell_ctl_m0,
     input wire [8:0] cell_ctl_m1,
@@ -20,6 +25,10 @@ module erm_cell_lp (
     input wire [ 3:0] cell_bpar_m0,
     input wire [31:0] cell_c_p0,
     input wire [ 3:0] cell_cpar_p0,
+
+    input wire        cell_sr_p1,
+    input wire [15:0] cell_seed_p1,
+    input wire [ 2:0] cell_row_p1,
 
     output wire [31:0] cell_r_out,
     output wire [ 3:0] cell_rpar_out,
@@ -53,13 +62,18 @@ module erm_cell_lp (
       {23'd0, cell_ctl_p0[8:0]};
   wire [3:0] cell_flags_p0 = cell_mix_p0[3:0] & cell_mix_p0[7:4] & {4{cell_ctl_p0[0]}};
 
+  // Position term of stochastic rounding at P1
+  wire [15:0] cell_position_p1 = {6'd0, cell_lane, cell_stage, cell_row_p1};
+  wire [31:0] cell_sr_term_p1 = cell_sr_p1 ? {16'd0, cell_seed_p1 ^ cell_position_p1} : 32'd0;
+
   // P1 to the output register
   reg [35:0] cell_pipe_q[1:P_STEPS];
 
   integer step;
   always @(posedge clk) begin
     cell_pipe_q[1] <= {cell_flags_p0, cell_mix_p0};
-    for (step = 2; step <= P_STEPS; step = step + 1) begin
+    cell_pipe_q[2] <= {cell_pipe_q[1][35:32], cell_pipe_q[1][31:0] ^ cell_sr_term_p1};
+    for (step = 3; step <= P_STEPS; step = step + 1) begin
       cell_pipe_q[step] <= cell_pipe_q[step-1];
     end
   end

@@ -85,10 +85,13 @@ module fv_sym #(
   wire [2:0] fv_row2 = ROW2;
 
   // Rows inside the instruction, and at most ROWS of them so that the depth
-  // reaches the last beat
+  // reaches the last beat. Stochastic rounding stays off, because its random
+  // value depends on the row and lane, so the results of an exchanged pair
+  // differ by design. The seed is still free and travels in the sideband.
   always @* begin
     if (!fv_first) begin
       assume (fv_rep < ROWS);
+      assume (!fv_cmd[ERM_CMD_SR_BIT]);
       if (MODE == MODE_ROW) assume (fv_row1 <= fv_rep && fv_row2 <= fv_rep);
     end
   end
@@ -326,8 +329,8 @@ module fv_sym #(
   // Last result beat of the instruction
   wire r_last_take = one_r_valid && fv_r_ready && one_r_last;
   wire c_zero = fv_cmd[ERM_CMD_CZERO_BIT];
-  wire legal = (fv_cmd & ERM_CMD_RSVD_MASK) == 64'd0 &&
-      fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] <= ERM_FMT_INT8;
+  wire legal = (fv_cmd & ERM_CMD_RSVD_MASK_LP) == 64'd0 &&
+      fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] <= ERM_FMT_INT4;
   wire poison = one_r_user[ERM_RU_POISON_BIT];
 
   // Write to CTRL seen
@@ -344,6 +347,8 @@ module fv_sym #(
       cover (r_last_take);
       cover (r_last_take && legal && !poison && !c_zero && fv_rep == ROWS - 1);
       cover (r_last_take && fv_ctrl_written);
+      cover (r_last_take && legal && !poison && fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] == ERM_FMT_INT4 &&
+             fv_cmd[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W] != 16'd0);
       if (MODE == MODE_COLUMN) begin
         cover (r_last_take && legal && !poison && !c_zero && fv_lane1 != fv_lane2 &&
                one_r_data[2*LANE_W-1:0] != two_r_data[2*LANE_W-1:0]);
