@@ -6,10 +6,15 @@
 # Verilator step grew past the memory of the machine, and the unit runs count those files.
 COV_VLT := dv/coverage/coverage.vlt
 COV_VLT_TOP_LP := $(COV_VLT) dv/coverage/coverage_top_lp.vlt
-COV_VFLAGS_UNIT := --coverage-line --coverage-user $(COV_VLT)
+COV_UNIT_COVERS := dv/coverage/erm_lp_covers.sv
+COV_VFLAGS_UNIT := --coverage-line --coverage-user $(COV_VLT) $(COV_UNIT_COVERS)
 COV_VFLAGS_TOP_DP := --coverage-line --coverage-user $(COV_VLT)
 COV_VFLAGS_TOP_LP := --coverage-line --coverage-user $(COV_VLT_TOP_LP)
 COV_RUN_FLAGS := +verilator+coverage+file+coverage.dat
+
+# The cover points of stochastic rounding and INT4 are bound into every unit build. A bind
+# to a module that a build lacks is ignored.
+$(foreach unit,$(UNIT_TESTS),$(BUILD)/unit/$(unit)/obj/tb_$(unit)): $(COV_UNIT_COVERS)
 
 COV_DIR := $(BUILD)/coverage
 COV_UNIT_RUNS = $(addprefix $(BUILD)/unit/,$(UNIT_TESTS))

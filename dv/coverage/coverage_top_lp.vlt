@@ -16,3 +16,5 @@ coverage_off -file "rtl/erm_add_lp.v"
 coverage_off -file "rtl/erm_lzc.v"
 coverage_off -file "rtl/erm_mod3.v"
 coverage_off -file "rtl/erm_round_lp.v"
+coverage_off -file "rtl/erm_sr_lp.v"
+coverage_off -file "rtl/erm_dot4_lp.v"
