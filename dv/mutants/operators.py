@@ -26,8 +26,14 @@ DRAWN = [
     ("datapath", "mul_dp", "booth8_enc booth8_pp mul_dp"),
     ("datapath", "cell_dp", "fma_dp_unpack fma_dp_triple fma_dp_align fma_dp_add fma_dp_norm"),
     ("datapath", "cell_dp", "fma_dp_round cell_dp mod3_prefix_dp"),
+    ("datapath", "cell_lp", "sr_lp"),
+    ("datapath", "mul_lp", "dot4_lp"),
 ]
 UNIT_OF = {f"rtl/erm_{name}.v": (group, test) for group, test, names in DRAWN for name in names.split()}
+
+# A draw can send a file's rows to another unit test, for example the LP lines
+# of erm_stage.v to stage_lp
+TEST_OF = dict(item.split("=", 1) for item in os.environ.get("DRAW_TESTS", "").split())
 
 # Longest operators first
 TOKEN = re.compile(r"""
@@ -286,7 +292,8 @@ def pick(seed):
         if name is None:
             sys.exit(f"mutate: no operator applies to {path}:{number}")
         added.append(f"m{next_id + len(added):02d}")
-        rows.append(dict(zip(COLUMNS, [added[-1], path, str(number), UNIT_OF[path][1], name, line,
+        test = TEST_OF.get(path, UNIT_OF[path][1])
+        rows.append(dict(zip(COLUMNS, [added[-1], path, str(number), test, name, line,
                                        found[name], "pending", ""])))
     if added:
         header.append(f"# Draw with seed {seed}: {added[0]} to {added[-1]}")
