@@ -1,9 +1,11 @@
-# INT4 dot unit proof
+# INT4 dot unit proofs
+FORMAL_DOT4 := res pair_01 pair_23 pair_45 pair_67 cover
+
 .PHONY: formal-dot4
 
 formal: formal-dot4
 
-formal-dot4: formal-dot4-prove formal-dot4-cover
+formal-dot4: $(addprefix formal-dot4-,$(FORMAL_DOT4))
 
 formal-dot4-%:
 	@mkdir -p $(BUILD)/formal
@@ -11,5 +13,5 @@ formal-dot4-%:
 	@$(call FORMAL_PASS,$(abspath $(BUILD))/formal/dot4_$*)
 
 ifeq ($(CI_ORDER),1)
-formal-dot4-prove formal-dot4-cover: | $(TOP_MODEL_DP)
+$(addprefix formal-dot4-,$(FORMAL_DOT4)): | $(TOP_MODEL_DP)
 endif

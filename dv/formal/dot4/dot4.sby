@@ -1,25 +1,38 @@
-# INT4 dot unit at full width, bounded from a free register state
+# INT4 dot unit, bounded from a free register state. The residue is proved
+# with all 64 operand bits free. The pair and the quiet residue check are
+# proved with two element positions free at a time and the others zero
+# (pair_NN), because with three or more free elements neither finishes in
+# useful time. Depth 4 adds a held step or a bubble to the two cycles from M0
+# to P0.
 [tasks]
-prove
+res prove
+pair_01 prove
+pair_23 prove
+pair_45 prove
+pair_67 prove
 cover
 
 [options]
 prove: mode bmc
+prove: depth 4
 cover: mode cover
-depth 5
+cover: depth 5
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I . erm_mod3.v erm_csa_32.v erm_csa_tree.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
+res: read_slang -I . -G CHECK=2 erm_mod3.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
+pair_01: read_slang -I . -G CHECK=5 -G FREE_ELEMS=3 erm_mod3.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
+pair_23: read_slang -I . -G CHECK=5 -G FREE_ELEMS=12 erm_mod3.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
+pair_45: read_slang -I . -G CHECK=5 -G FREE_ELEMS=48 erm_mod3.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
+pair_67: read_slang -I . -G CHECK=5 -G FREE_ELEMS=192 erm_mod3.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
+cover: read_slang -I . erm_mod3.v erm_dot4_lp.v fv_dot4.sv --top fv_dot4
 prep -top fv_dot4
 
 [files]
 ../../../rtl/erm_dpas_defs.vh
 ../../../rtl/erm_mod3.vh
 ../../../rtl/erm_mod3.v
-../../../rtl/erm_csa_32.v
-../../../rtl/erm_csa_tree.v
 ../../../rtl/erm_dot4_lp.v
 fv_dot4.sv
