@@ -73,8 +73,17 @@ if [ -n "$record" ] && [ -f "$build/record" ]; then
 fi
 
 # A waiver that rests on an equivalence proof is proved again, between the
-# snapshot and the mutant's own copy
-waivers=$(rows | awk -F'\t' '$8 == "survived" && $9 != ""' | wc -l)
+# snapshot and the mutant's own copy. Only the waivers without a proof count
+# against the limit.
+waivers=0
+proved=0
+for id in $(rows | awk -F'\t' '$8 == "survived" && $9 != "" { print $1 }'); do
+  if [ -f "dv/mutants/$id.eqy" ]; then
+    proved=$((proved + 1))
+  else
+    waivers=$((waivers + 1))
+  fi
+done
 for id in "${ids[@]}"; do
   script=dv/mutants/$id.eqy
   [ -f "$script" ] && [ "$(field "$id" 8)" = survived ] && [ -n "$(field "$id" 9)" ] || continue
@@ -96,7 +105,8 @@ for id in "${ids[@]}"; do
   fi
 done
 [ "$waivers" -le "$max_waivers" ] || failures+=("$waivers waivers, at most $max_waivers are allowed")
-[ "$survived" -le "$waivers" ] || failures+=("$survived survived with $waivers waived")
+[ "$survived" -le $((waivers + proved)) ] ||
+  failures+=("$survived survived with $waivers waived and $proved proved equivalent")
 
 for line in "${failures[@]}"; do echo "mutants: $line"; done
 echo "mutants: $killed killed, $survived survived"
