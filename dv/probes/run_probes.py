@@ -12,7 +12,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/probes/probes.txt"
-EVIDENCE = re.compile(r"^(MISS|UNFLAGGED|CHK MISMATCH|MISMATCH|RPAR MISMATCH|UNDETECTED|ESCAPE|"
+EVIDENCE = re.compile(r"^\s*(MISS|UNFLAGGED|CHK MISMATCH|MISMATCH|RPAR MISMATCH|UNDETECTED|ESCAPE|"
                       r"ERROR|TEST FAILED: assertion)")
 
 
