@@ -2,9 +2,8 @@
 module fv_dot4 #(
     // Properties checked: 1 the pair, 2 the residue, 4 the residue check quiet
     parameter integer CHECK = 7,
-    // Element positions and B element bits left free, the others held at zero
-    parameter [7:0] FREE_ELEMS = 8'hFF,
-    parameter [3:0] FREE_B_BITS = 4'hF
+    // Element positions left free, the others held at zero
+    parameter [7:0] FREE_ELEMS = 8'hFF
 ) (
     input wire clk,
 
@@ -135,16 +134,14 @@ module fv_dot4 #(
 
   // Restricted tasks, because the solver does not finish on the whole pair
   // in useful time
-  reg [31:0] fv_free_a;
-  reg [31:0] fv_free_b;
+  reg [31:0] fv_free;
   integer elem;
 
   always @* begin
     for (elem = 0; elem < ELEMS; elem = elem + 1) begin
-      fv_free_a[4*elem+:4] = {4{FREE_ELEMS[elem]}};
-      fv_free_b[4*elem+:4] = {4{FREE_ELEMS[elem]}} & FREE_B_BITS;
+      fv_free[4*elem+:4] = {4{FREE_ELEMS[elem]}};
     end
-    assume ((fv_a_m0 & ~fv_free_a) == 32'd0 && (fv_b_m0 & ~fv_free_b) == 32'd0);
+    assume ((fv_a_m0 & ~fv_free) == 32'd0 && (fv_b_m0 & ~fv_free) == 32'd0);
   end
 
   // Pair, residue and a quiet check at P0
