@@ -87,6 +87,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
+-include dv/formal/dot4/dot4.mk
 -include dv/probes/probes.mk
 
 # Order of make ci. The Verilator lint and the elaboration read the whole LP

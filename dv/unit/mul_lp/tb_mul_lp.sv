@@ -801,6 +801,11 @@ module tb_mul_lp;
         end
       end
     end
+
+    // Ends of the dot sum range, 1,800 and -960
+    dot_stream(32'hFFFF_FFFF, 32'hFFFF_FFFF, 1'b0, 1'b0);
+    dot_stream(32'h8888_8888, 32'hFFFF_FFFF, 1'b1, 1'b0);
+    dot_stream(32'hFFFF_FFFF, 32'h8888_8888, 1'b0, 1'b1);
     dot_flush();
     dot_first = dot_sums;
     $display("INT4 pairs done, %0d dot sums", dot_sums);
