@@ -627,7 +627,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal`` (targets
 ``formal-mul-<proof>``, ``formal-mul8-<proof>``, ``formal-port``,
-``formal-drain``, ``formal-seq`` and ``formal-sym``), and the ``status`` file
+``formal-drain``, ``formal-seq``, ``formal-sym`` and ``formal-dot4``), and the ``status`` file
 of every task must read PASS. An undecided prove task fails, and a cover task
 fails on any unreached cover, which also catches a vacuous set of assumptions.
 Depth is in cycles, and a bounded proof holds from reset up to its depth only.
@@ -647,6 +647,8 @@ Proof           Module and size                                         Depth   
 ``pair_dp``     Encoder, rows, both trees, wrap and mod-3 checks, 6     1               Registers of ``erm_mul_dp`` left    A3
                 bits                                                                    out, glue repeated
 ``mul_dp``      ``erm_mul_dp``, 53 bits                                 2, cover 5      The rows' product                   None
+``dot4``        ``erm_dot4_lp``, 8 elements of 4 bits, both signedness  4, cover 5      Two element positions free per      None
+                modes, from a free register state                                       pair task, the others zero
 ``port``        ``erm_stage_buf_port`` with framing, slice and votes,   Unbounded,      Sequencer and source                A4 to A6
                 16-bit beats                                            cover 12
 ``drain``       ``erm_drain``, 1 lane of 8 bits, 3 slots and 4 FIFO     9 to 12         Sequencer and checker, ISN 0,       A4, A7 to A11
@@ -656,6 +658,18 @@ Proof           Module and size                                         Depth   
 ``sym``         Two copies of ``erm_dpas``, LP, 2 lanes, 1 or 2         30 (1 stage),   Lane cell replaced by a fixed       S1 to S6
                 stages, 3 slots, 8-row FIFO, 24-row hold RAMs           34 (2 stages)   function in both copies
 ==============  ======================================================  ==============  ==================================  ==============
+
+The INT4 dot unit is proved with smtbmc and bitwuzla in BMC from a free
+register state. Task ``res`` shows with all 64 operand bits free that
+``dot_res_p0`` is the dot sum modulo 3. The tasks ``pair_01``, ``pair_23``,
+``pair_45`` and ``pair_67`` leave two element positions free and the others
+zero, and show that s + c is the dot sum plus 2^24 exactly, so (s + c) mod 2^24
+is the sum's pattern, and that ``dot_res_err_p0`` stays low. With three free
+positions a pair task takes over three minutes, and with all eight it was still
+undecided after 55 minutes, so a fault that needs three or more non-zero
+elements is left to the twins in ``erm_mul_lp_sva`` and the unit tests. Depth 4
+adds a held step or a bubble to the two cycles from M0 to P0. A copy with a
+dropped carry fails ``pair_01`` and ``pair_67``.
 
 The multiplier proofs run smtbmc with bitwuzla, the port proof abc pdr, and the
 drain, sequencer and symmetry proofs abc bmc3, with covers in smtbmc (bitwuzla,
@@ -806,12 +820,17 @@ TUSER flags                            Equal on beats before r1 and from r2 on (
 
 In both copies the lane cell is replaced by ``erm_cell_lp_abs.sv``, which
 computes ``C + (A ^ {B[15:0], B[31:16]}) + controls`` and its byte parity with
-the real cell's timing, flags from the sum and no check ever set.
+the real cell's timing, flags from the sum and no check ever set. It has the
+real cell's stage, lane, ``sr``, seed and row ports and mixes them in only when
+``sr`` is set.
 
 The assumptions are in ``fv_sym.sv``. S1 (``rst_n`` low in the first cycle
 only) and S3 (operand packets framed by the beat counts and carrying the
 command's tag) are also asserted. S2 accepts one command whose word is free
-except ``rep``, which is at most 1. S4 makes operand bits outside the two lanes
+except ``rep``, which is at most 1, and ``sr``, which is clear. Stochastic
+rounding draws r from the row and lane, so neither symmetry holds for it, and
+with ``sr`` free ``column_prove`` fails. The seed stays free, and a cover
+reaches a legal INT4 instruction with a non-zero seed. S4 makes operand bits outside the two lanes
 and the stages zero and leaves only bit 0 of every byte free inside them. S5
 puts rows 0 and 1 inside the instruction in the row tasks. S6 starts registers
 and RAM rows without reset at zero in both copies (``setundef -init -zero``).
@@ -864,6 +883,15 @@ with the region a line range, a ``/pattern/`` or ``function NAME``, and
 ``arm=else`` limits it to one arm. We exclude only code that cannot run in
 simulation, such as a constant function that only a localparam calls.
 
+The cover points of stochastic rounding and INT4 are ``cover property``
+statements in ``dv/coverage/erm_lp_covers.sv``, bound into every unit build:
+round-up and no round-up at each of the four corners of r and D (0 and
+0xFFFF each, where only D = r = 0xFFFF can round up), a stochastic round-up
+that carries into the exponent, stochastic rounding of a denormal result, the
+INT4 decode at the sequencer, an INT4 row through the dot unit, the ends of the
+dot sum (1,800 and -960) and a dot pair held behind a bubble. They count like
+the checkers' covers.
+
 Mutation campaign
 -----------------
 
@@ -889,7 +917,11 @@ Each draw has a seed of its own, named in the header of ``mutants.tsv``, and
 only adds rows. The rows cover the control and datapath files (15 lines each in
 the seed ``ermine`` draw), the residue lines of the LP cell, the DP cell files,
 4 lines of ``erm_stage.v`` and 4 of ``erm_mul_dp.v``, ``erm_booth8_enc.v``,
-``erm_booth8_pp.v`` and ``erm_fma_dp_add.v``. ``erm_dpas.v``, ``erm_ctl.v``
+``erm_booth8_pp.v`` and ``erm_fma_dp_add.v``. The seed ``sr-int4`` draw (m58
+to m69) takes lines changed for stochastic rounding and INT4: all six control
+lines that an operator applies to (five in ``erm_seq.v``, one in
+``erm_stage.v``) and six datapath lines of ``erm_round_lp.v``,
+``erm_sr_lp.v`` and ``erm_dot4_lp.v``. ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
 its ports.
@@ -903,9 +935,10 @@ writes the status column.
 A mutant is killed when its test prints ``TEST FAILED`` or an assertion fails.
 A build error, a time-out or a crash is no kill. The target fails when a killed
 row is no longer killed, a row does not build or its line is gone, the
-unchanged copy fails, or more mutants survive than are waived. At most two rows
-may be waived, each with a reason in the table, and a waiver with an ``.eqy``
-file is proved again on every run.
+unchanged copy fails, or more mutants survive than are waived. A survivor is
+waived with a reason in the table, either by an ``.eqy`` proof, which is run
+again on every run, or by an argument, and at most two waivers may rest on an
+argument alone.
 
 - m18 (``csa_depth + 2`` in ``erm_csa_tree.v``) adds levels that pass their
   rows through, and ``dv/mutants/m18.eqy`` proves ``erm_mul_slice`` with the
@@ -915,6 +948,10 @@ file is proved again on every run.
   ``dp_far_below_grid``), but both distances clear the product from the
   rounded result, the sticky bit and the residue (design document, section "DP
   residue checks"). This is argued and not proved.
+- m69 (``erm_dot4_lp.v``) changes a pair bit in a generate branch that is
+  built only for a column with no bit left at the last level, and no column of
+  the tree is such a column. ``dv/mutants/m69.eqy`` proves the dot unit equal
+  with and without it.
 
 To see that ``unit-stage`` kills the stage rows by its own checks and not only
 through its bound checkers, ``make mutants MUT_ARGS="m50 m51 m52 m53"`` is run
@@ -950,28 +987,30 @@ P0      Partial parity (``lp_cpar``), multiplier residue (``lp_mul_res``  Partia
         and its code 3, ``lp_mul_code``), product side and special-value  (``dp_mul_res``), product side parity (``dp_side_p0``)
         parity (``lp_side_p0``, ``lp_spec_p0``)
 P1      Product resolve residue (``lp_resolve``), alignment side parity   Alignment residue (``dp_aln_res``) and side parity
-        (``lp_aln_par_p1``)                                               (``dp_aln_par``)
+        (``lp_aln_par_p1``), dot unit residue (``lp_dot_res``) and its code     (``dp_aln_par``)
+        3 (``lp_dot_code``), both at P0
 P2      Alignment term residue (``lp_aln_res``) and side parity           Adder residue (``dp_add_res``), top bits zero (``dp_add_top``),
-        (``lp_aln_par_p2``)                                               sum sign copy compare (``dp_add_sign``), row summary parity
+        (``lp_aln_par_p2``), random value hash parity (``lp_sr_par_p2``)  sum sign copy compare (``dp_add_sign``), row summary parity
                                                                           (``dp_sum_par_p2``)
 P3      Adder magnitude residue (``lp_add_res``) and side parity          Normalization residue (``dp_nrm_res``) and side parity
         (``lp_add_par``), normalization copy compare (``lp_add_copy``),   (``dp_nrm_par``), rounding residue (``dp_rnd_res``), row
-        rounding residue (``lp_rnd_res``)                                 summary parity (``dp_sum_par_p3``)
+        rounding residue (``lp_rnd_res``), random value parity            summary parity (``dp_sum_par_p3``)
+        (``lp_sr_par_p3``)
 Output  Flags parity (``lp_flags_par``)                                   Flags parity (``dp_flags_par``)
 ======  ================================================================  ================================================================
 
 A probe is killed when its test prints ``TEST FAILED``, which includes a failed
 assertion and the cycle watchdog. A build error, a crash or a time-out is no
 kill. ``make probes`` fails on a probe that is not killed, unless its row gives
-the reason why no single fault makes its check the only detector. Five rows
+the reason why no single fault makes its check the only detector. Six rows
 give one.
 
 * ``lp_side_m1``, ``lp_spec_m1`` and ``dp_side_m2``. The parity bit is carried
   into the next register with the data, with no logic between, so the same
   parity check one step later sees the flip a cycle later.
-* ``lp_mul_code``. One flip turns a residue of 1 or 2 into code 3, which
-  ``erm_mod3_add`` reads as 0, so the pair compare of the same slice fires as
-  well. Only a two-bit fault from 0 to 3 is seen by the code check alone.
+* ``lp_mul_code`` and ``lp_dot_code``. One flip turns a residue of 1 or 2
+  into code 3, which ``erm_mod3_add`` reads as 0, so the pair compare of the
+  same slice or of the dot unit fires as well. Only a two-bit fault from 0 to 3 is seen by the code check alone.
 * ``dp_add_top``. A flip that wraps the frame sum by 2^168 keeps the residue
   of the 168-bit sum, but the 165-bit magnitude registered at P2 leaves out
   the top bits, which add 7 * 2^165 (2 modulo 3), so the normalization check
