@@ -984,17 +984,17 @@ M1      Product side parity (``lp_side_m1``), special-value parity        B trip
 M2                                                                        Product side parity (``dp_side_m2``), multiplier row parity
                                                                           (``dp_row_par``)
 P0      Partial parity (``lp_cpar``), multiplier residue (``lp_mul_res``  Partial parity (``dp_cpar``), multiplier residue
-        and its code 3, ``lp_mul_code``), product side and special-value  (``dp_mul_res``), product side parity (``dp_side_p0``)
-        parity (``lp_side_p0``, ``lp_spec_p0``)
+        and its code 3, ``lp_mul_code``), dot unit residue                (``dp_mul_res``), product side parity (``dp_side_p0``)
+        (``lp_dot_res`` and its code 3, ``lp_dot_code``), product side
+        and special-value parity (``lp_side_p0``, ``lp_spec_p0``)
 P1      Product resolve residue (``lp_resolve``), alignment side parity   Alignment residue (``dp_aln_res``) and side parity
-        (``lp_aln_par_p1``), dot unit residue (``lp_dot_res``) and its code     (``dp_aln_par``)
-        3 (``lp_dot_code``), both at P0
+        (``lp_aln_par_p1``)                                               (``dp_aln_par``)
 P2      Alignment term residue (``lp_aln_res``) and side parity           Adder residue (``dp_add_res``), top bits zero (``dp_add_top``),
         (``lp_aln_par_p2``), random value hash parity (``lp_sr_par_p2``)  sum sign copy compare (``dp_add_sign``), row summary parity
                                                                           (``dp_sum_par_p2``)
 P3      Adder magnitude residue (``lp_add_res``) and side parity          Normalization residue (``dp_nrm_res``) and side parity
-        (``lp_add_par``), normalization copy compare (``lp_add_copy``),   (``dp_nrm_par``), rounding residue (``dp_rnd_res``), row
-        rounding residue (``lp_rnd_res``), random value parity            summary parity (``dp_sum_par_p3``)
+        (``lp_add_par``), normalization copy compare (``lp_add_copy``),   (``dp_nrm_par``), rounding residue (``dp_rnd_res``), row summary
+        rounding residue (``lp_rnd_res``), random value parity            parity (``dp_sum_par_p3``)
         (``lp_sr_par_p3``)
 Output  Flags parity (``lp_flags_par``)                                   Flags parity (``dp_flags_par``)
 ======  ================================================================  ================================================================
