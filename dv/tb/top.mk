@@ -180,9 +180,9 @@ TOP_ARGS_mix_stall := +mode=stream +seed=52 +stall=30 +rstall=30
 TOP_ARGS_rate_sr_int4 := +mode=rate +seed=53 +ratemix
 # Sideband flips include sr and the seed, and each test must correct at least
 # one stochastic and one INT4 row
-TOP_ARGS_fault_sr_int4 := +mode=fault +fault=transient +seed=54 +stall=10 +rstall=0 +passes=4 \
+TOP_ARGS_fault_sr_int4 := +mode=fault +fault=transient +seed=54 +stall=10 +rstall=0 +passes=12 \
 	+sbseed +needsrint4
-TOP_ARGS_fault_cell_sr_int4 := +mode=fault +fault=cell +seed=55 +stall=10 +rstall=0 +passes=4 \
+TOP_ARGS_fault_cell_sr_int4 := +mode=fault +fault=cell +seed=55 +stall=10 +rstall=0 +passes=16 \
 	+needsrint4
 
 TOP_CELL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/fault/erm_cell_targets.py
