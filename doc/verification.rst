@@ -139,7 +139,32 @@ Test (LP)          Mode, vectors, stalls                     Stimulus
                    port ready
 ``review_*``       ``review``, ``bf16_random`` or            See "Review tests"
                    ``review_fifo``
+``sr_directed``    ``stream``, ``sr_directed``, 10%          83 one-stage stochastic cases, each at a random row, stage and lane with the
+                                                             seed from the model's inverse of H (below)
+``int4_directed``  ``stream``, ``int4_directed``, 10%        ``dv/tests/cases/int4_directed.txt``: -8 times -8 wrapping past 2^31 - 1, 15
+                                                             times 15 unsigned, the four signedness mixes, element order, zero A, B and C,
+                                                             ignored modes, and INT4, INT8, BF16 and FP16 back to back on alternating banks
+``mix_stall``      ``stream``, ``mix_stall``, 30%            Every LP format with stochastic and nearest-even instructions mixed, every
+                                                             command with a seed
+``rate_sr_int4``   ``rate``, ``rate_sr_int4``, none          1,000 back-to-back repeat-8 instructions of every LP format, stochastic and
+                                                             INT4 among them (``+ratemix``)
+``fault_sr_int4``  ``fault``, ``fault_sr_int4``, port ready  As ``fault_transient``, with sideband flips on ``sr`` and the seed
+                                                             (``+sbseed``), 12 passes, at least one corrected stochastic and one
+                                                             corrected INT4 row (``+needsrint4``)
+``fault_cell_``    ``fault``, ``fault_sr_int4``, port ready  As ``fault_cell``, 16 passes, with the same ``+needsrint4`` rule
+``sr_int4``
 =================  ========================================  =============================================================================
+
+``sr_directed`` gives every floating format D = 0 and D = 0xFFFF at r = 0 and
+r = 0xFFFF, D = 1, 0x8000 and 0x0200 at the r where the round-up starts, a
+negative sum, a round-up into the exponent, total cancellation and an exact
+denormal under output flush. BF16 adds the design document's two examples, the
+sticky carry of the design review, a round-up to infinity, a sum at 2^128, the
+denormal grid and a round-up to the smallest normal under output flush. The
+other formats cannot place bits in D at those magnitudes beside an FP32
+partial. The generator checks every case against the model at r = 0 and r =
+0xFFFF and stops if one does not have the D it was built for. Random streams
+give commands without ``sr`` a seed too, which must change nothing.
 
 ``dp_directed`` adds the overflow and underflow thresholds of both formats,
 binary32 with junk in the high halves, and products far below the denormal
@@ -159,6 +184,7 @@ Denormal results under flush mode      ``denormal_out_flush``, ``denormal_roundi
                                        ``dp_denormal_out_flush_to_normal``, ``dp_fp32_denormal_modes``
 A second fault during a replay         ``fault_double``, ``dp_fault_double``
 Reset with every port stalled          ``reset_mid``, ``dp_reset_mid``
+Stochastic r and D at 0 and 0xFFFF     ``sr_directed``
 =====================================  =================================================================================================
 
 Checks of the traffic tests
