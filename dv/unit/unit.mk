@@ -20,7 +20,7 @@ UNIT_ARGS_stage_lp ?= +sample=150 +sample_seed=$(SAMPLE_SEED)
 
 # These units upset voted copies with their checkers on, so the checkers'
 # no-repair-without-an-upset assertions are off in them
-UNIT_ARGS_seq ?= +erm_upsets
+UNIT_ARGS_seq ?= +erm_upsets +seed=13
 UNIT_ARGS_drain ?= +erm_upsets
 UNIT_ARGS_drain_wait ?= +erm_upsets
 

@@ -37,10 +37,16 @@ release under "Known issues".
 
 - LP build: 8 stages by 16 lanes, one row per cycle, BF16 and FP16 (two
   products per stage), E4M3, E5M2 and signed or unsigned INT8 (four products
-  per stage), accumulating into FP32 or INT32.
+  per stage) and signed or unsigned INT4 (eight products per stage, 1,024
+  multiply-accumulates per cycle), accumulating into FP32 or INT32.
 - Fused DPn.5 per stage with one rounding to FP32 (round to nearest even), a
   48-bit alignment window with per-addend sticky bits, and radix-4 Booth
   multiplier slices with carry-save compressor trees.
+- Stochastic rounding per instruction in the LP build. Each stage result is
+  rounded up when the 16 bits below its FP32 rounding position plus a random
+  value carry out. The random value is a fixed hash of the command's 16-bit
+  seed and the row, stage and lane, so a replayed row rounds exactly as its
+  first issue did, and it is held under parity in every cell.
 - DP build: 8 stages by 4 lanes of binary64 or binary32 fused multiply-add,
   bit for bit as SoftFloat, with a radix-8 Booth multiplier.
 - Denormal inputs and outputs honored or flushed per instruction, IEEE flags
@@ -54,8 +60,8 @@ release under "Known issues".
   instruction from its held operands, and a second failure poisons the row and
   logs it.
 - A mod-3 residue beside every product and sum of both cells, checked after
-  the multiplier, the product resolve, alignment, the adder and rounding, and
-  parity or duplication on every other cell register.
+  the multiplier, the INT4 dot unit, the product resolve, alignment, the adder
+  and rounding, and parity or duplication on every other cell register.
 - End-to-end parity of every result beat in TUSER: the byte parity that the
   last stage made when it packed the row, carried through the result FIFO and
   the output register, and a parity bit over the beat's flags, poison, row,
