@@ -515,6 +515,11 @@ of the rounding residue prediction, so a flip that spoils the packed result
 after the select is a rounding residue error, while a flip of r or ``sr`` is a
 parity error. The decision itself is combinational and, as for round to
 nearest, no check sees a wrong one. The fault model has register upsets only.
+The decision selects between the packed value and its increment, which are
+formed side by side, rather than entering the incrementer as a carry in. In
+``make synth-cell_lp`` the carry-in form had 40 to 75 ps more slack, but the
+worst path of the cell is the rounding residue check in both forms and both
+pass, so the select stays as planned.
 
 Exponents, field tops, shift amounts, signs, sticky and special-value bits have
 one parity bit per register group. The sign, zero flag, leading-zero count,
