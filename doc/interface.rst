@@ -346,7 +346,7 @@ Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
 Offset  Name              Access      Reset       Fields
 ======  ================  ==========  ==========  ==========================================================
 0x000   ``ID``            RO          0x44504153  Block identifier
-0x004   ``VERSION``       RO          0x00010000  Major 31:16, minor 15:0
+0x004   ``VERSION``       RO          0x00010001  Major 31:16, minor 15:0
 0x008   ``CONFIG``        RO          build       ``variant`` 1:0, ``lanes`` 12:8, ``stages`` 19:16,
                                                   ``slots`` 27:24, ``sr`` 28 and ``int4`` 29 (1 in the
                                                   LP build: stochastic rounding and INT4)

@@ -201,7 +201,7 @@ localparam integer ERM_CONFIG_SR_BIT = 28;
 localparam integer ERM_CONFIG_INT4_BIT = 29;
 
 localparam [31:0] ERM_ID_VALUE = 32'h4450_4153;
-localparam [31:0] ERM_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] ERM_VERSION_VALUE = 32'h0001_0001;
 
 // Interrupt status bits
 localparam integer ERM_INT_UNCORR = 0;

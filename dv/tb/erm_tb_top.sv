@@ -20,6 +20,9 @@ module erm_tb_top
   localparam logic [31:0] CONFIG_VALUE = {
     2'd0, !DP, !DP, 4'(ERM_SLOTS), 4'd0, 4'(STAGES), 3'd0, 5'(LANES), 6'd0, 2'(VARIANT)
   };
+  // Identification values of the interface document, section Registers
+  localparam logic [31:0] ID_VALUE = 32'h4450_4153;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam int RESET_CYCLES = 6;
   localparam int DRAIN_CYCLES = 64;
   localparam int RESET_SEARCH = 400;
@@ -651,7 +654,7 @@ module erm_tb_top
       expect_reg(ERM_REG_INT_ENABLE, 32'h5, "INT_ENABLE written in the first cycle out of reset");
       u_apb.write(ERM_REG_INT_ENABLE, 32'h0);
     end else begin
-      if (id !== ERM_ID_VALUE) fail($sformatf("ID read %h right after reset", id));
+      if (id !== ID_VALUE) fail($sformatf("ID read %h right after reset", id));
       expect_reg(ERM_REG_INT_ENABLE, 32'h0, "INT_ENABLE after a write cut by reset");
     end
     repeat (16) @(posedge clk);
@@ -706,8 +709,8 @@ module erm_tb_top
     int                count;
 
     // Reset values
-    expect_reg(ERM_REG_ID, ERM_ID_VALUE, "reset value");
-    expect_reg(ERM_REG_VERSION, ERM_VERSION_VALUE, "reset value");
+    expect_reg(ERM_REG_ID, ID_VALUE, "reset value");
+    expect_reg(ERM_REG_VERSION, VERSION_VALUE, "reset value");
     expect_reg(ERM_REG_CONFIG, CONFIG_VALUE, "reset value");
     u_apb.read(ERM_REG_CONFIG, value);
     if (value[ERM_CONFIG_SR_BIT] !== !DP || value[ERM_CONFIG_INT4_BIT] !== !DP)
@@ -747,8 +750,8 @@ module erm_tb_top
     u_apb.write(ERM_REG_CONFIG, 32'h0);
     u_apb.write(ERM_REG_STATUS, 32'h0);
     u_apb.write(ERM_REG_ERRLOG1, 32'hFFFF_FFFF);
-    expect_reg(ERM_REG_ID, ERM_ID_VALUE, "ID after a write");
-    expect_reg(ERM_REG_VERSION, ERM_VERSION_VALUE, "VERSION after a write");
+    expect_reg(ERM_REG_ID, ID_VALUE, "ID after a write");
+    expect_reg(ERM_REG_VERSION, VERSION_VALUE, "VERSION after a write");
     expect_reg(ERM_REG_CONFIG, CONFIG_VALUE, "CONFIG after a write");
     expect_reg(ERM_REG_STATUS, 32'h1, "STATUS after a write");
     expect_reg(ERM_REG_ERRLOG1, 32'h0, "ERRLOG1 after a write");

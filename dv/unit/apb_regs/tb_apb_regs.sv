@@ -11,7 +11,7 @@ module tb_apb_regs;
 
   // Values from the register table of the interface document
   localparam [31:0] SPEC_ID = 32'h4450_4153;
-  localparam [31:0] SPEC_VERSION = 32'h0001_0000;
+  localparam [31:0] SPEC_VERSION = 32'h0001_0001;
   localparam [31:0] SPEC_CONFIG_LP = (32'd0 << 0) | (32'd16 << 8) | (32'd8 << 16) | (32'd10 << 24) |
       (32'd1 << 28) | (32'd1 << 29);
   localparam [31:0] SPEC_CONFIG_DP = (32'd1 << 0) | (32'd4 << 8) | (32'd8 << 16) | (32'd10 << 24);
