@@ -112,9 +112,9 @@ The other 52 bits sit in ``seq_cq_data_q`` under one parity bit
 (``seq_cq_par_q``). The ten slots form a circular queue, allocated and retired
 in order. A slot records the modes, M, tag, C = 0 and a poison bit, set for an
 illegal command or a command queue parity error. Such an error can only hit
-the modes, ``fmt`` or a reserved bit, so the slot still takes its packets by
-tag and beat count and issues M poisoned rows. ``seq_alloc_*`` announces the
-allocation to the drain and the checker.
+the modes (``sr`` and ``seed`` included), ``fmt`` or a reserved bit, so the
+slot still takes its packets by tag and beat count and issues M poisoned rows.
+``seq_alloc_*`` announces the allocation to the drain and the checker.
 
 For each operand port the sequencer points at the oldest allocated slot that
 lacks the operand (``seq_afill_*``, ``seq_bfill_*``, ``seq_cfill_*``, with the
@@ -444,8 +444,11 @@ Its residue is formed in M0 from the element residues, sum over i of r(a_i) *
 r(b_i) mod 3 (a signed element with its sign bit set is its unsigned value
 minus 16, so its residue is the unsigned residue minus one), and
 checked against the pair in P0 as a slice does (type 6). Every register of the
-unit carries residue or parity, and a register that holds neither part of the
-sum nor its residue has its own parity bit, checked in the next step.
+unit holds part of the sum (``dot_cut_m1``, ``dot_s_q``, ``dot_c_q``) or its
+residue (``dot_res_m1``, ``dot_res_q``), so the P0 check covers them all and
+the unit needs no parity bit. The tree drops no carry, so a flipped bit of the
+cut or the pair moves the sum by a power of two, which is never 0 mod 3. A
+flipped residue register fails the compare or holds the unused code 3.
 
 Error bound. For a finite result R without output flush, with S the exact sum
 of the addends after input flush and ulp(R) the FP32 ulp of R (2^-149 for

@@ -245,6 +245,24 @@ event and leaves ``CNT_UNCORR`` unchanged.
    * - Pipeline registers of the array, sideband, skew registers, B banks
      - Parity, residue, slot tag
      - Corrected by one replay
+   * - ``sr`` (bit 33) and ``seed`` (bits 49:34) of the row sideband, in the
+       sequencer's issue registers, the skew registers of every stage and the
+       drain's sideband delay (LP)
+     - Sideband parity
+     - Type 5 at the input of the next stage (stage 0 for the sequencer), or
+       type 12 at the drain, corrected by one replay
+   * - Random value unit of each LP lane cell in P2 (``sr_en_p2``,
+       ``sr_mix_p2``, ``sr_par_p2``)
+     - Parity over ``sr`` and the partly hashed word
+     - Type 7 in P2, corrected by one replay
+   * - Random value unit of each LP lane cell in P3 (``sr_en_p3``,
+       ``sr_rand_p3``, ``sr_par_p3``)
+     - Parity over ``sr`` and the random value
+     - Type 9 in P3, corrected by one replay
+   * - INT4 dot unit of each LP lane cell (``dot_cut_m1``, ``dot_res_m1``,
+       ``dot_s_q``, ``dot_c_q``, ``dot_res_q``)
+     - Mod-3 residue of the dot sum
+     - Type 6 in P0, corrected by one replay
    * - Issue history
      - Parity
      - Corrected by one replay of the oldest row not yet written, or with no
@@ -261,7 +279,8 @@ event and leaves ``CNT_UNCORR`` unchanged.
    * - Reset synchronizer
      - Three chains, voted
      - Outvoted, not counted
-   * - Other bits of the commands queued in the sequencer
+   * - Other bits of the commands queued in the sequencer, ``sr`` and ``seed``
+       included
      - Parity
      - Every row of the instruction poisoned, type 15. Its packets are still
        taken by its own tag and beat counts, so no protocol error is raised
@@ -279,9 +298,10 @@ event and leaves ``CNT_UNCORR`` unchanged.
 The voted control state is: the control registers of the sequencer and the
 drain (pointers, counters, credits, issue outputs), ``tag``, ``rep`` and
 ``c_zero`` of the commands queued in the sequencer, the slot records of the
-sequencer, the restart, replayed and error log registers of the checker, the
-framing, B routing and read pipeline registers of the operand staging, and the
-retire valid and retire slot beside the result port register.
+sequencer (with ``sr`` and ``seed`` in the LP build), the restart, replayed
+and error log registers of the checker, the framing, B routing and read
+pipeline registers of the operand staging, and the retire valid and retire
+slot beside the result port register.
 
 Fault model
 ~~~~~~~~~~~
@@ -293,6 +313,17 @@ one. Under this model every result beat is exact, poisoned and logged, or
 flagged to the receiver by its own parity, and the block never stops. With the
 result port ready, a replayed row's beat leaves within 48 cycles of the cycle
 the check fired.
+
+The state that stochastic rounding and INT4 add follows the same model, with
+the outcomes in the table above. A replay takes ``sr`` and ``seed`` from the
+voted slot record and computes the random value again, so a replayed
+stochastic row leaves with the beat its first issue would have given. A flip
+of ``sr`` or ``seed`` in a stage's skew register after that stage's cells have
+read them (step P1) does not change the row, but the next stage or the drain
+still sees the sideband parity error and the row is replayed. The random value
+unit checks every valid row, so a flip there is replayed on a round-to-nearest
+or integer row too. The dot unit loads and checks only INT4 rows, and a flip
+while no INT4 row is in its step is overwritten before it is read.
 
 The output register follows the last check of the block, so a flip there while
 a beat waits on the port is seen only by the receiver, through the beat's
@@ -390,15 +421,18 @@ Type  Check
 4     Partial or C parity
 5     Row sideband parity
 6     Multiplier residue: the carry-save product against the product of the input
+      residues, the INT4 dot unit's pair against the sum of its element product
       residues, and the DP triple of B
 7     Alignment residue: every aligned addend against the residue predicted from
-      its unshifted value and the bits shifted out, and the parity of the
-      exponent, shift and sign registers of the alignment steps
+      its unshifted value and the bits shifted out, the parity of the
+      exponent, shift and sign registers of the alignment steps, and the parity
+      of ``sr`` and the partly hashed word in P2
 8     Adder residue: the sum against the sum of the term residues, and the parity
       of the registers beside the adder
 9     Rounding residue: the rounded significand against the residue predicted from
-      the sum, the normalization shift and the increment, and the parity of the
-      exponent, special-value and flag registers of the rounding step
+      the sum, the normalization shift and the increment, the parity of the
+      exponent, special-value and flag registers of the rounding step, and the
+      parity of ``sr`` and the random value in P3
 10    Stage control parity
 11    Flags parity
 12    Row lost before the drain, or a live, unpoisoned row that reaches the drain

@@ -313,12 +313,16 @@ aimed only at a row whose removal leaves the vector flags known.
 ``dv/fault/erm_cell_targets.py`` sorts the registers of a lane cell into the
 classes multiplier, aligner, adder and rounder by path and step suffix, and
 stops the build when a class matches no register, a step cannot be read from
-a name or a register falls in no class. The random value registers (``u_sr``)
-join the adder class (``_p2``) and the rounder class (``_p3``) by the step they
-are read in. The stage partial and its parity stay out, because the stage
-partial target flips them. The classes take turns, and each flip hits a random bit of a
-register of the class in a random lane and stage, in the step its suffix names,
-with the LP carry-save product (``slice_s_q``, ``slice_c_q``) at P0.
+a name or a register falls in no class. The random value registers join the
+adder class (``u_sr.sr_en_p2``, ``sr_mix_p2``, ``sr_par_p2``) and the rounder
+class (``u_sr.sr_en_p3``, ``sr_rand_p3``, ``sr_par_p3``) by the step they are
+read in, and the dot unit registers join the multiplier class
+(``u_mul.u_dot.dot_cut_m1`` and ``dot_res_m1`` at M1, ``dot_s_q``, ``dot_c_q``
+and ``dot_res_q`` at P0). The stage partial and its parity stay out, because
+the stage partial target flips them. The classes take turns, and each flip hits
+a random bit of a register of the class in a random lane and stage, in the
+step its suffix names, with the LP carry-save product (``slice_s_q``,
+``slice_c_q``) at P0.
 
 A check record detects a cell flip only when it belongs to the flipped copy. A
 record of stage s at step k firing in cycle t belongs to the copy issued in
@@ -333,6 +337,43 @@ after its instruction has left, by ``$assertcontrol(4, 255, 5)`` and control
 they count what the flips set off (``$assertoff`` would stop them too). For the
 same reason the scoped pause of ``a_cnt_corr_step`` in ``unit-apb_regs``
 pauses every assertion of that testbench for two cycles.
+
+Stochastic rounding and INT4 state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the tests that flip each register that stochastic rounding or
+INT4 added to the LP build, or that now carries ``sr`` and ``seed``. The
+outcome of each flip is the one in the interface document's table of protected
+state. Cell registers are under ``g_stage[s].u_stage.g_lp.g_lane[l].u_cell``.
+A sweep flips every bit, and the other tests draw bits at random. ``fault_cell``
+runs on ``fmt_random``, which has no stochastic or INT4 row, so only
+``fault_cell_sr_int4`` flips the cell registers on rows that use them.
+
+=====================================================  ================================================================================
+Registers                                              Flipped by
+=====================================================  ================================================================================
+``u_ctl.u_seq.seq_cq_data_q``, ``seq_cq_par_q``        ``unit-seq`` phase ``cmdflip`` (every command bit once), ``review_slot_records``,
+                                                       campaign class ``seq_queue``
+``u_ctl.u_seq.u_slots.slt_rec_a_q`` to                 ``unit-seq`` phase ``recflip`` (every bit of every copy),
+``slt_rec_c_q``                                        ``review_slot_records``, campaign class ``seq_voted``
+``u_ctl.u_seq.seq_iss_mode_t0``, ``seq_iss_mpar_t0``,  ``faults_directed_lp`` group ``sequencer_modes``, campaign class ``seq_sideband``
+``seq_sb_t1``, ``seq_sb_par_t1``
+``u_ctl.u_seq.seq_sb_t2``, bits 49:33                  ``faults_directed_lp`` group ``sequencer_sb``, campaign class ``seq_sideband``
+``g_stage[s].u_stage.stg_sb_skew_q``, bits 33 and      ``fault_sr_int4`` (``+sbseed``), ``faults_directed_lp`` groups ``sideband_sr``
+49:34                                                  and ``sideband_seed``, ``unit-stage_lp`` (sampled), campaign class
+                                                       ``sideband_skew``
+``u_ctl.u_drain.drn_sb_dly``, bits 49:33               Campaign class ``drain_sideband`` only
+``u_sr.sr_en_p2``, ``sr_mix_p2``, ``sr_par_p2``        ``unit-cell_lp`` and ``unit-stage_lp`` (every bit), ``fault_cell_sr_int4`` and
+                                                       ``fault_cell`` (adder class), ``faults_directed_lp`` groups ``sr_hash_word``
+                                                       and ``sr_enable``, campaign class ``sr_hash``
+``u_sr.sr_en_p3``, ``sr_rand_p3``, ``sr_par_p3``       ``unit-cell_lp`` and ``unit-stage_lp`` (every bit), ``fault_cell_sr_int4`` and
+                                                       ``fault_cell`` (rounder class), ``faults_directed_lp`` groups
+                                                       ``sr_random_value`` and ``sr_enable``, campaign class ``sr_random``
+``u_mul.u_dot.dot_cut_m1``, ``dot_res_m1``             ``unit-mul_lp``, ``unit-cell_lp`` and ``unit-stage_lp`` (every bit),
+                                                       ``fault_cell_sr_int4`` and ``fault_cell`` (multiplier class),
+                                                       ``faults_directed_lp`` group ``dot4_rows``, campaign class ``dot_product``
+``u_mul.u_dot.dot_s_q``, ``dot_c_q``, ``dot_res_q``    As the row above, with group ``dot4_pair``
+=====================================================  ================================================================================
 
 Review tests
 ------------
@@ -417,7 +458,8 @@ matches no register still builds, and its test then fails at once.
 ==================  ================================================================================  ====================================
 Class               Registers                                                                         Flipped when
 ==================  ================================================================================  ====================================
-``slot_records``    ``u_ctl.u_seq`` command queue and slot records (``seq_cq_*``, ``slt_rec_*``)      A row 0 issues
+``slot_records``    ``u_ctl.u_seq`` command queue and slot records (``seq_cq_*``, ``slt_rec_*``),     A row 0 issues
+                    with ``sr`` and ``seed`` in LP
 ``drain_table``     ``u_ctl.u_drain.drn_slot_tab``                                                    A row of the slot issues
 ``b_route``         ``u_ctl.u_stage_buf`` B write and B port control                                  With and without a B beat in turn
 ``framing``         Control registers of the three operand ports                                      The port's packet is open
@@ -577,7 +619,11 @@ document covers it, and ``gap`` otherwise, with the reason. A flip of
 check. In the voted classes (``seq_voted``, ``drain_voted``, which holds the
 retire fields, ``chk_voted``, ``staging_control``, ``reset``) a flip must end
 as no effect. A path missing from the design fails the build, and a flipped bit
-that kept its value fails the trial.
+that kept its value fails the trial. The LP build has three classes of its own
+for stochastic rounding and INT4: ``sr_hash`` (``u_sr.sr_*_p2``), ``sr_random``
+(``u_sr.sr_*_p3``) and ``dot_product`` (``u_mul.u_dot.dot_*``). ``sr`` and
+``seed`` also ride in registers of the classes ``seq_queue``, ``seq_voted``,
+``seq_sideband``, ``sideband_skew`` and ``drain_sideband``.
 
 Each datapath register has a window of the cycles after the issue cycle t0 in
 which a row is in it, widened by one cycle on each side. Stage s starts at t0 +
@@ -640,13 +686,29 @@ Target                   Trials                       Fails when
 Random draws reach the registers of stochastic rounding and INT4 too rarely to
 count on them (about one trial in 300 lands on an ``sr`` or ``seed`` bit of a
 sideband skew register), so ``top-run-faults_directed_lp`` flips them on
-purpose. ``dv/fault/erm_directed_lp.txt`` lists nine register groups: the
-partly hashed word, r, the ``sr`` bits with their parity, the ``seed`` and
-``sr`` fields of the stage sideband skew, the sequencer's sideband and mode
-registers, and the dot unit's rows and pair. ``erm_directed.py`` gives each
-register the cycle after issue in which it holds its row. The groups take turns
-over 54 trials on ``fault_mix_lp``, and each flip lands on a live row of its
-kind (floating rows with ``sr`` set, or INT4 rows) in that cycle.
+purpose. ``dv/fault/erm_directed_lp.txt`` lists the nine register groups below,
+and ``erm_directed.py`` gives each register the cycle after issue in which it
+holds its row. The groups take turns over 54 trials on ``fault_mix_lp``, and
+each flip lands on a live row of its kind (floating rows with ``sr`` set, or
+INT4 rows) in that cycle. The test checks the restart at the aimed row, not the
+type of the record that caused it. The cell registers in the table sit below
+``u_cell`` of every stage and lane, and the skew registers below
+``g_stage[s].u_stage``.
+
+===================  ========================================================================  ===========  =======
+Group                Registers and bits                                                        Step         Rows
+===================  ========================================================================  ===========  =======
+``sr_hash_word``     ``u_sr.sr_mix_p2``                                                        P2           ``sr``
+``sr_random_value``  ``u_sr.sr_rand_p3``                                                       P3           ``sr``
+``sr_enable``        ``u_sr.sr_en_p2``, ``sr_par_p2``, ``sr_en_p3``, ``sr_par_p3``             P2, P3       ``sr``
+``sideband_seed``    ``stg_sb_skew_q[0]`` to ``stg_sb_skew_q[3]``, bits 49:34                  M1 to P2     ``sr``
+``sideband_sr``      ``stg_sb_skew_q[0]`` to ``stg_sb_skew_q[3]``, bit 33                      M1 to P2     ``sr``
+``sequencer_sb``     ``u_ctl.u_seq.seq_sb_t2``, bits 49:33                                     T2           ``sr``
+``sequencer_modes``  ``u_ctl.u_seq.seq_iss_mode_t0`` and ``seq_iss_mpar_t0`` (T0),             T0, T1       ``sr``
+                     ``seq_sb_t1`` and ``seq_sb_par_t1`` (T1), every bit
+``dot4_rows``        ``u_mul.u_dot.dot_cut_m1``, ``dot_res_m1``                                M1           INT4
+``dot4_pair``        ``u_mul.u_dot.dot_s_q``, ``dot_c_q``, ``dot_res_q``                       P0           INT4
+===================  ========================================================================  ===========  =======
 
 Formal proofs
 -------------
@@ -1116,7 +1178,8 @@ Scope limits
 
 No test or proof covers these cases.
 
-* Formats other than BF16 beyond ``fmt_random``.
+* LP formats other than BF16 in the protocol-error, reset, register and review
+  tests and in ``fault_double`` and ``fault_hold``, which run BF16 vectors only.
 * Reset while ``irq`` is high.
 * The drain's bounded wait and its type 16 log at the top level, because no
   single flip at the top can lose a row copy (``unit-drain_wait`` only).

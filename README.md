@@ -23,28 +23,32 @@ instruction from its held operands.
 
 ## Release
 
-This is release 1.0 with stochastic rounding and INT4 added to the LP build.
-Every feature below is in the RTL of its build and tested at the top level.
-The last full `make ci` took 39 min 32 s on a clean clone. The layouts, the
-full campaigns, the gate-level checks and the synthesis of the DP cell, the
-stage parts and the control part were last run on the release 1.0 RTL, before
-these two features, and their rows under "Measured results" say so. The
-limits are under "Known issues".
+This is release 1.1. It adds stochastic rounding and INT4 to the LP build,
+and `VERSION` reads 0x00010001 in both builds. The DP build takes the same
+commands as in release 1.0. Every feature below is in the RTL of its build and
+tested at the top level, and the limits are under "Known issues".
 
 ## Features
 
 - LP build: 8 stages by 16 lanes, one row per cycle, BF16 and FP16 (two
   products per stage), E4M3, E5M2 and signed or unsigned INT8 (four products
-  per stage) and signed or unsigned INT4 (eight products per stage, 1,024
-  multiply-accumulates per cycle), accumulating into FP32 or INT32.
-- Fused DPn.5 per stage with one rounding to FP32 (round to nearest even), a
-  48-bit alignment window with per-addend sticky bits, and radix-4 Booth
-  multiplier slices with carry-save compressor trees.
-- Stochastic rounding per instruction in the LP build. Each stage result is
-  rounded up when the 16 bits below its FP32 rounding position plus a random
-  value carry out. The random value is a fixed hash of the command's 16-bit
-  seed and the row, stage and lane, so a replayed row rounds exactly as its
-  first issue did, and it is held under parity in every cell.
+  per stage) and signed or unsigned INT4 (eight products per stage),
+  accumulating into FP32 or INT32.
+- Fused DPn.5 per stage with one rounding to FP32 (round to nearest even, or
+  stochastic), a 48-bit alignment window with per-addend sticky bits, and
+  radix-4 Booth multiplier slices with carry-save compressor trees.
+- Stochastic rounding of the floating formats per instruction in the LP build,
+  chosen by command bit 13 (`sr`) with a 16-bit seed in bits 39:24. Each stage
+  result is rounded up when the 16 bits below its FP32 rounding position plus
+  a random value carry out. The random value is a fixed hash of the seed and
+  the row, stage and lane, so a replayed row rounds exactly as its first issue
+  would have. It is held under parity in every cell.
+- INT4 in the LP build (`fmt` 5), 1,024 multiply-accumulates per cycle, with
+  A and B elements signed or unsigned by `a_signed` and `b_signed`. A dot unit
+  beside the multiplier slices adds the eight products of a stage exactly, and
+  the INT32 result wraps modulo 2^32 as for INT8.
+- `CONFIG` bits 28 (`sr`) and 29 (`int4`) read 1 in the LP build and 0 in the
+  DP build.
 - DP build: 8 stages by 4 lanes of binary64 or binary32 fused multiply-add,
   bit for bit as SoftFloat, with a radix-8 Booth multiplier.
 - Denormal inputs and outputs honored or flushed per instruction, IEEE flags
