@@ -1097,9 +1097,15 @@ RAM word or is the zero row of a C = 0 instruction. The test is ``dp_directed``
 (``GATE_TEST``). Verilator does not read the UDP tables of the platform's cell
 models, so Yosys models the cells from their Liberty functions. ``make
 gate-ctl-lp`` does the same with the LP netlist in ``bf16_directed``
-(``GATE_TEST_LP``). The compare starts at the first clock edge with ``rst_n``
-low, because in Verilator a synchronized reset that starts low has no falling
-edge. The run prints how many rows, beats and held B writes it compared and
+(``GATE_TEST_LP``). The lockstep is built with the flags of the top-level
+tests, and in addition the width and port connection warnings (``WIDTHEXPAND``,
+``WIDTHTRUNC``, ``PINMISSING`` and ``IMPLICIT``) are errors, so a netlist port
+whose width differs from the lockstep's wire, or a port left unconnected,
+fails the build. The waivers for the generated cell models and for warnings
+of the top-level testbench itself are given by rule and file in
+``dv/gate/erm_gate_lockstep.vlt``, each with its reason. The compare starts
+at the first clock edge with ``rst_n`` low, because in Verilator a
+synchronized reset that starts low has no falling edge. The run prints how many rows, beats and held B writes it compared and
 fails if any of these is zero. A netlist older than the shared definitions,
 the config or the SDC is synthesized again first.
 

@@ -89,13 +89,21 @@ gate-reset: gate-check-flow
 # platform's cell models are UDP tables, which Verilator does not read, so the
 # cells are modelled from their Liberty functions by Yosys. Arguments: build
 # folder, synthesis work folder, file lists, parameters, test.
+#
+# VFLAGS lets warnings pass, so width and port connection warnings are made
+# errors here. A netlist port that differs in width from the lockstep's wire
+# then fails the build. The waivers of the netlist, cell models and top-level
+# testbench are in the lockstep's configuration file, each by rule and file.
+GATE_VFLAGS := -Werror-WIDTHEXPAND -Werror-WIDTHTRUNC -Werror-PINMISSING -Werror-IMPLICIT \
+	dv/gate/erm_gate_lockstep.vlt
+
 define GATE_LOCKSTEP
 	@mkdir -p $(1)/run
 	sed 's/^module erm_ctl(/module erm_ctl_netlist(/' $(call GATE_NETLIST,$(2)) > $(1)/erm_ctl_netlist.v
 	grep -q '^module erm_ctl_netlist(' $(1)/erm_ctl_netlist.v
 	TMPDIR=/tmp $(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $(1)/asap7_cells.v'
 	start=$$(date +%s); \
-	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style $(addprefix -f ,$(3)) \
+	$(VERILATOR) $(VFLAGS) $(GATE_VFLAGS) $(addprefix -f ,$(3)) \
 		dv/gate/erm_gate_lockstep.sv $(1)/erm_ctl_netlist.v $(1)/asap7_cells.v \
 		$(wildcard syn/models/*.v) --top-module erm_tb_top $(4) \
 		-Mdir $(1)/obj -o erm_tb_top > $(1)/build.log 2>&1 \

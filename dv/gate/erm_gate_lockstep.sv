@@ -162,12 +162,17 @@ module erm_gate_lockstep #(
       .stg_rec_type  (stg_rec_type)
   );
 
-  longint cycle = 0;
+  longint cycle;
 
   // Both copies keep their power-up values until the first clock edge with
   // rst_n low, because the synchronized reset can start low and then has no
   // falling edge. Nothing is compared or recorded before that edge.
-  logic   reset_seen = 1'b0;
+  logic   reset_seen;
+
+  initial begin
+    cycle = 0;
+    reset_seen = 1'b0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
@@ -284,16 +289,16 @@ module erm_gate_lockstep #(
   wire a_differs;
   wire c_differs;
 
-  logic [ERM_HOLD_ROWS-1:0] a_written = '0;
-  logic [ERM_HOLD_ROWS-1:0] c_written = '0;
+  logic [ERM_HOLD_ROWS-1:0] a_written;
+  logic [ERM_HOLD_ROWS-1:0] c_written;
   issue_t issue_hist[0:HIST-1];
   issue_t a_source;
   issue_t c_source;
-  logic a_loaded = 1'b0;
-  logic c_loaded = 1'b0;
-  logic c_idle_noted = 1'b0;
-  longint a_load_cycle = 0;
-  longint c_load_cycle = 0;
+  logic a_loaded;
+  logic c_loaded;
+  logic c_idle_noted;
+  longint a_load_cycle;
+  longint c_load_cycle;
   wire [ERM_HOLD_AW-1:0] issue_addr = {seq_iss_slot, seq_iss_row};
 
   assign a_differs = {gate_a_row, gate_apar_row} != {sbuf_a_row, sbuf_apar_row};
@@ -341,6 +346,13 @@ module erm_gate_lockstep #(
   // Source of each row register. The hold RAMs are not reset, so a word counts
   // as written from its first write after power-up.
   initial begin
+    a_written = '0;
+    c_written = '0;
+    a_loaded = 1'b0;
+    c_loaded = 1'b0;
+    c_idle_noted = 1'b0;
+    a_load_cycle = 0;
+    c_load_cycle = 0;
     for (int depth = 0; depth < HIST; depth++) issue_hist[depth] = '0;
   end
 
@@ -380,11 +392,19 @@ module erm_gate_lockstep #(
   // The run prints them at its end, and the make target fails without A and
   // C rows, result beats and held B writes, so a lockstep that never compared
   // (a bind that attached nowhere, a valid that never rose) cannot pass.
-  longint compared_a_rows = 0;
-  longint compared_c_rows = 0;
-  longint compared_beats = 0;
-  longint compared_b_writes = 0;
-  longint compared_apb_reads = 0;
+  longint compared_a_rows;
+  longint compared_c_rows;
+  longint compared_beats;
+  longint compared_b_writes;
+  longint compared_apb_reads;
+
+  initial begin
+    compared_a_rows = 0;
+    compared_c_rows = 0;
+    compared_beats = 0;
+    compared_b_writes = 0;
+    compared_apb_reads = 0;
+  end
 
   always @(posedge clk) begin
     if (reset_seen) begin
