@@ -129,7 +129,7 @@ missing.
 |---|---|
 | `make soak` | The full unit sweeps: every register bit of each cell flipped, a million random rows per cell, a million products per multiplier |
 | `make faults`, `make faults-short` | The full fault campaign of both builds (3,000 trials each) and the short ones again |
-| `make synth` | The flow's synthesis and pre-placement timing of the lane cells, the layout parts and the full-size tops |
+| `make synth` | Every part passes its report at the slow corner against 2.5 ns. On the current RTL, `make synth-cell_dp` gives the DP lane cell at 38,171 cells, 1,816 flops and a worst slack of 268 ps, and `make synth-dp_stage` the DP stage at 1 lane at 51,567 cells, 5,366 flops and 563 ps. The LP lane cell and the full-size LP top are in the row above. The LP stage at 4 lanes (112,105 cells, 492 ps), the control part (33,988 cells and 24 macros, 1,081 ps on data pins) and the full-size DP top (239,776 cells beside 32 cell models, 1,461,216 with the cells, 708 ps) were last run on the release 1.0 RTL, before the stage's lane flags lost their valid gate |
 | `make pnr` | Layout of the control part at 4 lanes, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
 | `make gate-reset`, `make gate-ctl`, `make gate-rows` | The control part's netlist out of reset from X in Icarus, beside its RTL in a DP top-level test, and beside its RTL in Icarus for the stage 0 rows (`gate-ctl-lp` and `gate-rows-lp` for the LP netlist). `gate-ctl` needs about 3.3 GB |
 | `make probes` | Every check point of both lane cells tied off on a copy of the RTL, each run against the unit tests of `make test` |
