@@ -1329,7 +1329,6 @@ module tb_seq;
   localparam int MAX_REGS = 64;
 
   string root_dir;
-  string build_dir;
   string flip_scope;
   string flip_path[MAX_REGS];
   int flip_width[MAX_REGS];
@@ -1347,8 +1346,11 @@ module tb_seq;
     return "";
   endfunction
 
+  // The list is written to the folder the run was started in, not to +build,
+  // because runs side by side that shared one list removed and rewrote it
+  // while another run was reading it
   task automatic list_flops(input string file_list, input string top, input string scope);
-    string list_path = {build_dir, "/", top, ".flops"};
+    string list_path = {top, ".flops"};
     string cmd;
     string line;
     string name;
@@ -1360,12 +1362,11 @@ module tb_seq;
     n_flip_bits = 0;
     flip_scope = scope;
     cmd = $sformatf(
-        "rm -f \"%s\" && cd \"%s\" && \"${PY:-python3}\" dv/fault/erm_flops.py --files %s --top %s --out \"%s\"",
+        "out=\"$PWD/%s\" && rm -f \"$out\" && cd \"%s\" && \"${PY:-python3}\" dv/fault/erm_flops.py --files %s --top %s --out \"$out\"",
         list_path,
         root_dir,
         file_list,
-        top,
-        list_path
+        top
     );
     if ($system(cmd) != 0) begin
       fail($sformatf("flop listing of %s failed", top));
@@ -1673,7 +1674,6 @@ module tb_seq;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 12345;
     if (!$value$plusargs("root=%s", root_dir)) root_dir = ".";
-    if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
     void'($urandom(seed));
     reg_enable = 1'b1;
     clear_phase();
