@@ -308,6 +308,7 @@ module tb_seq;
   int n_state_fix;
   int fix_due;
   int n_hist_idle;
+  int n_pend_idle;
   bit hist_pend;
   int hist_from;
   int lat_from;
@@ -954,6 +955,7 @@ module tb_seq;
         // restarted
         hist_pend = 1'b0;
         n_hist_idle++;
+        n_pend_idle++;
         fix_due = c + 1;
       end else if (hist_pend) begin
         // Restart one cycle after a history error at the row the drain
@@ -1554,6 +1556,7 @@ module tb_seq;
     want_fix = 0;
     fix_due = -10;
     n_hist_idle = 0;
+    n_pend_idle = 0;
     hist_pend = 1'b0;
     lat_from = -1;
     lat_worst = 0;
@@ -1825,6 +1828,42 @@ module tb_seq;
     run_phase("histidle", 0, 0);
     if (n_hist_idle != 1) fail("history error not taken as one with nothing in flight");
 
+    // History error in the cycle in which the drain accepts the last issued
+    // row, while the next command waits for its A operand. The checker finds
+    // nothing in flight only when it tests again in the cycle of the pending
+    // restart.
+    clear_phase();
+    for (int i = 0; i < 8; i++) add_cmd(4, 1'b0, 0, 64'd0);
+    a_hold_cmd = 4;
+    trig[0] = '{
+        cmd: 3,
+        row: 3,
+        want_rp: 0,
+        stage: 0,
+        step: 0,
+        drain: 0,
+        comp_off: NONE,
+        comp_stage: 0,
+        comp_step: 0,
+        hflip_delay: TAP_ACC,
+        used: 0
+    };
+    n_trig = 1;
+    fork
+      begin
+        wait (rst_n);
+        a_hold_until = cyc + 400;
+      end
+    join_none
+    want_fix = 1;
+    run_phase("pendidle", 0, 0);
+    if (n_hist_idle != 1 || n_pend_idle != 1)
+      fail($sformatf(
+           "pendidle: %0d idle history errors, %0d of them at the pending restart",
+           n_hist_idle,
+           n_pend_idle
+           ));
+
     // Single restart, younger instructions issue again
     clear_phase();
     for (int i = 0; i < 12; i++) add_cmd(8, 1'b0, 0, 64'd0);
@@ -2044,6 +2083,7 @@ module tb_seq;
     flips_on = 1'b0;
     $display("  %0d history flips with nothing in flight, %0d replays measured", n_hist_idle,
              n_lat);
+    $display("  %0d idle history flips found at the pending restart", n_pend_idle);
     if (n_hist_idle < 5)
       fail($sformatf("histsweep: only %0d history flips with nothing in flight", n_hist_idle));
     if (n_state_fix != n_hist_idle)
