@@ -43,3 +43,22 @@ soak: $(addprefix soak-,$(SOAK_UNITS))
 
 soak-%: venv
 	$(MAKE) --no-print-directory unit-$* UNIT_ARGS_$*='$(SOAK_ARGS_$*)'
+
+# Sequencer bench at several seeds, each run in a folder of its own, for
+# example make unit-seq-seeds SEQ_SEEDS="2 14". make test keeps the one seed
+# in UNIT_ARGS_seq.
+SEQ_SEEDS ?= $(shell seq 1 20)
+
+.PHONY: unit-seq-seeds
+
+unit-seq-seeds: $(addprefix unit-seq-seed-,$(SEQ_SEEDS))
+
+unit-seq-seed-%: $(BUILD)/unit/seq/obj/tb_seq venv
+	@mkdir -p $(BUILD)/unit/seq/seed$*
+	@cd $(BUILD)/unit/seq/seed$* && PY=$(PY) ROOT=$(CURDIR) \
+		../obj/tb_seq $(RUN_FLAGS) $(COV_RUN_FLAGS) +root=$(CURDIR) \
+		$(filter-out +seed=%,$(UNIT_ARGS_seq)) +seed=$* > run.log 2>&1; \
+		status=$$?; $(SVA_VERDICT); \
+		if grep -q '^TEST PASSED' run.log && [ $$status -eq 0 ]; then \
+			echo "unit-seq seed $*: passed"; \
+		else grep -m5 '^ERROR' run.log; echo "unit-seq seed $*: FAILED"; exit 1; fi
