@@ -154,8 +154,8 @@ Row  Case                                      Severity  Design                 
                                                          is logged as type 16 and counted as
                                                          uncorrected, and the rows after it are
                                                          restarted in order.
-30   After an issue history error the drain    Medium    The delayed restart is dropped when the     Sequencer unit test (phase
-     can accept the last issued row in the               row the drain waits for is the sequencer's  ``histsweep``).
+30   After an issue history error the drain    Medium    The delayed restart is dropped when the     Sequencer unit test (phases
+     can accept the last issued row in the               row the drain waits for is the sequencer's  ``pendidle`` and ``histsweep``).
      same cycle, and the delayed restart then            next row, and the slot keeps its replay.
      names a row not yet issued, which
      poisons a good row and logs an error for

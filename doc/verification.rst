@@ -495,11 +495,14 @@ Unit            Stimulus and checks
 ==============  ==========================================================================================================================
 ``apb_regs``    Every register, counter, the error log and the interrupt of ``erm_apb_regs``.
 ``seq``         ``erm_seq`` and ``erm_chk`` together, with records injected at chosen history taps. Phases ``random``, ``rate``,
-                ``credits``, ``illegal``, ``cmdparity``, ``recflip``, ``disable``, ``histidle``, ``restart``, ``replayfail``, ``oldest``,
-                ``pair``, ``allpoison``, ``backtoback``, ``lost``, ``histpar``, ``histpoison``, ``ctlflip``, ``chkflip``, ``histsweep``,
-                ``randfault``, ``cmdflip``, ``wraprestart`` and ``realloc``. ``cmdflip`` flips each of the 64 command bits and the parity
-                bit once in a queued command, and ``histsweep`` flips random history taps and bits in traffic with gaps and holds the
-                replay to the limit.
+                ``credits``, ``illegal``, ``cmdparity``, ``recflip``, ``disable``, ``histidle``, ``pendidle``, ``restart``,
+                ``replayfail``, ``oldest``, ``pair``, ``allpoison``, ``backtoback``, ``lost``, ``histpar``, ``histpoison``, ``ctlflip``,
+                ``chkflip``, ``histsweep``, ``randfault``, ``cmdflip``, ``wraprestart`` and ``realloc``. ``cmdflip`` flips each of the 64
+                command bits and the parity bit once in a queued command, and ``histsweep`` flips random history taps and bits in traffic
+                with gaps and holds the replay to the limit. ``pendidle`` flips a history bit in the cycle in which the drain accepts the
+                last issued row, while the next instruction waits for its A operand, so that the checker only clears the history at the
+                pending restart (``c_pend_idle``). Each run writes its flop lists into the folder it was started in.
+                ``make unit-seq-seeds`` runs the bench at every seed in ``SEQ_SEEDS``, each in a folder of its own.
 ``stage_buf``   ``erm_stage_buf`` and ``erm_bhold``. A beat is only taken while its own fill pointer is current. Every bit of every voted
                 copy and of the reset chains flipped in traffic at least twice, with no change to any write, read or packet end and one
                 ``sbuf_vote_fix`` pulse per voted-copy flip.

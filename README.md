@@ -137,6 +137,7 @@ missing.
 | `make pnr` | Layout of the control part at 4 lanes, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
 | `make gate-reset`, `make gate-ctl`, `make gate-rows` | The control part's netlist out of reset from X in Icarus, beside its RTL in a DP top-level test, and beside its RTL in Icarus for the stage 0 rows (`gate-ctl-lp` and `gate-rows-lp` for the LP netlist). `gate-ctl` needs about 3.3 GB |
 | `make probes` | Every check point of both lane cells tied off on a copy of the RTL, each run against the unit tests of `make test` |
+| `make unit-seq-seeds` | The sequencer testbench once for each seed in `SEQ_SEEDS` (1 to 20 unless given), each run in a folder of its own under `build/unit/seq` |
 
 ## Measured results
 
@@ -172,7 +173,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make formal` | 72 tasks pass in the run above, and the 6 tasks of the INT4 dot unit (`formal-dot4`, depth 4, cover 5, about 2 minutes) pass run alone, because the run above did not yet include them: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies. The longest task, `mul_slice_prove_w8`, took 632 s |
 | `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
-| `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by `unit-seq` at seed 13 |
+| `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by phase `pendidle` of `unit-seq` at every seed from 1 to 20 (`make unit-seq-seeds`) |
 | `make synth-cell_lp`, `make synth-lp_top` | On the current RTL at the slow corner against 2.5 ns: LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. Full-size LP top 356,299 cells and 24 macros beside 128 instances of the one cell model (3,863,371 with the cells), 345 ps |
 | `make synth` | Every part passes its report at the slow corner against 2.5 ns. On the current RTL: `make synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, worst slack 268 ps, and `make synth-dp_stage` DP stage at 1 lane 51,567 cells, 5,366 flops, 563 ps. The LP lane cell and the full-size LP top are in the row above. Not repeated on the current RTL, for lack of time: the LP stage at 4 lanes (release 1.0: 112,105 cells, 492 ps), the control part (33,988 cells and 24 macros, 1,081 ps on data pins) and the full-size DP top (239,776 cells beside 32 cell models, 1,461,216 with the cells, 708 ps) |
 | `make pnr-ctl` | Not repeated on the current RTL, because one layout at a time fits in memory and the LP stage took the time. Release 1.0 figures: Control part at 4 lanes routed: 32,772 cells and 11 register-file macros at 27% utilization (die 28,981 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 641 ps (WC) and 1,235 ps (BC), hold 24 ps and 17 ps, reset recovery 1,610 ps and 2,076 ps, removal 155 ps and 82 ps. 1.2 hours with the detailed route paused for memory part of that time, peak 15.0 GB |
@@ -222,13 +223,18 @@ interface document (section "Fault model").
   the aim of 30 minutes. The LP top-level simulation runs about 2.5 times
   slower per cycle than in release 1.0 (the short LP campaign 299 s against
   101 s, `review_retire` 552 s), and the cause has not been profiled.
-- `unit-seq` reaches the checker's `c_pend_idle` case only through random
-  traffic, at the seed 13 chosen for it, and the bench fails at seeds 2 and 14
-  because its slot record flip phase then finds no register to flip. The
-  copies of `sr` and the seed in the voted slot records and the command queue
-  are flipped by the campaigns' random draws only. The LP stage bench runs
-  stage 2 with lanes 0 and 1, so the other stage and lane numbers reach H only
-  through the cell bench's ports and the top-level tests.
+- `make test` runs `unit-seq` at seed 13 only. Seeds 1 to 20 pass in
+  `make unit-seq-seeds`, run one at a time and with `-j3`. The bench writes
+  its flop lists into the folder it is started in, so two runs started in one
+  folder overwrite each other's lists as well as their logs and can fail.
+- No top-level test aims a flip at the copies of `sr` and the seed in the
+  voted slot records and the command queue. `unit-seq` flips every bit of the
+  three slot record copies once (phase `recflip`) and each of the 64 command
+  bits and the parity of a queued command once (phase `cmdflip`), `sr` and the
+  seed included, while `review_slot_records` and the campaigns reach them by
+  random draws only. The LP stage bench runs stage 2 with lanes 0 and 1, so the
+  other stage and lane numbers reach H only through the cell bench's ports and
+  the top-level tests.
 - The proofs are bounded except the operand port's. The symmetry proofs run
   one LP instruction of at most two rows on two lanes and one or two stages
   (depths 30 and 34) with the lane cell replaced by the same abstract function
