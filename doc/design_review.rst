@@ -247,6 +247,6 @@ SR-3  A DP command with ``sr`` clear and bit    Minor     Bits 13 and 39:24 stay
       24 set was illegal in release 1.0, and              build, and the sequencer decodes them by    each of bits 24 to 39 and ``fmt`` 5.
       the first draft made it run.                        build.
 SR-4  Stage and lane numbers as cell            Minor     Stage and lane enter the cell as input      ``make synth`` of the full-size LP top
-      parameters give 128 different cells in             ports that ``erm_stage`` ties to            with one cell model.
+      parameters give 128 different cells in              ports that ``erm_stage`` ties to            with one cell model.
       the full-size synthesis.                            constants.
 ====  ========================================  ========  ==========================================  =======================================
