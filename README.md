@@ -176,9 +176,9 @@ with other builds and layouts, so run times are upper bounds.
 | `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by phase `pendidle` of `unit-seq` at every seed from 1 to 20 (`make unit-seq-seeds`) |
 | `make synth-cell_lp`, `make synth-lp_top` | On the current RTL at the slow corner against 2.5 ns: LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. Full-size LP top 356,299 cells and 24 macros beside 128 instances of the one cell model (3,863,371 with the cells), 345 ps |
 | `make synth` | Every part passes its report at the slow corner against 2.5 ns. On the current RTL: `make synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, worst slack 268 ps, and `make synth-dp_stage` DP stage at 1 lane 51,567 cells, 5,366 flops, 563 ps. The LP lane cell and the full-size LP top are in the row above. Not repeated on the current RTL, for lack of time: the LP stage at 4 lanes (release 1.0: 112,105 cells, 492 ps), the control part (33,988 cells and 24 macros, 1,081 ps on data pins) and the full-size DP top (239,776 cells beside 32 cell models, 1,461,216 with the cells, 708 ps) |
-| `make pnr-ctl` | Not repeated on the current RTL, because one layout at a time fits in memory and the LP stage took the time. Release 1.0 figures: Control part at 4 lanes routed: 32,772 cells and 11 register-file macros at 27% utilization (die 28,981 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 641 ps (WC) and 1,235 ps (BC), hold 24 ps and 17 ps, reset recovery 1,610 ps and 2,076 ps, removal 155 ps and 82 ps. 1.2 hours with the detailed route paused for memory part of that time, peak 15.0 GB |
+| `make pnr-ctl` | On the current RTL. Control part at 4 lanes routed: 36,410 cells and 11 register-file macros at 27% utilization (die 30,587 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 682 ps (WC) and 1,212 ps (BC), hold 30 ps and 5 ps, reset recovery 1,422 ps and 1,971 ps, removal 245 ps and 114 ps. 58 minutes, peak 17.3 GB (detailed route) |
 | `make pnr-lp_stage` | On the current RTL. LP stage at 1 lane routed: 33,626 cells at 35% utilization (die 13,556 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 100 ps (WC) and 1,300 ps (BC), hold 32 ps and 20 ps, reset recovery 1,692 ps and 1,853 ps, removal 47 ps and 43 ps. 1.3 hours, peak 11.2 GB |
-| `make pnr-dp_stage` | Not repeated on the current RTL, for the reason of `make pnr-ctl`. Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
+| `make pnr-dp_stage` | Not repeated on the current RTL. Its 2 hours at up to 17.8 GB could not share the machine with the top-level builds of this release, and the control part was laid out instead. Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
 | `make gate-reset` | Not repeated on the current RTL for lack of time. On release 1.0: The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
 | `make gate-ctl` | On the current RTL, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 22 minutes and 3.2 GB |
 | `make gate-ctl-lp` | Not repeated on the current RTL for lack of time. On release 1.0, before the width and port connection errors: The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes), no mismatch and no assertion failure. About 23 minutes, one process at 6.9 GB and the build at about 15 GB. Run before the lockstep skipped the cycles before the first edge with `rst_n` low, a change made because the voted reset can start low in Verilator and then fail cycle 0 on some seeds |
