@@ -517,12 +517,14 @@ Unit            Stimulus and checks
 ``cell_lp``     Rows with results from the model (random vectors, the corners of ``dv/unit/cell_lp/cell_corners.py``, directed cases),
                 then random rows for silence of the checks and result parity. Stochastic rows of every floating format from
                 ``gen_cell_lp.py``: corner rows with a chosen D (0, 0xFFFF, 0xFFFF through a sticky bit, 1, 0x8000, a carry into the
-                exponent), each at r = 0, 0xFFFF and either side of its threshold with the seed from the model's inverse of H, the
-                design document's examples, the sticky carry, a round-up to infinity and tiny sums with and without output flush, and
-                every stage and lane number. INT4 rows: every value pair at each element position in all four signedness mixes, and
-                random rows. Every bit of every register flipped in each of the seven cycles of an isolated row, and a result-altering
-                flip must be detected. Flips of the random value registers (``u_sr``) must be caught by type 7 in P2 or type 9 in P3,
-                and of the dot unit (``u_mul.u_dot``) by type 6, on rows that use them. Then the forced faults.
+                exponent), each at r = 0, 0xFFFF and either side of its threshold with the seed from the model's inverse of H, the design
+                document's examples, the sticky carry, a round-up to infinity and tiny sums with and without output flush, and every stage
+                and lane number. Edge rows at both sides of the threshold: a largest denormal partial rounded up into 2^-126 with and
+                without output flush, and sums below 2^-129 that the rounding step shifts right. INT4 rows: every value pair at each
+                element position in all four signedness mixes, and random rows. Every bit of every register flipped in each of the seven
+                cycles of an isolated row, and a result-altering flip must be detected. Flips of the random value registers (``u_sr``)
+                must be caught by type 7 in P2 or type 9 in P3, and of the dot unit (``u_mul.u_dot``) by type 6, on rows that use them.
+                Then the forced faults.
 ``cell_dp``     SoftFloat comparison on the directed corners and random vectors of ``gen_cell_dp.py``, then silent random operations.
                 Every bit of every register flipped for seven operations. A result-altering flip no check catches fails unless waived in
                 ``flip_waivers.txt``, and at least one flip must be caught by the adder's top bits. Then the forced faults.
@@ -975,8 +977,10 @@ The cover points of stochastic rounding and INT4 are ``cover property``
 statements in ``dv/coverage/erm_lp_covers.sv``, bound into every unit build:
 round-up and no round-up at each of the four corners of r and D (0 and
 0xFFFF each, where only D = r = 0xFFFF can round up), a stochastic round-up
-that carries into the exponent, stochastic rounding of a denormal result, the
-INT4 decode at the sequencer, an INT4 row through the dot unit, the ends of the
+that carries into the exponent, stochastic rounding of a denormal result, D + r
+at exactly 2^16 and at 2^16 - 1, a tiny sum rounded up into 2^-126, a sum on the
+rounding step's right-shift path rounded up and kept, the INT4 decode at the
+sequencer, an INT4 row through the dot unit, the ends of the
 dot sum (1,800 and -960) and a dot pair held behind a bubble. They count like
 the checkers' covers.
 

@@ -15,7 +15,14 @@ module erm_round_lp_cover (
     input wire        rnd_sr_p3,
     input wire [15:0] rnd_rand_p3,
     input wire [31:0] rnd_r_out,
-    input wire [ 3:0] rnd_flags_out
+    input wire [ 3:0] rnd_flags_out,
+
+    // Inside the rounding step
+    input wire        rnd_normal_p3,
+    input wire        rnd_below_p3,
+    input wire [15:0] rnd_tail_p3,
+    input wire [16:0] rnd_sr_sum_p3,
+    input wire        rnd_carry_p3
 );
 
   `include "erm_dpas_defs.vh"
@@ -84,6 +91,22 @@ module erm_round_lp_cover (
   cover property (@(posedge clk)
       cov_sr_row_out && cov_exp_out == 8'd0 && rnd_r_out[FRAC_W-1:0] != 23'd0 &&
       rnd_flags_out[ERM_FLAG_NX]);
+
+  // D + r exactly at 2^16 and one below it, at the rounding step
+  c_sr_sum_at_carry :
+  cover property (@(posedge clk) cov_sr_row_p3 && rnd_sr_sum_p3 == 17'h10000);
+  c_sr_sum_below_carry :
+  cover property (@(posedge clk) cov_sr_row_p3 && rnd_sr_sum_p3 == 17'h0FFFF && rnd_tail_p3 != 16'd0);
+
+  // A tiny sum rounded up into 2^-126, and tiny sums on the right-shift path
+  // rounded both ways
+  c_sr_denormal_carry :
+  cover property (@(posedge clk) cov_sr_row_p3 && !rnd_normal_p3 && rnd_carry_p3);
+  c_sr_right_up :
+  cover property (@(posedge clk) cov_sr_row_p3 && rnd_below_p3 && rnd_sr_sum_p3[16]);
+  c_sr_right_keep :
+  cover property (@(posedge clk)
+      cov_sr_row_p3 && rnd_below_p3 && !rnd_sr_sum_p3[16] && rnd_tail_p3 != 16'd0);
 
 endmodule
 
@@ -203,7 +226,12 @@ bind erm_round_lp erm_round_lp_cover u_round_lp_cover (
     .rnd_sr_p3    (rnd_sr_p3),
     .rnd_rand_p3  (rnd_rand_p3),
     .rnd_r_out    (rnd_r_out),
-    .rnd_flags_out(rnd_flags_out)
+    .rnd_flags_out(rnd_flags_out),
+    .rnd_normal_p3(rnd_normal_p3),
+    .rnd_below_p3 (rnd_below_p3),
+    .rnd_tail_p3  (rnd_tail_p3),
+    .rnd_sr_sum_p3(rnd_sr_sum_p3),
+    .rnd_carry_p3 (rnd_carry_p3)
 );
 
 bind erm_dot4_lp erm_dot4_lp_cover u_dot4_lp_cover (

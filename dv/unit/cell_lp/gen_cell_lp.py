@@ -192,6 +192,62 @@ def special_rows(rng):
     return rows
 
 
+# Tiny sums that the other rows rarely reach: a round-up that carries from the
+# denormal range into 2^-126, and sums so small that the rounding step shifts
+# right. Each is taken at r either side of its threshold.
+def threshold_rows(fmt, modes, a, b, c, want):
+    cand = fp.sr_candidates(fmt, modes[0], modes[1], a, b, c)
+    if cand.fixed or not cand.d or cand.up == cand.down or not want(cand):
+        return []
+    return [Row(fmt, modes, 1, r, a, b, c) for r in (SR_MAX + 1 - cand.d, SR_MAX - cand.d)]
+
+
+def right_shift(fmt, modes, a, b, c):
+    """True when the kept LSB of the sum lies 28 or more bits above the window's LSB."""
+    trace = fp.StageTrace()
+    fp.lp_stage_fp(fmt, modes[0], modes[1], a, b, c, trace)
+    if trace.special or trace.sum == 0:
+        return False
+    base = trace.top - fp.LP_WIN
+    msb = abs(trace.sum).bit_length() - 1 + base
+    return max(msb - 23, -149) - base >= 28
+
+
+def edge_rows(rng, count):
+    bf = fp.FMT_BF16
+    rows = []
+    for sign in (0, 1):
+        for out_flush in (0, 1):
+            modes = (0, out_flush, 0, 0)
+
+            # c is the largest denormal, and a product of the same sign fills D
+            made = 0
+            while made < count:
+                a = fp.join_dword(bf, [bf16(sign, -75, rng.getrandbits(7)), 0])
+                b = fp.join_dword(bf, [bf16(0, rng.randint(-88, -76), rng.getrandbits(7)), 0])
+                new = threshold_rows(bf, modes, a, b, pack(FP32, sign, 0, (1 << 23) - 1),
+                                     lambda cand: (cand.up[0] & 0x7FFFFFFF) == 0x00800000)
+                rows += new
+                made += bool(new)
+
+        # Two products below 2^-129 and a zero partial. Output flush would
+        # write both candidates as zero, so it stays clear here.
+        made = 0
+        while made < 2 * count:
+            ea = rng.randint(-80, -65)
+            a = fp.join_dword(bf, [bf16(sign, ea, rng.getrandbits(7)),
+                                   bf16(sign, ea - rng.randint(1, 30), rng.getrandbits(7))])
+            b = fp.join_dword(bf, [bf16(0, rng.randint(-80, -65), rng.getrandbits(7)),
+                                   bf16(0, rng.randint(-80, -65), rng.getrandbits(7))])
+            c = pack(FP32, sign, 0, 0)
+            if not right_shift(bf, (0, 0, 0, 0), a, b, c):
+                continue
+            new = threshold_rows(bf, (0, 0, 0, 0), a, b, c, lambda cand: True)
+            rows += new
+            made += bool(new)
+    return rows
+
+
 # Random rows of every floating format, most of them with sr set
 def random_sr_rows(rng, count):
     rows = []
@@ -273,6 +329,7 @@ def main():
     parser.add_argument("--int4-count", type=int, default=10000)
     parser.add_argument("--repeat", type=int, default=20)
     parser.add_argument("--run", type=int, default=64)
+    parser.add_argument("--edge-count", type=int, default=4)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -281,6 +338,11 @@ def main():
     corners = place_in_runs(corner_rows(rng, args.repeat), rng, places, args.run)
     randoms = place_in_runs(random_sr_rows(rng, args.sr_count), rng, places, args.run)
     ints = place_in_runs(int4_rows(rng, args.int4_count), rng, places, args.run)
+
+    # The edge rows draw from a stream of their own, so the rows above stay the
+    # same for a given seed
+    edge_rng = random.Random(f"edges-{args.seed}")
+    edges = place_in_runs(edge_rows(edge_rng, args.edge_count), edge_rng, Places(edge_rng), args.run)
 
     # Every format must have rows whose r rounds up and rows whose r rounds down
     failed = False
@@ -295,7 +357,7 @@ def main():
 
     with open(args.out, "w", encoding="ascii") as out:
         out.write("# LP cell stochastic rounding and INT4 rows from gen_cell_lp.py\n")
-        out.write("\n".join(row.cell_line() for row in corners + randoms + ints) + "\n")
+        out.write("\n".join(row.cell_line() for row in corners + randoms + ints + edges) + "\n")
 
 
 if __name__ == "__main__":
