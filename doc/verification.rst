@@ -1013,7 +1013,11 @@ the seed ``ermine`` draw), the residue lines of the LP cell, the DP cell files,
 to m69) takes lines changed for stochastic rounding and INT4: all six control
 lines that an operator applies to (five in ``erm_seq.v``, one in
 ``erm_stage.v``) and six datapath lines of ``erm_round_lp.v``,
-``erm_sr_lp.v`` and ``erm_dot4_lp.v``. ``erm_dpas.v``, ``erm_ctl.v``
+``erm_sr_lp.v`` and ``erm_dot4_lp.v``. The seed ``sr-decision`` draw (m70 to
+m75) takes six lines of ``erm_round_lp.v`` and ``erm_sr_lp.v`` whose text
+names the stochastic decision, the increment, the carry, the hash or its
+parity. All six came from ``erm_round_lp.v``, and ``unit-cell_lp`` kills them
+all. ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
 its ports.

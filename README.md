@@ -170,7 +170,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`unit-seq`, `unit-apb_regs`) | The sequencer with random `sr`, seed and formats 0 to 5, every row's sideband (replays included) against its command, and a DP sequencer beside it with bit 13, each of bits 24 to 39 and format 5 illegal. `CONFIG` of both builds against the register table |
 | `make probes` | Run on the release 1.0 RTL: 39 check points of both lane cells tied off on copies, 34 killed by a test of `make test`, 5 survive with the reason that another check always sees the same single fault. The four new rows were run alone on the current RTL: `lp_sr_par_p2` and `lp_sr_par_p3` killed by `unit-cell_lp`, `lp_dot_res` by `unit-mul_lp`, and `lp_dot_code` survives for the reason of `lp_mul_code` |
 | `make formal` | 72 tasks pass in the run above, and the 6 tasks of the INT4 dot unit (`formal-dot4`, depth 4, cover 5, about 2 minutes) pass run alone, because the run above did not yet include them: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies. The longest task, `mul_slice_prove_w8`, took 632 s |
-| `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line |
+| `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line. The six rows m70 to m75 of the later draw (the stochastic decision, increment, carry and residue lines of `erm_round_lp.v`) were run alone with `make mutants-record MUT_ARGS="m70 m71 m72 m73 m74 m75"`, and `unit-cell_lp` killed all six |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by `unit-seq` at seed 13 |
 | `make synth-cell_lp`, `make synth-lp_top` | On the current RTL at the slow corner against 2.5 ns: LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. Full-size LP top 356,299 cells and 24 macros beside 128 instances of the one cell model (3,863,371 with the cells), 345 ps |
