@@ -213,27 +213,33 @@ def right_shift(fmt, modes, a, b, c):
     return max(msb - 23, -149) - base >= 28
 
 
+def rows_until(count, make, kind):
+    """Rows from make() until count draws gave some, or exit when the draws keep failing."""
+    rows = []
+    made = 0
+    for _ in range(100 * count):
+        new = make()
+        rows += new
+        made += bool(new)
+        if made == count:
+            return rows
+    sys.exit(f"gen_cell_lp.py: no {kind} rows in {100 * count} draws")
+
+
 def edge_rows(rng, count):
     bf = fp.FMT_BF16
     rows = []
     for sign in (0, 1):
-        for out_flush in (0, 1):
-            modes = (0, out_flush, 0, 0)
-
-            # c is the largest denormal, and a product of the same sign fills D
-            made = 0
-            while made < count:
-                a = fp.join_dword(bf, [bf16(sign, -75, rng.getrandbits(7)), 0])
-                b = fp.join_dword(bf, [bf16(0, rng.randint(-88, -76), rng.getrandbits(7)), 0])
-                new = threshold_rows(bf, modes, a, b, pack(FP32, sign, 0, (1 << 23) - 1),
-                                     lambda cand: (cand.up[0] & 0x7FFFFFFF) == 0x00800000)
-                rows += new
-                made += bool(new)
+        # c is the largest denormal, and a product of the same sign fills D
+        def denormal_carry(modes):
+            a = fp.join_dword(bf, [bf16(sign, -75, rng.getrandbits(7)), 0])
+            b = fp.join_dword(bf, [bf16(0, rng.randint(-88, -76), rng.getrandbits(7)), 0])
+            return threshold_rows(bf, modes, a, b, pack(FP32, sign, 0, (1 << 23) - 1),
+                                  lambda cand: (cand.up[0] & 0x7FFFFFFF) == 0x00800000)
 
         # Two products below 2^-129 and a zero partial. Output flush would
         # write both candidates as zero, so it stays clear here.
-        made = 0
-        while made < 2 * count:
+        def below_grid():
             ea = rng.randint(-80, -65)
             a = fp.join_dword(bf, [bf16(sign, ea, rng.getrandbits(7)),
                                    bf16(sign, ea - rng.randint(1, 30), rng.getrandbits(7))])
@@ -241,10 +247,12 @@ def edge_rows(rng, count):
                                    bf16(0, rng.randint(-80, -65), rng.getrandbits(7))])
             c = pack(FP32, sign, 0, 0)
             if not right_shift(bf, (0, 0, 0, 0), a, b, c):
-                continue
-            new = threshold_rows(bf, (0, 0, 0, 0), a, b, c, lambda cand: True)
-            rows += new
-            made += bool(new)
+                return []
+            return threshold_rows(bf, (0, 0, 0, 0), a, b, c, lambda cand: True)
+
+        for out_flush in (0, 1):
+            rows += rows_until(count, lambda: denormal_carry((0, out_flush, 0, 0)), "denormal carry")
+        rows += rows_until(2 * count, below_grid, "right-shift")
     return rows
 
 
