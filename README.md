@@ -163,7 +163,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make fault-full-lp` | Run on the release 1.0 RTL, before stochastic rounding and INT4. 3,000 trials at seed 202, 750 stalled: 752 of 752 result-altering datapath flips detected (one-sided 95% lower bound 99.60%, target 99%), 32 of 32 control flips, 17 of 25 output register flips caught by the receiver and 8 without effect, 227 result FIFO trials all without effect, worst replay 44 cycles with the port ready (52 stalled), no silent flip. Run before the stage's lane flags lost their valid gate |
 | `make fault-full-dp` | Run on the release 1.0 RTL. 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` and before the stage's lane flags lost their valid gate |
 | `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
-| `make test` (`unit-cell_lp`, `unit-mul_lp`) | The LP cell over 75,792 rows from the model, 11,403 of them stochastic in every floating format (r and D corners with seeds from the inverse of H, every stage and lane number) and 10,192 INT4 (every value pair at each element position in the four signedness mixes), and 23,860 sampled flips with no miss, the random value registers caught by their parity (type 7 or 9) and the dot unit by its residue (type 6). The multiplier bench adds 8,192 exhaustive and random INT4 dot sums, both ends of the sum range and every dot unit flop flipped |
+| `make test` (`unit-cell_lp`, `unit-mul_lp`) | The LP cell over 75,856 rows from the model, 11,467 of them stochastic in every floating format (r and D corners with seeds from the inverse of H, a round-up from the largest denormal into 2^-126 and sums on the rounding step's right-shift path at both sides of the threshold, every stage and lane number) and 10,192 INT4 (every value pair at each element position in the four signedness mixes), and 23,860 sampled flips with no miss, the random value registers caught by their parity (type 7 or 9) and the dot unit by its residue (type 6). The multiplier bench adds 8,192 exhaustive and random INT4 dot sums, both ends of the sum range and every dot unit flop flipped |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
 | `make test` (`unit-stage`, `unit-stage_lp`) | The DP stage at 3 lanes (3,116 rows) and the LP stage at 2 lanes (3,064 rows of every LP format, INT4 and stochastic rows with the 51-bit sideband among them) against the model with no mismatch, then sampled flips of every stage register on live rows (918 and 1,334 flips, the random value and dot unit registers in full): every flip that changed a row was flagged by the check the design document names for its register (one LP control flip by a lower check type the cell raised in the same step), none waived |
 | `make test` (`unit-drain`, `unit-drain_wait`) | Every bit of every copy of the retire fields flipped at three places in traffic (108 flips in `unit-drain`, 72 with the sequencer and registers in `unit-drain_wait`), each outvoted with no change at the ports |
@@ -171,7 +171,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`unit-seq`, `unit-apb_regs`) | The sequencer with random `sr`, seed and formats 0 to 5, every row's sideband (replays included) against its command, and a DP sequencer beside it with bit 13, each of bits 24 to 39 and format 5 illegal. `CONFIG` of both builds against the register table |
 | `make probes` | Run on the release 1.0 RTL: 39 check points of both lane cells tied off on copies, 34 killed by a test of `make test`, 5 survive with the reason that another check always sees the same single fault. The four new rows were run alone on the current RTL: `lp_sr_par_p2` and `lp_sr_par_p3` killed by `unit-cell_lp`, `lp_dot_res` by `unit-mul_lp`, and `lp_dot_code` survives for the reason of `lp_mul_code` |
 | `make formal` | 72 tasks pass in the run above, and the 6 tasks of the INT4 dot unit (`formal-dot4`, depth 4, cover 5, about 2 minutes) pass run alone, because the run above did not yet include them: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies. The longest task, `mul_slice_prove_w8`, took 632 s |
-| `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line |
+| `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line. The six rows m70 to m75 of the later draw (the stochastic decision, increment, carry and residue lines of `erm_round_lp.v`) were run alone with `make mutants-record MUT_ARGS="m70 m71 m72 m73 m74 m75"`, and `unit-cell_lp` killed all six |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by phase `pendidle` of `unit-seq` at every seed from 1 to 20 (`make unit-seq-seeds`) |
 | `make synth-cell_lp`, `make synth-lp_top` | On the current RTL at the slow corner against 2.5 ns: LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. Full-size LP top 356,299 cells and 24 macros beside 128 instances of the one cell model (3,863,371 with the cells), 345 ps |
