@@ -2,6 +2,7 @@
 """Detection figures, class counts and the miss list of one fault campaign run."""
 
 import argparse
+import bisect
 import math
 import re
 import sys
@@ -17,6 +18,8 @@ FIELDS = ("number", "sampling", "port", "path", "bit", "cycle", "outcome", "late
 RESTART = re.compile(r"restart at row (\d+) tag (\w+)")
 AIM = re.compile(r"aimed at row (\d+) tag (\w+)")
 UNCORRECTED = re.compile(r"CNT_UNCORR (\d+)")
+KINDS = ("nearest FP", "stochastic FP", "INT8", "INT4", "binary64", "binary32")
+DRAW_LIMIT = 50_000_000
 
 
 def lower_bound(successes, trials):
@@ -45,6 +48,105 @@ def tally(trials):
 def row_text(name, counts, note=""):
     return (f"{name:<18} {counts['hits']:>6} {counts['none']:>9} {counts['corrected']:>9} "
             f"{counts['poisoned']:>8} {counts['received']:>8} {counts['silent']:>6}  {note}")
+
+
+def command_kind(command):
+    fmt = command & 0xF
+    if fmt <= 3:
+        return "stochastic FP" if command >> 13 & 1 else "nearest FP"
+    return {4: "INT8", 5: "INT4", 8: "binary64", 9: "binary32"}.get(fmt, f"fmt {fmt}")
+
+
+def read_workload(path, count):
+    """Tag, row count and kind of the first count instructions of a vector file."""
+    workload = []
+    for line in open(path):
+        fields = line.split()
+        if fields[:1] == ["I"]:
+            command = int(fields[1], 16)
+            workload.append({"tag": f"{command >> 16 & 0xFF:02x}", "rows": (command >> 4 & 7) + 1,
+                             "kind": command_kind(command)})
+    return workload[:count]
+
+
+class Draws:
+    """The xorshift generator of erm_campaign.svh, seeded as the campaign seeds it."""
+
+    def __init__(self, seed):
+        self.state = (seed ^ 0xC0FFEE01) & 0xFFFFFFFF or 1
+
+    def __call__(self):
+        state = self.state
+        state ^= (state << 13) & 0xFFFFFFFF
+        state ^= state >> 17
+        state ^= (state << 5) & 0xFFFFFFFF
+        self.state = state
+        return state
+
+
+def replay_aims(trials, order, draw, control_percent, class_every, copies, spans):
+    """Row copy aimed at by each trial of a random campaign, or None for a
+    storage flip. Returns the first trial whose register, bit or cycle differs
+    from the draws, because then nothing after it can be trusted."""
+    pools, ends, classes = ([], []), ([], []), ([], [])
+    for target in order:
+        pool = 0 if target["population"] == "datapath" else 1
+        pools[pool].append(target)
+        ends[pool].append((ends[pool] or [0])[-1] + target["width"])
+        if target["class"] not in classes[pool]:
+            classes[pool].append(target["class"])
+    if not all(ends):
+        return "the target list lacks the datapath or the control population"
+
+    def choose(pool):
+        pick = ((draw() << 32) + draw()) % ends[pool][-1]
+        index = bisect.bisect_right(ends[pool], pick)
+        return pools[pool][index], pick - ends[pool][index] + pools[pool][index]["width"]
+
+    for number, trial in enumerate(trials, 1):
+        if trial["number"] != number:
+            return f"trial {trial['number']} is in place {number} of the log"
+        pool = 1 if draw() % 100 < control_percent else 0
+        if number % class_every:
+            target, bit = choose(pool)
+        else:
+            wanted = classes[pool][draw() % len(classes[pool])]
+            for _ in range(DRAW_LIMIT):
+                target, bit = choose(pool)
+                if target["class"] == wanted:
+                    break
+        if target["window"]:
+            first, last = target["window"]
+            trial["copy"] = draw() % copies
+            flip_at = first + draw() % (last - first + 1)
+            in_time = trial["cycle"] >= flip_at
+        else:
+            trial["copy"] = None
+            flip_at = 1 + draw() % spans[trial["port"]]
+            in_time = trial["cycle"] == flip_at
+        if (target["path"], bit) != (trial["path"], trial["bit"]) or not in_time:
+            return (f"trial {number}: the draws give {target['path']} bit {bit} at {flip_at} cycles, "
+                    f"the log {trial['path']} bit {trial['bit']} at cycle {trial['cycle']}")
+    return None
+
+
+def kind_table(trials, workload, copies):
+    """Trials by the kind of the instruction whose row they were aimed at."""
+    header = f"{'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} {'receiver':>8} {'silent':>6}"
+    print(f"Trials by the kind of the aimed row, {len(copies)} row copies of {len(workload)} instructions\n"
+          f"{'kind':<18} {header}  detected of result-altering")
+    kinds = [kind for kind in KINDS if any(entry["kind"] == kind for entry in workload)]
+    kinds += sorted({entry["kind"] for entry in workload} - set(kinds))
+    for kind in kinds + [None]:
+        subset = [trial for trial in trials if trial["kind"] == kind]
+        counts = tally(subset)
+        altering = counts["hits"] - counts["none"]
+        detected = altering - counts["silent"]
+        rows = sum(entry["rows"] for entry in workload if entry["kind"] == kind)
+        note = (f"{detected} of {altering}" + (f" ({100.0 * detected / altering:.1f}%)" if altering else "")
+                + (f", {rows} rows" if kind else ", storage and control flips at a drawn cycle"))
+        print(row_text(kind or "no aimed row", counts, note))
+    print()
 
 
 def directed_checks(trials, groups):
@@ -91,14 +193,20 @@ def main():
         parser.add_argument(name, type=int, required=True)
     parser.add_argument("--target", type=float, help="detection target in percent")
     parser.add_argument("--directed", help="directed list of erm_directed.py, whose every flip must be caught")
+    parser.add_argument("--control-percent", type=int, help="+controlpct of a random campaign")
+    parser.add_argument("--class-every", type=int, help="+classevery of a random campaign")
     args = parser.parse_args()
     build = args.build.upper()
     try:
-        targets = {}
+        targets, order = {}, []
         for line in open(args.targets):
             if line.strip() and not line.startswith("#"):
-                name, _, _, population, class_name, state, _ = line.split()
+                name, width, _, population, class_name, state, window = line.split()
                 targets[name] = (population, class_name, state)
+                if population != "none":
+                    order.append({"path": name, "width": int(width), "population": population,
+                                  "class": class_name,
+                                  "window": None if window == "any" else tuple(map(int, window.split(":")))})
         checks = {rule["class"]: rule["check"] for rule in read_classes(args.classes, args.build)}
         groups = {}
         for line in open(args.directed) if args.directed else ():
@@ -126,9 +234,10 @@ def main():
     def last(pattern, default):
         return (re.findall(pattern, log, re.M) or [default])[-1]
 
-    backpressure = last(r"^CAMPAIGN backpressure in every (\d+) trials, TREADY low (\d+)%", (0, 0))
-    stall_every, stall_percent = map(int, backpressure)
-    workload, run_time = last(r"^CAMPAIGN (workload.*)$", ""), last(r"^run time (.*)$", "not recorded")
+    backpressure = last(r"^CAMPAIGN backpressure in every (\d+) trials, TREADY low (\d+)%, (\d+) cycles",
+                        (0, 0, 0))
+    stall_every, stall_percent, stalled_span = map(int, backpressure)
+    run_time = last(r"^run time (.*)$", "not recorded")
     exit_status = last(r"^simulator exit status.*?(-?\d+)$", None)
     if exit_status != "0":
         problems.append(f"simulator exit status {exit_status}")
@@ -145,7 +254,38 @@ def main():
                  if (bool(stall_every) and trial["number"] % stall_every == stall_every // 2)
                  != (trial["port"] == "stall")][:1]
 
-    print(f"Fault campaign, {build} build, {len(trials)} trials, {workload}")
+    # Kind of the row each trial was aimed at. A directed trial names its row
+    # and tag. The random draws are not in the log, so they are replayed from
+    # the seed and must give the register, bit and cycle of every trial line.
+    instructions, _, copies, span = map(int, last(r"^CAMPAIGN workload (\d+) instructions, (\d+) beats, "
+                                                    r"(\d+) row copies, (\d+) cycles", (0, 0, 0, 0)))
+    vector_path, seed = last(r"^[LD]P build, mode \w+, vectors (\S+), seed (\d+),", ("", 0))
+    try:
+        workload = read_workload(vector_path, instructions)
+    except (OSError, ValueError) as error:
+        workload = []
+        problems.append(f"cannot read the workload: {error}")
+    row_copies = [(index, row) for index, entry in enumerate(workload) for row in range(entry["rows"])]
+    if workload and (len(workload) != instructions or len(row_copies) != copies):
+        problems.append(f"the log has {instructions} instructions and {copies} row copies, "
+                        f"{vector_path} {len(workload)} and {len(row_copies)}")
+    elif workload and args.directed:
+        by_tag = {entry["tag"]: entry for entry in workload}
+        for trial in trials:
+            aim = AIM.search(trial["detail"])
+            trial["kind"] = by_tag[aim.group(2)]["kind"] if aim and aim.group(2) in by_tag else None
+    elif workload and None in (args.control_percent, args.class_every):
+        problems.append("--control-percent and --class-every are needed to replay the draws")
+    elif workload and len(trials) == args.trials:
+        mismatch = replay_aims(trials, order, Draws(int(seed)), args.control_percent, args.class_every,
+                               copies, {"ready": span, "stall": stalled_span})
+        if mismatch:
+            problems.append(f"replayed draws differ from the log, {mismatch}")
+        for trial in trials if not mismatch else ():
+            trial["kind"] = None if trial["copy"] is None else workload[row_copies[trial["copy"]][0]]["kind"]
+    workload_text = last(r"^CAMPAIGN (workload.*)$", "")
+
+    print(f"Fault campaign, {build} build, {len(trials)} trials, {workload_text}")
     print(f"Run time {run_time}\n")
 
     # Populations count only the trials drawn uniformly over their bits, the
@@ -179,6 +319,8 @@ def main():
     for name in sorted({name for population, name, _ in targets.values() if population == "none"}):
         print(f"{name:<18} not flipped: {checks.get(name, '')}")
     print()
+    if workload and all("kind" in trial for trial in trials):
+        kind_table(trials, workload, row_copies)
     if not args.directed:
         for population, (detected, altering) in figures.items():
             print(f"{population} detection: {detected} of {altering} result-altering flips, "

@@ -24,9 +24,12 @@ FAULT_FULL_SEED := 202
 # Every fourth trial, between the class draws, runs with TREADY low in half
 # the cycles, so that rows wait in the result FIFO and on the port
 FAULT_STALL_EVERY := 4
+# The report replays the draws, so it needs the same control share and class period
+FAULT_CONTROL_PERCENT := 20
+FAULT_CLASS_EVERY := 4
 FAULT_RUN_ARGS := +mode=campaign +stall=10 +rstall=0 +idlecycles=1000000000 +maxcycles=1000000000000
-FAULT_ARGS := $(FAULT_RUN_ARGS) +workload=6 +controlpct=20 +classevery=4 \
-	+stallevery=$(FAULT_STALL_EVERY) +stallpct=50
+FAULT_ARGS := $(FAULT_RUN_ARGS) +workload=6 +controlpct=$(FAULT_CONTROL_PERCENT) \
+	+classevery=$(FAULT_CLASS_EVERY) +stallevery=$(FAULT_STALL_EVERY) +stallpct=50
 
 # Directed flips of the stochastic rounding registers, the sr and seed fields
 # of the sideband and the INT4 dot unit, each on a live row of its kind. The
@@ -95,7 +98,8 @@ define FAULT_RUN
 		echo "run time $$$$(($$$$(date +%s) - start)) s" >> run.log
 	$(PYTHON) dv/fault/erm_report.py --log $(FAULT_DIR)/$(1)/$(2)/run.log \
 		--targets $(FAULT_DIR)/$(1).targets --classes $(FAULT_CLASSES) --build $(1) \
-		--trials $(3) --stall-every $(or $(8),$(FAULT_STALL_EVERY)) $(5) \
+		--trials $(3) --stall-every $(or $(8),$(FAULT_STALL_EVERY)) \
+		--control-percent $(FAULT_CONTROL_PERCENT) --class-every $(FAULT_CLASS_EVERY) $(5) \
 		> $(FAULT_DIR)/$(1)/$(2)/report.txt; \
 		status=$$$$?; cat $(FAULT_DIR)/$(1)/$(2)/report.txt; exit $$$$status
 endef
