@@ -639,10 +639,10 @@ uniformly over the population and are the only ones in the population figures,
 and every fourth draws a class first (``+classevery=4``). A register with a
 window is flipped while a row copy is in it, any other at a cycle drawn over
 the workload. In trials 2, 6, 10 and so on TREADY is low in half the cycles
-(``+stallevery=4 +stallpct=50``), so rows wait in the result FIFO. These trials
-draw nothing from the random generator, so the ready trials flip the same bits
-as a campaign without stalls. Trial 0 runs without a flip, ready and stalled,
-and must be exact.
+(``+stallevery=4 +stallpct=50``), so rows wait in the result FIFO. The stalled
+trials are picked by number and take the same draws as the others, so every
+trial flips the same bit as in a campaign without stalls. Trial 0 runs without
+a flip, ready and stalled, and must be exact.
 
 ==============  ==============================================================================================================
 Outcome         Rule
@@ -668,6 +668,18 @@ flip there has no effect.
 class, the misses and the worst replay latency. It fails when the log is
 incomplete, a trial line cannot be parsed, the fault-free trial is not exact, a
 trial ran with the wrong port setting, or a flip is refused.
+
+The report also sorts the trials by the kind of the row they were aimed at, with
+the detected share of each kind. The kind comes from the command word of the
+row's instruction in the vector file: nearest FP (formats 0 to 3 with ``sr``
+clear), stochastic FP (``sr`` set), INT8, INT4, binary64 or binary32. A register
+without a window is flipped at a drawn cycle and counts as no aimed row. The
+directed run names its aimed row and tag in the log. The random campaigns do
+not, so the report replays the campaign's draws from the seed, ``+controlpct``
+and ``+classevery`` (``FAULT_CONTROL_PERCENT`` and ``FAULT_CLASS_EVERY`` in
+``dv/fault/faults.mk``) and fails when a replayed register, bit or storage flip
+cycle differs from the trial line. A change to the draws in
+``dv/fault/erm_campaign.svh`` must therefore be made in ``replay_aims`` too.
 
 =======================  ===========================  ================================================================================
 Target                   Trials                       Fails when
