@@ -158,9 +158,9 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
 | `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 54 of 54 result-altering datapath flips and 3 of 3 control flips detected, 25 result FIFO trials all without effect, no silent flip. 47 s in the run above |
-| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_mix_lp` (stochastic and INT4 rows among its six instructions), 75 stalled: 49 of 49 result-altering datapath flips detected, no result-altering control flip drawn, 3 of 5 output register flips caught by the receiver and 2 without effect, 29 result FIFO trials all without effect, worst replay 42 cycles with the port ready (46 stalled), no silent flip. 299 s in the run above |
-| `make fault-full-lp` | Run on the release 1.0 RTL, before stochastic rounding and INT4. 3,000 trials at seed 202, 750 stalled: 752 of 752 result-altering datapath flips detected (one-sided 95% lower bound 99.60%, target 99%), 32 of 32 control flips, 17 of 25 output register flips caught by the receiver and 8 without effect, 227 result FIFO trials all without effect, worst replay 44 cycles with the port ready (52 stalled), no silent flip. Run before the stage's lane flags lost their valid gate |
-| `make fault-full-dp` | Run on the release 1.0 RTL. 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` and before the stage's lane flags lost their valid gate |
+| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_mix_lp` (stochastic and INT4 rows among its six instructions), 75 stalled: 49 of 49 result-altering datapath flips detected, no result-altering control flip drawn, 3 of 5 output register flips caught by the receiver and 2 without effect, 29 result FIFO trials all without effect, worst replay 42 cycles with the port ready (46 stalled), no silent flip. 35 trials were aimed at stochastic FP rows and 53 at INT4 rows, all their result-altering flips detected. 299 s in the run above |
+| `make fault-full-lp` | On the current RTL. 3,000 trials at seed 202 on the first six instructions of `fault_mix_lp` (20 rows), 750 stalled: 611 of 611 result-altering datapath flips detected (one-sided 95% lower bound 99.51%, target 99%), 27 of 27 control flips, 16 of 25 output register flips caught by the receiver and 9 without effect, 187 result FIFO trials of which 186 were without effect and one (a stalled trial) poisoned a beat and counted it in `CNT_UNCORR`, worst replay 42 cycles with the port ready (49 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 569 trials were aimed at stochastic FP rows (361 of 361 result-altering flips detected), 525 at INT4 rows (262 of 262), 235 at INT8 rows (149 of 149) and 139 at nearest FP rows (67 of 67). The other 1,532 flipped storage or control registers at a drawn cycle (91 of 91 detected). 2,249 s |
+| `make fault-full-dp` | On the current RTL. 3,000 trials at seed 202 on the first six instructions of `dp_random` (17 rows), 750 stalled: 562 of 562 result-altering datapath flips detected (one-sided 95% lower bound 99.47%, target 99%), 26 of 26 control flips, 19 of 21 output register flips caught by the receiver and 2 without effect, 209 result FIFO trials all without effect, worst replay 43 cycles with the port ready (57 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 848 trials were aimed at binary64 rows (612 of 612 result-altering flips detected) and 361 at binary32 rows (241 of 241). The other 1,791 flipped storage or control registers at a drawn cycle (84 of 84 detected). 383 s |
 | `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
 | `make test` (`unit-cell_lp`, `unit-mul_lp`) | The LP cell over 75,792 rows from the model, 11,403 of them stochastic in every floating format (r and D corners with seeds from the inverse of H, every stage and lane number) and 10,192 INT4 (every value pair at each element position in the four signedness mixes), and 23,860 sampled flips with no miss, the random value registers caught by their parity (type 7 or 9) and the dot unit by its residue (type 6). The multiplier bench adds 8,192 exhaustive and random INT4 dot sums, both ends of the sum range and every dot unit flop flipped |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
@@ -203,8 +203,8 @@ interface document (section "Fault model").
   part and the DP stage were not laid out again, because a layout needs 1.2 to
   2 hours and 11 to 18 GB with nothing heavy beside it. Their rows give the
   release 1.0 figures. The synthesis of the LP stage, the control part and the
-  DP top, `make gate-reset`, `make gate-rows-lp`, `make gate-ctl-lp` and the
-  full campaigns were not repeated on the current RTL either.
+  DP top, `make gate-reset`, `make gate-rows-lp` and `make gate-ctl-lp` were
+  not repeated on the current RTL either.
 - An LP lane cell is 27,400 cells (`make synth-cell_lp`, 24,350 before
   stochastic rounding and INT4) against the architecture's 8,000, and a DP
   cell 38,171 (`make synth-cell_dp`) against 15,000, after two area passes. The byte-format multiplier slices are still
@@ -249,10 +249,14 @@ interface document (section "Fault model").
   waits changes `FLAGS` or `CNT_CORR` as the interface document states, and
   the receiver sees the beat's parity error. A poison flip from 1 to 0 (a
   poisoned TLAST beat) is measured by no test.
+- The log of a random campaign does not name the row a flip was aimed at, so
+  the report's count by row kind replays the campaign's draws. A change to the
+  draws in the testbench that is not made in the report too fails the report
+  instead of miscounting.
 - The campaigns flip registers only, so combinational faults are in none.
-  Their result FIFO trials flip words at random addresses and so far landed
-  only in unused words, so the FIFO's read parity is measured by
-  `review_fifo_live` alone.
+  Their result FIFO trials flip words at random addresses, and only one of
+  them (in `make fault-full-lp`) has landed in a word that was still to be
+  read, so the FIFO's read parity is measured mainly by `review_fifo_live`.
 - Check-point probes (`make probes`): five checks survive their tie-off,
   because another check always sees the same single fault (verification
   document, section "Check-point probes"). Three LP and three DP residue
