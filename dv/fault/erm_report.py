@@ -261,10 +261,12 @@ def main():
                                                     r"(\d+) row copies, (\d+) cycles", (0, 0, 0, 0)))
     vector_path, seed = last(r"^[LD]P build, mode \w+, vectors (\S+), seed (\d+),", ("", 0))
     try:
-        workload = read_workload(vector_path, instructions)
+        workload = read_workload(vector_path, instructions) if instructions else []
     except (OSError, ValueError) as error:
         workload = []
         problems.append(f"cannot read the workload: {error}")
+    if not instructions:
+        problems.append("the log names no workload")
     row_copies = [(index, row) for index, entry in enumerate(workload) for row in range(entry["rows"])]
     if workload and (len(workload) != instructions or len(row_copies) != copies):
         problems.append(f"the log has {instructions} instructions and {copies} row copies, "
