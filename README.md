@@ -284,13 +284,12 @@ interface document (section "Fault model").
   `--blackboxed-module` options of the Yosys slang front end, which its help
   calls experimental. A change there fails the list rather than giving a
   wrong one.
-- The gate-level lockstep builds with `-Wno-lint`, so a width mismatch between
-  the netlist and its RTL ports would not fail the build. The port widths
-  were compared once by a script outside the repository. The lockstep runs
-  one short test per build, with no replay, fault or poison.
+- The gate-level lockstep runs one short test per build, with no replay,
+  fault or poison.
 - The DP cell's 3B multiple is formed in the cell at M0 for every row instead
   of at bank load, because bank load would need the format and flush mode at
   preload.
 - The documents and scripts are still long for their content: the design
-  document is 861 lines and the verification plan 1,033, and the 13 Python
-  scripts of the checks and campaigns are 2,180 lines, six of them over 150.
+  document is 972 lines and the verification plan 1,220, and the 14 Python
+  scripts of the checks, campaigns and reports are 2,495 lines, six of them
+  over 150.
