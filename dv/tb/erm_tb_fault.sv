@@ -755,6 +755,21 @@ module erm_tb_fault
   // Waits for a live row at a random target of the kind and flips it there
   task automatic inject(kind_t kind, int want_slot, int min_row, longint issued_after,
                         output flip_t flip);
+    inject_rows(kind, want_slot, min_row, ERM_ROWS_MAX - 1, 0, issued_after, flip);
+  endtask
+
+  // Rows behind a live row in its instruction, -1 once its beat has left
+  function automatic int rows_after(flip_t flip);
+    int index;
+    index = beat_index(flip.tag, flip.row);
+    if (index < 0) return -1;
+    return rows_of(index) - 1 - flip.row;
+  endfunction
+
+  // As inject, with the row of a wanted slot at most max_row, and any row
+  // with at least spare rows behind it in its instruction
+  task automatic inject_rows(kind_t kind, int want_slot, int min_row, int max_row, int spare,
+                             longint issued_after, output flip_t flip);
     bit ok;
     int tries;
     tries = 0;
@@ -766,9 +781,12 @@ module erm_tb_fault
         if (live_row(
                 flip
             ) && (want_slot < 0 || (flip.slot == want_slot && flip.row >= min_row &&
-                                    flip.issued > issued_after && poison_fits(
+                                    flip.row <= max_row && flip.issued > issued_after &&
+                                    poison_fits(
                 flip
-            )))) begin
+            ))) && (spare == 0 || rows_after(
+                flip
+            ) >= spare)) begin
           flip_now(flip, ok);
           if (kind inside {K_SBDATA, K_SBVALID, K_SBSLOT}) sideband_hit = flip.issued;
           injected[kind]++;
@@ -929,6 +947,58 @@ module erm_tb_fault
     $display("double fault: first %s", describe(first));
     $display("  second %s, %0d rows poisoned", describe(second), rows);
     check_uncorr(second, rows, stage, lane, check, uncorr_expected);
+  endtask
+
+  // A replay, then a second flip in it that poisons the last row of the
+  // instruction. With earlier set, the second flip is a B bank flip of an
+  // earlier row, which poisons that row and every row after it.
+  task automatic poison_last(int first_index, int second_index, bit earlier, output int slot,
+                             output logic [7:0] tag, output int first_row, output int rows,
+                             output logic [31:0] log0, output logic [31:0] log1);
+    flip_t  first;
+    flip_t  second;
+    longint fired;
+    longint restart_at;
+    int     last_row;
+    int     stage;
+    int     lane;
+    int     check;
+
+    slot = -1;
+    tag = '0;
+    first_row = 0;
+    rows = 0;
+    log0 = '0;
+    log1 = '0;
+    inject_rows(kind_t'(first_index), -1, 0, ERM_ROWS_MAX - 1, earlier ? 1 : 0, 0, first);
+    if (first.slot < 0) return;
+    wait_detection(first, fired);
+    if (fired < 0) return;
+    wait_restart(first, restart_at);
+    if (restart_at < 0) return;
+    last_row = rows_of(beat_index(first.tag, first.row)) - 1;
+
+    if (earlier) inject_rows(K_BANK, first.slot, first.row, last_row - 1, 0, restart_at, second);
+    else inject_rows(kind_t'(second_index), first.slot, last_row, last_row, 0, restart_at, second);
+    if (second.slot < 0) return;
+    rows = expect_poison(second);
+    poisoned_rows += rows;
+    poisoned[second.kind] += rows;
+    $display("poisoned last row: first %s", describe(first));
+    $display("  second %s, %0d rows poisoned", describe(second), rows);
+
+    expected_log(second, stage, lane, check);
+    log0 = 32'h1;
+    log0[1] = rows > 1;
+    log0[12:8] = 5'(check);
+    log0[19:16] = 4'(second.slot);
+    log0[22:20] = 3'(second.row);
+    log0[31:24] = second.tag;
+    log1[3:0] = 4'(stage);
+    log1[11:8] = 4'(lane);
+    slot = second.slot;
+    tag = second.tag;
+    first_row = second.row;
   endtask
 
   // Class of the instruction of a row still to leave

@@ -1776,6 +1776,7 @@ task automatic run_review();
     "retire": review_retire();
     "fifo_live": review_fifo_live();
     "out_retire": review_out_retire();
+    "out_poison": review_out_poison();
     "slot_records", "drain_table", "b_route", "framing", "rst_sync", "checker", "stage_failed",
         "stage_records":
     review_ctl_class(test);

@@ -7,6 +7,7 @@ localparam int REVIEW_LIVE_WAIT = 2000;
 localparam int REVIEW_LIVE_SETTLE = 100;
 localparam int REVIEW_RETIRE_TURNS = 30;
 localparam int REVIEW_RETIRE_SEARCH = 80;
+localparam int REVIEW_POISON_TURNS = 12;
 
 // Result FIFO occupancy model
 int fifo_model_address  [$];
@@ -675,4 +676,259 @@ task automatic review_out_retire();
   expect_reg(ERM_REG_CNT_CORR, 32'h0, "corrected count since the last clear");
   expect_reg(ERM_REG_CNT_UNCORR, 32'h0, "uncorrected count");
   expect_reg(ERM_REG_ERRLOG0, 32'h0, "error log");
+endtask
+
+// Poison bit of the output register flipped from 1 to 0 on a parked TLAST
+// beat, whose row is the only poisoned one on even turns and follows an
+// earlier poisoned row on odd turns. With an earlier poisoned row the
+// interface document leaves CNT_CORR open, so we count what we see there.
+task automatic review_out_poison();
+  int                      targets        [$];
+  int                      target;
+  int                      last_bit;
+  int                      found_bit;
+  int                      meta_low;
+  int                      kind;
+  int                      slot;
+  int                      first_row;
+  int                      rows;
+  int                      index;
+  int                      parity_before;
+  int                      changed_before;
+  int                      flips_done     [2];
+  int                      clear_from;
+  int                      corr_counted;
+  int                      corr_left;
+  bit                      earlier;
+  bit                      found;
+  logic                    old_value;
+  logic                    new_value;
+  logic  [  ERM_TAG_W-1:0] tag;
+  logic  [ ERM_FLAG_W-1:0] model_flags;
+  logic  [ERM_RUSER_W-1:0] port_user;
+  logic  [          511:0] port_data;
+  logic  [           31:0] log0;
+  logic  [           31:0] log1;
+  logic  [           31:0] value;
+  logic  [           31:0] uncorr_before;
+  logic  [           31:0] retired_before;
+  string                   where;
+
+  if (review_class_targets("output_last", targets) != 1) begin
+    fail($sformatf(
+         "%0d registers for the output register TLAST in the flop list, expected 1", targets.size()
+         ));
+    return;
+  end
+  target = targets[0];
+  if (CTL_WIDTH[target] != ERM_RU_META_W + 1) begin
+    fail($sformatf(
+         "%s has %0d bits, expected TUSER 15:0 and TLAST together",
+         ctl_target_name(
+             target
+         ),
+         CTL_WIDTH[target]
+         ));
+    return;
+  end
+  last_bit = -1;
+  review_expect_traffic(fault_passes);
+  u_sink.parity_fatal = 1'b0;
+  hold_all(1'b0);
+
+  flips_done = '{0, 0};
+  clear_from = 0;
+  corr_counted = 0;
+  corr_left = 0;
+  kind = 0;
+  for (int turn = 0; turn < REVIEW_POISON_TURNS; turn++) begin
+    earlier = turn % 2 == 1;
+    repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) begin
+      fail($sformatf("traffic ended after %0d of %0d poison flips", turn, REVIEW_POISON_TURNS));
+      break;
+    end
+
+    // Poisoned last row, then its beat parked
+    u_apb.write(ERM_REG_CNT_UNCORR, 32'h0);
+    u_fault.poison_last(u_fault.live_kind(kind), u_fault.live_kind(
+                        (kind + turn / u_fault.LIVE_KINDS + 1) % u_fault.LIVE_KINDS), earlier, slot,
+                        tag, first_row, rows, log0, log1);
+    kind = (kind + 1) % u_fault.LIVE_KINDS;
+    if (slot < 0) begin
+      fail($sformatf("no poisoned last row for poison flip %0d", turn));
+      break;
+    end
+    index = u_fault.beat_index(tag, first_row);
+    if (index < 0) begin
+      fail($sformatf("no beat left for tag %02h row %0d after its poisoning", tag, first_row));
+      break;
+    end
+    index = review_last_beat_of(index);
+    review_park_beat(index, found);
+    if (!found) begin
+      fail($sformatf("TLAST beat of tag %02h not parked for poison flip %0d", tag, turn));
+      break;
+    end
+    u_feed_cmd.hold = 1'b1;
+    u_feed_a.hold = 1'b1;
+    u_feed_b.hold = 1'b1;
+    u_feed_c.hold = 1'b1;
+    where = $sformatf(
+        "poison flipped to 0 on the TLAST beat of tag %02h, rows %0d to %0d poisoned",
+        tag,
+        first_row,
+        u_scoreboard.expected_row[index]
+    );
+    review_check_slots({"before the flip, ", where});
+
+    @(negedge clk);
+    if (u_scoreboard.next != index || !m_r_tlast || m_r_tuser[ERM_RU_POISON_BIT] !== 1'b1 ||
+        m_r_tdata !== '0) begin
+      fail($sformatf(
+           "beat %0d parked with TLAST %b and TUSER %h, expected the poisoned beat %0d",
+           u_scoreboard.next,
+           m_r_tlast,
+           m_r_tuser[ERM_RU_META_W-1:0],
+           index
+           ));
+      break;
+    end
+    found_bit = review_last_bit(target);
+    if (found_bit < 0 || (last_bit >= 0 && found_bit != last_bit)) begin
+      fail($sformatf(
+           "%s %h does not hold TUSER %h and TLAST %b in a known layout",
+           ctl_target_name(
+               target
+           ),
+           ctl_read_target(
+               target
+           ),
+           m_r_tuser[ERM_RU_META_W-1:0],
+           m_r_tlast
+           ));
+      break;
+    end
+    last_bit = found_bit;
+    meta_low = (last_bit == ERM_RU_META_W) ? 0 : 1;
+
+    // The poisoning itself is logged and counted once per row
+    expect_reg(ERM_REG_ERRLOG0, log0, {"error log of the poisoning, ", where});
+    expect_reg(ERM_REG_ERRLOG1, log1, {"error log stage and lane of the poisoning, ", where});
+    expect_reg(ERM_REG_CNT_UNCORR, unsigned'(rows), {"uncorrected count before the flip, ", where});
+    expect_reg(ERM_REG_CNT_CORR, 32'd0, {"corrected count before the flip, ", where});
+
+    // Clean status for this retire
+    review_clear_log();
+    u_apb.write(ERM_REG_FLAGS, 32'hF);
+    u_apb.read(ERM_REG_CNT_UNCORR, uncorr_before);
+    u_apb.read(ERM_REG_CNT_RETIRED, retired_before);
+    @(negedge clk);
+
+    model_flags = review_flags(u_scoreboard.expected[index]);
+    parity_before = u_sink.parity_errors;
+    changed_before = u_sink.changed_beats;
+    port_user = m_r_tuser;
+    port_data = m_r_tdata;
+    $assertcontrol(4, 255, 5);
+    ctl_flip_target(target, meta_low + ERM_RU_POISON_BIT, old_value, new_value);
+    #1;
+    if (old_value !== 1'b1 || new_value !== 1'b0 || m_r_tuser[ERM_RU_POISON_BIT] !== 1'b0) begin
+      fail($sformatf(
+           "flip of %s bit %0d from %b to %b, port poison %b, %s",
+           ctl_target_name(
+               target
+           ),
+           meta_low + ERM_RU_POISON_BIT,
+           old_value,
+           new_value,
+           m_r_tuser[ERM_RU_POISON_BIT],
+           where
+           ));
+      break;
+    end
+    if (m_r_tdata !== port_data || m_r_tlast !== 1'b1 ||
+        (m_r_tuser ^ port_user) !== (ERM_RUSER_W'(1) << ERM_RU_POISON_BIT))
+      fail($sformatf(
+           "beat changed beyond its poison bit, TUSER %h to %h, %s", port_user, m_r_tuser, where));
+    u_scoreboard.expected[index].user[ERM_RU_POISON_BIT] = 1'b0;
+    flips_done[earlier]++;
+    clear_from = index;
+
+    repeat (2) @(posedge clk);
+    for (int tries = 0; u_scoreboard.next <= index && tries < 16; tries++) review_step_beat();
+    if (u_scoreboard.next <= index) begin
+      fail({"flipped beat never taken, ", where});
+      break;
+    end
+    repeat (4) @(posedge clk);
+
+    // Receiver sees it, the slot retires, nothing logged
+    if (u_sink.parity_errors - parity_before != 1)
+      fail($sformatf(
+           "%0d parity errors at the receiver, %s", u_sink.parity_errors - parity_before, where));
+    if (u_sink.changed_beats - changed_before != 1)
+      fail($sformatf(
+           "%0d changed beats at the receiver, %s", u_sink.changed_beats - changed_before, where));
+    u_apb.read(ERM_REG_CNT_RETIRED, value);
+    if (value - retired_before != 1)
+      fail($sformatf("%0d retires for one TLAST beat, %s", value - retired_before, where));
+    review_check_slots({"after the flipped beat, ", where});
+    u_apb.read(ERM_REG_ERRLOG0, value);
+    if (value[1:0] !== 2'b00) fail($sformatf("ERRLOG0 %h after the flip, %s", value, where));
+    expect_reg(ERM_REG_CNT_UNCORR, uncorr_before, {"uncorrected count after the flip, ", where});
+    expect_reg(ERM_REG_FLAGS, {28'd0, model_flags}, {"FLAGS after the flip, ", where});
+
+    // CNT_CORR and the corrected interrupt
+    u_apb.read(ERM_REG_CNT_CORR, value);
+    if (!earlier && value != 32'd1) fail($sformatf("CNT_CORR %0d, expected 1, %s", value, where));
+    else if (earlier && value == 32'd1) corr_counted++;
+    else if (earlier && value == 32'd0) corr_left++;
+    else if (earlier) fail($sformatf("CNT_CORR %0d, expected 0 or 1, %s", value, where));
+    $display("%s: CNT_CORR %0d", where, value);
+    expect_reg(ERM_REG_INT_STATUS, (value != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0, {
+               "interrupt status after the flip, ", where});
+
+    u_apb.write(ERM_REG_CNT_CORR, 32'h0);
+    u_apb.write(ERM_REG_CNT_UNCORR, 32'h0);
+    u_apb.write(ERM_REG_INT_STATUS, 32'h7);
+    u_fault.checkers_on();
+    hold_all(1'b0);
+  end
+  hold_all(1'b0);
+  wait_traffic();
+
+  $display("cover: output poison flips from 1 to 0: last row alone %0d, with an earlier row %0d",
+           flips_done[0], flips_done[1]);
+  $display("poison flips with an earlier poisoned row: counted as corrected %0d, not counted %0d",
+           corr_counted, corr_left);
+  if (flips_done[0] + flips_done[1] != REVIEW_POISON_TURNS)
+    fail($sformatf(
+         "%0d of %0d poison flips done", flips_done[0] + flips_done[1], REVIEW_POISON_TURNS));
+  if (u_sink.parity_errors != flips_done[0] + flips_done[1] ||
+      u_sink.changed_beats != flips_done[0] + flips_done[1])
+    fail($sformatf(
+         "%0d flips, %0d parity errors and %0d changed beats at the receiver",
+         flips_done[0] + flips_done[1],
+         u_sink.parity_errors,
+         u_sink.changed_beats
+         ));
+  if (u_sink.reset_value_errors != 0)
+    fail($sformatf(
+         "%0d cycles with TUSER or TLAST nonzero before the first beat", u_sink.reset_value_errors
+         ));
+  u_sink.parity_fatal = 1'b1;
+
+  // Registers since the last clear
+  model_flags = '0;
+  for (int i = clear_from; i < u_scoreboard.expected.size(); i++)
+    if (u_scoreboard.expected[i].last) model_flags |= review_flags(u_scoreboard.expected[i]);
+  expect_reg(ERM_REG_STATUS, 32'h1, "idle after traffic");
+  expect_reg(ERM_REG_CNT_RETIRED, unsigned'(vectors.instr.size() * fault_passes), "retired count");
+  expect_reg(ERM_REG_FLAGS, {28'd0, model_flags}, "sticky flags since the last clear");
+  expect_reg(ERM_REG_PROTO_STATUS, 32'h0, "protocol errors");
+  expect_reg(ERM_REG_CNT_CORR, 32'h0, "corrected count since the last clear");
+  expect_reg(ERM_REG_CNT_UNCORR, 32'h0, "uncorrected count since the last clear");
+  u_apb.read(ERM_REG_ERRLOG0, value);
+  if (value[1:0] !== 2'b00) fail($sformatf("error log valid or overflow at the end: %h", value));
 endtask

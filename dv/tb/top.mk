@@ -135,6 +135,18 @@ TOP_ARGS_review_out_retire := +mode=review +review=out_retire +seed=47 +stall=10
 TOP_ARGS_dp_review_out_retire := +mode=review +review=out_retire +seed=49 +stall=10 +rstall=0 \
 	+passes=30 +gapmin=20 +gapmax=60
 
+# Poison bit of the output register flipped from 1 to 0 on a parked TLAST beat
+# whose row a second upset in the replay poisoned
+TOP_TESTS_LP += review_out_poison
+TOP_TESTS_DP += dp_review_out_poison
+TOP_TESTS += review_out_poison dp_review_out_poison
+TOP_VEC_review_out_poison := bf16_random
+TOP_VEC_dp_review_out_poison := dp_random
+TOP_ARGS_review_out_poison := +mode=review +review=out_poison +seed=56 +stall=10 +rstall=0 \
+	+passes=3 +gapmin=20 +gapmax=60
+TOP_ARGS_dp_review_out_poison := +mode=review +review=out_poison +seed=57 +stall=10 +rstall=0 \
+	+passes=3 +gapmin=20 +gapmax=60
+
 # Cell register flips, targets picked by name from each build's flop list
 TOP_TESTS_LP += fault_cell fault_cell_double
 TOP_TESTS_DP += dp_fault_cell dp_fault_cell_double
