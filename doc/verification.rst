@@ -409,6 +409,10 @@ Test                    Stimulus and checks
                         instructions, each flag both ways on a plain one. Each flip gives one receiver parity error and one retire with
                         no log, a flag flipped to 1 is added to ``FLAGS``, and ``CNT_CORR`` changes only for a poison flip of a
                         replayed instruction.
+``review_out_poison``   Poison bit of the output register flipped from 1 to 0 with a poisoned TLAST beat parked, 12 flips. A second
+                        upset in the replay poisons the last row alone on even turns, and on odd turns a B bank flip poisons an
+                        earlier row and every row after it. Each flip gives one receiver parity error and one retire with no log,
+                        and ``FLAGS`` and ``CNT_UNCORR`` are left unchanged by it, see below.
 ``review_<class>``      One bit of a register of the class every 100 to 300 cycles, see "Control register flips".
 ======================  ================================================================================================================
 
@@ -446,6 +450,20 @@ beats taken, read after 24 quiet cycles before and after the flip and after the
 parked beat is taken, so a slot freed early, late or not at all fails. The port
 must not change for four cycles after the flip, and ``CNT_CORR`` must then read
 exactly 1 with no log and no uncorrected count.
+
+In ``review_out_poison`` the poisoned beat must be parked with zero data,
+and ``ERRLOG0``, ``ERRLOG1`` and ``CNT_UNCORR`` must show its poisoning. The
+log, ``FLAGS`` and ``INT_STATUS`` are cleared before the flip. The flip must
+change only the poison bit on the port, and the beat is then taken as the
+model's beat with zero data and poison clear. After the retire ``FLAGS`` must
+hold the flags of the poisoned beat, ``CNT_UNCORR`` its value before the flip
+and ``CNT_RETIRED`` one more, and ``STATUS.slots`` must follow the taken TLAST
+beats as in ``review_retire``. When the last row
+was the only poisoned row of the replayed instruction, the retire sees a
+replayed instruction with no poisoned row, so ``CNT_CORR`` must read 1 and
+``INT_STATUS.corr`` must be set. With an earlier poisoned row the interface
+document does not say whether the retire counts the instruction, so the test
+accepts 0 or 1 there and prints how often it saw each.
 
 Control register flips
 ~~~~~~~~~~~~~~~~~~~~~~
