@@ -1211,5 +1211,7 @@ No test or proof covers these cases.
 * The result FIFO's read parity in a campaign, because the short workload
   keeps the FIFO nearly empty (``review_fifo`` and ``review_fifo_live`` test
   that parity directly).
-* A poison bit of the output register flipped from 1 to 0 on a parked TLAST
-  beat.
+* ``CNT_CORR`` after a poison bit of the output register is flipped from 1 to
+  0 on the TLAST beat of an instruction with an earlier poisoned row, which
+  ``review_out_poison`` prints but does not check, because the interface
+  document leaves it open.

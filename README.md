@@ -162,6 +162,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make fault-full-lp` | Run on the release 1.0 RTL, before stochastic rounding and INT4. 3,000 trials at seed 202, 750 stalled: 752 of 752 result-altering datapath flips detected (one-sided 95% lower bound 99.60%, target 99%), 32 of 32 control flips, 17 of 25 output register flips caught by the receiver and 8 without effect, 227 result FIFO trials all without effect, worst replay 44 cycles with the port ready (52 stalled), no silent flip. Run before the stage's lane flags lost their valid gate |
 | `make fault-full-dp` | Run on the release 1.0 RTL. 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` and before the stage's lane flags lost their valid gate |
 | `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
+| `make test` (`top-run-review_out_poison`, `top-run-dp_review_out_poison`) | 12 poison flips from 1 to 0 on a parked poisoned TLAST beat in each build, 6 where the last row was the instruction's only poisoned row and 6 after an earlier poisoned row: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_UNCORR` unchanged by the flip. `CNT_CORR` counted each instruction of the first kind and none of the second |
 | `make test` (`unit-cell_lp`, `unit-mul_lp`) | The LP cell over 75,792 rows from the model, 11,403 of them stochastic in every floating format (r and D corners with seeds from the inverse of H, every stage and lane number) and 10,192 INT4 (every value pair at each element position in the four signedness mixes), and 23,860 sampled flips with no miss, the random value registers caught by their parity (type 7 or 9) and the dot unit by its residue (type 6). The multiplier bench adds 8,192 exhaustive and random INT4 dot sums, both ends of the sum range and every dot unit flop flipped |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
 | `make test` (`unit-stage`, `unit-stage_lp`) | The DP stage at 3 lanes (3,116 rows) and the LP stage at 2 lanes (3,064 rows of every LP format, INT4 and stochastic rows with the 51-bit sideband among them) against the model with no mismatch, then sampled flips of every stage register on live rows (918 and 1,334 flips, the random value and dot unit registers in full): every flip that changed a row was flagged by the check the design document names for its register (one LP control flip by a lower check type the cell raised in the same step), none waived |
@@ -247,8 +248,10 @@ interface document (section "Fault model").
   upset voted copies with their checkers on. They run in every other test.
 - A flip of the output register's poison or flag bits while a TLAST beat
   waits changes `FLAGS` or `CNT_CORR` as the interface document states, and
-  the receiver sees the beat's parity error. A poison flip from 1 to 0 (a
-  poisoned TLAST beat) is measured by no test.
+  the receiver sees the beat's parity error. The interface document does not
+  say whether a poison flip from 1 to 0 counts a replayed instruction in
+  `CNT_CORR` when an earlier row of it left poisoned, so `review_out_poison`
+  prints that outcome and does not check it.
 - The campaigns flip registers only, so combinational faults are in none.
   Their result FIFO trials flip words at random addresses and so far landed
   only in unused words, so the FIFO's read parity is measured by
