@@ -163,6 +163,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make fault-full-lp` | On the current RTL. 3,000 trials at seed 202 on the first six instructions of `fault_mix_lp` (20 rows), 750 stalled: 611 of 611 result-altering datapath flips detected (one-sided 95% lower bound 99.51%, target 99%), 27 of 27 control flips, 16 of 25 output register flips caught by the receiver and 9 without effect, 187 result FIFO trials of which 186 were without effect and one (a stalled trial) poisoned a beat and counted it in `CNT_UNCORR`, worst replay 42 cycles with the port ready (49 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 569 trials were aimed at stochastic FP rows (361 of 361 result-altering flips detected), 525 at INT4 rows (262 of 262), 235 at INT8 rows (149 of 149) and 139 at nearest FP rows (67 of 67). The other 1,532 flipped storage or control registers at a drawn cycle (91 of 91 detected). 2,249 s |
 | `make fault-full-dp` | On the current RTL. 3,000 trials at seed 202 on the first six instructions of `dp_random` (17 rows), 750 stalled: 562 of 562 result-altering datapath flips detected (one-sided 95% lower bound 99.47%, target 99%), 26 of 26 control flips, 19 of 21 output register flips caught by the receiver and 2 without effect, 209 result FIFO trials all without effect, worst replay 43 cycles with the port ready (57 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 848 trials were aimed at binary64 rows (612 of 612 result-altering flips detected) and 361 at binary32 rows (241 of 241). The other 1,791 flipped storage or control registers at a drawn cycle (84 of 84 detected). 383 s |
 | `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
+| `make test` (`top-run-review_out_poison`, `top-run-dp_review_out_poison`) | 12 poison flips from 1 to 0 on a parked poisoned TLAST beat in each build, 6 where the last row was the instruction's only poisoned row and 6 after an earlier poisoned row: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_UNCORR` unchanged by the flip. `CNT_CORR` counted each instruction of the first kind and none of the second |
 | `make test` (`unit-cell_lp`, `unit-mul_lp`) | The LP cell over 75,856 rows from the model, 11,467 of them stochastic in every floating format (r and D corners with seeds from the inverse of H, a round-up from the largest denormal into 2^-126 and sums on the rounding step's right-shift path at both sides of the threshold, every stage and lane number) and 10,192 INT4 (every value pair at each element position in the four signedness mixes), and 23,860 sampled flips with no miss, the random value registers caught by their parity (type 7 or 9) and the dot unit by its residue (type 6). The multiplier bench adds 8,192 exhaustive and random INT4 dot sums, both ends of the sum range and every dot unit flop flipped |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
 | `make test` (`unit-stage`, `unit-stage_lp`) | The DP stage at 3 lanes (3,116 rows) and the LP stage at 2 lanes (3,064 rows of every LP format, INT4 and stochastic rows with the 51-bit sideband among them) against the model with no mismatch, then sampled flips of every stage register on live rows (918 and 1,334 flips, the random value and dot unit registers in full): every flip that changed a row was flagged by the check the design document names for its register (one LP control flip by a lower check type the cell raised in the same step), none waived |
@@ -253,8 +254,7 @@ interface document (section "Fault model").
   upset voted copies with their checkers on. They run in every other test.
 - A flip of the output register's poison or flag bits while a TLAST beat
   waits changes `FLAGS` or `CNT_CORR` as the interface document states, and
-  the receiver sees the beat's parity error. A poison flip from 1 to 0 (a
-  poisoned TLAST beat) is measured by no test.
+  the receiver sees the beat's parity error.
 - The log of a random campaign does not name the row a flip was aimed at, so
   the report's count by row kind replays the campaign's draws. A change to the
   draws in the testbench that is not made in the report too fails the report
