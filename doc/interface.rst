@@ -330,8 +330,11 @@ a beat waits on the port is seen only by the receiver, through the beat's
 ``dpar`` or ``upar``. When the waiting beat carries TLAST, the retire reads the
 same poison and flag bits. A flag bit flipped from 0 to 1 is then added to
 ``FLAGS``, and one flipped from 1 to 0 is left out of it. A poison bit flipped
-from 0 to 1 keeps a replayed instruction out of ``CNT_CORR``, one flipped from 1
-to 0 can count it there, and neither changes ``FLAGS``. Nothing is logged. The
+from 0 to 1 keeps a replayed instruction out of ``CNT_CORR``. One flipped from
+1 to 0 counts it there when the TLAST row was its only poisoned row, and leaves
+it out when an earlier row of the instruction left poisoned, because the retire
+also sees the poison of the instruction's earlier beats. Neither changes
+``FLAGS``. Nothing is logged. The
 beat, its slot and the other instructions are not changed. A receiver that sees
 a parity error on an instruction's beat must therefore treat that instruction's
 contribution to ``FLAGS`` and ``CNT_CORR`` as unknown.

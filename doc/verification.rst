@@ -458,12 +458,10 @@ change only the poison bit on the port, and the beat is then taken as the
 model's beat with zero data and poison clear. After the retire ``FLAGS`` must
 hold the flags of the poisoned beat, ``CNT_UNCORR`` its value before the flip
 and ``CNT_RETIRED`` one more, and ``STATUS.slots`` must follow the taken TLAST
-beats as in ``review_retire``. When the last row
-was the only poisoned row of the replayed instruction, the retire sees a
-replayed instruction with no poisoned row, so ``CNT_CORR`` must read 1 and
-``INT_STATUS.corr`` must be set. With an earlier poisoned row the interface
-document does not say whether the retire counts the instruction, so the test
-accepts 0 or 1 there and prints how often it saw each.
+beats as in ``review_retire``. When the last row was the only poisoned row
+of the replayed instruction, ``CNT_CORR`` must read 1 and ``INT_STATUS.corr``
+must be set. With an earlier poisoned row ``CNT_CORR`` must stay at 0 and the
+interrupt status clear.
 
 Control register flips
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1234,7 +1232,3 @@ No test or proof covers these cases.
 * The result FIFO's read parity in a campaign, because the short workload
   keeps the FIFO nearly empty (``review_fifo`` and ``review_fifo_live`` test
   that parity directly).
-* ``CNT_CORR`` after a poison bit of the output register is flipped from 1 to
-  0 on the TLAST beat of an instruction with an earlier poisoned row, which
-  ``review_out_poison`` prints but does not check, because the interface
-  document leaves it open.

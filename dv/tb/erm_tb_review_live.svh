@@ -401,12 +401,8 @@ task automatic review_out_retire();
   int                     downs             [2];
 
   // Outcomes left open by the interface document
-  int                     corr_kept;
-  int                     corr_lost;
   int                     down_kept;
   int                     down_lost;
-  int                     poison_flags_kept;
-  int                     poison_flags_lost;
 
   if (review_class_targets("output_last", targets) != 1) begin
     fail($sformatf(
@@ -434,12 +430,8 @@ task automatic review_out_retire();
   poison_replayed = 0;
   flag_up = '{default: 0};
   flag_down = '{default: 0};
-  corr_kept = 0;
-  corr_lost = 0;
   down_kept = 0;
   down_lost = 0;
-  poison_flags_kept = 0;
-  poison_flags_lost = 0;
   flips = 0;
   kind = 0;
   clear_from = 0;
@@ -573,32 +565,21 @@ task automatic review_out_retire();
     if (value[0] !== 1'b0) fail($sformatf("ERRLOG0 %h, %s", value, where));
     expect_reg(ERM_REG_CNT_UNCORR, 32'd0, {"uncorrected count, ", where});
 
-    // CNT_CORR: only the poison bit of a replayed instruction may change it
-    expected_corr = replayed ? 1 : 0;
+    // CNT_CORR: a poison bit flipped to 1 keeps a replayed instruction out
+    expected_corr = (replayed && field != 0) ? 1 : 0;
     u_apb.read(ERM_REG_CNT_CORR, corr_seen);
-    if (replayed && field == 0 && corr_seen == 1) begin
-      corr_kept++;
-      $display("%s: counted as corrected", where);
-    end else if (replayed && field == 0 && corr_seen == 0) begin
-      corr_lost++;
-      $display("%s: not counted as corrected", where);
-    end else if (corr_seen != unsigned'(expected_corr)) begin
+    if (corr_seen != unsigned'(expected_corr))
       fail($sformatf("CNT_CORR %0d, expected %0d, %s", corr_seen, expected_corr, where));
-    end
     expect_reg(ERM_REG_INT_STATUS, (corr_seen != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0, {
                "interrupt status, ", where});
 
-    // FLAGS: a flag flipped to 1 is added. A flag flipped to 0 and a poison
-    // flip leave the instruction's contribution open, and we count what we see.
+    // FLAGS: a flag flipped to 1 is added and a poison flip changes nothing.
+    // For a flag flipped to 0 we count both outcomes.
     u_apb.read(ERM_REG_FLAGS, flags_seen);
     bit_mask = '0;
     if (field != 0) bit_mask[field-1] = 1'b1;
     if (field == 0) begin
-      if (flags_seen == {28'd0, model_flags}) poison_flags_kept++;
-      else if ((flags_seen & ~{28'd0, model_flags}) == 32'd0) begin
-        poison_flags_lost++;
-        $display("%s: FLAGS %h, the instruction raised %h", where, flags_seen, model_flags);
-      end else
+      if (flags_seen != {28'd0, model_flags})
         fail($sformatf("FLAGS %h, the instruction raised %h, %s", flags_seen, model_flags, where));
     end else if (new_value) begin
       if (flags_seen != {28'd0, model_flags | bit_mask})
@@ -645,8 +626,7 @@ task automatic review_out_retire();
       "cover: output retire bit flips: poison %0d, poison replayed %0d, flag set %0d, flag cleared %0d, flag replayed %0d",
       poison_plain, poison_replayed, ups[0], downs[0], ups[1] + downs[1]);
   $display(
-      "retire outcomes: replayed poison flips counted as corrected %0d, not counted %0d; flags flipped to zero kept %0d, lost %0d; poison flips with FLAGS kept %0d, reduced %0d",
-      corr_kept, corr_lost, down_kept, down_lost, poison_flags_kept, poison_flags_lost);
+      "retire outcomes: flags flipped to zero kept %0d, lost %0d", down_kept, down_lost);
   if (u_sink.reset_value_errors != 0)
     fail($sformatf(
          "%0d cycles with TUSER or TLAST nonzero before the first beat", u_sink.reset_value_errors
@@ -680,8 +660,7 @@ endtask
 
 // Poison bit of the output register flipped from 1 to 0 on a parked TLAST
 // beat, whose row is the only poisoned one on even turns and follows an
-// earlier poisoned row on odd turns. With an earlier poisoned row the
-// interface document leaves CNT_CORR open, so we count what we see there.
+// earlier poisoned row on odd turns
 task automatic review_out_poison();
   int                      targets        [$];
   int                      target;
@@ -697,8 +676,6 @@ task automatic review_out_poison();
   int                      changed_before;
   int                      flips_done     [2];
   int                      clear_from;
-  int                      corr_counted;
-  int                      corr_left;
   bit                      earlier;
   bit                      found;
   logic                    old_value;
@@ -738,8 +715,6 @@ task automatic review_out_poison();
 
   flips_done = '{0, 0};
   clear_from = 0;
-  corr_counted = 0;
-  corr_left = 0;
   kind = 0;
   for (int turn = 0; turn < REVIEW_POISON_TURNS; turn++) begin
     earlier = turn % 2 == 1;
@@ -881,10 +856,8 @@ task automatic review_out_poison();
 
     // CNT_CORR and the corrected interrupt
     u_apb.read(ERM_REG_CNT_CORR, value);
-    if (!earlier && value != 32'd1) fail($sformatf("CNT_CORR %0d, expected 1, %s", value, where));
-    else if (earlier && value == 32'd1) corr_counted++;
-    else if (earlier && value == 32'd0) corr_left++;
-    else if (earlier) fail($sformatf("CNT_CORR %0d, expected 0 or 1, %s", value, where));
+    if (value != (earlier ? 32'd0 : 32'd1))
+      fail($sformatf("CNT_CORR %0d, expected %0d, %s", value, earlier ? 0 : 1, where));
     $display("%s: CNT_CORR %0d", where, value);
     expect_reg(ERM_REG_INT_STATUS, (value != 0) ? (32'h1 << ERM_INT_CORR) : 32'h0, {
                "interrupt status after the flip, ", where});
@@ -900,8 +873,6 @@ task automatic review_out_poison();
 
   $display("cover: output poison flips from 1 to 0: last row alone %0d, with an earlier row %0d",
            flips_done[0], flips_done[1]);
-  $display("poison flips with an earlier poisoned row: counted as corrected %0d, not counted %0d",
-           corr_counted, corr_left);
   if (flips_done[0] + flips_done[1] != REVIEW_POISON_TURNS)
     fail($sformatf(
          "%0d of %0d poison flips done", flips_done[0] + flips_done[1], REVIEW_POISON_TURNS));
