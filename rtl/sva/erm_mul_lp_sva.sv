@@ -168,15 +168,25 @@ module erm_mul_lp_sva (
   // generate loop.
   reg [SLICES*PROD_W-1:0] sva_prod_m1;
   reg [SLICES*PROD_W-1:0] sva_prod_p0;
+  reg [SLICES*RES_W-1:0] sva_res_expect_p0;
   reg [SLICES*PROD_W-1:0] sva_s_last;
   reg [SLICES*PROD_W-1:0] sva_c_last;
   reg [SLICES*RES_W-1:0] sva_res_last;
   integer slice_index;
 
+  // The product and its residue are read only after a load in M0 and M1, so
+  // they are computed in those cycles alone. A wire would be evaluated every
+  // cycle in all 512 slices of the LP top level.
   always @(posedge clk) begin
     for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin
-      sva_prod_m1[slice_index*PROD_W+:PROD_W] <= sva_product(
-          mul_x_m0[slice_index*SLICE_W+:SLICE_W], mul_y_m0[slice_index*SLICE_W+:SLICE_W]);
+      if (mul_en_m0[slice_index]) begin
+        sva_prod_m1[slice_index*PROD_W+:PROD_W] <= sva_product(
+            mul_x_m0[slice_index*SLICE_W+:SLICE_W], mul_y_m0[slice_index*SLICE_W+:SLICE_W]);
+      end
+      if (mul_en_m1[slice_index]) begin
+        sva_res_expect_p0[slice_index*RES_W+:RES_W] <=
+            sva_mod3(sva_prod_m1[slice_index*PROD_W+:PROD_W]);
+      end
     end
     sva_prod_p0  <= sva_prod_m1;
     sva_s_last   <= mul_slice_s_p0;
@@ -186,16 +196,22 @@ module erm_mul_lp_sva (
 
   // Slices whose M1 and P0 registers have been loaded since reset. The pair
   // registers have no reset, so the residue check is only known from then on.
+  // The M0 load is also kept for one cycle, so that a load in M0 and then M1
+  // is a one-cycle antecedent. Verilator runs a two-cycle sequence as a state
+  // machine of its own in every property.
   reg [SLICES-1:0] sva_loaded_m1;
   reg [SLICES-1:0] sva_loaded_p0;
+  reg [SLICES-1:0] sva_en_m0_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sva_loaded_m1 <= {SLICES{1'b0}};
       sva_loaded_p0 <= {SLICES{1'b0}};
+      sva_en_m0_q   <= {SLICES{1'b0}};
     end else begin
       sva_loaded_m1 <= sva_loaded_m1 | mul_en_m0;
       sva_loaded_p0 <= sva_loaded_p0 | (mul_en_m1 & sva_loaded_m1);
+      sva_en_m0_q   <= mul_en_m0;
     end
   end
 
@@ -209,7 +225,6 @@ module erm_mul_lp_sva (
       wire [ SLICE_W-1:0] sva_x_m0 = mul_x_m0[slice*SLICE_W+:SLICE_W];
       wire [ SLICE_W-1:0] sva_y_m0 = mul_y_m0[slice*SLICE_W+:SLICE_W];
       wire [   RES_W-1:0] sva_res_p0 = mul_slice_res_p0[slice*RES_W+:RES_W];
-      wire [   RES_W-1:0] sva_res_expect_p0 = sva_mod3(sva_prod_p0[slice*PROD_W+:PROD_W]);
 
       wire [DIGITS-1:0] sva_neg_m0 = mul_neg_m0[slice*DIGITS+:DIGITS];
       wire [DIGITS-1:0] sva_one_m0 = mul_one_m0[slice*DIGITS+:DIGITS];
@@ -255,7 +270,7 @@ module erm_mul_lp_sva (
 
       a_pair_offset :
       assert property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 mul_en_m1[slice] |=> sva_pair_sum_p0 == sva_pair_expect_p0);
+          sva_en_m0_q[slice] && mul_en_m1[slice] |=> sva_pair_sum_p0 == sva_pair_expect_p0);
 
       c_negative_zero :
       cover property (@(posedge clk) disable iff (!rst_n) mul_en_m0[slice] && (sva_neg_m0 & ~(
@@ -264,12 +279,12 @@ module erm_mul_lp_sva (
       // Product two cycles after M0
       a_product :
       assert property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 mul_en_m1[slice]
+          sva_en_m0_q[slice] && mul_en_m1[slice]
           |=> sva_sum_p0 == sva_prod_p0[slice*PROD_W+:PROD_W]);
 
       a_known :
       assert property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 mul_en_m1[slice] |=> !$isunknown(
+          sva_en_m0_q[slice] && mul_en_m1[slice] |=> !$isunknown(
           sva_pair_p0
       ));
 
@@ -282,8 +297,9 @@ module erm_mul_lp_sva (
       // Product residue check
       a_residue :
       assert property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 mul_en_m1[slice]
-          |=> sva_res_p0 == sva_res_expect_p0 && !mul_slice_res_err_p0[slice]);
+          sva_en_m0_q[slice] && mul_en_m1[slice]
+          |=> sva_res_p0 == sva_res_expect_p0[slice*RES_W+:RES_W]
+              && !mul_slice_res_err_p0[slice]);
 
       a_residue_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,18 +340,28 @@ module erm_mul_lp_sva (
       });
 
   // Dot unit, expected sum and previous outputs
-  wire [PROD_W-1:0] sva_dot_m0 = sva_dot(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0);
+  reg [PROD_W-1:0] sva_dot_m0;
   reg [PROD_W-1:0] sva_dot_m1;
   reg [PROD_W-1:0] sva_dot_p0;
+  reg [RES_W-1:0] sva_dot_res_expect_p0;
   reg [PROD_W-1:0] sva_dot_s_last;
   reg [PROD_W-1:0] sva_dot_c_last;
   reg [RES_W-1:0] sva_dot_res_last;
   reg sva_dot_loaded_m1;
   reg sva_dot_loaded_p0;
+  reg sva_dot_en_m0_q;
+
+  // Every property and cover of the dot product reads it after an INT4 row
+  // only, so other rows skip the element loop
+  always @(*) begin
+    sva_dot_m0 = {PROD_W{1'b0}};
+    if (mul_dot_en_m0) sva_dot_m0 = sva_dot(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0);
+  end
 
   always @(posedge clk) begin
     sva_dot_m1 <= sva_dot_m0;
     sva_dot_p0 <= sva_dot_m1;
+    if (mul_dot_en_m1) sva_dot_res_expect_p0 <= sva_mod3(sva_dot_m1);
     sva_dot_s_last <= mul_dot_s_p0;
     sva_dot_c_last <= mul_dot_c_p0;
     sva_dot_res_last <= mul_dot_res_p0;
@@ -345,9 +371,11 @@ module erm_mul_lp_sva (
     if (!rst_n) begin
       sva_dot_loaded_m1 <= 1'b0;
       sva_dot_loaded_p0 <= 1'b0;
+      sva_dot_en_m0_q   <= 1'b0;
     end else begin
       sva_dot_loaded_m1 <= sva_dot_loaded_m1 | mul_dot_en_m0;
       sva_dot_loaded_p0 <= sva_dot_loaded_p0 | (mul_dot_en_m1 & sva_dot_loaded_m1);
+      sva_dot_en_m0_q   <= mul_dot_en_m0;
     end
   end
 
@@ -365,15 +393,14 @@ module erm_mul_lp_sva (
   wire [WIDE_W-1:0] sva_dot_pair_p0 = WIDE_W'(mul_dot_s_p0) + WIDE_W'(mul_dot_c_p0);
   wire [WIDE_W-1:0] sva_dot_expect_p0 = {{(WIDE_W - PROD_W) {sva_dot_p0[PROD_W-1]}}, sva_dot_p0}
       + OFFSET;
-  wire [RES_W-1:0] sva_dot_res_expect_p0 = sva_mod3(sva_dot_p0);
 
   a_dot_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mul_dot_en_m0 ##1 mul_dot_en_m1 |=> sva_dot_pair_p0 == sva_dot_expect_p0);
+      sva_dot_en_m0_q && mul_dot_en_m1 |=> sva_dot_pair_p0 == sva_dot_expect_p0);
 
   a_dot_residue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mul_dot_en_m0 ##1 mul_dot_en_m1
+      sva_dot_en_m0_q && mul_dot_en_m1
       |=> mul_dot_res_p0 == sva_dot_res_expect_p0 && !mul_dot_res_err_p0);
 
   a_dot_hold :
