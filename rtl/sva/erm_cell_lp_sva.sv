@@ -139,14 +139,24 @@ module erm_cell_lp_sva (
     return x;
   endfunction
 
+  // The hash is registered on a valid P1 row and carried to P3, which is what
+  // $past(sr_hash(...), 2) reads on the cycles the property checks. Verilator
+  // evaluates the $past argument every cycle in all 128 cells.
+  logic [15:0] sr_hash_p2;
+  logic [15:0] sr_hash_p3;
+
+  always @(posedge clk) begin
+    if (cell_ctl_p1[ERM_CTL_VALID])
+      sr_hash_p2 <= sr_hash(cell_seed_p1, cell_row_p1, cell_stage, cell_lane);
+    sr_hash_p3 <= sr_hash_p2;
+  end
+
   a_sr_rand :
   assert property (@(posedge clk) disable iff (!rst_n) valid_p3 && $past(
       cell_ctl_p1[ERM_CTL_VALID], 2
   ) |-> cell_sr_en_p3 == $past(
       cell_sr_p1, 2
-  ) && cell_sr_rand_p3 == $past(
-      sr_hash(cell_seed_p1, cell_row_p1, cell_stage, cell_lane), 2
-  ));
+  ) && cell_sr_rand_p3 == sr_hash_p3);
 
   // Coverage
   c_sr_float :
