@@ -191,12 +191,14 @@ endef
 $(foreach test,$(TESTS),$(eval $(call RESULT_RULE,$(test))))
 
 # Make starts the recipes that became ready together in the order of this
-# list, so the longest runs of each binary come first: the DP runs by their
-# measured times, the LP campaign (the longest LP run) and then the LP twins
-# of the long DP runs in the same order
-TEST_FIRST := $(addprefix top-run-,faults_short_lp review_retire review_ctl_state fault_cell \
-	fault_cell_double dp_review_retire faults_short_dp dp_review_ctl_state dp_fault_cell \
-	dp_fault_cell_double)
+# list, so the longest runs of each binary come first, by their measured
+# times. The LP runs are all ready when the LP binary is built, and
+# review_retire (about 87,000 cycles, against 50,000 in the LP campaign) ends
+# the test phase unless it takes the first free slot. The shorter runs follow
+# in the order of TESTS.
+TEST_FIRST := $(addprefix top-run-,review_retire faults_short_lp review_ctl_state review_out_last \
+	review_out_retire fault_cell_double fault_cell faults_directed_lp dp_review_retire \
+	faults_short_dp dp_review_ctl_state dp_fault_cell dp_fault_cell_double)
 TEST_ORDER := $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test-results: $(foreach test,$(TEST_ORDER),$(RESULTS)/$(test).status)
