@@ -159,6 +159,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
 | `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 54 of 54 result-altering datapath flips and 3 of 3 control flips detected, 25 result FIFO trials all without effect, no silent flip. 47 s in the run above |
 | `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_mix_lp` (stochastic and INT4 rows among its six instructions), 75 stalled: 49 of 49 result-altering datapath flips detected, no result-altering control flip drawn, 3 of 5 output register flips caught by the receiver and 2 without effect, 29 result FIFO trials all without effect, worst replay 42 cycles with the port ready (46 stalled), no silent flip. 299 s in the run above |
+| `make test` (`top-run-review_retire`, `top-run-faults_short_lp`) | LP top-level simulation speed, each run started on the binary directly with the target's arguments, at the same time as the same run on the binary before the LP multiplier and cell checkers computed their expected values only on a load: the 87,200 cycles of `review_retire` took 501 s of CPU time before and 445 s after (5.7 and 5.1 ms per cycle), and the 49,800 cycles of the LP campaign 298 s and 261 s. The machine was shared, so the two runs of a pair are compared with each other only |
 | `make fault-full-lp` | Run on the release 1.0 RTL, before stochastic rounding and INT4. 3,000 trials at seed 202, 750 stalled: 752 of 752 result-altering datapath flips detected (one-sided 95% lower bound 99.60%, target 99%), 32 of 32 control flips, 17 of 25 output register flips caught by the receiver and 8 without effect, 227 result FIFO trials all without effect, worst replay 44 cycles with the port ready (52 stalled), no silent flip. Run before the stage's lane flags lost their valid gate |
 | `make fault-full-dp` | Run on the release 1.0 RTL. 3,000 trials at seed 202, 750 stalled: 579 of 579 result-altering datapath flips detected (one-sided 95% lower bound 99.48%, target 99%), 28 of 28 control flips, 22 of 27 output register flips caught by the receiver and 5 without effect, 208 result FIFO trials all without effect, worst replay 43 cycles with the port ready (55 stalled), no silent flip. Run on the binary directly with the target's arguments, before the last testbench edit of `review_out_last` and before the stage's lane flags lost their valid gate |
 | `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
