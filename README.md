@@ -173,15 +173,14 @@ with other builds and layouts, so run times are upper bounds.
 | `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by `unit-seq` at seed 13 |
-| `make synth-cell_lp`, `make synth-lp_top` | On the current RTL at the slow corner against 2.5 ns: LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. Full-size LP top 356,299 cells and 24 macros beside 128 instances of the one cell model (3,863,371 with the cells), 345 ps |
-| `make synth` | Every part passes its report at the slow corner against 2.5 ns. On the current RTL: `make synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, worst slack 268 ps, and `make synth-dp_stage` DP stage at 1 lane 51,567 cells, 5,366 flops, 563 ps. The LP lane cell and the full-size LP top are in the row above. Not repeated on the current RTL, for lack of time: the LP stage at 4 lanes (release 1.0: 112,105 cells, 492 ps), the control part (33,988 cells and 24 macros, 1,081 ps on data pins) and the full-size DP top (239,776 cells beside 32 cell models, 1,461,216 with the cells, 708 ps) |
+| `make synth` | On the current RTL, every part meets 2.5 ns at the slow corner with no failing endpoint. `synth-cell_lp` LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_stage` LP stage at 4 lanes 124,876 cells, 8,396 flops, 395 ps. `synth-dp_stage` DP stage at 1 lane 51,567 cells, 5,366 flops, 563 ps. `synth-ctl` control part at 16 lanes 36,480 cells, 7,966 flops and 24 macros, 1,098 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout. 25 minutes with 2 cores per part, and the largest process was the Yosys read of the LP top at 4.0 GB |
 | `make pnr-ctl` | Not repeated on the current RTL, because one layout at a time fits in memory and the LP stage took the time. Release 1.0 figures: Control part at 4 lanes routed: 32,772 cells and 11 register-file macros at 27% utilization (die 28,981 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 641 ps (WC) and 1,235 ps (BC), hold 24 ps and 17 ps, reset recovery 1,610 ps and 2,076 ps, removal 155 ps and 82 ps. 1.2 hours with the detailed route paused for memory part of that time, peak 15.0 GB |
 | `make pnr-lp_stage` | On the current RTL. LP stage at 1 lane routed: 33,626 cells at 35% utilization (die 13,556 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 100 ps (WC) and 1,300 ps (BC), hold 32 ps and 20 ps, reset recovery 1,692 ps and 1,853 ps, removal 47 ps and 43 ps. 1.3 hours, peak 11.2 GB |
 | `make pnr-dp_stage` | Not repeated on the current RTL, for the reason of `make pnr-ctl`. Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
-| `make gate-reset` | Not repeated on the current RTL for lack of time. On release 1.0: The control part's netlist started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known, the data outputs while their valid is high |
+| `make gate-reset` | On the current RTL: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs while their valid is high. The synchronized reset was released 3 cycles after `rst_n`. 9 s and 0.5 GB |
 | `make gate-ctl` | On the current RTL, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 22 minutes and 3.2 GB |
 | `make gate-ctl-lp` | Not repeated on the current RTL for lack of time. On release 1.0, before the width and port connection errors: The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes), no mismatch and no assertion failure. About 23 minutes, one process at 6.9 GB and the build at about 15 GB. Run before the lockstep skipped the cycles before the first edge with `rst_n` low, a change made because the voted reset can start low in Verilator and then fail cycle 0 on some seeds |
-| `make gate-rows`, `make gate-rows-lp` | `make gate-rows` on the current RTL: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0, every stage 0 row equal and known in the cycle the stage reads it. `make gate-rows-lp` was not repeated on the current RTL for lack of time (it passed on release 1.0) |
+| `make gate-rows`, `make gate-rows-lp` | `make gate-rows` on the current RTL: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0, every stage 0 row equal and known in the cycle the stage reads it. `make gate-rows-lp` on the current RTL: the same check of the LP control netlist (16 lanes), 5 A rows and 5 C rows (two of them with C = 0) equal and known, 10 s and 0.5 GB |
 
 ## Known issues
 
@@ -192,19 +191,20 @@ interface document (section "Fault model").
 - The layout is run at reduced sizes, as the requirements allow for a block
   past 40,000 cells: the control part at 4 lanes and both stages at 1 lane.
   The control part at its full 16 lanes (33,988 cells and 24 macros in `make
-  synth`, 4,594 port bits) was placed, its clock tree built and globally
-  routed with no overflow, but its detailed route needed more than the 24 GB
-  of this machine. Alone with 2 threads it ended the first pass with 10,095
-  violations at 23.8 GB and did not finish. The LP stage at 4 lanes is
-  112,105 cells (`make synth-lp_stage`), past the about 60,000 cells that fit,
-  and 2 lanes was not tried.
-- Only the LP stage at 1 lane was laid out on the current RTL (`make pnr-lp_stage`,
-  100 ps setup slack at the slow corner, 318 ps on release 1.0). The control
-  part and the DP stage were not laid out again, because a layout needs 1.2 to
-  2 hours and 11 to 18 GB with nothing heavy beside it. Their rows give the
-  release 1.0 figures. The synthesis of the LP stage, the control part and the
-  DP top, `make gate-reset`, `make gate-rows-lp`, `make gate-ctl-lp` and the
-  full campaigns were not repeated on the current RTL either.
+  synth` at the time, 36,480 cells on the current RTL, 4,594 port bits) was
+  placed, its clock tree built and globally routed with no overflow, but its
+  detailed route needed more than the 24 GB of this machine. Alone with 2
+  threads it ended the first pass with 10,095 violations at 23.8 GB and did
+  not finish. The LP stage at 4 lanes is 124,876 cells on the current RTL
+  (`make synth-lp_stage`), past the about 60,000 cells that fit, and 2 lanes
+  was not tried.
+- Only the LP stage at 1 lane was laid out on the current RTL (`make
+  pnr-lp_stage`, 100 ps setup slack at the slow corner, 318 ps on release
+  1.0). The control part and the DP stage were not laid out again, because a
+  layout needs 1.2 to 2 hours and 11 to 18 GB with nothing heavy beside it.
+  Their rows give the release 1.0 figures. `make gate-ctl-lp`, the full
+  campaigns (`make fault-full-lp`, `make fault-full-dp`) and the 39 release
+  1.0 points of `make probes` were not repeated on the current RTL either.
 - An LP lane cell is 27,400 cells (`make synth-cell_lp`, 24,350 before
   stochastic rounding and INT4) against the architecture's 8,000, and a DP
   cell 38,171 (`make synth-cell_dp`) against 15,000, after two area passes. The byte-format multiplier slices are still
