@@ -179,7 +179,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make pnr-dp_stage` | Not repeated on the current RTL, for the reason of `make pnr-ctl`. Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
 | `make gate-reset` | On the current RTL: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs while their valid is high. The synchronized reset was released 3 cycles after `rst_n`. 9 s and 0.5 GB |
 | `make gate-ctl` | On the current RTL, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 22 minutes and 3.2 GB |
-| `make gate-ctl-lp` | Not repeated on the current RTL for lack of time. On release 1.0, before the width and port connection errors: The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes), no mismatch and no assertion failure. About 23 minutes, one process at 6.9 GB and the build at about 15 GB. Run before the lockstep skipped the cycles before the first edge with `rst_n` low, a change made because the voted reset can start low in Verilator and then fail cycle 0 on some seeds |
+| `make gate-ctl-lp` | On the current RTL, built with width and port connection warnings as errors. The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs, 1,480 s of it in the Verilator step and C++ compile. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
 | `make gate-rows`, `make gate-rows-lp` | `make gate-rows` on the current RTL: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0, every stage 0 row equal and known in the cycle the stage reads it. `make gate-rows-lp` on the current RTL: the same check of the LP control netlist (16 lanes), 5 A rows and 5 C rows (two of them with C = 0) equal and known, 10 s and 0.5 GB |
 
 ## Known issues
@@ -202,9 +202,9 @@ interface document (section "Fault model").
   pnr-lp_stage`, 100 ps setup slack at the slow corner, 318 ps on release
   1.0). The control part and the DP stage were not laid out again, because a
   layout needs 1.2 to 2 hours and 11 to 18 GB with nothing heavy beside it.
-  Their rows give the release 1.0 figures. `make gate-ctl-lp`, the full
-  campaigns (`make fault-full-lp`, `make fault-full-dp`) and the 39 release
-  1.0 points of `make probes` were not repeated on the current RTL either.
+  Their rows give the release 1.0 figures. The full campaigns (`make
+  fault-full-lp`, `make fault-full-dp`) and the 39 release 1.0 points of `make
+  probes` were not repeated on the current RTL either.
 - An LP lane cell is 27,400 cells (`make synth-cell_lp`, 24,350 before
   stochastic rounding and INT4) against the architecture's 8,000, and a DP
   cell 38,171 (`make synth-cell_dp`) against 15,000, after two area passes. The byte-format multiplier slices are still
