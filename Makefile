@@ -91,10 +91,10 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/probes/probes.mk
 
 # Order of make ci. The Verilator lint and the elaboration read the whole LP
-# build in several GB each. The elaboration, the longer of the two, waits for
-# the Verilator steps of both top-level builds and runs beside the C++ compile,
-# and the Verilator lint waits for both binaries, so that the two never meet
-# the compile's peak together. The proofs and the mutants only fill the cores
+# build in several GB each, so both wait for the Verilator steps of both
+# top-level builds, the largest memory peak, and then run beside the C++
+# compiles. The lint used to wait for both binaries, and its 7 minutes then
+# ended the run after the last test. The proofs and the mutants only fill the cores
 # around the LP build, which is the longest chain, so make runs their recipes
 # through nice. A target-specific shell is inherited by every prerequisite,
 # the sby runs and the mutant builds included. Make starts ready recipes in
@@ -103,7 +103,7 @@ $(VENV)/.done: dv/model/requirements.txt
 # single step, has started, and the proofs fill the cores beside it.
 ifeq ($(CI_ORDER),1)
 elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
-lint-verilator: | $(TOP_BIN) $(TOP_BIN_DP)
+lint-verilator: | $(TOP_MODEL) $(TOP_MODEL_DP)
 formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
 endif
