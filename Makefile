@@ -93,12 +93,12 @@ $(VENV)/.done: dv/model/requirements.txt
 # Order of make ci. The Verilator lint and the elaboration read the whole LP
 # build in several GB each, so both wait for the Verilator steps of both
 # top-level builds, the largest memory peak, and then run beside the C++
-# compiles. The lint used to wait for both binaries, and its 7 minutes then
-# ended the run after the last test. The proofs and the mutants only fill the cores
+# compiles, so that the lint's 7 minutes do not come after the last test. The
+# proofs and the mutants only fill the cores
 # around the LP build, which is the longest chain, so make runs their recipes
 # through nice. A target-specific shell is inherited by every prerequisite,
 # the sby runs and the mutant builds included. Make starts ready recipes in
-# the order they became ready, and the 72 proofs are ready at once, so they
+# the order they became ready, and the 78 proofs are ready at once, so they
 # wait for the DP Verilator step. By then the LP Verilator step, the longest
 # single step, has started, and the proofs fill the cores beside it.
 ifeq ($(CI_ORDER),1)
