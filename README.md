@@ -147,19 +147,19 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | 1,983 s (33 min) on a clean clone with an empty HOME on this 8-core machine, in the run that landed the tree before the release 1.1 documents, against a limit of 45 minutes and an aim of 30. Every target below marked "in the run above" passed in it |
-| `make test` | 84 tests, 83 passed in the run above and `fault_cell_sr_int4` since: the model's self-checks, 12 unit testbenches with sampled sweeps, 32 LP and 30 DP top-level tests and the two short campaigns. No test of `make test` is on `dv/known_failures.txt`. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
+| `.ci/run` (`make ci`) | 2,209 s (37 min) on a clean clone with an empty HOME on this 8-core machine, against a limit of 45 minutes and an aim of 30, with `make probes` running beside it at the lowest priority. The run that landed the tree before this one took 3,798 s. Every target below marked "in the run above" passed in it |
+| `make test` | 86 tests, all passed in the run above: the model's self-checks, 12 unit testbenches with sampled sweeps, 39 LP and 31 DP top-level tests, the two short campaigns and the directed LP campaign. No test of `make test` is on `dv/known_failures.txt`. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
 | `make test` (`top-run-sr_directed`, `top-run-int4_directed`, `top-run-mix_stall`) | 83 stochastic corner cases at random positions (r and D at 0 and 0xFFFF, the sticky carry, round-up into the exponent and to infinity, the denormal grid, output flush), the INT4 corners and wrap, and every LP format with stochastic and nearest-even instructions mixed under 30% stall on every port, each beat bit for bit with the model |
 | `make test` (`top-run-fault_sr_int4`, `top-run-fault_cell_sr_int4`) | Flips of live stochastic and INT4 rows in the sideband (`sr` and seed included) and every cell class, each corrected with the beat its first issue would have given, worst replay 42 cycles against 48 |
-| `make test` (`top-run-faults_directed_lp`) | 54 flips at seed 303, six in each of the nine groups of the random value, hash, `sr` bits, stage and sequencer sideband fields and the dot unit, each on a live row of its kind: 54 corrected on the aimed row, worst replay 42 cycles. 59 s in the run above |
+| `make test` (`top-run-faults_directed_lp`) | 54 flips at seed 303, six in each of the nine groups of the random value, hash, `sr` bits, stage and sequencer sideband fields and the dot unit, each on a live row of its kind: 54 corrected on the aimed row, worst replay 42 cycles. 51 s in the run above |
 | `make test` (`top-run-bf16_stall`, `top-run-dp_stall`) | Every result correct with 30% random stall on every port at once |
 | `make test` (`top-run-fault_transient`, `top-run-fault_cell` and their DP twins) | Single-bit flips of live rows in the A skew, sideband, B bank, cell result, flags path and every cell step, each corrected with no wrong beat. Worst replay latency 42 cycles (LP) and 43 cycles (DP) against a limit of 48 |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
-| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 54 of 54 result-altering datapath flips and 3 of 3 control flips detected, 25 result FIFO trials all without effect, no silent flip. 47 s in the run above |
-| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_mix_lp` (stochastic and INT4 rows among its six instructions), 75 stalled: 49 of 49 result-altering datapath flips detected, no result-altering control flip drawn, 3 of 5 output register flips caught by the receiver and 2 without effect, 29 result FIFO trials all without effect, worst replay 42 cycles with the port ready (46 stalled), no silent flip. 35 trials were aimed at stochastic FP rows and 53 at INT4 rows, all their result-altering flips detected. 299 s in the run above |
+| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101, 75 with the result port stalled half the time: 54 of 54 result-altering datapath flips and 3 of 3 control flips detected, 25 result FIFO trials all without effect, no silent flip. 35 s in the run above |
+| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_mix_lp` (stochastic and INT4 rows among its six instructions), 75 stalled: 49 of 49 result-altering datapath flips detected, no result-altering control flip drawn, 3 of 5 output register flips caught by the receiver and 2 without effect, 29 result FIFO trials all without effect, worst replay 42 cycles with the port ready (46 stalled), no silent flip. 35 trials were aimed at stochastic FP rows and 53 at INT4 rows, all their result-altering flips detected. 234 s in the run above |
 | `make fault-full-lp` | On the current RTL. 3,000 trials at seed 202 on the first six instructions of `fault_mix_lp` (20 rows), 750 stalled: 611 of 611 result-altering datapath flips detected (one-sided 95% lower bound 99.51%, target 99%), 27 of 27 control flips, 16 of 25 output register flips caught by the receiver and 9 without effect, 187 result FIFO trials of which 186 were without effect and one (a stalled trial) poisoned a beat and counted it in `CNT_UNCORR`, worst replay 42 cycles with the port ready (49 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 569 trials were aimed at stochastic FP rows (361 of 361 result-altering flips detected), 525 at INT4 rows (262 of 262), 235 at INT8 rows (149 of 149) and 139 at nearest FP rows (67 of 67). The other 1,532 flipped storage or control registers at a drawn cycle (91 of 91 detected). 2,249 s |
 | `make fault-full-dp` | On the current RTL. 3,000 trials at seed 202 on the first six instructions of `dp_random` (17 rows), 750 stalled: 562 of 562 result-altering datapath flips detected (one-sided 95% lower bound 99.47%, target 99%), 26 of 26 control flips, 19 of 21 output register flips caught by the receiver and 2 without effect, 209 result FIFO trials all without effect, worst replay 43 cycles with the port ready (57 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 848 trials were aimed at binary64 rows (612 of 612 result-altering flips detected) and 361 at binary32 rows (241 of 241). The other 1,791 flipped storage or control registers at a drawn cycle (84 of 84 detected). 383 s |
 | `make test` (`top-run-review_retire`, `top-run-faults_short_lp`) | LP top-level simulation speed, each run started on the binary directly with the target's arguments, at the same time as the same run on the binary before the LP multiplier and cell checkers computed their expected values only on a load: the 87,200 cycles of `review_retire` took 501 s of CPU time before and 445 s after (5.7 and 5.1 ms per cycle), and the 49,800 cycles of the LP campaign 298 s and 261 s. The machine was shared, so the two runs of a pair are compared with each other only |
@@ -172,10 +172,10 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`unit-sym`) | Three copies of the LP block (2 lanes, 1 stage) over 300 random instructions of every format, 49 of them INT4 and none stochastic, each beat equal to its exchanged twin |
 | `make test` (`unit-seq`, `unit-apb_regs`) | The sequencer with random `sr`, seed and formats 0 to 5, every row's sideband (replays included) against its command, and a DP sequencer beside it with bit 13, each of bits 24 to 39 and format 5 illegal. `CONFIG` of both builds against the register table |
 | `make probes` | Run on the release 1.0 RTL: 39 check points of both lane cells tied off on copies, 34 killed by a test of `make test`, 5 survive with the reason that another check always sees the same single fault. The four new rows were run alone on the current RTL: `lp_sr_par_p2` and `lp_sr_par_p3` killed by `unit-cell_lp`, `lp_dot_res` by `unit-mul_lp`, and `lp_dot_code` survives for the reason of `lp_mul_code` |
-| `make formal` | 72 tasks pass in the run above, and the 6 tasks of the INT4 dot unit (`formal-dot4`, depth 4, cover 5, about 2 minutes) pass run alone, because the run above did not yet include them: the LP multiplier in four steps and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies. The longest task, `mul_slice_prove_w8`, took 632 s |
-| `make mutants` | 57 planted faults (deliberate test bugs on copies) in the run above: 54 killed, m18 and m69 proved equivalent by eqy, m47 waived. The 12 newest rows (m58 to m69) are on the lines of stochastic rounding and INT4, six of them in control logic. m42 was removed because the INT4 change rewrote its line. The six rows m70 to m75 of the later draw (the stochastic decision, increment, carry and residue lines of `erm_round_lp.v`) were run alone with `make mutants-record MUT_ARGS="m70 m71 m72 m73 m74 m75"`, and `unit-cell_lp` killed all six |
+| `make formal` | 78 tasks pass in the run above: the LP multiplier in four steps, the INT4 dot unit (depth 4, cover 5), and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies. The longest task, `mul_slice_prove_w8`, took 706 s |
+| `make mutants` | 63 planted faults (deliberate test bugs on copies) in the run above: 60 killed, m18 and m69 proved equivalent by eqy, m47 waived. The rows m58 to m69 are on the lines of stochastic rounding and INT4, six of them in control logic, and the rows m70 to m75 of a later draw on the stochastic decision, increment, carry and residue lines of `erm_round_lp.v`. m42 was removed because the INT4 change rewrote its line |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
-| `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) and three that the target then missed: `c_dot_max` and `c_dot_min`, reached since by `unit-mul_lp`, and `c_pend_idle`, reached since by phase `pendidle` of `unit-seq` at every seed from 1 to 20 (`make unit-seq-seeds`) |
+| `make coverage` | In the run above: 100% of lines and branches in every RTL file with points, `erm_sr_lp.v` and `erm_dot4_lp.v` included (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the two counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset). `c_pend_idle` is reached by phase `pendidle` of `unit-seq` at every seed from 1 to 20 (`make unit-seq-seeds`) |
 | `make synth` | On the current RTL, every part meets 2.5 ns at the slow corner with no failing endpoint. `synth-cell_lp` LP lane cell 27,400 cells, 1,267 flops, worst slack 343 ps. `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_stage` LP stage at 4 lanes 124,876 cells, 8,396 flops, 395 ps. `synth-dp_stage` DP stage at 1 lane 51,567 cells, 5,366 flops, 563 ps. `synth-ctl` control part at 16 lanes 36,480 cells, 7,966 flops and 24 macros, 1,098 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout. 25 minutes with 2 cores per part, and the largest process was the Yosys read of the LP top at 4.0 GB |
 | `make pnr-ctl` | On the current RTL. Control part at 4 lanes routed: 36,410 cells and 11 register-file macros at 27% utilization (die 30,587 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 682 ps (WC) and 1,212 ps (BC), hold 30 ps and 5 ps, reset recovery 1,422 ps and 1,971 ps, removal 245 ps and 114 ps. 58 minutes, peak 17.3 GB (detailed route) |
 | `make pnr-lp_stage` | On the current RTL. LP stage at 1 lane routed: 33,626 cells at 35% utilization (die 13,556 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 100 ps (WC) and 1,300 ps (BC), hold 32 ps and 20 ps, reset recovery 1,692 ps and 1,853 ps, removal 47 ps and 43 ps. 1.3 hours, peak 11.2 GB |
@@ -219,10 +219,15 @@ interface document (section "Fault model").
   combinational and no check sees a wrong decision. The fault model has
   register upsets only, and every register that feeds the decision has
   parity or residue.
-- `make ci` took 1,983 s (33 min) in the last landing's clean-clone run, over
-  the aim of 30 minutes. The LP top-level simulation runs about 2.5 times
-  slower per cycle than in release 1.0 (the short LP campaign 299 s against
-  101 s, `review_retire` 552 s), and the cause has not been profiled.
+- `make ci` took 2,209 s (37 min) in the clean-clone run of
+  the measured results, over the aim of 30 minutes, and the run that landed
+  the tree before it took 3,798 s, over the limit of 45. The LP top-level
+  simulation costs about 5 ms per cycle against 1.2 ms in the DP build, about
+  the same per lane cell. Verilator generates the code of each of the 128 LP
+  cells separately instead of once for the module, so the cost grows with
+  the cell, and stochastic rounding and INT4 made the cell larger. The
+  bound checkers take about a quarter of the time. Computing the checkers'
+  expected values only on a load saved 11 to 15%.
 - `make test` runs `unit-seq` at seed 13 only. Seeds 1 to 20 pass in
   `make unit-seq-seeds`, run one at a time and with `-j3`. The bench writes
   its flop lists into the folder it is started in, so two runs started in one
