@@ -136,7 +136,7 @@ missing.
 | `make synth` | The flow's synthesis and pre-placement timing of the lane cells, the layout parts and the full-size tops |
 | `make pnr` | Layout of the control part at 4 lanes, the DP stage at 1 lane and the LP stage at 1 lane, with a check of the routed reports |
 | `make gate-reset`, `make gate-ctl`, `make gate-rows` | The control part's netlist out of reset from X in Icarus, beside its RTL in a DP top-level test, and beside its RTL in Icarus for the stage 0 rows (`gate-ctl-lp` and `gate-rows-lp` for the LP netlist). `gate-ctl` needs about 3.3 GB |
-| `make probes` | Every check point of both lane cells tied off on a copy of the RTL, each run against the unit tests of `make test` |
+| `make probes` | On the current RTL: 43 check points of both lane cells tied off on copies, 37 killed by a test of `make test`, and 6 survive with the reason in the table that another check always sees the same single fault (`lp_side_m1`, `lp_spec_m1`, `lp_mul_code`, `lp_dot_code`, `dp_side_m2` and `dp_add_top`). 76 minutes at the lowest priority beside `make ci` |
 | `make unit-seq-seeds` | The sequencer testbench once for each seed in `SEQ_SEEDS` (1 to 20 unless given), each run in a folder of its own under `build/unit/seq` |
 
 ## Measured results
@@ -204,8 +204,7 @@ interface document (section "Fault model").
 - The DP stage was not laid out again on the current RTL (`make
   pnr-dp_stage`), because its 2 hours at up to 17.8 GB could not share the
   machine with the top-level builds of this release. Its row gives the
-  release 1.0 figures. The 39 release 1.0 points of `make probes` were not
-  repeated on the current RTL either, only the four new ones.
+  release 1.0 figures.
 - An LP lane cell is 27,400 cells (`make synth-cell_lp`, 24,350 before
   stochastic rounding and INT4) against the architecture's 8,000, and a DP
   cell 38,171 (`make synth-cell_dp`) against 15,000, after two area passes. The byte-format multiplier slices are still
@@ -267,7 +266,7 @@ interface document (section "Fault model").
   Their result FIFO trials flip words at random addresses, and only one of
   them (in `make fault-full-lp`) has landed in a word that was still to be
   read, so the FIFO's read parity is measured mainly by `review_fifo_live`.
-- Check-point probes (`make probes`): five checks survive their tie-off,
+- Check-point probes (`make probes`): six checks survive their tie-off,
   because another check always sees the same single fault (verification
   document, section "Check-point probes"). Three LP and three DP residue
   checks are isolated only by the forced faults of the cell testbenches, not
