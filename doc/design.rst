@@ -82,10 +82,10 @@ M_LAT + L and the other two follow it.
 Row sideband
 ------------
 
-The sideband is 51 bits (``ERM_SB_*``). Its parity is checked at the input of
+The sideband is 52 bits (``ERM_SB_*``). Its parity is checked at the input of
 every stage in every cycle, whether or not a row or preload is present, and at
 the drain. The preload mark is independent of the row fields. The DP build
-drives ``sr`` and ``seed`` to zero.
+drives ``sr``, ``seed`` and ``mx`` to zero.
 
 ==========  ======================================================  =====================
 Bits        Field                                                   Meaning
@@ -99,7 +99,8 @@ Bits        Field                                                   Meaning
 26:25       ``first`` 25, ``last`` 26                               Ends of the instruction
 32:27       ``pre_valid`` 27, ``pre_slot`` 31:28, ``pre_bank`` 32   Preload mark
 49:33       ``sr`` 33, ``seed`` 49:34                               Stochastic rounding (LP)
-50          ``par``                                                 Even parity over 49:0
+50          ``mx``                                                  Block scaling (LP)
+51          ``par``                                                 Even parity over 50:0
 ==========  ======================================================  =====================
 
 Sequencer
@@ -192,13 +193,19 @@ block) and travels with the data to stage 0. A stray first beat is reported on
 ``sbuf_pe_evt``, and a short or long packet ends the operand with
 ``sbuf_Xbad``. A matching packet is written to the hold RAM at address
 slot * 8 + row (A, C) or passed to the held B stores with the slot and beat
-number (B).
+number (B). In the LP build the A TUSER scales and their two parity bits are
+written into the A row beside the data, so an A row is 306 bits, and the B
+TUSER scales with their four parity bits go with the B write
+(``sbuf_bwr_scale``, ``sbuf_bwr_spar``). The DP build stores no scales.
 
 ``sbuf_Xdone`` rises in the cycle of the TLAST handshake and the pointer has
 moved by the next cycle, so the port takes the next slot's beat without a
 bubble. The slice therefore records the slot with the beat, and for B it drives
 the held B write ``sbuf_bwr_*`` to all stages one cycle after the beat is
-taken. A slot's first row issues no earlier than two cycles after its last done
+taken. The B layout is recorded the same way. ``bt`` is read from the slot
+record through the fill pointer when the beat is taken and kept in the slice's
+voted address beside the slot and beat, because by the time the last beat is
+written the pointer already names the next packet, whose layout may differ. A slot's first row issues no earlier than two cycles after its last done
 pulse, so the row is in the RAM before it is read (``a_a_issue_unwritten`` and
 its C twin).
 
@@ -219,7 +226,8 @@ Protection         Registers
 =================  ===========================================================================
 Three copies       Framing state and beat count of each port (``u_frame.u_vote``), write bit,
                    slot and beat of each slice (``u_skid.u_vote``), read pipeline
-                   (``u_rd_vote``), out-of-reset flag (``u_run_vote``)
+                   (``u_rd_vote``), out-of-reset flag (``u_run_vote``). The B slice's
+                   address also holds ``bt``
 Byte parity        Slice data and parity, A and C rows read from the RAMs, checked at stage 0
                    (types 1, 2 and 4)
 None               ``sbuf_pe_q``, ``sbuf_vote_fix_q`` (a flip adds or drops one report)
@@ -237,6 +245,24 @@ stages 2b and 2b+1). When a preload mark is at the stage's M0, the entry of
 the bank tag. A row at M0 uses bank ``bsel``, and the stage compares the bank
 tag with the row's slot. A mismatch or tag parity error is a ``BTAG`` detection
 (type 3), so a lost or misdirected preload is always seen.
+
+Each lane of a store entry has its own write enable and a two-way source
+select, driven from the voted ``bt``, slot and beat of the B write. Without
+``bt``, beat s writes every lane of stage s from bits ``32l+31:32l``. With
+``bt``, beat j writes lanes 2j and 2j+1 of every stage from bits
+``256h+32s+31:256h+32s`` (DP: lane j of every stage from bits ``64s+63:64s``).
+Byte parity moves with its data. The B scales do not depend on the layout.
+Beat j writes the scale byte of lanes 2j and 2j+1 for the stage's block into
+every stage, with one parity bit each, so an LP entry holds 8 scale bits and a
+parity bit per lane (a half-lane array grows to 3,600 bits). The preload copies
+the scales into the bank beside the data under the same tag.
+
+A lane-major packet writes stage 0 last, and stage 0 preloads first. The
+sequencer issues a slot's first row no earlier than two cycles after its last
+B done pulse, and the preload mark runs ``ERM_B_LOAD`` cycles ahead of the row,
+so stage 0 reads the entry at least one cycle after the last write. The bound
+checker of the held B store asserts that no preload reads an entry in the cycle
+it is written or before the packet that fills it has ended.
 
 Stage
 -----
@@ -454,6 +480,69 @@ Error bound. For a finite result R without output flush, with S the exact sum
 of the addends after input flush and ulp(R) the FP32 ulp of R (2^-149 for
 denormals and zero), abs(R - S) <= ulp(R)/2 + (n + 1) * 2^(E - 48). When all
 addends fit in the window without a sticky bit, R is the correctly rounded sum.
+
+Block scaling
+~~~~~~~~~~~~~
+
+Three element formats join the LP build, each as ml-dtypes defines it. None
+has an infinity or a NaN.
+
+==========  ======  ====  ====  ========  =================================
+Format      ``fmt``  F     Bias  Max       Denormals
+==========  ======  ====  ====  ========  =================================
+E2M1        6       1     1     6         0.5
+E2M3        7       3     1     7.5       multiples of 2^-3
+E3M2        10      2     3     28        multiples of 2^-4
+==========  ======  ====  ====  ========  =================================
+
+E2M3 and E3M2 use the FP8 product path with the addend rules of section "LP
+arithmetic" (significand, e, and T = ea + eb - 2*bias + 2), four products per
+stage. E2M1 and MXINT8 (INT8 with ``mx``) are different. Their products share
+one exponent, so a stage adds them exactly as integers and has only two
+addends, the exact product sum and the partial:
+
+* E2M1. Each element v is sent to the INT4 dot unit as the 5-bit signed integer
+  2v (-12 to 12), after input flush reads 0.5 as zero. The sum P of the eight
+  products of 2v values lies within +-1,152, so the product-sum addend has
+  significand abs(P), field top T = ``ERM_MX_TOP_E2M1`` = 9 and value P * 2^-2.
+* MXINT8. The four products of signed INT8 elements are summed into P (within
+  +-2^16), and the addend has significand abs(P), T = ``ERM_MX_TOP_INT8`` = 5
+  and value P * 2^-12.
+
+With ``mx``, every product's field top (or the product-sum addend's) gains
+XA + XB - 254, formed once per stage and lane when the scales are read. The
+partial is not scaled. The window, sticky rule, rounding (nearest even or
+stochastic), flags, output flush and overflow to infinity then apply unchanged
+to the addends, so a stage whose products cancel exactly adds a zero addend
+and no sticky bit. For example, E2M1 with A = 0x00000077 and B = 0x000000F7
+has products +36 and -36 and P = 0, and with c = 2^-60 the result is exactly
+2^-60 with inexact clear, where two separate addends would have left c as a
+sticky bit below E = 6.
+
+The product-sum addend is a negative zero only for E2M1 when every one of the
+eight products is a negative zero (sa xor sb set and a zero element after input
+flush). Unpack forms this bit from the codes. An MXINT8 zero product is +0, so
+its zero sum is +0. A zero result then follows the rule of section "LP
+arithmetic".
+
+A scale of 255 in either operand of a stage acts as a quiet NaN operand of
+every product of the stage, so the stage result is the canonical NaN. Invalid
+follows the LP rules unchanged, which raise it for a signaling NaN among the
+elements or the partial and for infinity times zero. With ``mx``, T spans about
+-300 to +300, and every exponent field of the cell holds that range, so a scale
+sum that overflows gives infinity with overflow and inexact, and one that puts
+every product below the window leaves them as sticky bits.
+
+The error bound of section "INT4 dot unit" holds with n = 1 for E2M1 and
+MXINT8 and n = 4 for E2M3 and E3M2.
+
+Scales reach the cell beside their data. The A scales ride the stage skew
+registers with the A beat under one parity bit per byte, and stage s hands byte
+s / 4 to its cells. The B scale of a lane comes from the bank that the row
+selects. Both are checked against their parity at M0 on ``mx`` rows (types 1
+and 2), and every later cell register that holds a scale, the scale sum, the
+NaN-scale bit or an exponent that includes them has parity or residue, checked
+in the step that reads it.
 
 LP multiplier
 ~~~~~~~~~~~~~

@@ -56,10 +56,12 @@ Interface   Ports (direction)                                LP     DP     Proto
 Clock       ``clk``, ``rst_n`` (in)                          1      1      Clock, active-low asynchronous reset
 Command     ``s_cmd_valid``, ``s_cmd_data`` (in),            64     64     Valid/ready, one command per transfer
             ``s_cmd_ready`` (out)
-A           ``s_a_tvalid``, ``s_a_tdata``, ``s_a_tlast``,    256    512    AXI4-Stream slave, M beats per instruction
-            ``s_a_tid`` (in), ``s_a_tready`` (out)
-B           ``s_b_tvalid``, ``s_b_tdata``, ``s_b_tlast``,    512    512    AXI4-Stream slave, 8 beats (LP) or 4 beats
-            ``s_b_tid`` (in), ``s_b_tready`` (out)                         (DP) per instruction
+A           ``s_a_tvalid``, ``s_a_tdata``, ``s_a_tlast``,    256,   512,   AXI4-Stream slave, M beats per instruction
+            ``s_a_tid``, ``s_a_tuser`` (in),                 16     16
+            ``s_a_tready`` (out)
+B           ``s_b_tvalid``, ``s_b_tdata``, ``s_b_tlast``,    512,   512,   AXI4-Stream slave, 8 beats (LP) or 4 beats
+            ``s_b_tid``, ``s_b_tuser`` (in),                 32     32     (DP) per instruction
+            ``s_b_tready`` (out)
 C           ``s_c_tvalid``, ``s_c_tdata``, ``s_c_tlast``,    512    256    AXI4-Stream slave, M beats per instruction,
             ``s_c_tid`` (in), ``s_c_tready`` (out)                         none when C = 0
 R           ``m_r_tvalid``, ``m_r_tdata``, ``m_r_tuser``,    512,   512,   AXI4-Stream master, M beats per
@@ -70,7 +72,10 @@ APB         ``psel``, ``penable``, ``pwrite``, ``paddr``,    32     32     APB4 
 Interrupt   ``irq`` (out)                                    1      1      Level, active high
 ==========  ===============================================  =====  =====  ============================================
 
-The widths are those of the data signals (``TDATA``, and ``TUSER`` for R).
+The widths are those of the data signals (``TDATA``, and ``TUSER`` for A, B
+and R). ``s_a_tuser`` and ``s_b_tuser`` carry the block scales of section
+"Block scales". They are taken with their beat, and the DP build and every
+instruction without ``mx`` ignore them.
 ``TID`` on the operand ports is 8 bits wide and carries the tag of the command
 the packet belongs to. The streams have no ``TKEEP`` or ``TSTRB``, and every
 beat is full.
@@ -81,8 +86,9 @@ Command word
 =======  ==============  ======================================================================
 Bits     Field           Meaning
 =======  ==============  ======================================================================
-3:0      ``fmt``         0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8, 5 INT4 (LP build),
-                         8 binary64, 9 binary32 (DP build). Any other value is illegal.
+3:0      ``fmt``         0 BF16, 1 FP16, 2 E4M3, 3 E5M2, 4 INT8, 5 INT4, 6 E2M1, 7 E2M3,
+                         10 E3M2 (LP build), 8 binary64, 9 binary32 (DP build). Any other
+                         value is illegal.
 6:4      ``rep``         Repeat count minus one, so M = ``rep`` + 1
 7        reserved        Must be zero
 8        ``in_flush``    Denormal A, B, C and incoming partial values are read as zero of the
@@ -94,16 +100,20 @@ Bits     Field           Meaning
 12       ``c_zero``      C is zero and no C packet is sent
 13       ``sr``          LP build: round the floating formats stochastically. Reserved in
                          the DP build
-15:14    reserved        Must be zero
+14       ``bt``          The B packet is lane-major (section "Transposed B load")
+15       ``mx``          LP build: apply the block scales of the A and B streams. Legal with
+                         ``fmt`` 2, 3, 4, 6, 7 and 10. Reserved in the DP build
 23:16    ``tag``         Returned in the result TUSER and expected in operand TID
 39:24    ``seed``        LP build: seed of stochastic rounding, ignored while ``sr`` is clear.
                          Reserved in the DP build
 63:40    reserved        Must be zero
 =======  ==============  ======================================================================
 
-A command is illegal if a reserved bit is set or ``fmt`` names a format that the
-build does not have. In the DP build bits 13 and 39:24 are reserved as in
-release 1.0, so a DP command with any of them set is illegal. In the LP build a
+A command is illegal if a reserved bit is set, ``fmt`` names a format that the
+build does not have, or ``mx`` is set with ``fmt`` 0, 1 or 5. In the DP build
+bits 13, 15 and 39:24 are reserved, so a DP command with any of them set is
+illegal, and bit 14 (``bt``) runs in both builds. Bits 14 and 15 were reserved
+before release 1.2. In the LP build a
 command with bit 13 or any of bits 39:24 set was illegal in release 1.0 and now
 runs. The INT8
 and INT4 modes are ignored for the floating formats, and the denormal modes and
@@ -123,6 +133,8 @@ Stage s holds K-slice s of B. In the LP build a slice is one 32-bit dword per
 lane, which holds two 16-bit elements, four 8-bit elements or eight INT4
 elements. Element i of a dword is bits ``16i+15:16i`` (16-bit formats),
 ``8i+7:8i`` (8-bit formats) or ``4i+3:4i`` (INT4).
+E2M1 has eight elements per dword (``4i+3:4i``), and E2M3 and E3M2 four (bits
+``8i+5:8i``, with bits ``8i+7:8i+6`` ignored).
 In the DP build a slice is one 64-bit value per lane. A binary32 value sits in
 the low half, the high half of a binary32 operand is ignored, and the high half
 of a binary32 result is zero.
@@ -141,6 +153,25 @@ R       beat r is row r      bits ``32l+31:32l`` are lane l  bits ``64l+63:64l``
                              (FP32 or INT32)                 511:256 zero
 ======  ===================  ==============================  ==========================================
 
+The B layout above is the stage-major one. With ``bt`` the packet is
+lane-major instead, as an N x K weight matrix is stored:
+
+======  ===================  ===========================================  ========================================
+Stream  Beat                 LP layout with ``bt``                        DP layout with ``bt``
+======  ===================  ===========================================  ========================================
+B       beat j, j = 0 to 7   bits ``256h+32s+31:256h+32s`` are lane       bits ``64s+63:64s`` are lane j of
+        (LP) or 0 to 3 (DP)  2j+h of stage s (h = 0, 1)                   stage s
+======  ===================  ===========================================  ========================================
+
+The element order inside a dword or value is the same in both layouts, and so
+are the beat counts, so a lane-major packet lands in the held B store exactly
+where the stage-major packet it stands for would. For example, in the LP build
+the dword of stage 5, lane 11 is bits ``32*11+31:32*11`` of beat 5 without
+``bt``, and bits ``256+32*5+31:256+32*5`` of beat 5 with it (j = 5, h = 1).
+Where ``LANES`` is reduced, the fields of missing lanes are ignored and their
+beats are still sent and counted. A replay reads the held B store, so it needs
+no new packet.
+
 For row r and lane l the result is the chain of eight stage operations in
 stage order::
 
@@ -149,9 +180,36 @@ stage order::
     R[r][l] = p(7)
 
 In the LP build ``stage_s`` is the fused DPn.5 of the design document, section
-"Arithmetic", with n = 2 for BF16 and FP16, n = 4 for E4M3, E5M2 and INT8, and
-n = 8 for INT4. In
+"Arithmetic", with n = 2 for BF16 and FP16, n = 4 for E4M3, E5M2, E2M3, E3M2
+and INT8, and n = 8 for INT4 and E2M1. In
 the DP build it is one fused multiply-add, ``fma(a, b, p)``.
+
+Block scales
+------------
+
+Formats 6, 7 and 10 are ``float4_e2m1fn``, ``float6_e2m3fn`` and
+``float6_e3m2fn`` as ml-dtypes defines them. They have no infinity or NaN and
+run with or without ``mx``. An instruction with ``mx`` multiplies every product
+of stage s by 2^(XA + XB - 254), where XA is the A scale of the row and XB the B
+scale of the lane for the stage's block g = s / 4. A scale is an E8M0 byte
+(``float8_e8m0fnu``): X stands for 2^(X - 127), and 255 is NaN. With ``mx``,
+INT8 is MXINT8: each element is its signed value times 2^-6, ``a_signed`` and
+``b_signed`` are ignored, and the result is FP32 with flags like every ``mx``
+format. The arithmetic, the NaN scale and the flags are in the design document,
+section "Block scaling".
+
+==========  ===============================  ======================================
+Port        Bits                             Scale
+==========  ===============================  ======================================
+A TUSER     ``8g+7:8g`` of beat r            XA of row r for block g (g = 0, 1)
+B TUSER     ``16h+8g+7:16h+8g`` of beat j    XB of lane 2j+h for block g, in both B
+                                             layouts
+==========  ===============================  ======================================
+
+A block of an 8-bit or 6-bit format is therefore 16 elements of A and of B, and
+one of E2M1 is 32. An OCP block of 32 elements of an 8-bit format is sent as
+two equal scales. In the DP build bit 15 is reserved and both TUSER ports are
+ignored.
 
 Result TUSER
 ------------
@@ -267,9 +325,22 @@ event and leaves ``CNT_UNCORR`` unchanged.
      - Parity
      - Corrected by one replay of the oldest row not yet written, or with no
        row in flight cleared and counted in ``CNT_CORR`` without a replay
-   * - A and C hold RAMs, held B store
-     - Byte parity
+   * - A and C hold RAMs, held B store, the A scales beside each A row and the
+       B scales in each held B entry (LP)
+     - Byte parity, one parity bit per scale byte
      - Poisoned, because the replay rereads the same data
+   * - A scales in the skew registers of every stage and B scales in the banks
+       (LP)
+     - Parity per scale byte, the bank tag
+     - Type 1 (A) or 2 (B) at the cell's unpack of an ``mx`` row, corrected by
+       one replay
+   * - Scale sum, NaN-scale bit and widened exponents of each LP lane cell
+     - Parity or residue of the step's registers
+     - Types 7 to 9 as for the other exponent registers, corrected by one
+       replay
+   * - ``bt`` of the B write in the operand staging
+     - Three copies, voted with the slot and beat
+     - Corrected in place, counted in ``CNT_CORR``
    * - Result FIFO
      - Byte parity
      - Poisoned, the beat leaves with poison set
@@ -298,9 +369,10 @@ event and leaves ``CNT_UNCORR`` unchanged.
 The voted control state is: the control registers of the sequencer and the
 drain (pointers, counters, credits, issue outputs), ``tag``, ``rep`` and
 ``c_zero`` of the commands queued in the sequencer, the slot records of the
-sequencer (with ``sr`` and ``seed`` in the LP build), the restart, replayed
-and error log registers of the checker, the framing, B routing and read
-pipeline registers of the operand staging, and the retire valid and retire
+sequencer (with ``bt`` in both builds and ``sr``, ``seed`` and ``mx`` in the
+LP build), the restart, replayed
+and error log registers of the checker, the framing, B routing (slot, beat and
+``bt`` of the B write) and read pipeline registers of the operand staging, and the retire valid and retire
 slot beside the result port register.
 
 Fault model
@@ -324,6 +396,15 @@ still sees the sideband parity error and the row is replayed. The random value
 unit checks every valid row, so a flip there is replayed on a round-to-nearest
 or integer row too. The dot unit loads and checks only INT4 rows, and a flip
 while no INT4 row is in its step is overwritten before it is read.
+
+The transposed B load and block scaling follow the same model. A flip of one
+copy of the B write's ``bt`` is outvoted, so a beat is never written with the
+layout of the next packet. A scale is held like the operand it travels with:
+a flip in the A hold RAM or a held B entry is poisoned, logged and counted in
+``CNT_UNCORR``, and a flip in a skew register, a bank or a lane cell is
+replayed, and the row leaves with the beat its first issue would have given.
+Scales are checked only on ``mx`` rows, so a flip on a row without ``mx``
+changes nothing and is not reported.
 
 The output register follows the last check of the block, so a flip there while
 a beat waits on the port is seen only by the receiver, through the beat's
@@ -383,7 +464,9 @@ Offset  Name              Access      Reset       Fields
 0x004   ``VERSION``       RO          0x00010001  Major 31:16, minor 15:0
 0x008   ``CONFIG``        RO          build       ``variant`` 1:0, ``lanes`` 12:8, ``stages`` 19:16,
                                                   ``slots`` 27:24, ``sr`` 28 and ``int4`` 29 (1 in the
-                                                  LP build: stochastic rounding and INT4)
+                                                  LP build: stochastic rounding and INT4),
+                                                  ``bt`` 30 (1 in both builds), ``mx`` 31
+                                                  (1 in the LP build: block scaling)
 0x010   ``CTRL``          RW          0x1         ``enable`` 0. While clear, no command is accepted.
                                                   Instructions already accepted complete.
 0x014   ``STATUS``        RO          0x1         ``idle`` 0 (no command queued, no slot in use, no result

@@ -19,7 +19,7 @@ module erm_bhold #(
     input wire [ 63:0] bh_wr_par,
 
     // Stage input sideband, preload fields
-    input wire [50:0] bh_sb,
+    input wire [51:0] bh_sb,
 
     // Banks
     output wire [  LANES*LANE_W-1:0] bh_bank0_data,

@@ -72,14 +72,14 @@ module erm_ctl #(
     output wire [ 63:0] sbuf_bwr_par,
 
     // Stage 0 inputs
-    output wire [              50:0] seq_sb,
+    output wire [              51:0] seq_sb,
     output wire [           A_W-1:0] sbuf_a_row,
     output wire [         A_W/8-1:0] sbuf_apar_row,
     output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
     // Last stage outputs
-    input wire [              50:0] drn_sb_in,
+    input wire [              51:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
     input wire [               3:0] drn_flags_in,

@@ -69,7 +69,7 @@ module erm_dpas #(
   wire                      rst_n_int;
 
   // Control part outputs
-  wire [              50:0] seq_sb;
+  wire [              51:0] seq_sb;
   wire                      sbuf_bwr_valid;
   wire [               3:0] sbuf_bwr_slot;
   wire [               2:0] sbuf_bwr_beat;
@@ -81,7 +81,7 @@ module erm_dpas #(
   wire [          PP_W-1:0] sbuf_cpar_row;
 
   // Stage chain, index s is the input of stage s
-  wire [              50:0] chain_sb       [0:STAGES];
+  wire [              51:0] chain_sb       [0:STAGES];
   wire [           A_W-1:0] chain_a        [0:STAGES];
   wire [         A_W/8-1:0] chain_apar     [0:STAGES];
   wire [           P_W-1:0] chain_p        [0:STAGES];

@@ -56,6 +56,8 @@ localparam integer ERM_R_W = 512;
 localparam integer ERM_RUSER_W = 81;
 localparam integer ERM_B_BEATS_LP = 8;
 localparam integer ERM_B_BEATS_DP = 4;
+localparam integer ERM_A_USER_W = 16;
+localparam integer ERM_B_USER_W = 32;
 localparam integer ERM_APB_AW = 12;
 localparam integer ERM_APB_DW = 32;
 
@@ -70,14 +72,16 @@ localparam integer ERM_CMD_ASIGNED_BIT = 10;
 localparam integer ERM_CMD_BSIGNED_BIT = 11;
 localparam integer ERM_CMD_CZERO_BIT = 12;
 localparam integer ERM_CMD_SR_BIT = 13;
+localparam integer ERM_CMD_BT_BIT = 14;
+localparam integer ERM_CMD_MX_BIT = 15;
 localparam integer ERM_CMD_TAG_LSB = 16;
 localparam integer ERM_CMD_SEED_LSB = 24;
 localparam integer ERM_CMD_SEED_W = 16;
 
-// Reserved command bits per build. Stochastic rounding and its seed exist in
-// the LP build only, so the DP build keeps the release 1.0 mask.
-localparam [63:0] ERM_CMD_RSVD_MASK_LP = 64'hFFFF_FF00_0000_C080;
-localparam [63:0] ERM_CMD_RSVD_MASK_DP = 64'hFFFF_FFFF_FF00_E080;
+// Reserved command bits per build. Stochastic rounding, its seed and block
+// scaling exist in the LP build only, and the transposed B load in both.
+localparam [63:0] ERM_CMD_RSVD_MASK_LP = 64'hFFFF_FF00_0000_0080;
+localparam [63:0] ERM_CMD_RSVD_MASK_DP = 64'hFFFF_FFFF_FF00_A080;
 
 // Formats
 localparam [3:0] ERM_FMT_BF16 = 4'd0;
@@ -86,6 +90,9 @@ localparam [3:0] ERM_FMT_E4M3 = 4'd2;
 localparam [3:0] ERM_FMT_E5M2 = 4'd3;
 localparam [3:0] ERM_FMT_INT8 = 4'd4;
 localparam [3:0] ERM_FMT_INT4 = 4'd5;
+localparam [3:0] ERM_FMT_E2M1 = 4'd6;
+localparam [3:0] ERM_FMT_E2M3 = 4'd7;
+localparam [3:0] ERM_FMT_E3M2 = 4'd10;
 localparam [3:0] ERM_FMT_FP64 = 4'd8;
 localparam [3:0] ERM_FMT_FP32 = 4'd9;
 
@@ -123,8 +130,9 @@ localparam integer ERM_SB_PRE_SLOT_LSB = 28;
 localparam integer ERM_SB_PRE_BANK = 32;
 localparam integer ERM_SB_SR = 33;
 localparam integer ERM_SB_SEED_LSB = 34;
-localparam integer ERM_SB_PAR = 50;
-localparam integer ERM_SB_W = 51;
+localparam integer ERM_SB_MX = 50;
+localparam integer ERM_SB_PAR = 51;
+localparam integer ERM_SB_W = 52;
 
 // Step control bus
 localparam integer ERM_CTL_VALID = 0;
@@ -133,7 +141,8 @@ localparam integer ERM_CTL_INFLUSH = 5;
 localparam integer ERM_CTL_OUTFLUSH = 6;
 localparam integer ERM_CTL_ASIGNED = 7;
 localparam integer ERM_CTL_BSIGNED = 8;
-localparam integer ERM_CTL_W = 9;
+localparam integer ERM_CTL_MX = 9;
+localparam integer ERM_CTL_W = 10;
 
 // Check types, one bit each in a cell check vector
 localparam integer ERM_CHK_W = 16;
@@ -199,6 +208,8 @@ localparam integer ERM_CONFIG_STAGES_LSB = 16;
 localparam integer ERM_CONFIG_SLOTS_LSB = 24;
 localparam integer ERM_CONFIG_SR_BIT = 28;
 localparam integer ERM_CONFIG_INT4_BIT = 29;
+localparam integer ERM_CONFIG_BT_BIT = 30;
+localparam integer ERM_CONFIG_MX_BIT = 31;
 
 localparam [31:0] ERM_ID_VALUE = 32'h4450_4153;
 localparam [31:0] ERM_VERSION_VALUE = 32'h0001_0001;
@@ -231,3 +242,16 @@ localparam [15:0] ERM_SR_K3 = 16'h7C15;
 // INT4 dot unit, eight products of 4-bit elements in one carry-save pair
 localparam integer ERM_INT4_ELEMS = 8;
 
+
+// Block scales. An E8M0 byte X is 2^(X - 127) and 255 is NaN. A block is four
+// stages, so stage s reads group s / 4 of its A and B scales.
+localparam integer ERM_SCALE_W = 8;
+localparam integer ERM_SCALE_GROUPS = 2;
+localparam integer ERM_SCALE_GROUP_STAGES = 4;
+localparam integer ERM_SCALE_BIAS = 127;
+localparam [7:0] ERM_SCALE_NAN = 8'hFF;
+
+// Field tops of the exact product sum of an E2M1 or MXINT8 stage, before the
+// scale sum XA + XB - 254 is added
+localparam integer ERM_MX_TOP_E2M1 = 9;
+localparam integer ERM_MX_TOP_INT8 = 5;

@@ -13,7 +13,7 @@ module erm_drain #(
     input wire rst_n,
 
     // Stage 7 output, sideband at t0 + TAP_ARR - M_LAT, partial at t0 + TAP_ARR
-    input wire [              50:0] drn_sb_in,
+    input wire [              51:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
     input wire [               3:0] drn_flags_in,

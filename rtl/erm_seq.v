@@ -57,7 +57,7 @@ module erm_seq #(
     output wire       seq_iss_czero,
 
     // Row sideband at stage 0, cycle t0 + 2
-    output wire [50:0] seq_sb,
+    output wire [51:0] seq_sb,
 
     // Restart
     input wire       chk_restart_valid,

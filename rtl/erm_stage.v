@@ -17,7 +17,7 @@ module erm_stage #(
     input wire rst_n,
 
     // Sideband and A beat, M0
-    input wire [     50:0] stg_sb_in,
+    input wire [     51:0] stg_sb_in,
     input wire [  A_W-1:0] stg_a_in,
     input wire [A_W/8-1:0] stg_apar_in,
 
@@ -39,7 +39,7 @@ module erm_stage #(
     input wire                      bh_bank1_tagpar,
 
     // Sideband and A beat to the next stage, L cycles later
-    output wire [     50:0] stg_sb_out,
+    output wire [     51:0] stg_sb_out,
     output wire [  A_W-1:0] stg_a_out,
     output wire [A_W/8-1:0] stg_apar_out,
 

@@ -20,7 +20,7 @@ module erm_syn_stage #(
     input wire [ 63:0] bh_wr_par,
 
     // Stage inputs
-    input wire [              50:0] stg_sb_in,
+    input wire [              51:0] stg_sb_in,
     input wire [           A_W-1:0] stg_a_in,
     input wire [         A_W/8-1:0] stg_apar_in,
     input wire [  LANES*LANE_W-1:0] stg_p_in,
@@ -30,7 +30,7 @@ module erm_syn_stage #(
     input wire                      stg_fpar_in,
 
     // Stage outputs
-    output wire [              50:0] stg_sb_out,
+    output wire [              51:0] stg_sb_out,
     output wire [           A_W-1:0] stg_a_out,
     output wire [         A_W/8-1:0] stg_apar_out,
     output wire [  LANES*LANE_W-1:0] stg_p_out,

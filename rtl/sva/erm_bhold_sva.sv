@@ -12,7 +12,7 @@ module erm_bhold_sva #(
 
     input logic        bh_wr_valid,
     input logic [ 3:0] bh_wr_slot,
-    input logic [50:0] bh_sb,
+    input logic [51:0] bh_sb,
 
     input logic [  LANES*LANE_W-1:0] bh_bank0_data,
     input logic [LANES*LANE_W/8-1:0] bh_bank0_par,

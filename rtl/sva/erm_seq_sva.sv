@@ -43,7 +43,7 @@ module erm_seq_sva #(
     input logic [ 7:0] seq_iss_isn,
     input logic        seq_iss_poison,
     input logic        seq_iss_czero,
-    input logic [50:0] seq_sb,
+    input logic [51:0] seq_sb,
 
     input logic       chk_restart_valid,
     input logic [3:0] chk_restart_slot,

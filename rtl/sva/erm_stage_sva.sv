@@ -10,7 +10,7 @@ module erm_stage_sva #(
     input wire clk,
     input wire rst_n,
 
-    input wire [       50:0] stg_sb_in,
+    input wire [       51:0] stg_sb_in,
     input wire [    A_W-1:0] stg_a_in,
     input wire [  A_W/8-1:0] stg_apar_in,
     input wire [        3:0] stg_flags_in,
@@ -20,7 +20,7 @@ module erm_stage_sva #(
     input wire               bh_bank0_tagpar,
     input wire [        3:0] bh_bank1_tag,
     input wire               bh_bank1_tagpar,
-    input wire [       50:0] stg_sb_out,
+    input wire [       51:0] stg_sb_out,
     input wire [    A_W-1:0] stg_a_out,
     input wire [  A_W/8-1:0] stg_apar_out,
     input wire [        3:0] stg_flags_out,
@@ -36,7 +36,7 @@ module erm_stage_sva #(
     input wire [               8:0] stg_ctl_p3,
     input wire                      stg_ctlpar_err_p3,
     input wire [               1:0] stg_fail_m_p0,
-    input wire [              50:0] stg_sb_p1
+    input wire [              51:0] stg_sb_p1
 );
 
   `include "erm_dpas_defs.vh"

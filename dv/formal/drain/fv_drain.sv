@@ -64,7 +64,7 @@ module fv_drain #(
   wire [ERM_SB_PAR-1:0] fv_sb_fields = {
     {(ERM_SB_PAR - ERM_SB_ISN_LSB) {1'b0}}, fv_sb_row, fv_sb_slot, fv_sb_valid
   };
-  wire [50:0] drn_sb_in = {(^fv_sb_fields) ^ fv_sb_flip, fv_sb_fields};
+  wire [51:0] drn_sb_in = {(^fv_sb_fields) ^ fv_sb_flip, fv_sb_fields};
   wire [PAR_W-1:0] drn_ppar_in;
   wire drn_fpar_in = (^{drn_flags_in, drn_failed_in}) ^ fv_fpar_flip;
 

@@ -74,7 +74,7 @@ module fv_seq #(
   wire seq_next_valid;
   wire [3:0] seq_next_slot;
   wire [2:0] seq_next_row;
-  wire [50:0] seq_sb;
+  wire [51:0] seq_sb;
   wire drn_retire_valid;
   wire [3:0] drn_retire_slot;
   wire seq_idle;

@@ -97,7 +97,7 @@ module tb_drain_wait #(
   logic [               7:0] iss_isn;
   logic                      iss_poison;
   logic                      iss_czero;
-  logic [              50:0] seq_sb;
+  logic [              51:0] seq_sb;
   logic                      rs_valid;
   logic [               3:0] rs_slot;
   logic [               2:0] rs_row;
@@ -135,7 +135,7 @@ module tb_drain_wait #(
   logic              chk_fix;
 
   // Drain
-  logic [      50:0] drn_sb;
+  logic [      51:0] drn_sb;
   logic [DATA_W-1:0] drn_p;
   logic [ PAR_W-1:0] drn_ppar;
   logic [       3:0] drn_flags;

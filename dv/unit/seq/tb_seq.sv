@@ -88,7 +88,7 @@ module tb_seq;
   logic [7:0] iss_isn;
   logic iss_poison;
   logic iss_czero;
-  logic [50:0] sb;
+  logic [51:0] sb;
 
   logic rs_valid;
   logic [3:0] rs_slot;
@@ -1153,7 +1153,7 @@ module tb_seq;
   logic [3:0] dp_iss_slot;
   logic [2:0] dp_iss_row;
   logic dp_iss_poison;
-  logic [50:0] dp_sb;
+  logic [51:0] dp_sb;
   logic dp_illegal_evt;
 
   erm_seq #(
