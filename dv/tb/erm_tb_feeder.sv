@@ -4,6 +4,7 @@ module erm_tb_feeder
   import erm_tb_pkg::*;
 #(
     parameter int W = 512,
+    parameter int UW = 1,
     parameter int PORT_ID = 0
 ) (
     input  logic           clk,
@@ -13,7 +14,8 @@ module erm_tb_feeder
     input  logic           ready,
     output logic   [W-1:0] data,
     output logic           last,
-    output logic   [  7:0] tid
+    output logic   [  7:0] tid,
+    output logic   [UW-1:0] user
 );
 
   tb_beat_t           queue               [$];
@@ -95,6 +97,7 @@ module erm_tb_feeder
           data  <= beat.data[W-1:0];
           last  <= beat.last;
           tid   <= beat.tid;
+          user  <= beat.user[UW-1:0];
           no_gap_next = 1'b0;
         end else begin
           if (queue.size() != 0 && !hold) gap_cycles++;
@@ -102,6 +105,7 @@ module erm_tb_feeder
           // Scramble idle data so that a beat taken without TVALID shows up
           data  <= ~data;
           tid   <= ~tid;
+          user  <= ~user;
         end
       end
     end

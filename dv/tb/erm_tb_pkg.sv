@@ -5,11 +5,13 @@ package erm_tb_pkg;
   `include "erm_dpas_defs.vh"
 
   localparam int TB_DATA_W = 512;
+  localparam int TB_USER_W = 32;
 
   typedef struct packed {
     logic                 last;
     logic [7:0]           tid;
     logic [TB_DATA_W-1:0] data;
+    logic [TB_USER_W-1:0] user;
   } tb_beat_t;
 
   typedef struct packed {
@@ -31,6 +33,16 @@ package erm_tb_pkg;
     int          r_count;
   } tb_instr_t;
 
+  function automatic tb_beat_t make_beat(logic last, logic [7:0] tid, logic [TB_DATA_W-1:0] data,
+                                         logic [TB_USER_W-1:0] user = '0);
+    tb_beat_t beat;
+    beat.last = last;
+    beat.tid  = tid;
+    beat.data = data;
+    beat.user = user;
+    return beat;
+  endfunction
+
   function automatic int cmd_rows(logic [63:0] cmd);
     return int'(cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W]) + 1;
   endfunction
@@ -51,18 +63,32 @@ package erm_tb_pkg;
     return cmd[ERM_CMD_SR_BIT];
   endfunction
 
-  // Legal: no reserved bit of the build and a format of the build
+  function automatic bit cmd_bt(logic [63:0] cmd);
+    return cmd[ERM_CMD_BT_BIT];
+  endfunction
+
+  function automatic bit cmd_mx(logic [63:0] cmd);
+    return cmd[ERM_CMD_MX_BIT];
+  endfunction
+
+  // Legal: no reserved bit of the build, a format of the build, and mx only
+  // with a format that has block scales
   function automatic bit cmd_illegal(logic [63:0] cmd, int variant);
     bit known_fmt;
+    bit bad_mx;
     logic [63:0] reserved;
+    logic [3:0] fmt;
+    fmt = cmd_fmt(cmd);
+    bad_mx = 1'b0;
     if (variant == ERM_VARIANT_DP) begin
-      known_fmt = cmd_fmt(cmd) == ERM_FMT_FP64 || cmd_fmt(cmd) == ERM_FMT_FP32;
+      known_fmt = fmt == ERM_FMT_FP64 || fmt == ERM_FMT_FP32;
       reserved  = ERM_CMD_RSVD_MASK_DP;
     end else begin
-      known_fmt = cmd_fmt(cmd) <= ERM_FMT_INT4;
+      known_fmt = fmt <= ERM_FMT_E2M3 || fmt == ERM_FMT_E3M2;
       reserved  = ERM_CMD_RSVD_MASK_LP;
+      bad_mx = cmd_mx(cmd) && (fmt == ERM_FMT_BF16 || fmt == ERM_FMT_FP16 || fmt == ERM_FMT_INT4);
     end
-    return ((cmd & reserved) != 64'd0) || !known_fmt;
+    return ((cmd & reserved) != 64'd0) || !known_fmt || bad_mx;
   endfunction
 
   class tb_vectors;
@@ -77,6 +103,15 @@ package erm_tb_pkg;
 
     function new(int variant_value);
       variant = variant_value;
+    endfunction
+
+    function bit is_hex(string text);
+      foreach (text[i]) begin
+        if (!((text[i] >= "0" && text[i] <= "9") || (text[i] >= "a" && text[i] <= "f") ||
+              (text[i] >= "A" && text[i] <= "F")))
+          return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function void complain(string path, int line_no, string text);
@@ -94,7 +129,10 @@ package erm_tb_pkg;
       string word;
       int    last;
       logic [7:0] tid;
-      logic [15:0] user;
+      logic [15:0] ruser;
+      logic [TB_USER_W-1:0] user;
+      string user_text;
+      int    user_digits;
       logic [63:0] cmd;
       logic [TB_DATA_W-1:0] data;
       tb_instr_t blk;
@@ -138,26 +176,39 @@ package erm_tb_pkg;
             instr.push_back(blk);
           end
           "A", "B", "C": begin
-            fields = $sscanf(line, "%s %d %h %h", kind, last, tid, data);
+            // A and B may end with TUSER, 4 or 8 hex digits, zero when absent
+            user_text = "";
+            user = '0;
+            fields = $sscanf(line, "%s %d %h %h %s", kind, last, tid, data, user_text);
+            if (fields == 5) begin
+              user_digits = (kind == "A") ? ERM_A_USER_W / 4 : (kind == "B") ? ERM_B_USER_W / 4 : 0;
+              if (user_text.len() != user_digits || !is_hex(user_text)) begin
+                complain(path, line_no, {"bad TUSER field ", user_text});
+                fields = 0;
+              end else begin
+                void'($sscanf(user_text, "%h", user));
+                fields = 4;
+              end
+            end
             if (fields != 4 || instr.size() == 0) begin
               complain(path, line_no, "bad operand line");
             end else if (kind == "A") begin
-              a_beats.push_back({last[0], tid, data});
+              a_beats.push_back(make_beat(last[0], tid, data, user));
               instr[$].a_count++;
             end else if (kind == "B") begin
-              b_beats.push_back({last[0], tid, data});
+              b_beats.push_back(make_beat(last[0], tid, data, user));
               instr[$].b_count++;
             end else begin
-              c_beats.push_back({last[0], tid, data});
+              c_beats.push_back(make_beat(last[0], tid, data));
               instr[$].c_count++;
             end
           end
           "R": begin
-            fields = $sscanf(line, "%s %d %h %h", kind, last, user, data);
+            fields = $sscanf(line, "%s %d %h %h", kind, last, ruser, data);
             if (fields != 4 || instr.size() == 0) begin
               complain(path, line_no, "bad R line");
             end else begin
-              r_beats.push_back({last[0], user, data});
+              r_beats.push_back({last[0], ruser, data});
               instr[$].r_count++;
             end
           end

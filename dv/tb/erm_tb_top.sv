@@ -16,9 +16,10 @@ module erm_tb_top
   // A BF16 dword holds two products, a DP lane one FMA
   localparam int PEAK_OPS = LANES * STAGES * (DP ? 1 : 2);
   localparam logic [3:0] RATE_FMT = DP ? ERM_FMT_FP64 : ERM_FMT_BF16;
-  // Stochastic rounding and INT4 exist in the LP build only
+  // Stochastic rounding, INT4 and block scaling exist in the LP build only,
+  // the transposed B load in both
   localparam logic [31:0] CONFIG_VALUE = {
-    2'd0, !DP, !DP, 4'(ERM_SLOTS), 4'd0, 4'(STAGES), 3'd0, 5'(LANES), 6'd0, 2'(VARIANT)
+    !DP, 1'b1, !DP, !DP, 4'(ERM_SLOTS), 4'd0, 4'(STAGES), 3'd0, 5'(LANES), 6'd0, 2'(VARIANT)
   };
   // Identification values of the interface document, section Registers
   localparam logic [31:0] ID_VALUE = 32'h4450_4153;
@@ -64,11 +65,13 @@ module erm_tb_top
   logic [A_W-1:0] s_a_tdata;
   logic           s_a_tlast;
   logic [    7:0] s_a_tid;
+  logic [   15:0] s_a_tuser;
   logic           s_b_tvalid;
   logic           s_b_tready;
   logic [  511:0] s_b_tdata;
   logic           s_b_tlast;
   logic [    7:0] s_b_tid;
+  logic [   31:0] s_b_tuser;
   logic           s_c_tvalid;
   logic           s_c_tready;
   logic [C_W-1:0] s_c_tdata;
@@ -91,9 +94,11 @@ module erm_tb_top
   logic           pslverr;
   logic           irq;
 
-  // The command port has no TLAST or TID
+  // The command port has no TLAST, TID or TUSER, and C has no TUSER
   logic           cmd_last_unused;
   logic [    7:0] cmd_tid_unused;
+  logic           cmd_user_unused;
+  logic           c_user_unused;
 
   erm_dpas #(
       .VARIANT(VARIANT),
@@ -110,11 +115,17 @@ module erm_tb_top
       .s_a_tdata  (s_a_tdata),
       .s_a_tlast  (s_a_tlast),
       .s_a_tid    (s_a_tid),
+`ifndef ERM_TB_NO_TUSER
+      .s_a_tuser  (s_a_tuser),
+`endif
       .s_b_tvalid (s_b_tvalid),
       .s_b_tready (s_b_tready),
       .s_b_tdata  (s_b_tdata),
       .s_b_tlast  (s_b_tlast),
       .s_b_tid    (s_b_tid),
+`ifndef ERM_TB_NO_TUSER
+      .s_b_tuser  (s_b_tuser),
+`endif
       .s_c_tvalid (s_c_tvalid),
       .s_c_tready (s_c_tready),
       .s_c_tdata  (s_c_tdata),
@@ -150,11 +161,13 @@ module erm_tb_top
       .ready(s_cmd_ready),
       .data (s_cmd_data),
       .last (cmd_last_unused),
-      .tid  (cmd_tid_unused)
+      .tid  (cmd_tid_unused),
+      .user (cmd_user_unused)
   );
 
   erm_tb_feeder #(
       .W      (A_W),
+      .UW     (ERM_A_USER_W),
       .PORT_ID(1)
   ) u_feed_a (
       .clk  (clk),
@@ -164,11 +177,13 @@ module erm_tb_top
       .ready(s_a_tready),
       .data (s_a_tdata),
       .last (s_a_tlast),
-      .tid  (s_a_tid)
+      .tid  (s_a_tid),
+      .user (s_a_tuser)
   );
 
   erm_tb_feeder #(
       .W      (512),
+      .UW     (ERM_B_USER_W),
       .PORT_ID(2)
   ) u_feed_b (
       .clk  (clk),
@@ -178,7 +193,8 @@ module erm_tb_top
       .ready(s_b_tready),
       .data (s_b_tdata),
       .last (s_b_tlast),
-      .tid  (s_b_tid)
+      .tid  (s_b_tid),
+      .user (s_b_tuser)
   );
 
   erm_tb_feeder #(
@@ -192,7 +208,8 @@ module erm_tb_top
       .ready(s_c_tready),
       .data (s_c_tdata),
       .last (s_c_tlast),
-      .tid  (s_c_tid)
+      .tid  (s_c_tid),
+      .user (c_user_unused)
   );
 
   erm_tb_sink u_sink (
@@ -393,7 +410,7 @@ module erm_tb_top
   // Push instruction blocks into the feeders
   task automatic queue_instrs(int first, int count);
     for (int i = first; i < first + count; i++) begin
-      u_feed_cmd.push({1'b1, 8'h00, 448'd0, vectors.instr[i].cmd});
+      u_feed_cmd.push(make_beat(1'b1, 8'h00, {448'd0, vectors.instr[i].cmd}));
       for (int k = 0; k < vectors.instr[i].a_count; k++) begin
         u_feed_a.push(vectors.a_beats[vectors.instr[i].a_first+k]);
       end
@@ -834,9 +851,9 @@ module erm_tb_top
     illegal_cmd[7] = 1'b1;
     illegal_cmd[ERM_CMD_CZERO_BIT] = 1'b1;
     illegal_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W] = 8'hA5;
-    u_feed_cmd.push({1'b1, 8'h00, 448'd0, illegal_cmd});
+    u_feed_cmd.push(make_beat(1'b1, 8'h00, {448'd0, illegal_cmd}));
     for (int row = 0; row < 2; row++) begin
-      beat = {row == 1, 8'hA5, {16{32'h3F80_0000 + unsigned'(row)}}};
+      beat = make_beat(row == 1, 8'hA5, {16{32'h3F80_0000 + unsigned'(row)}});
       u_feed_a.push(beat);
       poisoned = '0;
       poisoned.last = (row == 1);
@@ -846,7 +863,7 @@ module erm_tb_top
       u_scoreboard.expect_beat(poisoned, -1, row);
     end
     for (int slice = 0; slice < B_BEATS; slice++)
-      u_feed_b.push({slice == B_BEATS - 1, 8'hA5, {16{32'h4000_0000}}});
+      u_feed_b.push(make_beat(slice == B_BEATS - 1, 8'hA5, {16{32'h4000_0000}}));
     wait_traffic();
 
     // Interrupt follows INT_STATUS & INT_ENABLE
