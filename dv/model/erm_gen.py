@@ -1056,6 +1056,182 @@ def fault_mix_items(seed):
 MIX_FORMATS = FP_LP_FORMATS + INT_FORMATS
 
 
+# Transposed B load sets
+CMD_BT_BIT = 14
+TUSER_TAG_MASK = 0xFF00
+
+
+def is_dp(geometry):
+    return geometry.variant == model.VARIANT_DP
+
+
+def lane_major(b_beats, geometry):
+    """The lane-major (bt) packet that stands for a stage-major B packet."""
+    def word(value, index, width):
+        return (value >> (index * width)) & ((1 << width) - 1)
+
+    if is_dp(geometry):
+        # Stage s, lane j sits in beat s / 2 at lane j + 4 (s % 2) stage-major
+        return [pack_words([word(b_beats[s // 2], j + 4 * (s % 2), 64) for s in range(8)], 64) for j in range(4)]
+    return [pack_words([word(b_beats[s], 2 * j + h, 32) for h in (0, 1) for s in range(8)], 32) for j in range(8)]
+
+
+def build_formats(geometry):
+    return tuple(geometry.formats)
+
+
+def bt_item(rng, fmt, rows, tag, geometry, bt, c_zero=0, extra=0, operands=None, modes=None, comment=""):
+    """A legal instruction whose B packet is lane-major when bt is set. The
+    operands and modes of another item can be passed in to send the same
+    instruction in the other layout."""
+    if modes is None:
+        modes = {name: rng.getrandbits(1) for name in ("in_flush", "out_flush", "a_signed", "b_signed")}
+    if operands is None:
+        operands = random_operands(fmt, rows, rng, rng.random() < 0.25)
+    word = model.encode_command(fmt, rows, tag, c_zero=c_zero, extra=extra | (bt << CMD_BT_BIT), **modes)
+    item = Item(word, comment)
+    a_rows, b_beats, c_rows = operands
+    item.add_packet("a", tag, a_rows)
+    item.add_packet("b", tag, lane_major(b_beats, geometry) if bt else b_beats)
+    if not c_zero:
+        item.add_packet("c", tag, c_rows)
+    return item, operands, modes
+
+
+def sr_extra(rng, fmt, geometry, rate):
+    if is_dp(geometry) or fmt not in FP_LP_FORMATS:
+        return 0
+    return sr_fields(int(rng.random() < rate), rng.getrandbits(16))
+
+
+def check_pairs(name, items, pairs, geometry):
+    """Fail the generation unless each pair of items has the same result beats
+    (data, TUSER but for the tag, TLAST) and neither is poisoned."""
+    streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
+    outcomes, proto, _ = model.run([item.word for item in items], streams["a"], streams["b"], streams["c"], geometry)
+    if proto:
+        raise SystemExit(f"{name}: model reports PROTO_STATUS {proto:03x}")
+    for first, second in pairs:
+        one, two = outcomes[first], outcomes[second]
+        if one.poisoned or two.poisoned:
+            raise SystemExit(f"{name}: instruction {first} or {second} poisoned")
+        for row, (x, y) in enumerate(zip(one.beats, two.beats)):
+            if (x.data, x.tuser & ~TUSER_TAG_MASK, x.tlast) != (y.data, y.tuser & ~TUSER_TAG_MASK, y.tlast):
+                raise SystemExit(
+                    f"{name}: instructions {first} and {second} differ in row {row}: "
+                    f"{x.tuser:04x} {x.data:0128x} and {y.tuser:04x} {y.data:0128x}"
+                )
+        if len(one.beats) != len(two.beats):
+            raise SystemExit(f"{name}: instructions {first} and {second} differ in length")
+
+
+def bt_equiv_items(seed, geometry, name, per_case=2):
+    """Every format of the build with M = 1 and 8, with and without C, each
+    sent stage-major and lane-major with the same operands and modes."""
+    rng = random.Random(seed)
+    tags = TagCounter(0x60)
+    items = []
+    pairs = []
+    for fmt in build_formats(geometry):
+        for rows in (1, 8):
+            for c_zero in (0, 1):
+                for _ in range(per_case):
+                    extra = sr_extra(rng, fmt, geometry, 0.5)
+                    order = rng.getrandbits(1)
+                    label = f"{fmt_label(fmt)} M {rows}{' C 0' if c_zero else ''}"
+                    first, operands, modes = bt_item(rng, fmt, rows, tags.next(), geometry, order, c_zero, extra,
+                                                     comment=f"{label}, {'lane' if order else 'stage'}-major")
+                    second, _, _ = bt_item(rng, fmt, rows, tags.next(), geometry, 1 - order, c_zero, extra,
+                                           operands, modes, f"{label}, {'stage' if order else 'lane'}-major")
+                    pairs.append((len(items), len(items) + 1))
+                    items += [first, second]
+    check_pairs(name, items, pairs, geometry)
+    return items
+
+
+def fmt_label(fmt):
+    return fp.FMT_NAMES.get(fmt, f"format {fmt}")
+
+
+def bt_b2b_items(seed, geometry, count=160):
+    """Short instructions whose B packets arrive back to back, lane-major and
+    stage-major in every order of two neighbours."""
+    rng = random.Random(seed)
+    tags = TagCounter(0x90)
+    formats = build_formats(geometry)
+    layouts = [0, 0, 1, 1, 0, 1]
+    while len(layouts) < count:
+        layouts.append(rng.getrandbits(1))
+    items = []
+    for bt in layouts:
+        fmt = rng.choice(formats)
+        item, _, _ = bt_item(rng, fmt, rng.randint(1, 2), tags.next(), geometry, bt, int(rng.random() < 0.3),
+                             sr_extra(rng, fmt, geometry, 0.3))
+        items.append(item)
+    return items
+
+
+def bt_rate_items(seed, geometry, count=1000):
+    """Back-to-back repeat-8 instructions of the rate format, bt alternating
+    in runs of random length."""
+    rng = random.Random(seed)
+    tags = TagCounter(rng.randrange(256))
+    fmt = fp.FMT_FP64 if is_dp(geometry) else fp.FMT_BF16
+    items = []
+    bt = 0
+    for _ in range(count):
+        if rng.random() < 0.5:
+            bt ^= 1
+        item, _, _ = bt_item(rng, fmt, 8, tags.next(), geometry, bt)
+        items.append(item)
+    return items
+
+
+def bt_stream_items(seed, geometry, count, formats, sr_rate=None, bt_rate=0.5):
+    """Random instructions of the given formats, bt on a share of them."""
+    rng = random.Random(seed)
+    tags = TagCounter(rng.randrange(256))
+    items = []
+    for _ in range(count):
+        fmt = rng.choice(formats)
+        extra = 0
+        if sr_rate is not None and not is_dp(geometry):
+            extra = sr_fields(int(fmt in FP_LP_FORMATS and rng.random() < sr_rate), rng.getrandbits(16))
+        item, _, _ = bt_item(rng, fmt, rng.randint(1, 8), tags.next(), geometry, int(rng.random() < bt_rate),
+                             int(rng.random() < 0.2), extra)
+        items.append(item)
+    return items
+
+
+def bt_proto_items(seed, geometry):
+    """The protocol error stream with bt set on most commands, so that the
+    short, long and stray B packets are lane-major. A complete B packet of a
+    command that gets bt is laid out again lane-major, and a malformed one is
+    sent as it is, because its data is never used."""
+    rng = random.Random(seed)
+    items = proto_items(seed, geometry)
+    bt_count = {"short": 0, "long": 0, "stray": 0}
+    for item in items:
+        if rng.random() < 0.25 and not item.comment.startswith("b "):
+            continue
+        tag = (item.word >> model.CMD_TAG_LSB) & 0xFF
+        item.word |= 1 << CMD_BT_BIT
+        packets = []
+        for packet in item.packets["b"]:
+            if len(packet) == geometry.b_beats and packet[0].tid == tag:
+                data = lane_major([beat.data for beat in packet], geometry)
+                packet = [model.Beat(beat.tlast, beat.tid, value) for beat, value in zip(packet, data)]
+            packets.append(packet)
+        item.packets["b"] = packets
+        for kind in bt_count:
+            if item.comment.startswith(f"b {kind}"):
+                bt_count[kind] += 1
+    if not all(bt_count.values()):
+        raise SystemExit(f"bt_proto: bt B packets short, long, stray {bt_count}")
+    return items
+
+
+
 def top_items(test, seed):
     formats_lp = list(RELEASE_LP_FORMATS)
     if test == "bf16_directed":
@@ -1084,6 +1260,8 @@ def top_items(test, seed):
         return random_stream(seed + 14000, 48, FP_LP_FORMATS + (fp.FMT_INT4,) * 4, sr_rate=1.0)
     if test == "fault_mix_lp":
         return fault_mix_items(seed)
+    if test in BT_LP_TESTS or test in BT_DP_TESTS:
+        return bt_top_items(test, seed)
     dp_formats = list(fp.DP_FORMATS)
     if test == "dp_directed":
         return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "dp_directed.txt"), seed)
@@ -1103,10 +1281,41 @@ def top_items(test, seed):
 TOP_TESTS = ("bf16_directed", "bf16_random", "bf16_stall", "fmt_random", "proto_errors", "reset_traffic", "rate")
 SR_INT4_TESTS = ("sr_directed", "int4_directed", "mix_stall", "rate_sr_int4", "fault_sr_int4", "fault_mix_lp")
 DP_TESTS = ("dp_directed", "dp_random", "dp_stall", "dp_proto_errors", "dp_reset_traffic", "dp_rate")
+BT_LP_TESTS = ("bt_equiv", "bt_b2b", "rate_bt", "bt_proto", "bt_reset_traffic", "bt_mix_stall")
+BT_DP_TESTS = tuple("dp_" + test for test in BT_LP_TESTS)
+
+
+def bt_top_items(test, seed):
+    items = bt_top_set(test, seed)
+    geometry = geometry_of(test)
+    if not test.endswith("bt_proto"):
+        for index, item in enumerate(items):
+            if model.Command(item.word, geometry).illegal:
+                raise SystemExit(f"{test}: the model takes instruction {index} ({item.word:016x}) as illegal")
+    return items
+
+
+def bt_top_set(test, seed):
+    geometry = geometry_of(test)
+    base = test[3:] if test.startswith("dp_") else test
+    offset = 16000 + 1000 * BT_LP_TESTS.index(base) + (500 if is_dp(geometry) else 0)
+    formats = build_formats(geometry)
+    if base == "bt_equiv":
+        return bt_equiv_items(seed + offset, geometry, test, per_case=2 if is_dp(geometry) else 1)
+    if base == "bt_b2b":
+        return bt_b2b_items(seed + offset, geometry)
+    if base == "rate_bt":
+        return bt_rate_items(seed + offset, geometry)
+    if base == "bt_proto":
+        return bt_proto_items(seed + offset, geometry)
+    if base == "bt_reset_traffic":
+        return bt_stream_items(seed + offset, geometry, 100, formats, bt_rate=0.75)
+    return bt_stream_items(seed + offset, geometry, 150, formats, sr_rate=0.5)
 
 
 def geometry_of(test):
-    return model.Geometry(model.VARIANT_DP if test in DP_TESTS else model.VARIANT_LP)
+    dp = test in DP_TESTS or test in BT_DP_TESTS
+    return model.Geometry(model.VARIANT_DP if dp else model.VARIANT_LP)
 
 
 def write_lines(path, lines):
@@ -1124,7 +1333,7 @@ def main(argv=None):
     cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "int4", "mixed"], default="mixed")
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
-    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS, required=True)
+    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS + BT_LP_TESTS + BT_DP_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     args = parser.parse_args(argv)

@@ -28,6 +28,9 @@ module erm_tb_feeder
 
   // Statistics
   longint             first_handshake;
+  longint             last_handshake;
+  longint             tlast_cycles        [$];
+  logic        [ 7:0] last_tid;
   int                 sent;
   int                 gap_cycles;
   int                 backpressure_cycles;
@@ -39,6 +42,8 @@ module erm_tb_feeder
     no_gap_next = 1'b0;
     rng_state = 32'h1;
     first_handshake = -1;
+    last_handshake = -1;
+    last_tid = '0;
     sent = 0;
     gap_cycles = 0;
     backpressure_cycles = 0;
@@ -84,7 +89,10 @@ module erm_tb_feeder
       if (valid && ready) begin
         sent++;
         in_packet = !last;
+        last_tid = tid;
         if (first_handshake < 0) first_handshake = cycle;
+        last_handshake = cycle;
+        if (last) tlast_cycles.push_back(cycle);
       end
       if (valid && !ready) backpressure_cycles++;
 

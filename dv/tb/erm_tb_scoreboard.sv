@@ -26,6 +26,7 @@ module erm_tb_scoreboard
   int         mismatches;
   int         extra;
   longint     last_beat_cycle;
+  longint     beat_cycle       [         int];
 
   // Control flip tests set allow_poison, because the rows a flip poisons
   // are not known in advance. A poisoned beat then stands for its expected
@@ -164,6 +165,7 @@ module erm_tb_scoreboard
             report(expected[next], expected_instr[next], expected_row[next]);
           mismatches++;
         end
+        beat_cycle[next] = cycle;
         checked++;
         next++;
       end

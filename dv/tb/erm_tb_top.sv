@@ -290,6 +290,8 @@ module erm_tb_top
   int          resets_cmd_waiting;
   int          resets_result_waiting;
   int          resets_every_port;
+  int          resets_bt_open;
+  int          resets_bt_every_port;
 
   function automatic void fail(string text);
     $display("ERROR: cycle %0d: %s", cycle, text);
@@ -480,6 +482,98 @@ module erm_tb_top
     expect_reg(ERM_REG_CNT_UNCORR, 32'h0, "uncorrected count");
   endtask
 
+  // Instruction of a tag, -1 when no instruction has it
+  function automatic int instr_of_tag(logic [7:0] tag);
+    foreach (vectors.instr[i]) if (cmd_tag(vectors.instr[i].cmd) == tag) return i;
+    return -1;
+  endfunction
+
+  function automatic int count_bt();
+    int count;
+    count = 0;
+    foreach (vectors.instr[i]) if (cmd_bt(vectors.instr[i].cmd)) count++;
+    return count;
+  endfunction
+
+  // With +needbt the proto stimulus must have short, long and stray B packets
+  // of bt instructions
+  function automatic void check_bt_proto();
+    int counts[3];
+    int wait_index;
+    int first;
+    int length;
+    int b_instrs[$];
+
+    if (!$test$plusargs("needbt")) return;
+    counts = '{0, 0, 0};
+    foreach (vectors.instr[i]) b_instrs.push_back(i);
+    wait_index = 0;
+    first = 0;
+    while (first < vectors.b_beats.size() && wait_index < b_instrs.size()) begin
+      logic [63:0] cmd;
+      length = 0;
+      while (first + length < vectors.b_beats.size() - 1 && !vectors.b_beats[first+length].last)
+        length++;
+      length++;
+      cmd = vectors.instr[b_instrs[wait_index]].cmd;
+      if (vectors.b_beats[first].tid != cmd_tag(cmd)) begin
+        if (cmd_bt(cmd)) counts[2]++;
+      end else begin
+        if (cmd_bt(cmd) && length < B_BEATS) counts[0]++;
+        if (cmd_bt(cmd) && length > B_BEATS) counts[1]++;
+        wait_index++;
+      end
+      first += length;
+    end
+    $display("cover: bt B packets short %0d, long %0d, stray before a bt command %0d", counts[0],
+             counts[1], counts[2]);
+    if (counts[0] == 0 || counts[1] == 0 || counts[2] == 0)
+      fail("stimulus lacks a short, long or stray B packet of a bt instruction");
+  endfunction
+
+  // Back-to-back B packets: every B beat taken in consecutive cycles, both
+  // changes of layout between neighbours, and every instruction's first
+  // result the same number of cycles after its B TLAST
+  task automatic check_b_turnaround();
+    int     changes      [2];
+    longint delay;
+    longint delay_min    [2];
+    longint delay_max    [2];
+    logic   [63:0] cmd;
+    int     layout;
+
+    changes = '{0, 0};
+    delay_min = '{-1, -1};
+    delay_max = '{-1, -1};
+    if (stall != 0 || rstall != 0) fail("+btearly needs +stall=0 and +rstall=0");
+    if (u_feed_b.last_handshake - u_feed_b.first_handshake + 1 != longint'(u_feed_b.sent))
+      fail($sformatf("B beats not back to back: %0d beats over %0d cycles", u_feed_b.sent,
+                     u_feed_b.last_handshake - u_feed_b.first_handshake + 1));
+    if (u_feed_b.tlast_cycles.size() != vectors.instr.size()) begin
+      fail($sformatf("%0d B packets for %0d instructions", u_feed_b.tlast_cycles.size(),
+                     vectors.instr.size()));
+      return;
+    end
+    foreach (vectors.instr[i]) begin
+      cmd = vectors.instr[i].cmd;
+      layout = int'(cmd_bt(cmd));
+      if (i > 0 && cmd_bt(vectors.instr[i-1].cmd) != cmd_bt(cmd)) changes[layout]++;
+      if (!u_scoreboard.beat_cycle.exists(vectors.instr[i].r_first)) continue;
+      delay = u_scoreboard.beat_cycle[vectors.instr[i].r_first] - u_feed_b.tlast_cycles[i];
+      if (delay_min[layout] < 0 || delay < delay_min[layout]) delay_min[layout] = delay;
+      if (delay > delay_max[layout]) delay_max[layout] = delay;
+    end
+    $display("cover: B layout changes, stage-major to bt %0d, bt to stage-major %0d", changes[1],
+             changes[0]);
+    $display("B TLAST to first result beat: stage-major %0d to %0d cycles, bt %0d to %0d cycles",
+             delay_min[0], delay_max[0], delay_min[1], delay_max[1]);
+    if (changes[0] == 0 || changes[1] == 0) fail("stimulus lacks a change of B layout each way");
+    if (delay_min[0] < 0 || delay_min[1] < 0) fail("no result of one of the layouts");
+    else if (delay_min[0] != delay_max[0] || delay_min[1] != delay_max[1] ||
+             delay_min[0] != delay_min[1])
+      fail("an instruction issued later than the earliest cycle after its B TLAST");
+  endtask
+
   // Vector playback: the stream tests and the proto test
   task automatic run_stream(bit proto_mode);
     logic [ERM_PE_W-1:0] proto;
@@ -510,6 +604,8 @@ module erm_tb_top
     hold_all(1'b0);
     wait_traffic();
     if (proto_mode && u_scoreboard.poisoned_beats == 0) fail("no poisoned beat seen");
+    if (proto_mode) check_bt_proto();
+    if ($test$plusargs("btearly")) check_b_turnaround();
     check_end_registers(vectors.instr.size(), flags_of(0, vectors.instr.size()), proto);
   endtask
 
@@ -525,6 +621,9 @@ module erm_tb_top
     real    rate;
 
     mixed = $test$plusargs("ratemix");
+    if ($test$plusargs("needbt") && (count_bt() == 0 || count_bt() == vectors.instr.size()))
+      fail($sformatf("rate vectors have %0d bt instructions of %0d, both layouts needed",
+                     count_bt(), vectors.instr.size()));
     bad_instrs = 0;
     sr_instrs = 0;
     int4_instrs = 0;
@@ -560,8 +659,8 @@ module erm_tb_top
       $display("row rate: %0.2f%% of one row per cycle (%0d stochastic, %0d INT4 instructions)",
                rate, sr_instrs, int4_instrs);
     else
-      $display("%s rate: %0.2f%% of peak (%0d %ss/cycle)", DP ? "FMA" : "MAC", rate, PEAK_OPS,
-               DP ? "FMA" : "MAC");
+      $display("%s rate: %0.2f%% of peak (%0d %ss/cycle, %0d bt instructions)", DP ? "FMA" : "MAC",
+               rate, PEAK_OPS, DP ? "FMA" : "MAC", count_bt());
     if (rate < RATE_MIN) fail($sformatf("rate below %0.1f%%", RATE_MIN));
     if (u_feed_a.gap_cycles + u_feed_b.gap_cycles + u_feed_c.gap_cycles + u_sink.stall_cycles != 0)
       fail("stalls seen in the rate test");
@@ -580,6 +679,11 @@ module erm_tb_top
     bit          cmd_waiting;
     bit          apb_write_first;
     int          beats_before    [3];
+    bit          need_bt;
+    bit          bt_open;
+    int          b_instr;
+
+    need_bt = $test$plusargs("needbt");
 
     // Prefer a point where every operand packet and an instruction's results
     // are cut in two, then settle for fewer
@@ -592,7 +696,9 @@ module erm_tb_top
       any_open = u_feed_a.stays_open() || u_feed_b.stays_open() || u_feed_c.stays_open();
       all_open = u_feed_a.stays_open() && u_feed_b.stays_open() && u_feed_c.stays_open();
       cmd_waiting = s_cmd_valid && !s_cmd_ready;
-      if (waited > 0 && ((all_open && result_open && cmd_waiting) ||
+      bt_open = b_packet_bt();
+      if (waited > 0 && ((all_open && result_open && cmd_waiting && (bt_open || !need_bt)) ||
+                         (waited > RESET_SEARCH / 2 && all_open && result_open && cmd_waiting) ||
                          (waited > RESET_SEARCH && all_open && result_open) ||
                          (waited > 2 * RESET_SEARCH && any_open && result_open) ||
                          (waited > 3 * RESET_SEARCH && any_open)))
@@ -616,6 +722,10 @@ module erm_tb_top
     if (m_r_tvalid) resets_result_waiting++;
     if (cmd_waiting && m_r_tvalid && u_feed_a.in_packet && u_feed_b.in_packet && u_feed_c.in_packet)
       resets_every_port++;
+    if (b_packet_bt()) begin
+      resets_bt_open++;
+      if (cmd_waiting && m_r_tvalid && u_feed_a.in_packet && u_feed_c.in_packet) resets_bt_every_port++;
+    end
 
     // Every other reset also cuts an APB write of INT_ENABLE in its access phase
     apb_write_first = resets_done % 2 == 1;
@@ -683,6 +793,14 @@ module erm_tb_top
     end
   endtask
 
+  // The B packet in flight belongs to a bt instruction
+  function automatic bit b_packet_bt();
+    int index;
+    if (!u_feed_b.in_packet) return 1'b0;
+    index = instr_of_tag(u_feed_b.last_tid);
+    return index >= 0 && cmd_bt(vectors.instr[index].cmd);
+  endfunction
+
   task automatic run_reset();
     int resend_from;
     int first_point;
@@ -712,6 +830,12 @@ module erm_tb_top
     if (resets_all_open == 0) fail("no reset with the A, B and C packets all open");
     if (resets_every_port == 0)
       fail("no reset with a command, the A, B and C packets and a result beat all stalled");
+    if ($test$plusargs("needbt")) begin
+      $display("cover: resets with a bt B packet open %0d, and every port stalled %0d",
+               resets_bt_open, resets_bt_every_port);
+      if (resets_bt_every_port == 0)
+        fail("no reset with a bt B packet open and every port stalled");
+    end
     check_end_registers(count - resend_from, flags_of(resend_from, count - resend_from), '0);
   endtask
 
@@ -1057,6 +1181,8 @@ module erm_tb_top
     resets_cmd_waiting = 0;
     resets_result_waiting = 0;
     resets_every_port = 0;
+    resets_bt_open = 0;
+    resets_bt_every_port = 0;
 
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("vec=%s", vec_path));

@@ -197,6 +197,29 @@ TOP_ARGS_fault_sr_int4 := +mode=fault +fault=transient +seed=54 +stall=10 +rstal
 TOP_ARGS_fault_cell_sr_int4 := +mode=fault +fault=cell +seed=55 +stall=10 +rstall=0 +passes=16 \
 	+needsrint4
 
+# Transposed B load in both builds
+TOP_BT_TESTS := bt_equiv bt_b2b rate_bt bt_proto bt_reset bt_mix_stall
+TOP_BT_VECTORS := bt_equiv bt_b2b rate_bt bt_proto bt_reset_traffic bt_mix_stall
+TOP_TESTS_LP += $(TOP_BT_TESTS)
+TOP_TESTS_DP += $(addprefix dp_,$(TOP_BT_TESTS))
+TOP_TESTS += $(TOP_BT_TESTS) $(addprefix dp_,$(TOP_BT_TESTS))
+$(foreach test,$(TOP_BT_TESTS),$(eval TOP_VEC_$(test) := $(test)))
+$(foreach test,$(TOP_BT_TESTS),$(eval TOP_VEC_dp_$(test) := dp_$(test)))
+TOP_VEC_bt_reset := bt_reset_traffic
+TOP_VEC_dp_bt_reset := dp_bt_reset_traffic
+TOP_ARGS_bt_equiv := +mode=stream +seed=60 +stall=10 +rstall=10
+TOP_ARGS_bt_b2b := +mode=stream +seed=61 +stall=0 +rstall=0 +btearly
+TOP_ARGS_rate_bt := +mode=rate +seed=62 +needbt
+TOP_ARGS_bt_proto := +mode=proto +seed=63 +stall=10 +rstall=10 +needbt
+TOP_ARGS_bt_reset := +mode=reset +seed=64 +stall=10 +rstall=10 +needbt
+TOP_ARGS_bt_mix_stall := +mode=stream +seed=65 +stall=30 +rstall=30
+TOP_ARGS_dp_bt_equiv := +mode=stream +seed=70 +stall=10 +rstall=10
+TOP_ARGS_dp_bt_b2b := +mode=stream +seed=71 +stall=0 +rstall=0 +btearly
+TOP_ARGS_dp_rate_bt := +mode=rate +seed=72 +needbt
+TOP_ARGS_dp_bt_proto := +mode=proto +seed=73 +stall=10 +rstall=10 +needbt
+TOP_ARGS_dp_bt_reset := +mode=reset +seed=74 +stall=10 +rstall=10 +needbt
+TOP_ARGS_dp_bt_mix_stall := +mode=stream +seed=75 +stall=30 +rstall=30
+
 TOP_CELL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/fault/erm_cell_targets.py
 TOP_CELL := $(TOP_DIR)/cell/erm_tb_cell_targets.svh
 TOP_CELL_DP := $(TOP_DIR_DP)/cell/erm_tb_cell_targets.svh
@@ -337,3 +360,6 @@ top-tests: top-build
 		$(MAKE) --no-print-directory top-run-$$t || { echo "FAIL $$t"; fail=$$((fail+1)); }; \
 	done; echo "top tests: $$fail failed"; [ $$fail -eq 0 ]
 
+
+# Block-scaled format tests
+-include dv/tb/mx.mk
