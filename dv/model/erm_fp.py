@@ -11,18 +11,26 @@ FMT_E4M3 = 2
 FMT_E5M2 = 3
 FMT_INT8 = 4
 FMT_INT4 = 5
+FMT_E2M1 = 6
+FMT_E2M3 = 7
 FMT_FP64 = 8
 FMT_FP32 = 9
+FMT_E3M2 = 10
 
 LP_FORMATS = (FMT_BF16, FMT_FP16, FMT_E4M3, FMT_E5M2, FMT_INT8)
 DP_FORMATS = (FMT_FP64, FMT_FP32)
 
 # Legal formats per build. LP_FORMATS keeps the release 1.0 set, because the
 # generators draw from it and have no INT4 operands yet.
-LP_BUILD_FORMATS = LP_FORMATS + (FMT_INT4,)
+MXFP_FORMATS = (FMT_E2M1, FMT_E2M3, FMT_E3M2)
+LP_BUILD_FORMATS = LP_FORMATS + (FMT_INT4,) + MXFP_FORMATS
 DP_BUILD_FORMATS = DP_FORMATS
 FLOAT_FORMATS = (FMT_BF16, FMT_FP16, FMT_E4M3, FMT_E5M2)
 INT_FORMATS = (FMT_INT8, FMT_INT4)
+
+# Formats that take block scales, and every format with an FP32 result
+MX_FORMATS = (FMT_E4M3, FMT_E5M2, FMT_INT8) + MXFP_FORMATS
+ROUNDED_FORMATS = FLOAT_FORMATS + MXFP_FORMATS
 FMT_NAMES = {
     FMT_BF16: "bf16",
     FMT_FP16: "fp16",
@@ -30,6 +38,9 @@ FMT_NAMES = {
     FMT_E5M2: "e5m2",
     FMT_INT8: "int8",
     FMT_INT4: "int4",
+    FMT_E2M1: "e2m1",
+    FMT_E2M3: "e2m3",
+    FMT_E3M2: "e3m2",
     FMT_FP64: "fp64",
     FMT_FP32: "fp32",
 }
@@ -54,6 +65,17 @@ SR_ROT_A = 3
 SR_ROT_B = 10
 SR_K = (0x9E37, 0x79B9, 0x7F4A, 0x7C15)
 
+# Block scales
+SCALE_BIAS = 127
+SCALE_NAN = 255
+
+# Field tops of the exact product sum of E2M1 and MXINT8, and the significand
+# widths that give it the values P * 2^-2 and P * 2^-12
+MX_TOP_E2M1 = 9
+MX_TOP_INT8 = 5
+MX_WIDTH_E2M1 = MX_TOP_E2M1 + 2
+MX_WIDTH_INT8 = MX_TOP_INT8 + 12
+
 # Element kinds
 ZERO = 0
 FINITE = 1
@@ -63,7 +85,7 @@ SNAN = 4
 
 
 class ElemFormat:
-    def __init__(self, name, width, exp_bits, frac_bits, fn_nan):
+    def __init__(self, name, width, exp_bits, frac_bits, fn_nan, finite=False):
         self.name = name
         self.width = width
         self.exp_bits = exp_bits
@@ -71,6 +93,8 @@ class ElemFormat:
         self.bias = (1 << (exp_bits - 1)) - 1
         # Finite-only format with one quiet NaN per sign (E4M3)
         self.fn_nan = fn_nan
+        # No infinity and no NaN at all (E2M1, E2M3, E3M2)
+        self.finite = finite
         self.mask = (1 << width) - 1
 
 
@@ -79,12 +103,18 @@ ELEM_FORMATS = {
     FMT_FP16: ElemFormat("fp16", 16, 5, 10, False),
     FMT_E4M3: ElemFormat("e4m3", 8, 4, 3, True),
     FMT_E5M2: ElemFormat("e5m2", 8, 5, 2, False),
+    FMT_E2M1: ElemFormat("e2m1", 4, 2, 1, False, True),
+    FMT_E2M3: ElemFormat("e2m3", 6, 2, 3, False, True),
+    FMT_E3M2: ElemFormat("e3m2", 6, 3, 2, False, True),
 }
 FP32_FORMAT = ElemFormat("fp32", 32, 8, 23, False)
 
-# Products per stage (n of DPn.5) and element width
-DOT_TERMS = {FMT_BF16: 2, FMT_FP16: 2, FMT_E4M3: 4, FMT_E5M2: 4, FMT_INT8: 4, FMT_INT4: 8}
-ELEM_WIDTH = {FMT_BF16: 16, FMT_FP16: 16, FMT_E4M3: 8, FMT_E5M2: 8, FMT_INT8: 8, FMT_INT4: 4}
+# Products per stage and the width of an element's field in the dword. E2M3
+# and E3M2 codes sit in the low six bits of a byte.
+DOT_TERMS = {FMT_BF16: 2, FMT_FP16: 2, FMT_E4M3: 4, FMT_E5M2: 4, FMT_INT8: 4, FMT_INT4: 8,
+             FMT_E2M1: 8, FMT_E2M3: 4, FMT_E3M2: 4}
+ELEM_WIDTH = {FMT_BF16: 16, FMT_FP16: 16, FMT_E4M3: 8, FMT_E5M2: 8, FMT_INT8: 8, FMT_INT4: 4,
+              FMT_E2M1: 4, FMT_E2M3: 8, FMT_E3M2: 8}
 
 
 def split_dword(fmt, dword):
@@ -109,7 +139,9 @@ def _decode(form, bits, in_flush):
     exp_max = (1 << form.exp_bits) - 1
 
     # Specials
-    if form.fn_nan:
+    if form.finite:
+        pass
+    elif form.fn_nan:
         if exp == exp_max and frac == (1 << form.frac_bits) - 1:
             return (QNAN, sign, 0, 0)
     elif exp == exp_max:
@@ -135,7 +167,7 @@ def _decode_table(fmt, in_flush):
 
 def decode_elem(fmt, bits, in_flush):
     """Element as (kind, sign, significand, exponent field used for scaling)."""
-    return _decode_table(fmt, bool(in_flush))[bits]
+    return _decode_table(fmt, bool(in_flush))[bits & ELEM_FORMATS[fmt].mask]
 
 
 def decode_fp32(bits, in_flush):
@@ -244,30 +276,72 @@ class StageTrace:
         self.sticky = False
 
 
-def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None, r=None):
+def e2m1_double(code, in_flush):
+    """E2M1 element as the integer 2v (-12 to 12) that the dot unit takes."""
+    kind, sign, sig, exp = decode_elem(FMT_E2M1, code, in_flush)
+    value = sig << (exp - 1) if kind == FINITE else 0
+    return -value if sign else value
+
+
+def int8_signed(code):
+    return code - 256 if code & 0x80 else code
+
+
+def _exact_sum_addend(fmt, in_flush, a_dword, b_dword, scale):
+    """Product-sum addend of an E2M1 or MXINT8 stage.
+
+    The products share one exponent, so they are summed exactly as integers.
+    Only E2M1 can give a negative zero, when every product is one.
+    """
+    if fmt == FMT_E2M1:
+        table = _decode_table(FMT_E2M1, bool(in_flush))
+        da = [table[(a_dword >> shift) & 0xF] for shift in range(0, 32, 4)]
+        db = [table[(b_dword >> shift) & 0xF] for shift in range(0, 32, 4)]
+        total = 0
+        negative_zeros = True
+        for x, y in zip(da, db):
+            if x[0] == FINITE and y[0] == FINITE:
+                total += (-1) ** (x[1] ^ y[1]) * (x[2] << (x[3] - 1)) * (y[2] << (y[3] - 1))
+                negative_zeros = False
+            elif not x[1] ^ y[1]:
+                negative_zeros = False
+        sign = int(total < 0 or (total == 0 and negative_zeros))
+        return (sign, abs(total), MX_TOP_E2M1 + scale, MX_WIDTH_E2M1)
+    total = sum(int8_signed((a_dword >> shift) & 0xFF) * int8_signed((b_dword >> shift) & 0xFF) for shift in range(0, 32, 8))
+    return (int(total < 0), abs(total), MX_TOP_INT8 + scale, MX_WIDTH_INT8)
+
+
+def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None, r=None, scale=0, nan_scale=False):
     """Fused DPn.5 of one lane for a floating format, returning (bits, flags).
 
     A random value r selects stochastic rounding in place of nearest even.
+    scale is XA + XB - 254 of a block-scaled stage, added to every product's
+    field top, and nan_scale marks a scale of 255. INT8 here is MXINT8.
     """
-    width = ELEM_WIDTH[fmt]
-    mask = (1 << width) - 1
-    table = _decode_table(fmt, bool(in_flush))
-    da = [table[(a_dword >> shift) & mask] for shift in range(0, 32, width)]
-    db = [table[(b_dword >> shift) & mask] for shift in range(0, 32, width)]
     dc = decode_fp32(c_bits, in_flush)
+    if fmt in (FMT_E2M1, FMT_INT8):
+        da = db = ()
+        products = [_exact_sum_addend(fmt, in_flush, a_dword, b_dword, scale)]
+    else:
+        form = ELEM_FORMATS[fmt]
+        width = ELEM_WIDTH[fmt]
+        table = _decode_table(fmt, bool(in_flush))
+        da = [table[(a_dword >> shift) & form.mask] for shift in range(0, 32, width)]
+        db = [table[(b_dword >> shift) & form.mask] for shift in range(0, 32, width)]
+        products = None
 
     # Specials
-    if dc[0] >= INF or max(d[0] for d in da) >= INF or max(d[0] for d in db) >= INF:
+    if nan_scale or dc[0] >= INF or (da and max(d[0] for d in da) >= INF) or (db and max(d[0] for d in db) >= INF):
         if trace is not None:
             trace.special = True
-        return _lp_special(da, db, dc)
+        return _lp_special(da, db, dc, nan_scale)
 
     # Addends, as (sign, significand, field top, significand width)
-    form = ELEM_FORMATS[fmt]
-    top_base = 2 - 2 * form.bias
-    prod_w = 2 * form.frac_bits + 2
-    addends = [(x[1] ^ y[1], x[2] * y[2], x[3] + y[3] + top_base, prod_w) for x, y in zip(da, db)]
-    addends.append(c_addend(dc))
+    if products is None:
+        top_base = 2 - 2 * form.bias + scale
+        prod_w = 2 * form.frac_bits + 2
+        products = [(x[1] ^ y[1], x[2] * y[2], x[3] + y[3] + top_base, prod_w) for x, y in zip(da, db)]
+    addends = products + [c_addend(dc)]
     if trace is not None:
         trace.addends = addends
     live = [t for t in addends if t[1]]
@@ -304,8 +378,9 @@ def lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace=None, 
     return round_fp32(0, total, base, sticky, out_flush, r)
 
 
-def _lp_special(da, db, dc):
-    nan = False
+def _lp_special(da, db, dc, nan_scale=False):
+    # A NaN scale is a quiet NaN operand of every product
+    nan = nan_scale
     invalid = False
     inf_signs = set()
     for ea, eb in zip(da, db):
@@ -359,21 +434,41 @@ def lp_stage_int4(a_signed, b_signed, a_dword, b_dword, c_bits):
 stage_observer = None
 
 
-def lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, trace=None, sr=0, r=0):
+def mx_scale(mx, xa, xb):
+    """Scale exponent XA + XB - 254 and the NaN-scale bit of a stage."""
+    if not mx:
+        return 0, False
+    return xa + xb - 2 * SCALE_BIAS, xa == SCALE_NAN or xb == SCALE_NAN
+
+
+def lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, trace=None, sr=0, r=0, mx=0, xa=127, xb=127):
     """One LP stage for one lane: p = round(sum of n products + c).
 
     With sr set, a floating format rounds stochastically with the 16-bit
-    random value r. The integer formats ignore both.
+    random value r. The integer formats ignore both. With mx set, a format
+    that takes block scales multiplies every product by 2^(xa + xb - 254),
+    and INT8 becomes MXINT8 with an FP32 result. Without mx the scales are
+    ignored.
     """
-    if fmt in INT_FORMATS:
+    mx = int(bool(mx) and fmt in MX_FORMATS)
+
+    # MXINT8 rounds like the floating formats. The interface document says
+    # that sr and the denormal modes are ignored for INT8, but the design
+    # document applies the rounding, flags and output flush of the LP path to
+    # every mx format, and its partial is an FP32 value, so we take the design
+    # document's reading, with input flush applying to the partial.
+    if fmt in INT_FORMATS and not mx:
         result = lp_stage_int(fmt, a_signed, b_signed, a_dword, b_dword, c_bits)
     else:
-        result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace, r if sr else None)
+        scale, nan_scale = mx_scale(mx, xa, xb)
+        result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace, r if sr else None, scale, nan_scale)
 
     # Observers from before stochastic rounding take nine arguments, so sr
-    # and r are passed only when sr is set.
+    # and r are passed only when sr is set, and the scales only with mx.
     if stage_observer is not None:
-        if sr:
+        if mx:
+            stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=sr, r=r, mx=1, xa=xa, xb=xb)
+        elif sr:
             stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=1, r=r)
         else:
             stage_observer(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result)
@@ -401,12 +496,14 @@ class SrCandidates:
         return SR_MASK + 1 - self.d if self.d else None
 
 
-def sr_candidates(fmt, in_flush, out_flush, a_dword, b_dword, c_bits):
+def sr_candidates(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, mx=0, xa=127, xb=127):
     """D and the truncated and rounded-up results of a floating LP stage."""
-    if fmt not in FLOAT_FORMATS:
+    mx = int(bool(mx) and fmt in MX_FORMATS)
+    if fmt not in ROUNDED_FORMATS and not (mx and fmt == FMT_INT8):
         raise ValueError(f"format {fmt} has no stochastic rounding")
     trace = StageTrace()
-    result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace)
+    scale, nan_scale = mx_scale(mx, xa, xb)
+    result = lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace, None, scale, nan_scale)
     if trace.special or trace.sum == 0:
         return SrCandidates(True, 0, result, result, trace.sticky)
     sign = int(trace.sum < 0)
