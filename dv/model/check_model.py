@@ -1384,12 +1384,14 @@ def sr_random_failures(fmt, seed, count):
 
 
 # Stochastic and INT4 instruction streams, every stage checked by the observer
+SR_STREAM_FORMATS = fp.FLOAT_FORMATS + fp.INT_FORMATS
+
 def sr_stream_items(seed, count):
     rng = random.Random(seed)
     tags = gen.TagCounter(rng.randrange(256))
     items = []
     for _ in range(count):
-        fmt = rng.choice(fp.LP_BUILD_FORMATS)
+        fmt = rng.choice(SR_STREAM_FORMATS)
         rows = rng.randint(1, 8)
         c_zero = int(rng.random() < 0.2)
         tag = tags.next()
@@ -1499,10 +1501,11 @@ def command_failures():
     failures = []
     checks = 0
     reserved = {
-        model.VARIANT_LP: {7, 14, 15} | set(range(40, 64)),
-        model.VARIANT_DP: {7, 13, 14, 15} | set(range(24, 64)),
+        model.VARIANT_LP: {7} | set(range(40, 64)),
+        model.VARIANT_DP: {7, 13, 15} | set(range(24, 64)),
     }
-    formats = {model.VARIANT_LP: {0, 1, 2, 3, 4, 5}, model.VARIANT_DP: {8, 9}}
+    formats = {model.VARIANT_LP: {0, 1, 2, 3, 4, 5, 6, 7, 10}, model.VARIANT_DP: {8, 9}}
+    mx_formats = {model.VARIANT_LP: {2, 3, 4, 6, 7, 10}, model.VARIANT_DP: set()}
     for variant in (model.VARIANT_LP, model.VARIANT_DP):
         geometry = model.Geometry(variant)
         base_fmt = min(formats[variant])
@@ -1511,10 +1514,20 @@ def command_failures():
             if model.Command(model.encode_command(fmt, 1, 0), geometry).illegal != (fmt not in formats[variant]):
                 failures.append(f"variant {variant} format {fmt}")
         for bit in range(4, 64):
-            word = model.encode_command(base_fmt, 1, 0) | (1 << bit)
+            fmt = 2 if variant == model.VARIANT_LP and bit == 15 else base_fmt
+            word = model.encode_command(fmt, 1, 0) | (1 << bit)
             checks += 1
             if model.Command(word, geometry).illegal != (bit in reserved[variant]):
                 failures.append(f"variant {variant} bit {bit}")
+
+        # mx is legal only with the formats that take block scales, and bt with every format
+        for fmt in formats[variant]:
+            checks += 2
+            if model.Command(model.encode_command(fmt, 1, 0, mx=1), geometry).illegal != (fmt not in mx_formats[variant]):
+                failures.append(f"variant {variant} mx with format {fmt}")
+            cmd = model.Command(model.encode_command(fmt, 1, 0, bt=1), geometry)
+            if cmd.illegal or cmd.bt != 1:
+                failures.append(f"variant {variant} bt with format {fmt}")
     geometry = model.Geometry()
     cmd = model.Command(model.encode_command(fp.FMT_E5M2, 3, 0xA5, sr=1, seed=0xBEEF), geometry)
     checks += 1
@@ -1523,7 +1536,10 @@ def command_failures():
     checks += 1
     if model.encode_command(fp.FMT_BF16, 1, 0, sr=1, seed=0xFFFF) != 0xFFFF002000:
         failures.append("encoded sr and seed")
-    expect_config = {model.VARIANT_LP: 0x3A081000, model.VARIANT_DP: 0x0A080401}
+    checks += 1
+    if model.encode_command(fp.FMT_E2M1, 1, 0, bt=1, mx=1) != 0xC006:
+        failures.append("encoded bt and mx")
+    expect_config = {model.VARIANT_LP: 0xFA081000, model.VARIANT_DP: 0x4A080401}
     for variant, value in expect_config.items():
         checks += 1
         if model.Geometry(variant).config() != value:

@@ -34,7 +34,7 @@ def pack(form, sign, exp, frac):
 
 def exp_max(form):
     """Largest biased exponent of a finite value."""
-    if form.fn_nan:
+    if form.fn_nan or form.finite:
         return (1 << form.exp_bits) - 1
     return (1 << form.exp_bits) - 2
 
@@ -56,6 +56,9 @@ def denormal(form, rng, sign):
 
 
 def qnan(form, rng, sign):
+    # The formats without a NaN give their largest value instead
+    if form.finite:
+        return largest(form, sign)
     top = (1 << form.exp_bits) - 1
     if form.fn_nan:
         return pack(form, sign, top, (1 << form.frac_bits) - 1)
@@ -64,7 +67,7 @@ def qnan(form, rng, sign):
 
 
 def snan(form, rng, sign):
-    if form.fn_nan:
+    if form.fn_nan or form.finite:
         return qnan(form, rng, sign)
     top = (1 << form.exp_bits) - 1
     return pack(form, sign, top, rng.randint(1, (1 << (form.frac_bits - 1)) - 1))
@@ -72,7 +75,7 @@ def snan(form, rng, sign):
 
 def infinity(form, sign):
     # E4M3 has no infinity, so its largest value stands in
-    if form.fn_nan:
+    if form.fn_nan or form.finite:
         return pack(form, sign, exp_max(form), frac_max(form, exp_max(form)))
     return pack(form, sign, (1 << form.exp_bits) - 1, 0)
 
@@ -322,7 +325,84 @@ def cell_operands(fmt, rng):
     return (in_flush, out_flush, a_signed, b_signed, fp.join_dword(fmt, a), fp.join_dword(fmt, b), c)
 
 
+# Block-scaled cell rows
+MX_CELL_FORMATS = (fp.FMT_E4M3, fp.FMT_E5M2, fp.FMT_INT8) + fp.MXFP_FORMATS
+MX_CELL_NAMES = {"e2m1": fp.FMT_E2M1, "e2m3": fp.FMT_E2M3, "e3m2": fp.FMT_E3M2, "mxint8": fp.FMT_INT8}
+CELL_STAGES = 8
+CELL_LANES = 16
+CELL_ROWS = 8
+CELL_RUN = 64
+
+
+def random_scale(rng):
+    """An E8M0 scale, mostly near 2^0, with the ends and the NaN code."""
+    pick = rng.random()
+    if pick < 0.3:
+        return fp.SCALE_BIAS
+    if pick < 0.45:
+        return rng.choice((0, 1, 126, 128, 253, 254, fp.SCALE_NAN))
+    if pick < 0.85:
+        return fp.SCALE_BIAS + rng.randint(-24, 24)
+    return rng.randint(0, 254)
+
+
+def mx_cell_operands(fmt, rng):
+    """Modes, a, b and c of one block-scaled stage. MXINT8 takes an FP32 partial."""
+    if fmt != fp.FMT_INT8:
+        return cell_operands(fmt, rng)
+    a = fp.join_dword(fmt, [random_int8_elem(rng) for _ in range(4)])
+    b = fp.join_dword(fmt, [random_int8_elem(rng) for _ in range(4)])
+    pick = rng.random()
+    if pick < 0.3:
+        c = moderate_value(fp.FP32_FORMAT, rng, 6)
+    elif pick < 0.4:
+        # C cancels the product sum
+        total = sum(fp.int8_signed(x) * fp.int8_signed(y) for x, y in zip(fp.split_dword(fmt, a), fp.split_dword(fmt, b)))
+        c = fp32_exact_bits(Fraction(-total, 1 << 12))
+    else:
+        c = random_value(fp.FP32_FORMAT, rng, 0.05)
+    modes = tuple(rng.getrandbits(1) for _ in range(4))
+    return modes + (a, b, c)
+
+
+def mx_cell_lines(fmt_name, seed, count):
+    """Rows with the stage's scale bytes, placed in runs of one stage and lane
+    as the cell testbench takes them:
+    fmt in_flush out_flush a_signed b_signed sr seed row stage lane mx xa xb a b c result flags
+    """
+    rng = random.Random(seed)
+    places = []
+    lines = []
+    for index in range(count):
+        if index % CELL_RUN == 0:
+            if not places:
+                places = [(stage, lane) for stage in range(CELL_STAGES) for lane in range(CELL_LANES)]
+                rng.shuffle(places)
+            stage, lane = places.pop()
+        if fmt_name == "mx":
+            fmt = rng.choice(MX_CELL_FORMATS)
+            mx = int(rng.random() < 0.9 or fmt == fp.FMT_INT8)
+        else:
+            fmt = MX_CELL_NAMES[fmt_name]
+            mx = int(fmt == fp.FMT_INT8 or rng.random() < 0.75)
+        in_flush, out_flush, a_signed, b_signed, a, b, c = mx_cell_operands(fmt, rng)
+        xa = random_scale(rng)
+        xb = random_scale(rng)
+        sr = rng.getrandbits(1)
+        r = rng.getrandbits(16)
+        row = rng.randrange(CELL_ROWS)
+        seed_word = fp.seed_for(r, row, stage, lane)
+        result, flags = fp.lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a, b, c, sr=sr, r=r, mx=mx, xa=xa, xb=xb)
+        lines.append(
+            f"{fmt:x} {in_flush} {out_flush} {a_signed} {b_signed} {sr} {seed_word:04x} {row:x} {stage:x} {lane:x} "
+            f"{mx} {xa:02x} {xb:02x} {a:08x} {b:08x} {c:08x} {result:08x} {flags:x}"
+        )
+    return lines
+
+
 def cell_vectors(fmt_name, seed, count):
+    if fmt_name in MX_CELL_NAMES or fmt_name == "mx":
+        return mx_cell_lines(fmt_name, seed, count)
     rng = random.Random(seed)
     lines = []
     for _ in range(count):
@@ -387,8 +467,9 @@ class Item:
         self.comment = comment
         self.packets = {"a": [], "b": [], "c": []}
 
-    def add_packet(self, port, tid, rows):
-        beats = [model.Beat(int(i == len(rows) - 1), tid, data) for i, data in enumerate(rows)]
+    def add_packet(self, port, tid, rows, users=None):
+        users = users or [0] * len(rows)
+        beats = [model.Beat(int(i == len(rows) - 1), tid, data, user) for i, (data, user) in enumerate(zip(rows, users))]
         self.packets[port].append(beats)
 
 
@@ -502,13 +583,83 @@ def random_stream(seed, count, formats, c_zero_rate=0.2, rows=None, sr_rate=None
     return items
 
 
+# Transposed and block-scaled instructions
+def lane_major(geometry, b_beats):
+    """The bt packet that stands for a stage-major B packet, every field kept."""
+    full = model.Geometry(geometry.variant)
+    return model.b_packet(full, 1, model.b_store(full, 0, b_beats))
+
+
+def junk_pad(fmt, rng, dword):
+    """Random bits 7:6 in each byte of an E2M3 or E3M2 dword, which the block ignores."""
+    if fmt not in (fp.FMT_E2M3, fp.FMT_E3M2):
+        return dword
+    return dword | (rng.getrandbits(32) & 0xC0C0C0C0)
+
+
+def near_scale(rng, nan_rate=0.02):
+    """An E8M0 scale within a few binades of 2^0, the extremes now and then."""
+    pick = rng.random()
+    if pick < nan_rate:
+        return fp.SCALE_NAN
+    if pick < 0.06:
+        return rng.choice((0, 1, 254))
+    return fp.SCALE_BIAS + rng.randint(-6, 6)
+
+
+def scaled_item(rng, fmt, rows, tag, bt=0, mx=0, c_zero=0, geometry=None, extra=0, comment=""):
+    """A legal instruction with random data, its B packet lane-major with bt and
+    random block scales on the A and B TUSER with mx."""
+    geometry = geometry or model.Geometry()
+    flags = (bt << model.CMD_BT_BIT) | (mx << model.CMD_MX_BIT)
+    item = good_item(rng, fmt, rows, tag, c_zero, comment=comment, extra=extra | flags)
+    a_beats = item.packets["a"][0]
+    b_beats = item.packets["b"][0]
+    if geometry.variant == model.VARIANT_LP:
+        for beat in a_beats + b_beats:
+            words = [junk_pad(fmt, rng, model.field(beat.data, index, 32)) for index in range(16)]
+            beat.data = pack_words(words, 32)
+    if bt:
+        for beat, data in zip(b_beats, lane_major(geometry, [beat.data for beat in b_beats])):
+            beat.data = data
+    if mx:
+        for beat in a_beats:
+            beat.user = model.a_user_word([near_scale(rng) for _ in range(2)])
+        users = model.b_user_words([[near_scale(rng) for _ in range(2)] for _ in range(16)])
+        for beat, user in zip(b_beats, users):
+            beat.user = user
+    elif rng.random() < 0.5:
+        # Scales without mx must be ignored
+        for beat in a_beats + b_beats:
+            beat.user = rng.getrandbits(model.A_USER_W if beat in a_beats else model.B_USER_W)
+    return item
+
+
+def scaled_stream(seed, count, geometry=None, bt_rate=0.5, sr_rate=0.3):
+    """Random bt and mx instructions over every format of the build."""
+    geometry = geometry or model.Geometry()
+    rng = random.Random(seed)
+    tags = TagCounter(rng.randrange(256))
+    items = []
+    for _ in range(count):
+        fmt = rng.choice(geometry.formats)
+        bt = int(rng.random() < bt_rate)
+        mx = int(fmt in fp.MX_FORMATS and geometry.has_mx and rng.random() < 0.8)
+        extra = 0
+        if geometry.has_sr:
+            extra = sr_fields(int(rng.random() < sr_rate), rng.getrandbits(16))
+        c_zero = int(rng.random() < 0.2)
+        items.append(scaled_item(rng, fmt, rng.randint(1, 8), tags.next(), bt, mx, c_zero, geometry, extra))
+    return items
+
+
 # Protocol error stream
 LP_ILLEGAL = (
     (1 << 7, fp.FMT_BF16, 0, "illegal, reserved bit 7"),
-    (0, 6, 0, "illegal, format 6"),
+    (0, 11, 0, "illegal, format 11"),
     (0, fp.FMT_FP64, 1, "illegal, binary64 format in the LP build"),
-    (1 << 14, fp.FMT_INT8, 1, "illegal, reserved bit 14"),
-    (1 << 15, fp.FMT_INT4, 0, "illegal, reserved bit 15"),
+    (1 << 15, fp.FMT_FP16, 1, "illegal, mx with FP16"),
+    (1 << 15, fp.FMT_INT4, 0, "illegal, mx with INT4"),
     (1 << 40, fp.FMT_E4M3, 0, "illegal, reserved bit 40"),
     ((1 << 63) | sr_fields(1, 0x1234), fp.FMT_BF16, 0, "illegal, reserved bit 63 beside sr and a seed"),
     (0, 0xF, 0, "illegal, format 15"),
@@ -524,6 +675,7 @@ DP_ILLEGAL = (
     (0, 0xF, 0, "illegal, format 15"),
     (0, fp.FMT_INT4, 0, "illegal, INT4 format in the DP build"),
     (1 << 13, fp.FMT_FP64, 0, "illegal, sr in the DP build"),
+    (1 << 15, fp.FMT_FP32, 0, "illegal, mx in the DP build"),
 ) + tuple(
     (1 << bit, (fp.FMT_FP64, fp.FMT_FP32)[bit % 2], bit % 3 == 0, f"illegal, seed bit {bit} in the DP build")
     for bit in range(24, 40)
@@ -1004,14 +1156,20 @@ def directed_items(path, seed):
 
 
 # Vector files
-def vec_lines(name, items, geometry=None):
+def vec_lines(name, items, geometry=None, scales=None):
+    """Lines of a vector file. A and B lines carry their TUSER as a trailing
+    field when it is non-zero, or on every line when scales is set, which by
+    default it is for a set with an mx command."""
     geometry = geometry or model.Geometry()
+    if scales is None:
+        scales = any((item.word >> model.CMD_MX_BIT) & 1 for item in items)
     streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
     outcomes, proto, leftovers = model.run([item.word for item in items], streams["a"], streams["b"], streams["c"], geometry)
     for port, count in leftovers.items():
         if count:
             raise SystemExit(f"{name}: {count} packet(s) left unconsumed on port {port}")
     digits = {"a": geometry.a_w // 4, "b": 128, "c": geometry.c_w // 4}
+    user_digits = {"a": model.A_USER_W // 4, "b": model.B_USER_W // 4}
     lines = [f"T {name}", f"# PROTO_STATUS {proto:03x}"]
     for item, outcome in zip(items, outcomes):
         lines.append(f"I {item.word:016x}")
@@ -1022,10 +1180,51 @@ def vec_lines(name, items, geometry=None):
         for port in "abc":
             for packet in item.packets[port]:
                 for beat in packet:
-                    lines.append(f"{port.upper()} {beat.tlast} {beat.tid:02x} {beat.data:0{digits[port]}x}")
+                    line = f"{port.upper()} {beat.tlast} {beat.tid:02x} {beat.data:0{digits[port]}x}"
+                    if port in user_digits and (beat.user or scales):
+                        line += f" {beat.user:0{user_digits[port]}x}"
+                    lines.append(line)
         for beat in outcome.beats:
             lines.append(f"R {beat.tlast} {beat.tuser:04x} {beat.data:0128x}")
     return lines
+
+
+def read_vec(lines):
+    """Name, instructions and expected beats of a vector file's lines.
+
+    Each instruction is (word, beats, results) with beats[port] the port's
+    model.Beat list in file order and results the R lines as ResultBeat. An
+    A or B line without its trailing TUSER field has TUSER zero.
+    """
+    name = None
+    instrs = []
+    user_ports = {"A": model.A_USER_W, "B": model.B_USER_W}
+    for number, raw in enumerate(lines, 1):
+        fields = raw.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        try:
+            key = fields[0]
+            if key == "T" and name is None and len(fields) == 2:
+                name = fields[1]
+                continue
+            values = [int(text, 16) for text in fields[1:]]
+            if key == "I" and len(values) == 1:
+                instrs.append((values[0], {"a": [], "b": [], "c": []}, []))
+            elif key in "ABC" and len(key) == 1 and len(values) in ((3, 4) if key in user_ports else (3,)):
+                user = values[3] if len(values) == 4 else 0
+                if user >> user_ports.get(key, 0):
+                    raise ValueError(f"TUSER {fields[4]} too wide")
+                instrs[-1][1][key.lower()].append(model.Beat(values[0], values[1], values[2], user))
+            elif key == "R" and len(values) == 3:
+                instrs[-1][2].append(model.ResultBeat(values[0], values[1], values[2]))
+            else:
+                raise ValueError(f"unparsed line {raw.strip()!r}")
+        except (ValueError, IndexError) as error:
+            raise ValueError(f"vector line {number}: {error}") from error
+    if name is None:
+        raise ValueError("vector file without a T line")
+    return name, instrs
 
 
 def repo_root():
@@ -1121,7 +1320,7 @@ def main(argv=None):
     cell = sub.add_parser("cell", help="single-stage vectors for the LP cell")
     cell.add_argument("--seed", type=int, default=1)
     cell.add_argument("--count", type=int, default=20000)
-    cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "int4", "mixed"], default="mixed")
+    cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "int4", "mixed"] + list(MX_CELL_NAMES) + ["mx"], default="mixed")
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
     top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS, required=True)

@@ -6,14 +6,16 @@ VARIANT_LP = 0
 VARIANT_DP = 1
 
 # Command word fields
-CMD_RSVD_MASK_LP = 0xFFFFFF000000C080
-CMD_RSVD_MASK_DP = 0xFFFFFFFFFF00E080
+CMD_RSVD_MASK_LP = 0xFFFFFF0000000080
+CMD_RSVD_MASK_DP = 0xFFFFFFFFFF00A080
 CMD_INFLUSH_BIT = 8
 CMD_OUTFLUSH_BIT = 9
 CMD_ASIGNED_BIT = 10
 CMD_BSIGNED_BIT = 11
 CMD_CZERO_BIT = 12
 CMD_SR_BIT = 13
+CMD_BT_BIT = 14
+CMD_MX_BIT = 15
 CMD_TAG_LSB = 16
 CMD_SEED_LSB = 24
 CMD_SEED_W = 16
@@ -40,6 +42,14 @@ CONFIG_STAGES_LSB = 16
 CONFIG_SLOTS_LSB = 24
 CONFIG_SR_BIT = 28
 CONFIG_INT4_BIT = 29
+CONFIG_BT_BIT = 30
+CONFIG_MX_BIT = 31
+
+# Block scales on the operand TUSER
+A_USER_W = 16
+B_USER_W = 32
+SCALE_W = 8
+SCALE_GROUP_STAGES = 4
 
 
 class Geometry:
@@ -57,6 +67,8 @@ class Geometry:
         self.rsvd_mask = CMD_RSVD_MASK_LP if variant == VARIANT_LP else CMD_RSVD_MASK_DP
         self.has_sr = variant == VARIANT_LP
         self.has_int4 = variant == VARIANT_LP
+        self.has_bt = True
+        self.has_mx = variant == VARIANT_LP
 
     def config(self):
         """Value of the CONFIG register."""
@@ -66,6 +78,8 @@ class Geometry:
         word |= SLOTS << CONFIG_SLOTS_LSB
         word |= int(self.has_sr) << CONFIG_SR_BIT
         word |= int(self.has_int4) << CONFIG_INT4_BIT
+        word |= int(self.has_bt) << CONFIG_BT_BIT
+        word |= int(self.has_mx) << CONFIG_MX_BIT
         return word
 
 
@@ -83,11 +97,15 @@ class Command:
         self.b_signed = (word >> CMD_BSIGNED_BIT) & 1
         self.c_zero = (word >> CMD_CZERO_BIT) & 1
         self.tag = (word >> CMD_TAG_LSB) & 0xFF
-        self.illegal = bool(word & geometry.rsvd_mask) or self.fmt not in geometry.formats
+        self.bt = (word >> CMD_BT_BIT) & 1
 
         # In the DP build these bits are reserved, so a legal command has them clear
         self.sr = (word >> CMD_SR_BIT) & 1
         self.seed = (word >> CMD_SEED_LSB) & ((1 << CMD_SEED_W) - 1)
+        self.mx = (word >> CMD_MX_BIT) & 1
+
+        self.illegal = bool(word & geometry.rsvd_mask) or self.fmt not in geometry.formats
+        self.illegal |= bool(self.mx) and self.fmt not in fp.MX_FORMATS
 
     def beats(self, port, geometry):
         """Beat count of one operand packet, or 0 when none is sent."""
@@ -98,7 +116,7 @@ class Command:
         return self.rows
 
 
-def encode_command(fmt, rows, tag, in_flush=0, out_flush=0, a_signed=0, b_signed=0, c_zero=0, extra=0, sr=0, seed=0):
+def encode_command(fmt, rows, tag, in_flush=0, out_flush=0, a_signed=0, b_signed=0, c_zero=0, extra=0, sr=0, seed=0, bt=0, mx=0):
     word = (fmt & 0xF) | ((rows - 1) << 4)
     word |= in_flush << CMD_INFLUSH_BIT
     word |= out_flush << CMD_OUTFLUSH_BIT
@@ -106,18 +124,21 @@ def encode_command(fmt, rows, tag, in_flush=0, out_flush=0, a_signed=0, b_signed
     word |= b_signed << CMD_BSIGNED_BIT
     word |= c_zero << CMD_CZERO_BIT
     word |= sr << CMD_SR_BIT
+    word |= bt << CMD_BT_BIT
+    word |= mx << CMD_MX_BIT
     word |= (tag & 0xFF) << CMD_TAG_LSB
     word |= (seed & ((1 << CMD_SEED_W) - 1)) << CMD_SEED_LSB
     return word | extra
 
 
 class Beat:
-    __slots__ = ("tlast", "tid", "data")
+    __slots__ = ("tlast", "tid", "data", "user")
 
-    def __init__(self, tlast, tid, data):
+    def __init__(self, tlast, tid, data, user=0):
         self.tlast = tlast
         self.tid = tid
         self.data = data
+        self.user = user
 
 
 def split_packets(beats):
@@ -143,7 +164,8 @@ class PortFramer:
         self.log = []
 
     def take(self, tag, count):
-        """Rows of the packet for a slot with this tag, and whether it was bad."""
+        """Beats of the packet for a slot with this tag, and whether it was bad.
+        A short packet is padded with None."""
         while True:
             if self.next >= len(self.packets):
                 raise ValueError(f"port {self.port}: no packet left for tag {tag:02x}")
@@ -153,7 +175,7 @@ class PortFramer:
                 break
             self.events |= 1 << PE_STRAY[self.port]
             self.log.append(f"{self.port} stray tid {packet[0].tid:02x} for tag {tag:02x}")
-        rows = [beat.data for beat in packet[:count]]
+        rows = list(packet[:count])
         bad = False
         if len(packet) < count:
             self.events |= 1 << PE_SHORT[self.port]
@@ -174,12 +196,74 @@ def field(value, index, width):
     return (value >> (index * width)) & ((1 << width) - 1)
 
 
-def lp_row(cmd, geometry, a_row, b_beats, c_row, row=0):
+def b_value(geometry, bt, b_beats, stage, lane):
+    """Dword (LP) or value (DP) of one stage and lane in the B packet data,
+    stage-major or, with bt, lane-major."""
+    width = geometry.lane_w
+    if geometry.variant == VARIANT_LP:
+        if bt:
+            return field(b_beats[lane // 2], 8 * (lane % 2) + stage, width)
+        return field(b_beats[stage], lane, width)
+    if bt:
+        return field(b_beats[lane], stage, width)
+    return field(b_beats[stage // 2], lane + 4 * (stage % 2), width)
+
+
+def b_store(geometry, bt, b_beats):
+    """Held B store written by a B packet, as store[stage][lane]. The fields of
+    lanes and stages the build lacks are dropped."""
+    return [[b_value(geometry, bt, b_beats, stage, lane) for lane in range(geometry.lanes)] for stage in range(geometry.stages)]
+
+
+def b_packet(geometry, bt, store):
+    """Beat data of a B packet that writes store[stage][lane], in either
+    layout. Fields of missing lanes and stages are zero."""
+    beats = [0] * geometry.b_beats
+    width = geometry.lane_w
+    per_beat = 512 // width
+    for stage, values in enumerate(store):
+        for lane, value in enumerate(values):
+            if geometry.variant == VARIANT_LP:
+                beat, index = (lane // 2, 8 * (lane % 2) + stage) if bt else (stage, lane)
+            else:
+                beat, index = (lane, stage) if bt else (stage // 2, lane + 4 * (stage % 2))
+            assert index < per_beat
+            beats[beat] |= (value & ((1 << width) - 1)) << (index * width)
+    return beats
+
+
+def a_scale(a_user, stage):
+    return field(a_user, stage // SCALE_GROUP_STAGES, SCALE_W)
+
+
+def b_scale(b_users, stage, lane):
+    """XB of a lane for the stage's block, from the TUSER of beat lane / 2 in
+    both layouts."""
+    return field(b_users[lane // 2], 2 * (lane % 2) + stage // SCALE_GROUP_STAGES, SCALE_W)
+
+
+def a_user_word(scales):
+    """A TUSER of a row from its scales per block."""
+    return sum((scale & 0xFF) << (SCALE_W * group) for group, scale in enumerate(scales))
+
+
+def b_user_words(scales, beats=8):
+    """B TUSER of every beat from scales[lane][block], lanes beyond the list zero."""
+    users = [0] * beats
+    for lane, pair in enumerate(scales):
+        for group, scale in enumerate(pair):
+            users[lane // 2] |= (scale & 0xFF) << (SCALE_W * (2 * (lane % 2) + group))
+    return users
+
+
+def lp_row(cmd, geometry, a_row, b_beats, c_row, row=0, a_user=0, b_users=None):
     """One result row of the LP array: lane values and the row's flags.
 
     The row index within the instruction picks the random values of
-    stochastic rounding.
+    stochastic rounding, and with mx the TUSER words give the scales.
     """
+    b_users = b_users or [0] * geometry.b_beats
+    store = b_store(geometry, cmd.bt, b_beats)
     lanes = []
     flags = 0
     for lane in range(geometry.lanes):
@@ -193,22 +277,23 @@ def lp_row(cmd, geometry, a_row, b_beats, c_row, row=0):
                 cmd.a_signed,
                 cmd.b_signed,
                 field(a_row, stage, 32),
-                field(b_beats[stage], lane, 32),
+                store[stage][lane],
                 partial,
                 sr=cmd.sr,
                 r=r,
+                mx=cmd.mx,
+                xa=a_scale(a_user, stage),
+                xb=b_scale(b_users, stage, lane),
             )
             flags |= stage_flags
         lanes.append(partial)
     return lanes, flags
 
 
-def dp_b_value(b_beats, stage, lane):
-    return field(b_beats[stage // 2], lane + 4 * (stage % 2), 64)
-
-
-def dp_row(cmd, geometry, a_row, b_beats, c_row, row=0):
-    """One result row of the DP array (binary32 in the low half of a lane)."""
+def dp_row(cmd, geometry, a_row, b_beats, c_row, row=0, a_user=0, b_users=None):
+    """One result row of the DP array (binary32 in the low half of a lane).
+    The DP build has no block scales, so the TUSER words are ignored."""
+    store = b_store(geometry, cmd.bt, b_beats)
     lanes = []
     flags = 0
     for lane in range(geometry.lanes):
@@ -217,7 +302,7 @@ def dp_row(cmd, geometry, a_row, b_beats, c_row, row=0):
             partial, stage_flags = fp.dp_stage(
                 cmd.fmt,
                 field(a_row, stage, 64),
-                dp_b_value(b_beats, stage, lane),
+                store[stage][lane],
                 partial,
                 cmd.in_flush,
                 cmd.out_flush,
@@ -297,8 +382,11 @@ def run(words, a_beats, b_beats, c_beats, geometry=None):
                 data = 0
                 row_poison = 1
             else:
-                c_row = None if cmd.c_zero else operands["c"][row]
-                lanes, row_flags = row_func(cmd, geometry, operands["a"][row], operands["b"], c_row, row)
+                c_row = None if cmd.c_zero else operands["c"][row].data
+                a_beat = operands["a"][row]
+                b_data = [beat.data for beat in operands["b"]]
+                b_users = [beat.user for beat in operands["b"]]
+                lanes, row_flags = row_func(cmd, geometry, a_beat.data, b_data, c_row, row, a_beat.user, b_users)
                 data = pack_lanes(lanes, lane_w)
                 flags |= row_flags
                 row_poison = 0
