@@ -1256,7 +1256,6 @@ MIX_FORMATS = FP_LP_FORMATS + INT_FORMATS
 
 
 # Transposed B load sets
-CMD_BT_BIT = 14
 TUSER_TAG_MASK = 0xFF00
 
 
@@ -1264,8 +1263,9 @@ def is_dp(geometry):
     return geometry.variant == model.VARIANT_DP
 
 
-def lane_major(b_beats, geometry):
-    """The lane-major (bt) packet that stands for a stage-major B packet."""
+def transpose_b(b_beats, geometry):
+    """The bt packet of a stage-major B packet, written from the layout tables
+    and kept apart from the model's own, so that the model is checked too."""
     def word(value, index, width):
         return (value >> (index * width)) & ((1 << width) - 1)
 
@@ -1287,11 +1287,11 @@ def bt_item(rng, fmt, rows, tag, geometry, bt, c_zero=0, extra=0, operands=None,
         modes = {name: rng.getrandbits(1) for name in ("in_flush", "out_flush", "a_signed", "b_signed")}
     if operands is None:
         operands = random_operands(fmt, rows, rng, rng.random() < 0.25)
-    word = model.encode_command(fmt, rows, tag, c_zero=c_zero, extra=extra | (bt << CMD_BT_BIT), **modes)
+    word = model.encode_command(fmt, rows, tag, c_zero=c_zero, extra=extra | (bt << model.CMD_BT_BIT), **modes)
     item = Item(word, comment)
     a_rows, b_beats, c_rows = operands
     item.add_packet("a", tag, a_rows)
-    item.add_packet("b", tag, lane_major(b_beats, geometry) if bt else b_beats)
+    item.add_packet("b", tag, transpose_b(b_beats, geometry) if bt else b_beats)
     if not c_zero:
         item.add_packet("c", tag, c_rows)
     return item, operands, modes
@@ -1386,8 +1386,9 @@ def bt_rate_items(seed, geometry, count=1000):
     return items
 
 
-def bt_stream_items(seed, geometry, count, formats, sr_rate=None, bt_rate=0.5):
-    """Random instructions of the given formats, bt on a share of them."""
+def bt_stream_items(seed, geometry, count, formats, sr_rate=None, bt_rate=0.5, user_rate=0.3):
+    """Random instructions of the given formats, bt on a share of them and
+    operand TUSER bits, which no instruction without mx may use, on another."""
     rng = random.Random(seed)
     tags = TagCounter(rng.randrange(256))
     items = []
@@ -1398,6 +1399,10 @@ def bt_stream_items(seed, geometry, count, formats, sr_rate=None, bt_rate=0.5):
             extra = sr_fields(int(fmt in FP_LP_FORMATS and rng.random() < sr_rate), rng.getrandbits(16))
         item, _, _ = bt_item(rng, fmt, rng.randint(1, 8), tags.next(), geometry, int(rng.random() < bt_rate),
                              int(rng.random() < 0.2), extra)
+        if rng.random() < user_rate:
+            for port, width in (("a", model.A_USER_W), ("b", model.B_USER_W)):
+                for beat in item.packets[port][0]:
+                    beat.user = rng.getrandbits(width)
         items.append(item)
     return items
 
@@ -1414,12 +1419,12 @@ def bt_proto_items(seed, geometry):
         if rng.random() < 0.25 and not item.comment.startswith("b "):
             continue
         tag = (item.word >> model.CMD_TAG_LSB) & 0xFF
-        item.word |= 1 << CMD_BT_BIT
+        item.word |= 1 << model.CMD_BT_BIT
         packets = []
         for packet in item.packets["b"]:
             if len(packet) == geometry.b_beats and packet[0].tid == tag:
-                data = lane_major([beat.data for beat in packet], geometry)
-                packet = [model.Beat(beat.tlast, beat.tid, value) for beat, value in zip(packet, data)]
+                data = transpose_b([beat.data for beat in packet], geometry)
+                packet = [model.Beat(beat.tlast, beat.tid, value, beat.user) for beat, value in zip(packet, data)]
             packets.append(packet)
         item.packets["b"] = packets
         for kind in bt_count:
@@ -1428,7 +1433,6 @@ def bt_proto_items(seed, geometry):
     if not all(bt_count.values()):
         raise SystemExit(f"bt_proto: bt B packets short, long, stray {bt_count}")
     return items
-
 
 
 def top_items(test, seed):

@@ -199,7 +199,6 @@ TOP_ARGS_fault_cell_sr_int4 := +mode=fault +fault=cell +seed=55 +stall=10 +rstal
 
 # Transposed B load in both builds
 TOP_BT_TESTS := bt_equiv bt_b2b rate_bt bt_proto bt_reset bt_mix_stall
-TOP_BT_VECTORS := bt_equiv bt_b2b rate_bt bt_proto bt_reset_traffic bt_mix_stall
 TOP_TESTS_LP += $(TOP_BT_TESTS)
 TOP_TESTS_DP += $(addprefix dp_,$(TOP_BT_TESTS))
 TOP_TESTS += $(TOP_BT_TESTS) $(addprefix dp_,$(TOP_BT_TESTS))
