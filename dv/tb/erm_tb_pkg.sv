@@ -177,17 +177,23 @@ package erm_tb_pkg;
           end
           "A", "B", "C": begin
             // A and B may end with TUSER, 4 or 8 hex digits, zero when absent
+            // $sscanf returns -1 in our simulator, not the count so far, when
+            // the line ends before the format does, so each length is tried alone
             user_text = "";
             user = '0;
-            fields = $sscanf(line, "%s %d %h %h %s", kind, last, tid, data, user_text);
-            if (fields == 5) begin
+            fields = $sscanf(line, "%s %d %h %h", kind, last, tid, data);
+            if (fields == 4 && $sscanf(line, "%s %d %h %h %s %s", kind, last, tid, data, user_text,
+                                       word) == 6) begin
+              complain(path, line_no, "operand line with too many fields");
+              fields = 0;
+            end else if (fields == 4 &&
+                         $sscanf(line, "%s %d %h %h %s", kind, last, tid, data, user_text) == 5) begin
               user_digits = (kind == "A") ? ERM_A_USER_W / 4 : (kind == "B") ? ERM_B_USER_W / 4 : 0;
               if (user_text.len() != user_digits || !is_hex(user_text)) begin
                 complain(path, line_no, {"bad TUSER field ", user_text});
                 fields = 0;
               end else begin
                 void'($sscanf(user_text, "%h", user));
-                fields = 4;
               end
             end
             if (fields != 4 || instr.size() == 0) begin

@@ -833,8 +833,8 @@ module erm_tb_top
     if ($test$plusargs("needbt")) begin
       $display("cover: resets with a bt B packet open %0d, and every port stalled %0d",
                resets_bt_open, resets_bt_every_port);
-      if (resets_bt_every_port == 0)
-        fail("no reset with a bt B packet open and every port stalled");
+      if (resets_bt_every_port != resets_done)
+        fail("a reset without a bt B packet open and every port stalled");
     end
     check_end_registers(count - resend_from, flags_of(resend_from, count - resend_from), '0);
   endtask
