@@ -27,6 +27,7 @@ module erm_seq #(
     output wire [3:0] seq_bfill_slot,
     output wire [7:0] seq_bfill_tag,
     output wire [3:0] seq_bfill_beats,
+    output wire       seq_bfill_bt,
     input  wire       sbuf_bdone,
     input  wire       sbuf_bbad,
     output wire       seq_cfill_valid,
@@ -491,6 +492,7 @@ module erm_seq #(
   assign seq_bfill_slot  = seq_bfill_slot_q;
   assign seq_bfill_tag   = seq_bfill_tag_q;
   assign seq_bfill_beats = B_BEATS[3:0];
+  assign seq_bfill_bt    = 1'b0;
   assign seq_cfill_valid = seq_cfill_valid_q;
   assign seq_cfill_slot  = seq_cfill_slot_q;
   assign seq_cfill_tag   = seq_cfill_tag_q;
@@ -744,7 +746,7 @@ module erm_seq #(
   reg [ERM_SB_W-1:0] seq_sb_t2;
 
   // The DP build has no sr or seed bits to carry and drives them as zero
-  wire [ERM_SB_PAR-1:ERM_SB_SR] seq_sb_round_t1;
+  wire [ERM_SB_MX-1:ERM_SB_SR] seq_sb_round_t1;
 
   generate
     if (VARIANT == ERM_VARIANT_DP) begin : g_round_dp
@@ -766,7 +768,7 @@ module erm_seq #(
         seq_iss_valid_t0, seq_iss_slot_t0, seq_iss_row_t0, seq_iss_isn_t0, seq_iss_bsel_t0, seq_iss_first_t0, seq_iss_last_t0
       });
       seq_sb_t2 <= {
-        seq_sb_par_t1 ^ (^seq_pre_next), seq_sb_round_t1, seq_pre_next, seq_sb_t1[SB_ROWF_W-1:0]
+        seq_sb_par_t1 ^ (^seq_pre_next), 1'b0, seq_sb_round_t1, seq_pre_next, seq_sb_t1[SB_ROWF_W-1:0]
       };
     end
   end
