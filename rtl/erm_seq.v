@@ -107,8 +107,9 @@ module erm_seq #(
       ({{(ERM_CMD_W - 1) {1'b0}}, 1'b1} << ERM_CMD_CZERO_BIT) |
       ({{(ERM_CMD_W - ERM_CMD_REP_W) {1'b0}}, {ERM_CMD_REP_W{1'b1}}} << ERM_CMD_REP_LSB);
 
-  // Slot modes, sideband order. Stochastic rounding and its seed follow in
-  // the LP build only, so the DP slot records and issue registers lack them.
+  // Slot modes, sideband order. Stochastic rounding, its seed and block
+  // scaling follow in the LP build only, so the DP slot records and issue
+  // registers lack them.
   localparam integer MODE_FMT_LSB = 0;
   localparam integer MODE_INFLUSH = 4;
   localparam integer MODE_OUTFLUSH = 5;
@@ -116,11 +117,12 @@ module erm_seq #(
   localparam integer MODE_BSIGNED = 7;
   localparam integer MODE_SR = 8;
   localparam integer MODE_SEED_LSB = 9;
+  localparam integer MODE_MX = MODE_SEED_LSB + ERM_CMD_SEED_W;
   localparam integer MODE_BASE_W = MODE_SR;
-  localparam integer ROUND_W = 1 + ERM_CMD_SEED_W;
+  localparam integer ROUND_W = ERM_SB_PAR - ERM_SB_SR;
   localparam integer MODE_W = (VARIANT == ERM_VARIANT_DP) ? MODE_BASE_W : MODE_BASE_W + ROUND_W;
 
-  // Row fields of the sideband, bits 26:0, then sr and seed in the LP build
+  // Row fields of the sideband, bits 26:0, then sr, seed and mx in the LP build
   localparam integer SB_ROWF_W = ERM_SB_PRE_VALID;
   localparam integer SB_T1_W = SB_ROWF_W + MODE_W - MODE_BASE_W;
 
@@ -361,10 +363,18 @@ module erm_seq #(
   wire [ERM_CMD_W-1:0] seq_dec_cmd = cmd_join(seq_dec_rest, seq_cq_key_at[seq_cq_rd_q]);
   wire seq_dec_par_err = ^{seq_dec_rest, seq_cq_par_q[seq_cq_rd_q]};
   wire [ERM_CMD_FMT_W-1:0] seq_dec_fmt = seq_dec_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
-  wire seq_dec_fmt_ok = (VARIANT == ERM_VARIANT_DP) ?
-      (seq_dec_fmt == ERM_FMT_FP64 || seq_dec_fmt == ERM_FMT_FP32) : (seq_dec_fmt <= ERM_FMT_INT4);
-  wire seq_dec_illegal = |(seq_dec_cmd & RSVD_MASK) || !seq_dec_fmt_ok;
+  wire seq_dec_fmt_lp = (seq_dec_fmt <= ERM_FMT_E2M3) || (seq_dec_fmt == ERM_FMT_E3M2);
+  wire seq_dec_fmt_dp = (seq_dec_fmt == ERM_FMT_FP64) || (seq_dec_fmt == ERM_FMT_FP32);
+  wire seq_dec_fmt_ok = (VARIANT == ERM_VARIANT_DP) ? seq_dec_fmt_dp : seq_dec_fmt_lp;
   wire seq_dec_czero = seq_dec_cmd[ERM_CMD_CZERO_BIT];
+  wire seq_dec_bt = seq_dec_cmd[ERM_CMD_BT_BIT];
+
+  // Block scaling has no BF16, FP16 or INT4 form. In the DP build mx is a
+  // reserved bit and the mask catches it.
+  wire seq_dec_mx = seq_dec_cmd[ERM_CMD_MX_BIT];
+  wire seq_dec_mx_bad = (VARIANT != ERM_VARIANT_DP) && seq_dec_mx &&
+      (seq_dec_fmt == ERM_FMT_BF16 || seq_dec_fmt == ERM_FMT_FP16 || seq_dec_fmt == ERM_FMT_INT4);
+  wire seq_dec_illegal = |(seq_dec_cmd & RSVD_MASK) || !seq_dec_fmt_ok || seq_dec_mx_bad;
 
   wire [MODE_W-1:0] seq_dec_mode;
   assign seq_dec_mode[MODE_FMT_LSB+:ERM_CMD_FMT_W] = seq_dec_fmt;
@@ -377,6 +387,7 @@ module erm_seq #(
     if (VARIANT != ERM_VARIANT_DP) begin : g_dec_round
       assign seq_dec_mode[MODE_SR] = seq_dec_cmd[ERM_CMD_SR_BIT];
       assign seq_dec_mode[MODE_SEED_LSB+:ERM_CMD_SEED_W] = seq_dec_cmd[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W];
+      assign seq_dec_mode[MODE_MX] = seq_dec_mx;
     end
   endgenerate
   wire [ERM_ROW_W-1:0] seq_dec_rep = seq_dec_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
@@ -407,6 +418,7 @@ module erm_seq #(
   wire [NSLOT*MODE_W-1:0] seq_rec_modes;
   wire [NSLOT*ERM_ROW_W-1:0] seq_rec_reps;
   wire [NSLOT-1:0] seq_rec_czero;
+  wire [NSLOT-1:0] seq_rec_bt;
   wire [NSLOT-1:0] seq_rec_poison;
   wire [NSLOT-1:0] seq_rec_ready;
   wire [NSLOT-1:0] seq_rec_cred;
@@ -449,6 +461,7 @@ module erm_seq #(
       .slt_new_mode   (seq_dec_mode),
       .slt_new_rep    (seq_dec_rep),
       .slt_new_czero  (seq_dec_czero),
+      .slt_new_bt     (seq_dec_bt),
       .slt_new_tag    (seq_dec_tag),
       .slt_new_poison (seq_dec_illegal || seq_dec_par_err),
       .slt_a_done     (sbuf_adone && seq_afill_valid_q),
@@ -468,6 +481,7 @@ module erm_seq #(
       .slt_modes      (seq_rec_modes),
       .slt_reps       (seq_rec_reps),
       .slt_czero      (seq_rec_czero),
+      .slt_bt         (seq_rec_bt),
       .slt_poison     (seq_rec_poison),
       .slt_ready      (seq_rec_ready),
       .slt_cred       (seq_rec_cred),
@@ -492,7 +506,7 @@ module erm_seq #(
   assign seq_bfill_slot  = seq_bfill_slot_q;
   assign seq_bfill_tag   = seq_bfill_tag_q;
   assign seq_bfill_beats = B_BEATS[3:0];
-  assign seq_bfill_bt    = 1'b0;
+  assign seq_bfill_bt    = seq_rec_bt[seq_bfill_slot_q];
   assign seq_cfill_valid = seq_cfill_valid_q;
   assign seq_cfill_slot  = seq_cfill_slot_q;
   assign seq_cfill_tag   = seq_cfill_tag_q;
@@ -631,7 +645,7 @@ module erm_seq #(
     end
   end
 
-  // Modes, sr and seed of the issued row, covered by the sideband parity
+  // Modes, sr, seed and mx of the issued row, covered by the sideband parity
   reg [MODE_W-1:0] seq_iss_mode_t0;
   reg seq_iss_mpar_t0;
 
@@ -745,8 +759,8 @@ module erm_seq #(
   reg seq_sb_par_t1;
   reg [ERM_SB_W-1:0] seq_sb_t2;
 
-  // The DP build has no sr or seed bits to carry and drives them as zero
-  wire [ERM_SB_MX-1:ERM_SB_SR] seq_sb_round_t1;
+  // The DP build has no sr, seed or mx bits to carry and drives them as zero
+  wire [ERM_SB_PAR-1:ERM_SB_SR] seq_sb_round_t1;
 
   generate
     if (VARIANT == ERM_VARIANT_DP) begin : g_round_dp
@@ -768,7 +782,7 @@ module erm_seq #(
         seq_iss_valid_t0, seq_iss_slot_t0, seq_iss_row_t0, seq_iss_isn_t0, seq_iss_bsel_t0, seq_iss_first_t0, seq_iss_last_t0
       });
       seq_sb_t2 <= {
-        seq_sb_par_t1 ^ (^seq_pre_next), 1'b0, seq_sb_round_t1, seq_pre_next, seq_sb_t1[SB_ROWF_W-1:0]
+        seq_sb_par_t1 ^ (^seq_pre_next), seq_sb_round_t1, seq_pre_next, seq_sb_t1[SB_ROWF_W-1:0]
       };
     end
   end

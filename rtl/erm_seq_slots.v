@@ -3,8 +3,8 @@
 // load the next value computed from the vote. The fill pointer of a port is the
 // oldest slot in use that still lacks the operand.
 module erm_seq_slots #(
-    // Modes in sideband order, plus sr and seed in the LP build (8 in DP)
-    parameter integer MODE_W = 25
+    // Modes in sideband order, plus sr, seed and mx in the LP build (8 in DP)
+    parameter integer MODE_W = 26
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +19,7 @@ module erm_seq_slots #(
     input wire [MODE_W-1:0] slt_new_mode,
     input wire [       2:0] slt_new_rep,
     input wire              slt_new_czero,
+    input wire              slt_new_bt,
     input wire [       7:0] slt_new_tag,
     input wire              slt_new_poison,
 
@@ -44,6 +45,7 @@ module erm_seq_slots #(
     output wire [10*MODE_W-1:0] slt_modes,
     output wire [         29:0] slt_reps,
     output wire [          9:0] slt_czero,
+    output wire [          9:0] slt_bt,
     output wire [          9:0] slt_poison,
     output wire [          9:0] slt_ready,
     output wire [          9:0] slt_cred,
@@ -80,7 +82,8 @@ module erm_seq_slots #(
   localparam integer REC_BDONE = REC_ADONE + 1;
   localparam integer REC_CDONE = REC_BDONE + 1;
   localparam integer REC_CRED = REC_CDONE + 1;
-  localparam integer REC_W = REC_CRED + 1;
+  localparam integer REC_BT = REC_CRED + 1;
+  localparam integer REC_W = REC_BT + 1;
 
   // Oldest set bit in age order from head, {found, slot}
   function [SW:0] pick_oldest;
@@ -131,6 +134,7 @@ module erm_seq_slots #(
   assign slt_rec_new[REC_BDONE] = 1'b0;
   assign slt_rec_new[REC_CDONE] = slt_new_czero;
   assign slt_rec_new[REC_CRED] = 1'b0;
+  assign slt_rec_new[REC_BT] = slt_new_bt;
 
   wire [ERM_TAG_W-1:0] slt_rec_tag[0:NSLOT-1];
   wire [ERM_ROW_W-1:0] slt_rec_rep[0:NSLOT-1];
@@ -156,6 +160,7 @@ module erm_seq_slots #(
       assign slt_rec_set[REC_BDONE] = slt_b_done && slt_b_here;
       assign slt_rec_set[REC_CDONE] = slt_c_done && slt_c_here;
       assign slt_rec_set[REC_CRED] = slt_cred_set && slt_cred_slot == gs;
+      assign slt_rec_set[REC_BT] = 1'b0;
 
       assign slt_rec_d[gs*REC_W+:REC_W] = slt_alloc_here ? slt_rec_new : (slt_rec | slt_rec_set);
 
@@ -168,6 +173,7 @@ module erm_seq_slots #(
       assign slt_czero[gs] = slt_rec[REC_CZERO];
       assign slt_poison[gs] = slt_rec[REC_POISON];
       assign slt_cred[gs] = slt_rec[REC_CRED];
+      assign slt_bt[gs] = slt_rec[REC_BT];
       assign slt_ready[gs] = slt_use[gs] && slt_rec[REC_ADONE] && slt_rec[REC_BDONE] && slt_rec[REC_CDONE];
 
       // A slot whose packet ends in this cycle is no longer a candidate, so
