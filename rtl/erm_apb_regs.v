@@ -76,6 +76,8 @@ module erm_apb_regs #(
   localparam [3:0] CONFIG_SLOTS = ERM_SLOTS[3:0];
   localparam [0:0] CONFIG_SR = (VARIANT == ERM_VARIANT_LP) ? 1'b1 : 1'b0;
   localparam [0:0] CONFIG_INT4 = (VARIANT == ERM_VARIANT_LP) ? 1'b1 : 1'b0;
+  localparam [0:0] CONFIG_BT = 1'b1;
+  localparam [0:0] CONFIG_MX = (VARIANT == ERM_VARIANT_LP) ? 1'b1 : 1'b0;
 
   reg                  reg_live_q;
   reg                  reg_ctrl_enable_q;
@@ -278,6 +280,8 @@ module erm_apb_regs #(
     reg_rd_config[ERM_CONFIG_SLOTS_LSB+:4] = CONFIG_SLOTS;
     reg_rd_config[ERM_CONFIG_SR_BIT] = CONFIG_SR;
     reg_rd_config[ERM_CONFIG_INT4_BIT] = CONFIG_INT4;
+    reg_rd_config[ERM_CONFIG_BT_BIT] = CONFIG_BT;
+    reg_rd_config[ERM_CONFIG_MX_BIT] = CONFIG_MX;
 
     reg_rd_ctrl = 32'd0;
     reg_rd_ctrl[CTRL_ENABLE] = reg_ctrl_enable_q;

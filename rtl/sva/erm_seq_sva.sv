@@ -4,7 +4,9 @@
 // asynchronous reset.
 // verilator lint_off SYNCASYNCNET
 module erm_seq_sva #(
-    parameter integer VARIANT = 0
+    parameter integer VARIANT = 0,
+    // Slot modes of the build: 8 in DP, with sr, seed and mx 26 in LP
+    parameter integer MODE_W = (VARIANT == 1) ? 8 : 26
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +23,7 @@ module erm_seq_sva #(
     input logic       seq_bfill_valid,
     input logic [3:0] seq_bfill_slot,
     input logic [7:0] seq_bfill_tag,
+    input logic       seq_bfill_bt,
     input logic       sbuf_bdone,
     input logic       seq_cfill_valid,
     input logic [3:0] seq_cfill_slot,
@@ -69,6 +72,8 @@ module erm_seq_sva #(
     input logic [3:0] seq_is_age_q,
     input logic       seq_alloc_fire,
     input logic       seq_dec_par_err,
+    input logic [9:0] seq_rec_bt,
+    input logic [10*MODE_W-1:0] seq_rec_modes,
     input logic [3:0] seq_is_slot_q,
     input logic [2:0] seq_is_row_q,
     input logic       seq_iss_bsel_t0,
@@ -113,8 +118,9 @@ module erm_seq_sva #(
     end
   end
 
-  // Commands as accepted, and per slot the tag, M and C = 0 of the command
-  // that owns it and whether its queue entry failed parity
+  // Commands as accepted, and per slot the tag, M, C = 0, bt, sr, seed and mx
+  // of the command that owns it, whether its queue entry failed parity, and
+  // whether the build's decode rules make it illegal
   localparam int CQ_DEPTH = ERM_CMDQ_DEPTH;
 
   logic [63:0] sva_cmd[CQ_DEPTH];
@@ -124,9 +130,25 @@ module erm_seq_sva #(
   logic [3:0] sva_m[NSLOT];
   logic [NSLOT-1:0] sva_czero;
   logic [NSLOT-1:0] sva_par_bad;
-  logic [ERM_CMD_SEED_W:0] sva_round[NSLOT];
+  logic [NSLOT-1:0] sva_bt;
+  logic [NSLOT-1:0] sva_illegal;
+  logic [ERM_CMD_SEED_W+1:0] sva_round[NSLOT];
 
   wire [63:0] sva_head = sva_cmd[sva_cq_rd];
+
+  // Decode rules of the command word. The DP build has FP64 and FP32 only and
+  // reserves sr, seed and mx, and block scaling has no BF16, FP16 or INT4
+  // form.
+  wire [3:0] sva_head_fmt = sva_head[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
+  wire sva_head_rsvd = (VARIANT == ERM_VARIANT_DP) ? |(sva_head & ERM_CMD_RSVD_MASK_DP) :
+      |(sva_head & ERM_CMD_RSVD_MASK_LP);
+  wire sva_head_fmt_bad = (VARIANT == ERM_VARIANT_DP) ?
+      !(sva_head_fmt == ERM_FMT_FP64 || sva_head_fmt == ERM_FMT_FP32) :
+      !(sva_head_fmt <= ERM_FMT_E2M3 || sva_head_fmt == ERM_FMT_E3M2);
+  wire sva_head_mx_bad = VARIANT != ERM_VARIANT_DP && sva_head[ERM_CMD_MX_BIT] &&
+      (sva_head_fmt == ERM_FMT_BF16 || sva_head_fmt == ERM_FMT_FP16 ||
+       sva_head_fmt == ERM_FMT_INT4);
+  wire sva_head_illegal = sva_head_rsvd || sva_head_fmt_bad || sva_head_mx_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +156,8 @@ module erm_seq_sva #(
       sva_cq_rd   <= '0;
       sva_czero   <= '0;
       sva_par_bad <= '0;
+      sva_bt      <= '0;
+      sva_illegal <= '0;
       for (int i = 0; i < CQ_DEPTH; i++) sva_cmd[i] <= '0;
       for (int i = 0; i < NSLOT; i++) begin
         sva_tag[i] <= 8'd0;
@@ -151,8 +175,10 @@ module erm_seq_sva #(
         sva_m[seq_sl_tail_q] <= {1'b0, sva_head[ERM_CMD_REP_LSB+:ERM_CMD_REP_W]} + 4'd1;
         sva_czero[seq_sl_tail_q] <= sva_head[ERM_CMD_CZERO_BIT];
         sva_par_bad[seq_sl_tail_q] <= seq_dec_par_err;
+        sva_bt[seq_sl_tail_q] <= sva_head[ERM_CMD_BT_BIT];
+        sva_illegal[seq_sl_tail_q] <= sva_head_illegal;
         sva_round[seq_sl_tail_q] <= {
-          sva_head[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W], sva_head[ERM_CMD_SR_BIT]
+          sva_head[ERM_CMD_MX_BIT], sva_head[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W], sva_head[ERM_CMD_SR_BIT]
         };
       end
     end
@@ -280,6 +306,35 @@ module erm_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid |-> seq_iss_czero == sva_czero[seq_iss_slot]);
 
+  // The B pointer carries bt of the slot it names, from the voted record and
+  // as accepted
+  a_bfill_bt_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_bfill_valid |-> seq_bfill_bt == seq_rec_bt[seq_bfill_slot]);
+  a_bfill_bt_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_bfill_valid && !sva_par_bad[seq_bfill_slot] |-> seq_bfill_bt == sva_bt[seq_bfill_slot]);
+
+  // Decode. A command that passes its parity is illegal exactly when a
+  // reserved bit of the build is set, its format is not one of the build's,
+  // or it sets mx with BF16, FP16 or INT4, and every row of an illegal
+  // command issues poisoned.
+  a_decode_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_alloc_fire && !seq_dec_par_err && sva_head_rsvd |=> seq_illegal_evt);
+  a_decode_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_alloc_fire && !seq_dec_par_err && sva_head_fmt_bad |=> seq_illegal_evt);
+  a_decode_mx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_alloc_fire && !seq_dec_par_err && sva_head_mx_bad |=> seq_illegal_evt);
+  a_decode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(seq_alloc_fire && !seq_dec_par_err && sva_head_illegal) |=> !seq_illegal_evt);
+  a_illegal_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid && sva_illegal[seq_iss_slot] |-> seq_iss_poison);
+
   // A queue entry that fails parity is reported once and every row of its
   // instruction issues poisoned
   a_parity_event :
@@ -371,10 +426,20 @@ module erm_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !seq_iss_valid |-> ##2 !seq_sb[ERM_SB_VALID]);
 
-  // sr and seed of the command as accepted, zero without a row and in DP
-  wire [ERM_CMD_SEED_W:0] sva_iss_round =
+  // sr, seed and mx of the command as accepted, zero without a row and in DP
+  wire [ERM_CMD_SEED_W+1:0] sva_iss_round =
       (VARIANT == ERM_VARIANT_DP || !seq_iss_valid) ? '0 : sva_round[seq_iss_slot];
-  wire [ERM_CMD_SEED_W:0] sva_sb_round = seq_sb[ERM_SB_PAR-1:ERM_SB_SR];
+  wire [ERM_CMD_SEED_W+1:0] sva_sb_round = seq_sb[ERM_SB_PAR-1:ERM_SB_SR];
+
+  // mx of the issued row's voted slot record, the top mode bit in LP
+  wire sva_iss_rec_mx = (VARIANT == ERM_VARIANT_DP) ? 1'b0 :
+      seq_rec_modes[int'(seq_iss_slot)*MODE_W+MODE_W-1];
+
+  a_sb_mx_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_iss_valid |-> ##2 seq_sb[ERM_SB_MX] == $past(
+      sva_iss_rec_mx, 2
+  ));
 
   a_sb_round :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -438,6 +503,13 @@ module erm_seq_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && seq_iss_poison);
   c_illegal :
   cover property (@(posedge clk) disable iff (!rst_n) seq_illegal_evt);
+  c_mx_row :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_sb[ERM_SB_VALID] && seq_sb[ERM_SB_MX]);
+  c_mx_restart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid ##1 seq_iss_valid && sva_round[seq_iss_slot][ERM_CMD_SEED_W+1]);
+  c_bfill_bt :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_bfill_valid && seq_bfill_bt && sbuf_bdone);
   c_parity_poison :
   cover property (@(posedge clk) disable iff (!rst_n) seq_iss_valid && sva_par_bad[seq_iss_slot]);
   c_queue_full :

@@ -13,8 +13,9 @@ module tb_apb_regs;
   localparam [31:0] SPEC_ID = 32'h4450_4153;
   localparam [31:0] SPEC_VERSION = 32'h0001_0001;
   localparam [31:0] SPEC_CONFIG_LP = (32'd0 << 0) | (32'd16 << 8) | (32'd8 << 16) | (32'd10 << 24) |
-      (32'd1 << 28) | (32'd1 << 29);
-  localparam [31:0] SPEC_CONFIG_DP = (32'd1 << 0) | (32'd4 << 8) | (32'd8 << 16) | (32'd10 << 24);
+      (32'd1 << 28) | (32'd1 << 29) | (32'd1 << 30) | (32'd1 << 31);
+  localparam [31:0] SPEC_CONFIG_DP = (32'd1 << 0) | (32'd4 << 8) | (32'd8 << 16) | (32'd10 << 24) |
+      (32'd1 << 30);
   localparam [11:0] OFS_ID = 12'h000;
   localparam [11:0] OFS_VERSION = 12'h004;
   localparam [11:0] OFS_CONFIG = 12'h008;
@@ -522,7 +523,7 @@ module tb_apb_regs;
   endtask
 
   // C header for software, compared with the register table
-  typedef bit [31:0] hdr_map_t[string];
+  typedef bit [63:0] hdr_map_t[string];
 
   task automatic parse_header(output hdr_map_t defines, output bit ok);
     string root;
@@ -532,7 +533,7 @@ module tb_apb_regs;
     string text;
     integer fd;
     integer count;
-    bit [31:0] value;
+    bit [63:0] value;
     ok = 1'b0;
     if (!$value$plusargs("root=%s", root)) root = ".";
     path = {root, "/rtl/erm_dpas_regs.h"};
@@ -548,6 +549,9 @@ module tb_apb_regs;
       count = $fgets(line, fd);
       if (count == 0) break;
       if ($sscanf(line, "#define %s %s", name, text) != 2) continue;
+      // Integer suffixes u and ull
+      if (text.len() > 2 && (text.getc(text.len() - 1) == "l" || text.getc(text.len() - 1) == "L"))
+        text = text.substr(0, text.len() - 3);
       if (text.len() > 0 && (text.getc(text.len() - 1) == "u" || text.getc(text.len() - 1) == "U"))
         text = text.substr(0, text.len() - 2);
       if (text.len() > 2 && text.substr(0, 1) == "0x") begin
@@ -563,7 +567,7 @@ module tb_apb_regs;
   endtask
 
   task automatic check_define(input hdr_map_t defines, input string name,
-                              input bit [31:0] expected);
+                              input bit [63:0] expected);
     if (!defines.exists(name)) begin
       check(1'b0, $sformatf("header lacks %s", name));
     end else begin
@@ -575,7 +579,7 @@ module tb_apb_regs;
   task automatic check_field(input hdr_map_t defines, input string name, input integer lsb,
                              input integer width);
     check_define(defines, {name, "_SHIFT"}, 32'(lsb));
-    check_define(defines, {name, "_MASK"}, 32'(((64'd1 << width) - 1) << lsb));
+    check_define(defines, {name, "_MASK"}, ((64'd1 << width) - 1) << lsb);
   endtask
 
   task automatic test_header;
@@ -623,6 +627,33 @@ module tb_apb_regs;
     check_field(defines, "ERM_DPAS_CONFIG_SLOTS", 24, 4);
     check_field(defines, "ERM_DPAS_CONFIG_SR", 28, 1);
     check_field(defines, "ERM_DPAS_CONFIG_INT4", 29, 1);
+    check_field(defines, "ERM_DPAS_CONFIG_BT", 30, 1);
+    check_field(defines, "ERM_DPAS_CONFIG_MX", 31, 1);
+
+    // Command word and formats, from the command word table
+    check_field(defines, "ERM_DPAS_CMD_FMT", 0, 4);
+    check_field(defines, "ERM_DPAS_CMD_REP", 4, 3);
+    check_field(defines, "ERM_DPAS_CMD_IN_FLUSH", 8, 1);
+    check_field(defines, "ERM_DPAS_CMD_OUT_FLUSH", 9, 1);
+    check_field(defines, "ERM_DPAS_CMD_A_SIGNED", 10, 1);
+    check_field(defines, "ERM_DPAS_CMD_B_SIGNED", 11, 1);
+    check_field(defines, "ERM_DPAS_CMD_C_ZERO", 12, 1);
+    check_field(defines, "ERM_DPAS_CMD_SR", 13, 1);
+    check_field(defines, "ERM_DPAS_CMD_BT", 14, 1);
+    check_field(defines, "ERM_DPAS_CMD_MX", 15, 1);
+    check_field(defines, "ERM_DPAS_CMD_TAG", 16, 8);
+    check_field(defines, "ERM_DPAS_CMD_SEED", 24, 16);
+    check_define(defines, "ERM_DPAS_FMT_BF16", 0);
+    check_define(defines, "ERM_DPAS_FMT_FP16", 1);
+    check_define(defines, "ERM_DPAS_FMT_E4M3", 2);
+    check_define(defines, "ERM_DPAS_FMT_E5M2", 3);
+    check_define(defines, "ERM_DPAS_FMT_INT8", 4);
+    check_define(defines, "ERM_DPAS_FMT_INT4", 5);
+    check_define(defines, "ERM_DPAS_FMT_E2M1", 6);
+    check_define(defines, "ERM_DPAS_FMT_E2M3", 7);
+    check_define(defines, "ERM_DPAS_FMT_FP64", 8);
+    check_define(defines, "ERM_DPAS_FMT_FP32", 9);
+    check_define(defines, "ERM_DPAS_FMT_E3M2", 10);
     check_field(defines, "ERM_DPAS_CTRL_ENABLE", 0, 1);
     check_field(defines, "ERM_DPAS_STATUS_IDLE", 0, 1);
     check_field(defines, "ERM_DPAS_STATUS_SLOTS", 8, 4);
@@ -665,6 +696,15 @@ module tb_apb_regs;
     expect_read(OFS_ID, SPEC_ID, "reset ID");
     expect_read(OFS_VERSION, SPEC_VERSION, "reset VERSION");
     expect_read(OFS_CONFIG, SPEC_CONFIG_LP, "reset CONFIG");
+    check(rdata_dp == SPEC_CONFIG_DP, $sformatf("reset CONFIG of the DP build 0x%08h", rdata_dp));
+
+    // Transposed B load in both builds, block scaling in the LP build only
+    begin
+      bit [31:0] config_lp;
+      apb_read(OFS_CONFIG, config_lp);
+      check(config_lp[30] == 1'b1 && config_lp[31] == 1'b1, "CONFIG bt and mx of the LP build");
+      check(rdata_dp[30] == 1'b1 && rdata_dp[31] == 1'b0, "CONFIG bt and mx of the DP build");
+    end
     expect_read(OFS_CTRL, 32'h1, "reset CTRL");
     expect_read(OFS_STATUS, 32'h1, "reset STATUS");
     expect_read(OFS_INT_STATUS, 32'h0, "reset INT_STATUS");

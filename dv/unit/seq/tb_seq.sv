@@ -25,9 +25,31 @@ module tb_seq;
   localparam int NONE = -1000;
 
   // Reserved command bits and formats from the command word table, LP and DP
-  localparam logic [63:0] SPEC_RSVD_LP = 64'hFFFF_FF00_0000_C080;
-  localparam logic [63:0] SPEC_RSVD_DP = 64'hFFFF_FFFF_FF00_E080;
-  localparam int SPEC_FMT_MAX_LP = 5;
+  localparam logic [63:0] SPEC_RSVD_LP = 64'hFFFF_FF00_0000_0080;
+  localparam logic [63:0] SPEC_RSVD_DP = 64'hFFFF_FFFF_FF00_A080;
+  localparam int SPEC_FMTS_LP[9] = '{0, 1, 2, 3, 4, 5, 6, 7, 10};
+
+  // Slot record bits: modes 8, sr 1, seed 16, mx 1, rep 3, C = 0 1, tag 8,
+  // poison 1, operand done 3, credit 1, bt 1
+  localparam int SPEC_REC_BITS = 44;
+
+  function automatic bit spec_fmt_lp(input int fmt);
+    return fmt inside {[0 : 7], 10};
+  endfunction
+
+  // mx is legal with E4M3, E5M2, INT8, E2M1, E2M3 and E3M2
+  function automatic bit spec_mx_ok(input int fmt);
+    return fmt inside {2, 3, 4, 6, 7, 10};
+  endfunction
+
+  function automatic bit spec_illegal_lp(input logic [63:0] c);
+    return !spec_fmt_lp(int'(c[3:0])) || ((c & SPEC_RSVD_LP) != 0) ||
+        (c[15] && int'(c[3:0]) inside {0, 1, 5});
+  endfunction
+
+  function automatic bit spec_illegal_dp(input logic [63:0] c);
+    return !(c[3:0] == 4'd8 || c[3:0] == 4'd9) || ((c & SPEC_RSVD_DP) != 0);
+  endfunction
 
   // ---------------------------------------------------------------------
   // Clock, reset, cycle count
@@ -70,6 +92,7 @@ module tb_seq;
   logic [3:0] afill_slot, bfill_slot, cfill_slot;
   logic [7:0] afill_tag, bfill_tag, cfill_tag;
   logic [3:0] afill_beats, bfill_beats, cfill_beats;
+  logic bfill_bt;
   logic adone, abad, bdone, bbad, cdone, cbad;
 
   logic alloc_valid;
@@ -156,6 +179,7 @@ module tb_seq;
       .seq_bfill_slot    (bfill_slot),
       .seq_bfill_tag     (bfill_tag),
       .seq_bfill_beats   (bfill_beats),
+      .seq_bfill_bt      (bfill_bt),
       .sbuf_bdone        (bdone),
       .sbuf_bbad         (bbad),
       .seq_cfill_valid   (cfill_valid),
@@ -465,6 +489,15 @@ module tb_seq;
       check_fill("A", afill_valid, afill_slot, afill_tag, afill_beats, a_next,
                  (a_next < n_cmds) ? cmd_m[a_next] : 0);
       check_fill("B", bfill_valid, bfill_slot, bfill_tag, bfill_beats, b_next, ERM_B_BEATS_LP);
+      if (bfill_valid && b_next < n_alloc && alloc_cyc[b_next] < cyc) begin
+        if (bfill_bt !== cmds[b_next][14])
+          fail($sformatf("cmd %0d B pointer bt %0b, expected %0b", b_next, bfill_bt,
+                         cmds[b_next][14]));
+        if (bdone) begin
+          if (cmds[b_next][14]) n_bt_packets++;
+          else n_bs_packets++;
+        end
+      end
       check_fill("C", cfill_valid, cfill_slot, cfill_tag, cfill_beats, c_next,
                  (c_next < n_cmds) ? cmd_m[c_next] : 0);
       if (afill_valid && a_en) a_cnt <= adone ? 0 : a_cnt + 1;
@@ -612,10 +645,15 @@ module tb_seq;
   endfunction
 
   // Rows whose sideband carried sr set, INT4, or sr and seed on a replayed
-  // instruction, over the whole run
+  // instruction, mx, mx on a replayed instruction, and B packets with and
+  // without bt, over the whole run
   int n_sb_sr_rows = 0;
   int n_sb_int4_rows = 0;
   int n_sb_replay_rows = 0;
+  int n_sb_mx_rows = 0;
+  int n_sb_mx_replay_rows = 0;
+  int n_bt_packets = 0;
+  int n_bs_packets = 0;
   bit iss_rp_at[RING];
 
   always @(posedge clk) begin
@@ -864,6 +902,16 @@ module tb_seq;
                  cmds[k2][13],
                  cmds[k2][39:24]
                  ));
+          if (sb[ERM_SB_MX] != cmds[k2][15])
+            fail($sformatf(
+                 "cmd %0d row %0d sideband mx %0b, expected %0b",
+                 k2,
+                 iss_row_at[r2],
+                 sb[ERM_SB_MX],
+                 cmds[k2][15]
+                 ));
+          if (cmds[k2][15]) n_sb_mx_rows++;
+          if (cmds[k2][15] && iss_rp_at[r2]) n_sb_mx_replay_rows++;
           if (cmds[k2][13]) n_sb_sr_rows++;
           if (cmds[k2][3:0] == 4'd5) n_sb_int4_rows++;
           if (iss_rp_at[r2] && cmds[k2][13] && cmds[k2][39:24] != 16'd0) n_sb_replay_rows++;
@@ -1147,6 +1195,8 @@ module tb_seq;
   logic dp_cmd_ready;
   logic [63:0] dp_cmd_data;
   logic dp_afill_valid, dp_bfill_valid, dp_cfill_valid;
+  logic [3:0] dp_bfill_slot;
+  logic dp_bfill_bt;
   logic dp_alloc_valid;
   logic [3:0] dp_alloc_slot;
   logic dp_iss_valid;
@@ -1172,9 +1222,10 @@ module tb_seq;
       .sbuf_adone        (dp_afill_valid),
       .sbuf_abad         (1'b0),
       .seq_bfill_valid   (dp_bfill_valid),
-      .seq_bfill_slot    (),
+      .seq_bfill_slot    (dp_bfill_slot),
       .seq_bfill_tag     (),
       .seq_bfill_beats   (),
+      .seq_bfill_bt      (dp_bfill_bt),
       .sbuf_bdone        (dp_bfill_valid),
       .sbuf_bbad         (1'b0),
       .seq_cfill_valid   (dp_cfill_valid),
@@ -1227,6 +1278,7 @@ module tb_seq;
   int dp_n_rows = 0;
   int dp_n_poison_rows = 0;
   int dp_n_illegal_evt = 0;
+  int dp_n_bt_packets = 0;
   bit dp_row_at[DP_RING];
   int dp_cmd_at[DP_RING];
 
@@ -1262,6 +1314,13 @@ module tb_seq;
       end
       if (dp_illegal_evt) dp_n_illegal_evt++;
 
+      if (dp_bfill_valid) begin
+        automatic int kb = dp_slot_cmd[dp_bfill_slot];
+        if (dp_bfill_bt !== dp_cmds[kb][14])
+          fail($sformatf("DP: cmd %016h B pointer bt %0b", dp_cmds[kb], dp_bfill_bt));
+        if (dp_cmds[kb][14]) dp_n_bt_packets++;
+      end
+
       dp_row_at[r] = dp_iss_valid;
       if (dp_iss_valid) begin
         automatic int k = dp_slot_cmd[dp_iss_slot];
@@ -1277,11 +1336,13 @@ module tb_seq;
 
       if (^dp_sb !== 1'b0) fail("DP: sideband parity");
       if (dp_sb[ERM_SB_VALID] != dp_row_at[r2]) fail("DP: sideband valid");
-      if (dp_sb[ERM_SB_SR] !== 1'b0 || dp_sb[ERM_SB_SEED_LSB+:16] !== 16'd0)
+      if (dp_sb[ERM_SB_SR] !== 1'b0 || dp_sb[ERM_SB_SEED_LSB+:16] !== 16'd0 ||
+          dp_sb[ERM_SB_MX] !== 1'b0)
         fail($sformatf(
-             "DP: sideband sr %0b seed %04h, expected zero",
+             "DP: sideband sr %0b seed %04h mx %0b, expected zero",
              dp_sb[ERM_SB_SR],
-             dp_sb[ERM_SB_SEED_LSB+:16]
+             dp_sb[ERM_SB_SEED_LSB+:16],
+             dp_sb[ERM_SB_MX]
              ));
       if (dp_row_at[r2] && dp_sb[ERM_SB_FMT_LSB+:4] != dp_cmds[dp_cmd_at[r2]][3:0])
         fail("DP: sideband format");
@@ -1295,7 +1356,7 @@ module tb_seq;
     c[23:16] = 8'(dp_n_cmds * 5 + 1);
     dp_cmds[dp_n_cmds] = c;
     dp_cmd_m[dp_n_cmds] = m;
-    dp_cmd_illegal[dp_n_cmds] = !(fmt == 8 || fmt == 9) || ((c & SPEC_RSVD_DP) != 0);
+    dp_cmd_illegal[dp_n_cmds] = spec_illegal_dp(c);
     dp_rows_issued[dp_n_cmds] = 0;
     dp_n_cmds++;
   endfunction
@@ -1531,6 +1592,8 @@ module tb_seq;
     c[11] = 1'($urandom_range(1));
     c[12] = czero;
     c[13] = 1'($urandom_range(1));
+    c[14] = 1'($urandom_range(1));
+    c[15] = spec_mx_ok(fmt) ? 1'($urandom_range(1)) : 1'b0;
     c[23:16] = 8'(k * 7 + 3);
     c[39:24] = 16'($urandom);
     return c;
@@ -1600,14 +1663,26 @@ module tb_seq;
     cmds[k] = make_cmd(k, m, czero, fmt) | rsvd;
     cmd_m[k] = m;
     cmd_czero[k] = czero;
-    cmd_illegal[k] = (fmt > SPEC_FMT_MAX_LP) || ((cmds[k] & SPEC_RSVD_LP) != 0);
+    cmd_illegal[k] = spec_illegal_lp(cmds[k]);
     if (cmd_illegal[k]) for (int rr = 0; rr < 8; rr++) exp_poison[k][rr] = 1'b1;
     n_cmds++;
   endtask
 
+  // A command with bt and mx as given, and the decode the bench expects of it
+  task automatic add_btmx(input int m, input int fmt, input bit bt, input bit mx,
+                          input logic [63:0] rsvd, input bit want_illegal);
+    add_cmd(m, 1'b0, fmt, rsvd);
+    cmds[n_cmds-1][14] = bt;
+    cmds[n_cmds-1][15] = mx;
+    cmd_illegal[n_cmds-1] = spec_illegal_lp(cmds[n_cmds-1]);
+    for (int rr = 0; rr < 8; rr++) exp_poison[n_cmds-1][rr] = cmd_illegal[n_cmds-1];
+    if (cmd_illegal[n_cmds-1] != want_illegal)
+      fail($sformatf("bench decode of %016h is %0b", cmds[n_cmds-1], cmd_illegal[n_cmds-1]));
+  endtask
+
   task automatic add_random(input int n);
     for (int i = 0; i < n; i++)
-      add_cmd($urandom_range(1, 8), 1'($urandom_range(3) == 0), $urandom_range(SPEC_FMT_MAX_LP),
+      add_cmd($urandom_range(1, 8), 1'($urandom_range(3) == 0), SPEC_FMTS_LP[$urandom_range(8)],
               64'd0);
   endtask
 
@@ -1711,17 +1786,28 @@ module tb_seq;
     // Illegal commands and bad packets
     clear_phase();
     add_random(4);
-    add_cmd(3, 1'b0, 7, 64'd0);
+    add_cmd(3, 1'b0, 11, 64'd0);
     add_cmd(2, 1'b1, 0, 64'h0000_0100_0000_0000);
     add_random(3);
     add_cmd(5, 1'b0, 2, 64'h80);
     add_random(3);
 
-    // LP decode: format 6 and bits 14, 15 and 63 are illegal, while INT4, sr
-    // and every seed bit are legal
-    add_cmd(2, 1'b0, 6, 64'd0);
-    add_cmd(1, 1'b0, 0, 64'h0000_0000_0000_4000);
-    add_cmd(3, 1'b1, 0, 64'h0000_0000_0000_8000);
+    // LP decode: E2M1, E2M3 and E3M2 run with and without mx and bt, mx runs
+    // with E4M3, E5M2 and INT8 and is illegal with BF16, FP16 and INT4, bt
+    // runs with any format, and the DP formats, formats 11 to 15 and bit 63
+    // are illegal
+    foreach (SPEC_FMTS_LP[i]) begin
+      automatic int f = SPEC_FMTS_LP[i];
+      add_btmx(1 + i % 8, f, 1'b0, 1'b0, 64'd0, 1'b0);
+      add_btmx(2 + i % 7, f, 1'b1, 1'b0, 64'd0, 1'b0);
+      add_btmx(1 + (i + 3) % 8, f, 1'b0, 1'b1, 64'd0, !spec_mx_ok(f));
+      add_btmx(1 + (i + 5) % 8, f, 1'b1, 1'b1, 64'd0, !spec_mx_ok(f));
+    end
+    for (int f = 8; f < 16; f++) begin
+      if (f != 10) add_btmx(2, f, f[0], f[1], 64'd0, 1'b1);
+    end
+    add_btmx(2, int'(ERM_FMT_E2M1), 1'b1, 1'b1, 64'h0000_0000_0000_0080, 1'b1);
+    add_btmx(1, int'(ERM_FMT_E3M2), 1'b0, 1'b1, 64'h0000_0100_0000_0000, 1'b1);
     add_cmd(2, 1'b0, 1, 64'h8000_0000_0000_0000);
     add_cmd(4, 1'b0, 5, 64'h0000_00FF_FF00_2000);
     add_cmd(3, 1'b1, 3, 64'h0000_00FF_FF00_2000);
@@ -1738,7 +1824,10 @@ module tb_seq;
     end
     port_stall_pct = 10;
     run_phase("illegal", 0, 0);
-    if (n_illegal_evt != 7) fail($sformatf("%0d illegal events, expected 7", n_illegal_evt));
+
+    // fmt 11, bit 40, bit 7, mx with BF16, FP16 and INT4 twice each, seven
+    // DP or unknown formats, two with reserved bits, and bit 63
+    if (n_illegal_evt != 19) fail($sformatf("%0d illegal events, expected 19", n_illegal_evt));
 
     // Command parity: a stored bit flips while the command waits in the queue
     clear_phase();
@@ -1781,6 +1870,12 @@ module tb_seq;
     flips_on = 1'b0;
     if (n_reg_flips != n_flip_bits)
       fail($sformatf("recflip: %0d of %0d record bits flipped", n_reg_flips, n_flip_bits));
+    if (n_flip_bits != 3 * ERM_SLOTS * SPEC_REC_BITS)
+      fail($sformatf(
+           "recflip: %0d record bits, expected %0d with bt and mx",
+           n_flip_bits,
+           3 * ERM_SLOTS * SPEC_REC_BITS
+           ));
     $display("  %0d slot record bits, %0d flips", n_flip_bits, n_reg_flips);
 
     // Enable low: no command is taken
@@ -1922,6 +2017,19 @@ module tb_seq;
     trig[0].comp_stage = 3;
     trig[0].comp_step  = 0;
     run_phase("backtoback", 2, 0);
+
+    // bt and mx of the block-scaled formats through a restart. The replayed
+    // rows take mx from the slot record again.
+    begin
+      automatic int mx_replay_before = n_sb_mx_replay_rows;
+      automatic int mx_formats[6] = '{2, 3, 4, 6, 7, 10};
+      clear_phase();
+      for (int i = 0; i < 12; i++) add_btmx(8, mx_formats[i%6], i % 2 == 1, i % 3 != 2, 64'd0, 1'b0);
+      add_trig(4, 3, 1'b0, 2, 1);
+      add_trig(6, 1, 1'b0, 5, 0);
+      run_phase("btmx", 2, 0);
+      if (n_sb_mx_replay_rows == mx_replay_before) fail("btmx: no replayed row with mx");
+    end
 
     // Row lost before the drain
     clear_phase();
@@ -2195,22 +2303,45 @@ module tb_seq;
       dp_add(ERM_FMT_BF16, 1, 64'd0);
       dp_add(8, 1, 64'h80);
       dp_add(9, 4, 64'h1F00);
+
+      // bt runs, while mx and the LP-only formats are illegal
+      dp_add(8, 2, 64'h1 << 14);
+      dp_add(9, 3, (64'h1 << 14) | 64'h1F00);
+      dp_add(8, 1, 64'h1 << 15);
+      dp_add(9, 2, 64'hC000);
+      dp_add(int'(ERM_FMT_E2M1), 1, 64'd0);
+      dp_add(int'(ERM_FMT_E2M3), 2, 64'h1 << 14);
+      dp_add(int'(ERM_FMT_E3M2), 1, 64'h1 << 15);
+      dp_add(int'(ERM_FMT_E4M3), 1, 64'h1 << 15);
+      dp_add(9, 1, 64'h1 << 14);
+      if (dp_cmd_illegal[dp_n_cmds-9] || dp_cmd_illegal[dp_n_cmds-8] || dp_cmd_illegal[dp_n_cmds-1])
+        fail("legal DP command with bt taken as illegal by the bench");
+      for (int k = dp_n_cmds - 7; k < dp_n_cmds - 1; k++)
+        if (!dp_cmd_illegal[k]) fail("illegal DP command taken as legal by the bench");
       for (int k = 0; k < dp_n_cmds; k++) if (dp_cmd_illegal[k]) n_dp_illegal++;
       for (int k = 0; k < dp_n_cmds; k += 10) begin
         run_dp_batch(k, (dp_n_cmds - k < 10) ? dp_n_cmds - k : 10);
       end
       if (dp_n_illegal_evt != n_dp_illegal)
         fail($sformatf("DP: %0d illegal events, expected %0d", dp_n_illegal_evt, n_dp_illegal));
-      $display("phase %-12s commands %0d illegal %0d rows %0d poisoned %0d %s", "dpdecode",
-               dp_n_cmds, dp_n_illegal_evt, dp_n_rows, dp_n_poison_rows,
-               (dp_n_illegal_evt == n_dp_illegal) ? "ok" : "FAILED");
+      $display("phase %-12s commands %0d illegal %0d rows %0d poisoned %0d bt cycles %0d %s",
+               "dpdecode", dp_n_cmds, dp_n_illegal_evt, dp_n_rows, dp_n_poison_rows,
+               dp_n_bt_packets, (dp_n_illegal_evt == n_dp_illegal) ? "ok" : "FAILED");
+      if (dp_n_bt_packets == 0) fail("DP: no B pointer with bt");
     end
 
-    // sr and seed seen in the sideband over the whole run
+    // sr, seed and mx seen in the sideband and bt at the B pointer over the
+    // whole run
     $display("  sideband rows with sr %0d, INT4 %0d, sr and seed on a replayed instruction %0d",
              n_sb_sr_rows, n_sb_int4_rows, n_sb_replay_rows);
+    $display("  sideband rows with mx %0d, mx on a replayed instruction %0d", n_sb_mx_rows,
+             n_sb_mx_replay_rows);
+    $display("  B packets with bt %0d, without %0d", n_bt_packets, n_bs_packets);
     if (n_sb_sr_rows == 0 || n_sb_int4_rows == 0 || n_sb_replay_rows == 0)
       fail("sr, INT4 or a replayed sr row never reached the sideband");
+    if (n_sb_mx_rows == 0 || n_sb_mx_replay_rows == 0)
+      fail("mx or a replayed mx row never reached the sideband");
+    if (n_bt_packets == 0 || n_bs_packets == 0) fail("B packets with and without bt not both seen");
 
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
