@@ -111,24 +111,32 @@ Commands enter a 4-entry queue. The key of each entry (``tag``, ``rep``,
 from the streams (an unexpected C packet looks like the next instruction's).
 The other 52 bits sit in ``seq_cq_data_q`` under one parity bit
 (``seq_cq_par_q``). The ten slots form a circular queue, allocated and retired
-in order. A slot records the modes, M, tag, C = 0 and a poison bit, set for an
-illegal command or a command queue parity error. Such an error can only hit
-the modes (``sr`` and ``seed`` included), ``fmt`` or a reserved bit, so the
-slot still takes its packets by tag and beat count and issues M poisoned rows.
-``seq_alloc_*`` announces the allocation to the drain and the checker.
+in order. A slot records the modes (with ``sr``, ``seed`` and ``mx`` in the LP
+build), ``bt``, M, tag, C = 0 and a poison bit, set for an illegal command or a
+command queue parity error. Such an error can only hit the modes, ``bt``,
+``fmt`` or a reserved bit, so the slot still takes its packets by tag and beat
+count and issues M poisoned rows. The decode depends on the build. The LP
+build takes formats 0 to 7 and 10 and rejects ``mx`` with BF16, FP16 or INT4,
+and the DP build takes formats 8 and 9 with or without ``bt``, while ``mx`` is
+reserved there. ``seq_alloc_*`` announces the allocation to the drain and the
+checker.
 
 For each operand port the sequencer points at the oldest allocated slot that
 lacks the operand (``seq_afill_*``, ``seq_bfill_*``, ``seq_cfill_*``, with the
-beat count and tag), and the C pointer skips slots with C = 0. The staging
-answers with ``sbuf_Xdone`` when the packet is taken, or ``sbuf_Xbad`` when it
-was short or long, which sets the slot poison bit.
+beat count and tag), and the C pointer skips slots with C = 0. The B pointer
+also gives ``bt`` of the slot it names (``seq_bfill_bt``), read from the voted
+record without a register. The staging answers with ``sbuf_Xdone`` when the
+packet is taken, or ``sbuf_Xbad`` when it was short or long, which sets the
+slot poison bit.
 
 An instruction issues when its slot holds A, B and C, it is the oldest
 instruction not yet fully issued, and the drain shows at least M free credits
 (``drn_cred_avail``). The credits are taken once, with the first row
 (``seq_cred_take``, ``seq_cred_num`` = M), and never by a replay. The rows then
 issue back to back, one per cycle, and each row copy gets the next ISN and the
-slot poison bit (``seq_iss_poison``).
+slot poison bit (``seq_iss_poison``). Every row copy, a replayed one included,
+takes its modes from the slot record, so ``mx`` reaches the sideband from the
+record each time.
 
 Rows issue in command order in segments. A segment is a run of consecutive rows
 of one instruction, either the whole instruction or, after a restart, its rows
@@ -173,10 +181,10 @@ Protection         Registers
 Three copies       Command queue keys, pointers and count, slot head, tail, count and in-use
                    bits, operand fill pointers, ``seq_alloc_*``, issue pointer, spacing
                    counter, bank bit, ISN counter, ``seq_iss_*``, ``seq_cred_*``, slot records
-                   (modes, ``sr`` and ``seed`` in LP, M, tag, C = 0, poison, operand done and
-                   credit bits)
+                   (modes, ``sr``, ``seed`` and ``mx`` in LP, ``bt``, M, tag, C = 0, poison,
+                   operand done and credit bits)
 Parity             ``seq_cq_data_q``, ``seq_cq_par_q``, the slot is poisoned
-Sideband parity    ``seq_iss_mode_t0`` (with ``sr`` and ``seed`` in LP), ``seq_sb_t1``,
+Sideband parity    ``seq_iss_mode_t0`` (with ``sr``, ``seed`` and ``mx`` in LP), ``seq_sb_t1``,
                    ``seq_sb_t2``, checked at stage 0
 None               ``seq_up_q`` (a flip lowers ``s_cmd_ready`` for one cycle), and
                    ``seq_illegal_evt_q``, ``seq_state_err_q``, ``seq_vote_fix_q`` (a flip

@@ -1,5 +1,7 @@
 // Bound checker for erm_apb_regs
-module erm_apb_regs_sva (
+module erm_apb_regs_sva #(
+    parameter integer VARIANT = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -101,6 +103,12 @@ module erm_apb_regs_sva (
   a_unmapped_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_done && !pwrite && !reg_sel_mapped |-> prdata == 32'd0);
+
+  // Transposed B load in both builds, block scaling in LP only
+  a_config_bt_mx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_done && !pwrite && paddr == ERM_REG_CONFIG |->
+          prdata[ERM_CONFIG_BT_BIT] && prdata[ERM_CONFIG_MX_BIT] == (VARIANT == ERM_VARIANT_LP));
 
   // Registers
   a_irq_matches_status :
@@ -219,7 +227,9 @@ module erm_apb_regs_sva (
 
 endmodule
 
-bind erm_apb_regs erm_apb_regs_sva u_erm_apb_regs_sva (
+bind erm_apb_regs erm_apb_regs_sva #(
+    .VARIANT(VARIANT)
+) u_erm_apb_regs_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .psel              (psel),

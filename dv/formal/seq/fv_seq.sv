@@ -11,6 +11,8 @@ module fv_seq #(
     input wire [3:0] fv_cmd_fmt,
     input wire [2:0] fv_cmd_rep,
     input wire [4:0] fv_cmd_modes,
+    input wire       fv_cmd_bt,
+    input wire       fv_cmd_mx,
     input wire [7:0] fv_cmd_tag,
 
     input wire sbuf_adone,
@@ -37,7 +39,9 @@ module fv_seq #(
   wire [63:0] seq_cmd_data = {
     {(64 - ERM_CMD_TAG_LSB - ERM_TAG_W) {1'b0}},
     fv_cmd_tag,
-    3'b000,
+    fv_cmd_mx,
+    fv_cmd_bt,
+    1'b0,
     fv_cmd_modes,
     1'b0,
     fv_cmd_rep,
@@ -53,6 +57,7 @@ module fv_seq #(
   wire [3:0] seq_bfill_slot;
   wire [7:0] seq_bfill_tag;
   wire [3:0] seq_bfill_beats;
+  wire seq_bfill_bt;
   wire seq_cfill_valid;
   wire [3:0] seq_cfill_slot;
   wire [7:0] seq_cfill_tag;
@@ -102,6 +107,7 @@ module fv_seq #(
       .seq_bfill_slot    (seq_bfill_slot),
       .seq_bfill_tag     (seq_bfill_tag),
       .seq_bfill_beats   (seq_bfill_beats),
+      .seq_bfill_bt      (seq_bfill_bt),
       .sbuf_bdone        (sbuf_bdone),
       .sbuf_bbad         (sbuf_bbad),
       .seq_cfill_valid   (seq_cfill_valid),
@@ -159,6 +165,12 @@ module fv_seq #(
     end
   endfunction
 
+  // LP decode of the command word: formats 0 to 7 and 10, and no mx with
+  // BF16, FP16 or INT4. The harness sets no reserved bit.
+  wire fv_fmt_ok = fv_cmd_fmt <= 4'd7 || fv_cmd_fmt == 4'd10;
+  wire fv_mx_bad = fv_cmd_mx && (fv_cmd_fmt == 4'd0 || fv_cmd_fmt == 4'd1 || fv_cmd_fmt == 4'd5);
+  wire fv_cmd_illegal = !fv_fmt_ok || fv_mx_bad;
+
   // Reference slot queue. Each slot keeps the number of the command that
   // owns it, its row count, its operands and how many rows have issued.
   reg [ERM_SLOTS-1:0] fv_owned;
@@ -180,6 +192,11 @@ module fv_seq #(
   reg [CRED_W-1:0] fv_cred;
   reg [ERM_ROWS_MAX:0] fv_stall;
   reg [7:0] fv_czero_queue;
+  reg [7:0] fv_bt_queue;
+  reg [7:0] fv_mx_queue;
+  reg [7:0] fv_illegal_queue;
+  reg [ERM_SLOTS-1:0] fv_bt;
+  reg [ERM_SLOTS-1:0] fv_mx;
 
   wire fv_cmd_fire = seq_cmd_valid & seq_cmd_ready;
   wire fv_adone = sbuf_adone & seq_afill_valid;
@@ -229,6 +246,9 @@ module fv_seq #(
       if (fv_cmd_fire) begin
         fv_cmd_count <= fv_cmd_count + 1'b1;
         fv_czero_queue[fv_cmd_count[2:0]] <= seq_cmd_data[ERM_CMD_CZERO_BIT];
+        fv_bt_queue[fv_cmd_count[2:0]] <= fv_cmd_bt;
+        fv_mx_queue[fv_cmd_count[2:0]] <= fv_cmd_mx;
+        fv_illegal_queue[fv_cmd_count[2:0]] <= fv_cmd_illegal;
       end
 
       if (drn_retire_valid) begin
@@ -243,6 +263,8 @@ module fv_seq #(
         fv_has_a[fv_alloc_slot] <= 1'b0;
         fv_has_b[fv_alloc_slot] <= 1'b0;
         fv_has_c[fv_alloc_slot] <= fv_czero_queue[fv_alloc_count[2:0]];
+        fv_bt[fv_alloc_slot] <= fv_bt_queue[fv_alloc_count[2:0]];
+        fv_mx[fv_alloc_slot] <= fv_mx_queue[fv_alloc_count[2:0]];
         fv_paid[fv_alloc_slot] <= 1'b0;
         fv_issued[fv_alloc_slot] <= 4'd0;
         fv_alloc_slot <= fv_slot_inc(fv_alloc_slot);
@@ -336,6 +358,12 @@ module fv_seq #(
     end
   end
 
+  // Every allocation reports the illegal event that the decode rules call
+  // for, and no event comes without one
+  wire fv_alloc_illegal = fv_illegal_queue[fv_alloc_count[2:0]];
+
+  assert property (@(posedge clk) !fv_on_own || seq_illegal_evt == (seq_alloc_valid && fv_alloc_illegal));
+
   // Fill pointers name owned slots that still lack the operand
   always @* begin
     if (fv_on_fill) begin
@@ -350,6 +378,9 @@ module fv_seq #(
       end
     end
   end
+
+  // The B pointer carries bt of the command that owns its slot
+  assert property (@(posedge clk) !fv_on_fill || !seq_bfill_valid || seq_bfill_bt == fv_bt[seq_bfill_slot]);
 
   // A valid pointer holds until its packet is done, which the operand port
   // proof assumes while a packet is open
@@ -418,6 +449,23 @@ module fv_seq #(
     end
   end
 
+  // Every row carries mx of its command on the sideband two cycles after
+  // issue, and a cycle without a row carries zero
+  reg fv_mx_t1;
+  reg fv_mx_t2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fv_mx_t1 <= 1'b0;
+      fv_mx_t2 <= 1'b0;
+    end else begin
+      fv_mx_t1 <= seq_iss_valid && fv_mx[seq_iss_slot];
+      fv_mx_t2 <= fv_mx_t1;
+    end
+  end
+
+  assert property (@(posedge clk) !fv_on_order || seq_sb[ERM_SB_MX] == fv_mx_t2);
+
   // Progress. The next row to issue is ready when its instruction has rows
   // left, its slot holds all three operands and its credits are paid or
   // available, and no more than
@@ -455,7 +503,8 @@ module fv_seq #(
   end
 
   // Slot wrap, all slots owned, a retire and reallocation, back-to-back
-  // commands, and the longest stall
+  // commands, the longest stall, an mx row, a bt packet and an illegal
+  // command
   always @* begin
     if (rst_n) begin
       cover (seq_iss_valid && seq_iss_slot == SLOT_LAST && fv_iss_last);
@@ -463,6 +512,9 @@ module fv_seq #(
       cover (seq_alloc_valid && fv_alloc_count == ERM_SLOTS);
       cover (seq_iss_valid && seq_iss_row == {ERM_ROW_W{1'b0}} && fv_start_count == 2);
       cover (fv_stall == 1);
+      cover (seq_sb[ERM_SB_VALID] && seq_sb[ERM_SB_MX]);
+      cover (seq_bfill_valid && seq_bfill_bt && sbuf_bdone);
+      cover (seq_illegal_evt);
     end
   end
 
