@@ -250,3 +250,52 @@ SR-4  Stage and lane numbers as cell            Minor     Stage and lane enter t
       parameters give 128 different cells in              ports that ``erm_stage`` ties to            with one cell model.
       the full-size synthesis.                            constants.
 ====  ========================================  ========  ==========================================  =======================================
+
+Transposed B load and block-scaled formats
+------------------------------------------
+
+The transposed B load and the block-scaled formats were reviewed against the
+requirements, the plan with its new section, and the released interface and
+design documents before any RTL was written. The rows keep the names the review
+gave them.
+
+====  ========================================  ========  ==========================================  =======================================
+Row   Case                                      Severity  Design                                      Closed by
+====  ========================================  ========  ==========================================  =======================================
+BT-1  The layout changes under a packet's last  Serious   ``bt`` is captured with each beat into the   ``bt_b2b`` and ``dp_bt_b2b`` (lane-
+      beat. Slot 3 with ``bt`` and slot 4                 B write's voted address beside the slot     major and stage-major packets back to
+      without it, B packets back to back: the             and beat, and drives the per-lane write     back with no gap, each instruction
+      fill pointer moves to slot 4 at TLAST,              enables and selects. A lane-major packet    issued at the earliest cycle after its
+      and the write slice writes slot 3's beat            writes stage 0 last, and the bound          B TLAST, bit for bit with the model).
+      7 a cycle later with slot 4's layout,               checker of the held B store asserts that    The held B store's margin assertion in
+      as stage 7 of every lane. Parity and the            no preload reads an entry before its last   every top-level test. The staging unit
+      bank tag still match.                               write.                                      test and proof ``bt``.
+MX-1  The integer sum of an E2M1 or MXINT8      Serious   Such a stage has two addends, the exact     ``mx_directed`` (both cases in both
+      stage breaks the per-addend window and              product sum with a fixed field top per      formats, bit for bit with the model).
+      sticky rule. E2M1, A = 0x00000077, B =              format plus the scale sum, and the          The model's self-check of the review
+      0x000000F7 (+36 and -36), C = 2^-60:                partial. The error bound uses n = 1.        cases.
+      per product, c becomes a sticky bit and
+      R = 2^-42 with inexact, while the exact
+      sum is 0 and R = 2^-60 exactly.
+MX-2  The integer sum loses the sign of zero.   Serious   Unpack forms "every product is a negative   ``mx_directed`` (the row in both flush
+      E2M1, A = 0x88888888, B = 0x22222222,               zero" after input flush and sends it with   modes).
+      C = -0 gives -0, and a plain integer sum            the sum. An MXINT8 zero product is +0.
+      of 0 gives +0.
+MX-3  A scale flip in the A hold RAM or the     Serious   No change to the design. Hold RAM and       ``fault_mx`` (RAM and store scale
+      held B store cannot be replayed away,               store scale flips end poisoned, logged and  flips poisoned and logged, skew, bank
+      because the replay rereads the same word,           counted, as the interface document states   and cell flips replayed with the row of
+      and the plan expected a correct replay.             for those stores, and skew, bank and cell   the first issue).
+                                                          flips end replayed.
+MX-4  The NaN-scale rule cleared invalid        Minor     A scale of 255 acts as a quiet NaN operand  ``mx_directed`` (scale 255 beside a
+      where the LP rules set it. E5M2 with                of every product of the stage, and invalid  signaling NaN partial and beside
+      ``mx``, XA = 255 and a signaling NaN C,             follows the LP rules unchanged.             infinity times zero).
+      or +inf times 0 with XB = 255.
+====  ========================================  ========  ==========================================  =======================================
+
+The review rechecked these budgets and found them unchanged: an A hold RAM row
+of 306 bits (within the 320 of its macros), a half-lane B store of 3,600 bits
+(under the 4,096-bit macro threshold), the port widths and beat counts, 512 and
+1,024 multiply-accumulates per cycle, field tops from about -280 to +286, B
+scales read from the bank before P0 with a cycle to spare, and flips of ``bt``
+or ``mx`` in the command queue, which only permute data inside a slot that is
+poisoned anyway.
