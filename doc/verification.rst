@@ -1048,7 +1048,12 @@ lines that an operator applies to (five in ``erm_seq.v``, one in
 m75) takes six lines of ``erm_round_lp.v`` and ``erm_sr_lp.v`` whose text
 names the stochastic decision, the increment, the carry, the hash or its
 parity. All six came from ``erm_round_lp.v``, and ``unit-cell_lp`` kills them
-all. ``erm_dpas.v``, ``erm_ctl.v``
+all. The seed ``bt-mx-decode`` draw (m76 to m86) takes all eleven candidates
+among the lines of ``erm_seq.v`` and ``erm_seq_slots.v`` changed for the
+transposed B load and block scaling, which are the format and ``mx`` decode and
+``bt`` in the slot record and at the B pointer. ``unit-seq`` kills them all.
+The new decode replaced the lines of m59 and m60, so those rows were removed.
+``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
 its ports.
