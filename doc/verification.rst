@@ -1051,7 +1051,9 @@ parity. All six came from ``erm_round_lp.v``, and ``unit-cell_lp`` kills them
 all. The seed ``bt-mx-decode`` draw (m76 to m86) takes all eleven candidates
 among the lines of ``erm_seq.v`` and ``erm_seq_slots.v`` changed for the
 transposed B load and block scaling, which are the format and ``mx`` decode and
-``bt`` in the slot record and at the B pointer. ``unit-seq`` kills them all.
+``bt`` in the slot record and at the B pointer. ``unit-seq`` kills them all,
+and it still does by its own checks on a copy whose file list leaves out
+``erm_seq_sva.sv``.
 The new decode replaced the lines of m59 and m60, so those rows were removed.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
