@@ -28,6 +28,19 @@ FP32_MIN_NORMAL = 2.0**-126
 FP32_OVERFLOW = Fraction(2) ** 128 - Fraction(2) ** 103
 
 
+def require_dtype(name):
+    """An ml_dtypes type, or a failed run when the pinned version lacks it."""
+    dtype = getattr(ml_dtypes, name, None)
+    if dtype is None:
+        sys.exit(f"FAIL ml_dtypes {ml_dtypes.__version__} has no {name}, raise its version in requirements.txt")
+    return dtype
+
+
+# Top fraction bit of the formats with a signaling NaN, None for the others
+FRAC_MSB = {fp.FMT_BF16: 6, fp.FMT_FP16: 9, fp.FMT_E4M3: None, fp.FMT_E5M2: 1,
+            fp.FMT_E2M1: None, fp.FMT_E2M3: None, fp.FMT_E3M2: None}
+
+
 # Independent element decoding, from ml_dtypes and struct only
 class ElemOracle:
     def __init__(self, fmt, dtype, width):
@@ -41,7 +54,7 @@ class ElemOracle:
         with np.errstate(invalid="ignore"):
             self.values = [float(x) for x in codes.view(dtype).astype(np.float64)]
         self.flushed = [math.copysign(0.0, x) if 0 < abs(x) < self.min_normal else x for x in self.values]
-        frac_msb = {16: {fp.FMT_BF16: 6, fp.FMT_FP16: 9}, 8: {fp.FMT_E4M3: None, fp.FMT_E5M2: 1}}[width][fmt]
+        frac_msb = FRAC_MSB[fmt]
         self.signaling = [
             math.isnan(x) and frac_msb is not None and not (code >> frac_msb) & 1 for code, x in enumerate(self.values)
         ]
@@ -59,7 +72,11 @@ ORACLES = {
     fp.FMT_FP16: ElemOracle(fp.FMT_FP16, np.float16, 16),
     fp.FMT_E4M3: ElemOracle(fp.FMT_E4M3, ml_dtypes.float8_e4m3fn, 8),
     fp.FMT_E5M2: ElemOracle(fp.FMT_E5M2, ml_dtypes.float8_e5m2, 8),
+    fp.FMT_E2M1: ElemOracle(fp.FMT_E2M1, require_dtype("float4_e2m1fn"), 4),
+    fp.FMT_E2M3: ElemOracle(fp.FMT_E2M3, require_dtype("float6_e2m3fn"), 6),
+    fp.FMT_E3M2: ElemOracle(fp.FMT_E3M2, require_dtype("float6_e3m2fn"), 6),
 }
+E8M0 = require_dtype("float8_e8m0fnu")
 TERMS = {fp.FMT_BF16: 2, fp.FMT_FP16: 2, fp.FMT_E4M3: 4, fp.FMT_E5M2: 4, fp.FMT_INT8: 4}
 
 
@@ -290,6 +307,13 @@ def sr_expect(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r):
         window_sum += -truncated if term < 0 else truncated
     if window_sum == 0:
         return None
+    bits, flags, d = sr_round(window_sum, unit, sticky, r, out_flush)
+    exact = sum(terms_f)
+    return SrExpect(bits, flags, d, exact, (terms + 1) * unit)
+
+
+def sr_round(window_sum, unit, sticky, r, out_flush):
+    """FP32 bits, flags and D of a non-zero window sum rounded stochastically."""
     value = abs(window_sum) * unit
     sign = int(window_sum < 0)
 
@@ -317,8 +341,7 @@ def sr_expect(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r):
             bits, flags = 0, flags | fp.FLAG_UF | fp.FLAG_NX
     else:
         bits = f32_bits_of(float(magnitude))
-    exact = sum(terms_f)
-    return SrExpect((sign << 31) | bits, flags, d, exact, (terms + 1) * unit)
+    return (sign << 31) | bits, flags, d
 
 
 def check_sr_stage(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, r, result):
@@ -357,13 +380,18 @@ class StageChecker:
         self.count = 0
         self.failures = []
 
-    def __call__(self, fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=0, r=0):
+    def __call__(self, fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr=0, r=0, mx=0, xa=127, xb=127):
         self.count += 1
-        error = check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr, r)
+        if mx or fmt in fp.MXFP_FORMATS:
+            error = check_mx_stage(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, result, sr, r, mx, xa, xb)
+        else:
+            error = check_lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_bits, result, sr, r)
         if error and len(self.failures) < MAX_REPORTED:
             args = f"fmt={fmt} modes={in_flush}{out_flush}{a_signed}{b_signed} a={a_dword:08x} b={b_dword:08x} c={c_bits:08x}"
             if sr:
                 args += f" r={r:04x}"
+            if mx:
+                args += f" xa={xa:02x} xb={xb:02x}"
             self.failures.append(f"{args} got {result[0]:08x} {result[1]:x}: {error}")
         elif error:
             self.failures.append(None)
@@ -1547,12 +1575,591 @@ def command_failures():
     return checks, failures
 
 
+# Block-scaled stages in exact rational arithmetic
+MX_FIELD = {fp.FMT_BF16: 16, fp.FMT_FP16: 16, fp.FMT_E4M3: 8, fp.FMT_E5M2: 8, fp.FMT_E2M1: 4,
+            fp.FMT_E2M3: 8, fp.FMT_E3M2: 8, fp.FMT_INT8: 8}
+SCALE_VALUES = [float(x) for x in np.arange(256, dtype=np.uint8).view(E8M0).astype(np.float64)]
+MX_DEFS = None
+
+
+def mx_tops():
+    """Field tops of the E2M1 and MXINT8 product sums, from the shared definitions."""
+    global MX_DEFS
+    if MX_DEFS is None:
+        defs = defs_constants()
+        MX_DEFS = {fp.FMT_E2M1: defs["ERM_MX_TOP_E2M1"], fp.FMT_INT8: defs["ERM_MX_TOP_INT8"]}
+    return MX_DEFS
+
+
+def power_of_two(value):
+    """k for a Fraction equal to 2^k."""
+    if value.numerator == 1:
+        return 1 - value.denominator.bit_length()
+    return value.numerator.bit_length() - 1
+
+
+def negative(x):
+    return math.copysign(1.0, x) < 0
+
+
+class MxExpect:
+    def __init__(self, bits, flags, exact=None, slack=None, sr=False):
+        self.bits = bits
+        self.flags = flags
+        self.exact = exact
+        self.slack = slack
+        self.sr = sr
+
+
+def mx_stage_expect(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, sr=0, r=0, mx=0, xa=127, xb=127):
+    """Expected bits and flags of a floating or block-scaled LP stage, from
+    ml_dtypes values, the E8M0 scales and the window rule over Fractions."""
+    mxint8 = fmt == fp.FMT_INT8
+    width = MX_FIELD[fmt]
+    count = 32 // width
+    a_fields = [(a_dword >> (width * i)) & ((1 << width) - 1) for i in range(count)]
+    b_fields = [(b_dword >> (width * i)) & ((1 << width) - 1) for i in range(count)]
+    if mxint8:
+        a_codes, b_codes = a_fields, b_fields
+        a_vals = [float(x) / 64 for x in np.array(a_fields, dtype=np.uint8).view(np.int8)]
+        b_vals = [float(x) / 64 for x in np.array(b_fields, dtype=np.uint8).view(np.int8)]
+        signaling = []
+    else:
+        oracle = ORACLES[fmt]
+        table = oracle.flushed if in_flush else oracle.values
+        a_codes = [x & oracle.mask for x in a_fields]
+        b_codes = [x & oracle.mask for x in b_fields]
+        a_vals = [table[x] for x in a_codes]
+        b_vals = [table[x] for x in b_codes]
+        signaling = [oracle.signaling[x] for x in a_codes + b_codes]
+    c_val = f32_value(c_bits)
+    if in_flush and 0 < abs(c_val) < FP32_MIN_NORMAL:
+        c_val = math.copysign(0.0, c_val)
+    scale_a = SCALE_VALUES[xa] if mx else 1.0
+    scale_b = SCALE_VALUES[xb] if mx else 1.0
+    nan_scale = math.isnan(scale_a) or math.isnan(scale_b)
+
+    # Specials, the NaN scale as a quiet NaN operand of every product
+    pairs = list(zip(a_vals, b_vals))
+    if nan_scale or any(math.isnan(x) or math.isinf(x) for x in a_vals + b_vals + [c_val]):
+        nan = nan_scale or any(math.isnan(x) for x in a_vals + b_vals + [c_val])
+        invalid = any(signaling) or f32_signaling(c_bits)
+        signs = set()
+        for x, y in pairs:
+            if math.isnan(x) or math.isnan(y):
+                continue
+            if math.isinf(x) or math.isinf(y):
+                if x == 0 or y == 0:
+                    nan = invalid = True
+                else:
+                    signs.add(negative(x) != negative(y))
+        if math.isinf(c_val):
+            signs.add(negative(c_val))
+        if not nan and len(signs) == 2:
+            nan = invalid = True
+        if nan:
+            return MxExpect(fp.FP32_QNAN, fp.FLAG_NV if invalid else 0)
+        return MxExpect((int(signs.pop()) << 31) | fp.FP32_INF, 0)
+
+    # Addends as (value, field top, negative zero)
+    factor = Fraction(scale_a) * Fraction(scale_b)
+    shift = power_of_two(factor)
+    products = [Fraction(x) * Fraction(y) * factor for x, y in pairs]
+    if fmt == fp.FMT_E2M1 or mxint8:
+        total = sum(products)
+        neg_zero = not mxint8 and all(negative(x) != negative(y) for x, y in pairs)
+        addends = [(total, mx_tops()[fmt] + shift, neg_zero)]
+        terms = 1
+    else:
+        addends = [(p, oracle.tops[i] + oracle.tops[j] + shift if p else None, negative(x) != negative(y))
+                   for p, i, j, (x, y) in zip(products, a_codes, b_codes, pairs)]
+        terms = count
+    addends.append((Fraction(c_val), f32_top(c_val) if c_val else None, negative(c_val)))
+    live = [(value, top) for value, top, _ in addends if value]
+    if not live:
+        sign = all(neg for _, _, neg in addends)
+        return MxExpect(0x80000000 if sign else 0, 0)
+
+    # Window sum, each addend truncated with its sticky bit in bit 0
+    unit = Fraction(2) ** (max(top for _, top in live) - fp.LP_WIN)
+    window_sum = 0
+    sticky = False
+    for value, _ in live:
+        scaled = abs(value) / unit
+        truncated = math.floor(scaled)
+        if scaled.denominator != 1:
+            truncated |= 1
+            sticky = True
+        window_sum += -truncated if value < 0 else truncated
+    exact = sum(value for value, _ in live)
+    slack = (terms + 1) * unit
+    if window_sum == 0:
+        return MxExpect(0, fp.FLAG_NX if sticky else 0, exact, slack, sr)
+    if sr:
+        bits, flags, _ = sr_round(window_sum, unit, sticky, r, out_flush)
+        return MxExpect(bits, flags, exact, slack, True)
+    windowed = float(window_sum * unit)
+    bits, flags = round_to_f32(windowed, out_flush)
+    if sticky:
+        flags |= fp.FLAG_NX
+        if abs(windowed) < FP32_MIN_NORMAL:
+            flags |= fp.FLAG_UF
+    return MxExpect(bits, flags, exact, slack)
+
+
+def check_mx_stage(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, result, sr=0, r=0, mx=0, xa=127, xb=127):
+    """None when a stage of a new format or with mx obeys the specification."""
+    expect = mx_stage_expect(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, sr, r, mx, xa, xb)
+    if result != (expect.bits, expect.flags):
+        return f"mx rule expected {expect.bits:08x} {expect.flags:x}"
+    if expect.exact is None:
+        return None
+
+    # Error bound against the exact sum
+    r_bits = result[0]
+    if (r_bits & 0x7F800000) == 0x7F800000:
+        if abs(expect.exact) < FP32_OVERFLOW - expect.slack:
+            return "overflow below the threshold"
+        return None
+    r_val = Fraction(f32_value(r_bits))
+    if out_flush and r_val == 0 and abs(expect.exact) < Fraction(FP32_MIN_NORMAL) + expect.slack:
+        return None
+    error = abs(r_val - expect.exact)
+    bound = f32_ulp(r_bits) if expect.sr else f32_ulp(r_bits) / 2
+    if error > bound + expect.slack or (expect.sr and error == bound + expect.slack):
+        return f"mx error bound exceeded by {float(error):g}"
+    return None
+
+
+def mx_code_failures():
+    """Every code of the new element formats and of E8M0 against ml_dtypes."""
+    failures = []
+    checks = 0
+    for fmt in fp.MXFP_FORMATS:
+        oracle = ORACLES[fmt]
+        form = fp.ELEM_FORMATS[fmt]
+        for in_flush in (0, 1):
+            table = oracle.flushed if in_flush else oracle.values
+            for code in range(1 << oracle.width):
+                checks += 1
+                kind, sign, sig, exp = fp.decode_elem(fmt, code, in_flush)
+                value = math.ldexp(sig, exp - form.bias - form.frac_bits) if kind == fp.FINITE else 0.0
+                value = -value if sign else value
+                expect = table[code]
+                if kind not in (fp.ZERO, fp.FINITE) or value != expect or negative(value) != negative(expect):
+                    failures.append(f"{fp.FMT_NAMES[fmt]} code {code:02x} flush={in_flush}: {value!r}, ml_dtypes {expect!r}")
+                if fmt == fp.FMT_E2M1:
+                    checks += 1
+                    if fp.e2m1_double(code, in_flush) != 2 * expect:
+                        failures.append(f"e2m1 code {code:x} flush={in_flush}: 2v is {fp.e2m1_double(code, in_flush)}")
+    for code in range(256):
+        checks += 1
+        shift, nan = fp.mx_scale(1, code, fp.SCALE_BIAS)
+        expect = SCALE_VALUES[code]
+        if nan != math.isnan(expect) or (not nan and math.ldexp(1.0, shift) != expect):
+            failures.append(f"e8m0 code {code:02x}: 2^{shift} nan={nan}, ml_dtypes {expect!r}")
+    checks += 1
+    if fp.mx_scale(0, fp.SCALE_NAN, fp.SCALE_NAN) != (0, False):
+        failures.append("scales applied without mx")
+
+    # Constants against the shared definitions
+    defs = defs_constants()
+    expect = {
+        "ERM_CMD_BT_BIT": model.CMD_BT_BIT,
+        "ERM_CMD_MX_BIT": model.CMD_MX_BIT,
+        "ERM_FMT_E2M1": fp.FMT_E2M1,
+        "ERM_FMT_E2M3": fp.FMT_E2M3,
+        "ERM_FMT_E3M2": fp.FMT_E3M2,
+        "ERM_A_USER_W": model.A_USER_W,
+        "ERM_B_USER_W": model.B_USER_W,
+        "ERM_CONFIG_BT_BIT": model.CONFIG_BT_BIT,
+        "ERM_CONFIG_MX_BIT": model.CONFIG_MX_BIT,
+        "ERM_SCALE_W": model.SCALE_W,
+        "ERM_SCALE_GROUP_STAGES": model.SCALE_GROUP_STAGES,
+        "ERM_SCALE_BIAS": fp.SCALE_BIAS,
+        "ERM_SCALE_NAN": fp.SCALE_NAN,
+        "ERM_MX_TOP_E2M1": fp.MX_TOP_E2M1,
+        "ERM_MX_TOP_INT8": fp.MX_TOP_INT8,
+    }
+    for name, value in expect.items():
+        checks += 1
+        if defs.get(name) != value:
+            failures.append(f"{name} is {defs.get(name)} in the definitions, {value} in the model")
+    return checks, failures
+
+
+def e2m1_pair_failures():
+    """Every E2M1 pair through the integer product of the dot unit."""
+    failures = []
+    checks = 0
+    oracle = ORACLES[fp.FMT_E2M1]
+    for in_flush in (0, 1):
+        table = oracle.flushed if in_flush else oracle.values
+        for x in range(16):
+            for y in range(16):
+                checks += 1
+                product = fp.e2m1_double(x, in_flush) * fp.e2m1_double(y, in_flush)
+                if Fraction(product, 4) != Fraction(table[x]) * Fraction(table[y]):
+                    failures.append(f"e2m1 {x:x}*{y:x} flush={in_flush}: {product}/4")
+    return checks, failures
+
+
+def exact_sum_failures_mx(seed, count):
+    """Product sums of MXINT8 and E2M1 stages against NumPy before scaling,
+    with their field tops and the sign of a zero sum."""
+    rng = np.random.default_rng(seed)
+    failures = []
+    checks = 0
+    e2m1 = ORACLES[fp.FMT_E2M1]
+    for index in range(count):
+        fmt = fp.FMT_INT8 if index % 2 else fp.FMT_E2M1
+        a_dword, b_dword = (int(x) for x in rng.integers(0, 1 << 32, size=2, dtype=np.uint64))
+        if index % 7 == 0:
+            b_dword = a_dword ^ (0x80808080 if fmt == fp.FMT_INT8 else 0x88888888)
+        in_flush = int(rng.integers(2))
+        scale = int(rng.integers(-254, 255))
+        if fmt == fp.FMT_INT8:
+            a = np.frombuffer(a_dword.to_bytes(4, "little"), dtype=np.int8).astype(np.int32)
+            b = np.frombuffer(b_dword.to_bytes(4, "little"), dtype=np.int8).astype(np.int32)
+            expect = int(np.dot(a, b))
+        else:
+            table = np.array(e2m1.flushed if in_flush else e2m1.values)
+            a = table[[(a_dword >> (4 * i)) & 0xF for i in range(8)]] * 2
+            b = table[[(b_dword >> (4 * i)) & 0xF for i in range(8)]] * 2
+            expect = int(np.dot(a.astype(np.int32), b.astype(np.int32)))
+        trace = fp.StageTrace()
+        fp.lp_stage_fp(fmt, in_flush, 0, a_dword, b_dword, 0x3F800000, trace, scale=scale)
+        sign, sig, top, width = trace.addends[0]
+        checks += 1
+        value = -sig if sign else sig
+        if value != expect or top - width != scale - (12 if fmt == fp.FMT_INT8 else 2) or top != mx_tops()[fmt] + scale:
+            failures.append(f"{fp.FMT_NAMES[fmt]} a={a_dword:08x} b={b_dword:08x} scale={scale}: sum {value} top {top} width {width}, numpy {expect}")
+        elif sig >> width:
+            failures.append(f"{fp.FMT_NAMES[fmt]} a={a_dword:08x} b={b_dword:08x}: sum at or above 2^top")
+    return checks, failures
+
+
+def mx_random_dword(fmt, rng):
+    if fmt == fp.FMT_INT8:
+        return fp.join_dword(fmt, [gen.random_int8_elem(rng) for _ in range(4)])
+    form = fp.ELEM_FORMATS[fmt]
+    elems = [gen.random_value(form, rng, 0.1) for _ in range(32 // fp.ELEM_WIDTH[fmt])]
+    return gen.junk_pad(fmt, rng, fp.join_dword(fmt, elems))
+
+
+def mx_random_c(rng, products):
+    """A partial near the scaled products, or one that cancels them, or any value."""
+    pick = rng.random()
+    if pick < 0.15 and products is not None:
+        bits = gen.fp32_exact_bits(-products)
+        if bits is not None:
+            return bits
+    if pick < 0.6 and products:
+        top = power_of_two_floor(abs(products))
+        if -126 <= top + 2 < 127:
+            return gen.finite(fp.FP32_FORMAT, rng, rng.getrandbits(1), top + 127 + rng.randint(-30, 2))
+    return gen.random_value(fp.FP32_FORMAT, rng, 0.05)
+
+
+def power_of_two_floor(value):
+    return value.numerator.bit_length() - value.denominator.bit_length()
+
+
+def mx_stage_failures(fmt, seed, count):
+    """Random stages of one format through the model, each checked by the
+    observer, with scales drawn around 2^0 and at both ends."""
+    rng = random.Random(seed)
+    for _ in range(count):
+        mx = int(fmt == fp.FMT_INT8 or rng.random() < 0.85)
+        a_dword = mx_random_dword(fmt, rng)
+        b_dword = mx_random_dword(fmt, rng)
+        xa = gen.random_scale(rng)
+        xb = gen.random_scale(rng)
+        in_flush, out_flush, sr = (rng.getrandbits(1) for _ in range(3))
+        exact = None
+        if xa != fp.SCALE_NAN and xb != fp.SCALE_NAN:
+            expect = mx_stage_expect(fmt, in_flush, out_flush, a_dword, b_dword, 0, mx=mx, xa=xa, xb=xb)
+            exact = expect.exact
+        c_bits = mx_random_c(rng, exact)
+        fp.lp_stage(fmt, in_flush, out_flush, 1, 1, a_dword, b_dword, c_bits, sr=sr, r=rng.getrandbits(16), mx=mx, xa=xa, xb=xb)
+    return count, []
+
+
+# Rows of bt and mx instructions, rebuilt from the port data
+def b_matrix(variant, bt, b_data):
+    """B values as [stage][lane] for the full build, with NumPy reshapes of
+    the beats. A lane-major packet is the transposed matrix."""
+    width = 32 if variant == model.VARIANT_LP else 64
+    per_beat = 512 // width
+    fields = [[(beat >> (width * i)) & ((1 << width) - 1) for i in range(per_beat)] for beat in b_data]
+    flat = np.array(fields, dtype=object).reshape(-1)
+    stages, lanes = 8, (16 if variant == model.VARIANT_LP else 4)
+    if bt:
+        return flat.reshape(lanes, stages).T
+    return flat.reshape(stages, lanes)
+
+
+def b_scale_matrix(b_users):
+    """XB as [lane][block] from the B TUSER bytes."""
+    users = list(b_users) + [0] * (8 - len(b_users))
+    data = b"".join(user.to_bytes(4, "little") for user in users)
+    return np.frombuffer(data, dtype=np.uint8).reshape(16, 2)
+
+
+def int_stage(fmt, a_signed, b_signed, a_dword, b_dword, c_bits):
+    width = 8 if fmt == fp.FMT_INT8 else 4
+    count = 32 // width
+
+    def value(word, i, signed):
+        x = (word >> (width * i)) & ((1 << width) - 1)
+        return x - (1 << width) if signed and x >> (width - 1) else x
+
+    total = c_bits + sum(value(a_dword, i, a_signed) * value(b_dword, i, b_signed) for i in range(count))
+    return total % (1 << 32), 0
+
+
+def independent_rows(word, a_beats, b_beats, c_beats, geometry):
+    """Expected (lanes, flags) of every row of a legal instruction with
+    well-formed packets."""
+    fmt = word & 0xF
+    rows = ((word >> 4) & 7) + 1
+    bit = lambda n: (word >> n) & 1  # noqa: E731
+    in_flush, out_flush, a_signed, b_signed, c_zero, sr, bt, mx = (bit(n) for n in (8, 9, 10, 11, 12, 13, 14, 15))
+    seed = (word >> 24) & 0xFFFF
+    lp = geometry.variant == model.VARIANT_LP
+    width = geometry.lane_w
+    matrix = b_matrix(geometry.variant, bt, [beat.data for beat in b_beats])
+    xb = b_scale_matrix([beat.user for beat in b_beats])
+    result = []
+    for row in range(rows):
+        a_data = a_beats[row].data
+        xa = a_beats[row].user.to_bytes(2, "little")
+        lanes = []
+        flags = 0
+        for lane in range(geometry.lanes):
+            partial = 0 if c_zero else (c_beats[row].data >> (width * lane)) & ((1 << width) - 1)
+            for stage in range(geometry.stages):
+                a_value = (a_data >> (width * stage)) & ((1 << width) - 1)
+                b_value = int(matrix[stage][lane])
+                if not lp:
+                    partial, stage_flags = dp_fma_ref(fmt, in_flush, out_flush, a_value, b_value, partial)
+                    if fmt == fp.FMT_FP32:
+                        partial &= 0xFFFFFFFF
+                elif fmt in fp.INT_FORMATS and not mx:
+                    partial, stage_flags = int_stage(fmt, a_signed, b_signed, a_value, b_value, partial)
+                else:
+                    r = int(h_reference([seed], position_of(row, stage, lane))[0]) if sr else 0
+                    block = stage // 4
+                    expect = mx_stage_expect(fmt, in_flush, out_flush, a_value, b_value, partial, sr, r, mx,
+                                             xa[block], int(xb[lane][block]))
+                    partial, stage_flags = expect.bits, expect.flags
+                flags |= stage_flags
+            lanes.append(partial)
+        result.append((lanes, flags))
+    return result
+
+
+def scaled_stream_failures(variant, seed, count, lanes=None):
+    """Random bt and mx instructions, every row against independent_rows and
+    every LP stage through the observer. The same instructions sent with a
+    stage-major B packet must give the same beats."""
+    geometry = model.Geometry(variant, lanes)
+    items = gen.scaled_stream(seed, count, geometry)
+    streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
+    words = [item.word for item in items]
+    outcomes, proto, _ = model.run(words, streams["a"], streams["b"], streams["c"], geometry)
+    failures = []
+    checks = 1
+    if proto:
+        failures.append(f"PROTO_STATUS {proto:03x} on legal instructions")
+    mask = (1 << geometry.lane_w) - 1
+    for item, outcome in zip(items, outcomes):
+        if outcome.poisoned:
+            failures.append(f"{item.word:016x} poisoned")
+            continue
+        packets = {port: item.packets[port][0] if item.packets[port] else [] for port in "abc"}
+        expect = independent_rows(item.word, packets["a"], packets["b"], packets["c"], geometry)
+        flags = 0
+        for row, (beat, (lanes, row_flags)) in enumerate(zip(outcome.beats, expect)):
+            checks += 1
+            flags |= row_flags
+            got = [(beat.data >> (geometry.lane_w * lane)) & mask for lane in range(geometry.lanes)]
+            got_flags = (beat.tuser >> model.RU_FLAGS_LSB) & 0xF
+            if got != lanes or got_flags != flags:
+                bad = next(lane for lane in range(geometry.lanes) if got[lane] != lanes[lane]) if got != lanes else None
+                failures.append(f"{item.word:016x} row {row} lane {bad}: flags {got_flags:x}, expected {flags:x}")
+        if beat.data >> (geometry.lane_w * geometry.lanes):
+            failures.append(f"{item.word:016x} data beyond the last lane")
+
+    # The stage-major form of every bt instruction
+    flipped = []
+    for item in items:
+        if not (item.word >> model.CMD_BT_BIT) & 1:
+            continue
+        full = model.Geometry(variant)
+        store = model.b_store(full, 1, [beat.data for beat in item.packets["b"][0]])
+        data = model.b_packet(full, 0, store)
+        copy = gen.Item(item.word & ~(1 << model.CMD_BT_BIT))
+        for port in "ac":
+            for packet in item.packets[port]:
+                copy.packets[port].append(packet)
+        copy.packets["b"].append([model.Beat(beat.tlast, beat.tid, value, beat.user) for beat, value in zip(item.packets["b"][0], data)])
+        flipped.append((item, copy))
+    if flipped:
+        copies = [copy for _, copy in flipped]
+        streams = {port: [beat for copy in copies for packet in copy.packets[port] for beat in packet] for port in "abc"}
+        again, _, _ = model.run([copy.word for copy in copies], streams["a"], streams["b"], streams["c"], geometry)
+        before = {id(item): outcome for item, outcome in zip(items, outcomes)}
+        for (item, _), outcome in zip(flipped, again):
+            checks += 1
+            first = [(beat.tuser, beat.data) for beat in before[id(item)].beats]
+            if first != [(beat.tuser, beat.data) for beat in outcome.beats]:
+                failures.append(f"{item.word:016x}: bt and stage-major packets differ")
+    return checks, failures
+
+
+def bt_layout_failures(seed):
+    """Lane-major packet to store against stage-major packet to store, for
+    every lane count and a few stage counts of both builds. Fields of the
+    missing lanes and stages carry junk that must be dropped."""
+    rng = random.Random(seed)
+    failures = []
+    checks = 0
+    for variant, full_lanes, width in ((model.VARIANT_LP, 16, 32), (model.VARIANT_DP, 4, 64)):
+        for lanes in range(1, full_lanes + 1):
+            for stages in (1, 2, 4, 8):
+                geometry = model.Geometry(variant, lanes, stages)
+                matrix = np.array([[rng.getrandbits(width) for _ in range(full_lanes)] for _ in range(8)], dtype=object)
+                beats = model.Geometry(variant).b_beats
+
+                def pack(flat):
+                    rows = flat.reshape(beats, -1)
+                    return [sum(int(value) << (width * i) for i, value in enumerate(row)) for row in rows]
+
+                stage_major = pack(matrix.reshape(-1))
+                lane_major = pack(matrix.T.reshape(-1))
+                expect = [[int(matrix[s][l]) for l in range(lanes)] for s in range(stages)]
+                checks += 3
+                if model.b_store(geometry, 0, stage_major) != expect:
+                    failures.append(f"variant {variant} lanes {lanes} stages {stages}: stage-major store")
+                if model.b_store(geometry, 1, lane_major) != expect:
+                    failures.append(f"variant {variant} lanes {lanes} stages {stages}: lane-major store")
+                full = model.Geometry(variant)
+                whole = [[int(matrix[s][l]) for l in range(full_lanes)] for s in range(8)]
+                if model.b_packet(full, 1, whole) != lane_major or model.b_packet(full, 0, whole) != stage_major:
+                    failures.append(f"variant {variant}: packets built from the store")
+
+    # The worked example: stage 5, lane 11 at bits 256+32*5 of beat 5 with bt
+    checks += 1
+    beats = [0] * 8
+    beats[5] = 0x12345678 << (256 + 32 * 5)
+    if model.b_store(model.Geometry(), 1, beats)[5][11] != 0x12345678:
+        failures.append("worked example of the interface document")
+
+    # B scales of lane 2j+h and block g in byte 2h+g of beat j
+    users = [int.from_bytes(bytes(range(4 * j, 4 * j + 4)), "little") for j in range(8)]
+    for lane in range(16):
+        for stage in range(8):
+            checks += 1
+            expect = 4 * (lane // 2) + 2 * (lane % 2) + stage // 4
+            if model.b_scale(users, stage, lane) != expect:
+                failures.append(f"XB of lane {lane} stage {stage}")
+    for stage in range(8):
+        checks += 1
+        if model.a_scale(0xBBAA, stage) != (0xAA if stage < 4 else 0xBB):
+            failures.append(f"XA of stage {stage}")
+    return checks, failures
+
+
+def vector_user_failures(seed):
+    """Trailing TUSER fields written and read back, absent fields as zero."""
+    failures = []
+    checks = 0
+    for variant in (model.VARIANT_LP, model.VARIANT_DP):
+        geometry = model.Geometry(variant)
+        items = gen.scaled_stream(seed + variant, 12, geometry)
+        for scales in (None, False):
+            lines = gen.vec_lines("vector_user", items, geometry, scales)
+            name, instrs = gen.read_vec(lines)
+            checks += 1
+            if name != "vector_user" or len(instrs) != len(items):
+                failures.append(f"variant {variant}: read {name} with {len(instrs)} instructions")
+                continue
+            for item, (word, beats, results) in zip(items, instrs):
+                for port in "abc":
+                    sent = [(b.tlast, b.tid, b.data, b.user) for packet in item.packets[port] for b in packet]
+                    read = [(b.tlast, b.tid, b.data, b.user) for b in beats[port]]
+                    checks += 1
+                    if port == "c":
+                        sent = [beat[:3] + (0,) for beat in sent]
+                    if word != item.word or sent != read:
+                        failures.append(f"variant {variant} {word:016x} port {port} read back differently")
+            words = [word for word, _, _ in instrs]
+            streams = {port: [b for _, beats, _ in instrs for b in beats[port]] for port in "abc"}
+            outcomes, _, _ = model.run(words, streams["a"], streams["b"], streams["c"], geometry)
+            for outcome, (_, _, results) in zip(outcomes, instrs):
+                checks += 1
+                if [(b.tlast, b.tuser, b.data) for b in outcome.beats] != [(b.tlast, b.tuser, b.data) for b in results]:
+                    failures.append(f"variant {variant} {outcome.cmd.word:016x}: R lines differ on replay")
+
+    # A line without the field reads as TUSER zero, and a wide one is refused
+    lines = ["T short", "I 0000000000000006", "A 1 00 " + "0" * 64, "A 1 00 " + "0" * 64 + " 7f7f",
+             "B 1 00 " + "0" * 128 + " 0102037f"]
+    _, instrs = gen.read_vec(lines)
+    checks += 1
+    users = [beat.user for beat in instrs[0][1]["a"] + instrs[0][1]["b"]]
+    if users != [0, 0x7F7F, 0x0102037F]:
+        failures.append(f"TUSER read as {users}")
+    for bad in ("A 1 00 00 1ffff", "C 1 00 00 1", "B 1 00 00 1 2"):
+        checks += 1
+        try:
+            gen.read_vec(["T bad", "I 0", bad])
+            failures.append(f"{bad!r} accepted")
+        except ValueError:
+            pass
+    return checks, failures
+
+
+def review_case_failures():
+    """The review cases of block scaling against their worked results, in
+    both B layouts."""
+    failures = []
+    checks = 0
+    words, streams, cases = model.review_stream()
+    outcomes, proto, leftovers = model.run(words, streams["a"], streams["b"], streams["c"])
+    checks += 1
+    if proto or any(leftovers.values()):
+        failures.append(f"PROTO_STATUS {proto:03x}, leftovers {leftovers}")
+    for (case, bt), outcome in zip(cases, outcomes):
+        checks += 1
+        beat = outcome.beats[0]
+        values = {model.field(beat.data, lane, 32) for lane in range(16)}
+        flags = (beat.tuser >> model.RU_FLAGS_LSB) & 0xF
+        if values != {case.value} or flags != case.flags or beat.tuser & 1:
+            got = " ".join(f"{value:08x}" for value in sorted(values))
+            failures.append(f"{case.name} bt={bt}: {got} flags {flags:x}, worked {case.value:08x} {case.flags:x}")
+    return checks, failures
+
+
+def mx_cell_chunk(task):
+    fmt_name, seed, count = task
+    checker = StageChecker()
+    for line in gen.cell_vectors(fmt_name, seed, count):
+        f = [int(x, 16) for x in line.split()]
+        fmt, in_flush, out_flush, a_signed, b_signed, sr, seed_word, row, stage, lane, mx, xa, xb, a, b, c, result, flags = f
+        r = int(h_reference([seed_word], position_of(row, stage, lane))[0])
+        checker(fmt, in_flush, out_flush, a_signed, b_signed, a, b, c, (result, flags), sr=sr, r=r, mx=mx, xa=xa, xb=xb)
+    return checker.count, checker.failures
+
+
 def run_task(task):
     kind, args = task
     if kind == "top":
         return top_chunk(args)
     if kind == "cell":
         return cell_chunk(args)
+    if kind == "mx_cell":
+        return mx_cell_chunk(args)
     func = globals()[kind]
     checker, detail = with_checker(func, *args)
     count, failures = detail
@@ -1618,6 +2225,22 @@ def main():
     add("int4 chains against numpy", [("int4_chain_failures", (SEED + 21, 64))])
     add("int4 products, every pair", [("int4_product_failures", (SEED + 22,))])
     add("command legality per build", [("command_failures", ())])
+
+    add("e2m1, e2m3, e3m2 and e8m0 codes against ml_dtypes", [("mx_code_failures", ())])
+    add("e2m1 products, every pair", pair_tasks(fp.FMT_E2M1, all_pairs(4), 1) + [("e2m1_pair_failures", ())])
+    add("e2m3 products, every pair", pair_tasks(fp.FMT_E2M3, all_pairs(6), 1))
+    add("e3m2 products, every pair", pair_tasks(fp.FMT_E3M2, all_pairs(6), 1))
+    add("mxint8 and e2m1 product sums against numpy", [("exact_sum_failures_mx", (SEED + 30, 20000))])
+    for fmt in fp.MX_FORMATS:
+        add(f"mx random stages {fp.FMT_NAMES[fmt]}", [("mx_stage_failures", (fmt, SEED + 31 + fmt, 15000))])
+    for name in ("mx", "e2m1", "e2m3", "e3m2", "mxint8"):
+        add(f"cell vectors {name}", [("mx_cell", (name, 1, 20000))])
+    add("bt layout round trip, every lane count", [("bt_layout_failures", (SEED + 32,))])
+    add("vector TUSER fields", [("vector_user_failures", (SEED + 33,))])
+    add("review cases mx1, mx2 and mx4", [("review_case_failures", ())])
+    add("bt and mx instruction streams", [("scaled_stream_failures", (model.VARIANT_LP, SEED + 40 + part, 15)) for part in range(4)])
+    add("bt instruction streams with 5 lanes", [("scaled_stream_failures", (model.VARIANT_LP, SEED + 44, 15, 5))])
+    add("dp bt instruction streams", [("scaled_stream_failures", (model.VARIANT_DP, SEED + 45 + part, 40)) for part in range(2)])
 
     add("dp directed corners", [("dp_directed_failures", ())])
     for test in gen.DP_TESTS:

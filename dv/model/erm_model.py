@@ -402,3 +402,129 @@ def run(words, a_beats, b_beats, c_beats, geometry=None):
         proto |= framer.events
     leftovers = {port: framer.leftover() for port, framer in framers.items()}
     return outcomes, proto, leftovers
+
+
+# Design review cases of block scaling
+class ReviewCase:
+    """One-row instruction whose lanes all see the same stage operands.
+
+    a and b hold the stage dwords, xa the two A scales and xb the two B scales
+    of every lane. value and flags are the worked result of every lane and the
+    row's flags, kept apart from the model so that the model can be checked.
+    """
+
+    def __init__(self, name, fmt, a, b, c, value, flags, xa=(127, 127), xb=(127, 127), in_flush=0, out_flush=0, mx=1):
+        self.name = name
+        self.fmt = fmt
+        self.a = a
+        self.b = b
+        self.c = c
+        self.value = value
+        self.flags = flags
+        self.xa = xa
+        self.xb = xb
+        self.in_flush = in_flush
+        self.out_flush = out_flush
+        self.mx = mx
+
+    def command(self, tag, bt=0):
+        return encode_command(self.fmt, 1, tag, in_flush=self.in_flush, out_flush=self.out_flush, bt=bt, mx=self.mx)
+
+    def packets(self, tag, bt=0, geometry=None):
+        """A, B and C beats of the case, B in the layout that bt selects."""
+        geometry = geometry or Geometry()
+        a_data = pack_lanes(self.a, 32)
+        store = [[self.b[stage]] * geometry.lanes for stage in range(geometry.stages)]
+        b_data = b_packet(Geometry(geometry.variant), bt, store)
+        b_users = b_user_words([self.xb] * geometry.lanes)
+        a_beats = [Beat(1, tag, a_data, a_user_word(self.xa))]
+        b_beats = [Beat(int(j == len(b_data) - 1), tag, data, user) for j, (data, user) in enumerate(zip(b_data, b_users))]
+        c_beats = [Beat(1, tag, pack_lanes([self.c] * geometry.lanes, 32))]
+        return a_beats, b_beats, c_beats
+
+
+def _stages(first, rest=0):
+    return [first] + [rest] * (STAGES - 1)
+
+
+def review_mx1():
+    """Products that cancel exactly beside a partial far from them. Summed one
+    product at a time, the partial or the products would end as sticky bits
+    and leave the result inexact."""
+    e2m1_36 = (0x00000077, 0x000000F7)
+    e2m1_quarter = (0x00000011, 0x00000091)
+    int8_big = (0x00007F7F, 0x0000817F)
+    int8_small = (0x00000101, 0x0000FF01)
+    return [
+        ReviewCase("mx1_e2m1_36_tiny_c", fp.FMT_E2M1, _stages(e2m1_36[0]), _stages(e2m1_36[1]), 0x21800000, 0x21800000, 0),
+        ReviewCase("mx1_e2m1_36_tiny_c_scaled", fp.FMT_E2M1, _stages(e2m1_36[0]), _stages(e2m1_36[1]), 0x21800000, 0x21800000, 0,
+                   xa=(150, 127), xb=(140, 127)),
+        ReviewCase("mx1_e2m1_quarter_huge_c", fp.FMT_E2M1, _stages(e2m1_quarter[0]), _stages(e2m1_quarter[1]), 0x5D800000, 0x5D800000, 0),
+        ReviewCase("mx1_mxint8_big_tiny_c", fp.FMT_INT8, _stages(int8_big[0]), _stages(int8_big[1]), 0x21800000, 0x21800000, 0),
+        ReviewCase("mx1_mxint8_small_huge_c", fp.FMT_INT8, _stages(int8_small[0]), _stages(int8_small[1]), 0x5D800000, 0x5D800000, 0),
+    ]
+
+
+def review_mx2():
+    """The sign of a zero product sum. Eight negative zero E2M1 products and a
+    negative zero partial give -0 in every flush mode, and MXINT8 zero
+    products are +0."""
+    cases = []
+    for in_flush in (0, 1):
+        for out_flush in (0, 1):
+            suffix = f"if{in_flush}_of{out_flush}"
+            cases.append(ReviewCase(f"mx2_e2m1_neg_zeros_{suffix}", fp.FMT_E2M1, [0x88888888] * STAGES, [0x22222222] * STAGES,
+                                    0x80000000, 0x80000000, 0, in_flush=in_flush, out_flush=out_flush))
+    # One positive zero product turns the sum to +0
+    cases.append(ReviewCase("mx2_e2m1_one_pos_zero", fp.FMT_E2M1, [0x88888880] * STAGES, [0x22222222] * STAGES,
+                            0x80000000, 0x00000000, 0))
+    # -0.5 times 0.5 is -0 after input flush, and eight products of -0.25 per stage without it
+    cases.append(ReviewCase("mx2_e2m1_flushed_halves", fp.FMT_E2M1, [0x99999999] * STAGES, [0x11111111] * STAGES,
+                            0x80000000, 0x80000000, 0, in_flush=1))
+    cases.append(ReviewCase("mx2_e2m1_kept_halves", fp.FMT_E2M1, [0x99999999] * STAGES, [0x11111111] * STAGES,
+                            0x80000000, 0xC1800000, 0))
+    cases.append(ReviewCase("mx2_mxint8_zero_products", fp.FMT_INT8, [0x00000000] * STAGES, [0x80808080] * STAGES,
+                            0x80000000, 0x00000000, 0))
+    return cases
+
+
+def review_mx4():
+    """A scale of 255 acts as a quiet NaN operand, so invalid comes only from a
+    signaling NaN or infinity times zero, as without scales."""
+    inf_a = _stages(0x0000007C)
+    return [
+        ReviewCase("mx4_nan_scale_snan_c", fp.FMT_E5M2, _stages(0x3C3C3C3C), _stages(0x3C3C3C3C), 0x7FA00000,
+                   fp.FP32_QNAN, fp.FLAG_NV, xa=(255, 127)),
+        ReviewCase("mx4_nan_scale_inf_times_zero", fp.FMT_E5M2, inf_a, _stages(0x3C3C3C00), 0x3F800000,
+                   fp.FP32_QNAN, fp.FLAG_NV, xb=(255, 127)),
+        ReviewCase("mx4_nan_scale_inf_times_one", fp.FMT_E5M2, inf_a, _stages(0x3C3C3C3C), 0x3F800000,
+                   fp.FP32_QNAN, 0, xb=(255, 127)),
+        ReviewCase("mx4_nan_scale_qnan_c", fp.FMT_E2M1, _stages(0x22222222), _stages(0x22222222), 0x7FC00001,
+                   fp.FP32_QNAN, 0, xa=(127, 255)),
+        ReviewCase("mx4_nan_scale_alone", fp.FMT_E2M1, _stages(0x22222222), _stages(0x22222222), 0x3F800000,
+                   fp.FP32_QNAN, 0, xb=(127, 255)),
+        ReviewCase("mx4_no_mx_ignores_255", fp.FMT_E2M1, _stages(0x22222222), _stages(0x22222222), 0x3F800000,
+                   0x41100000, 0, xa=(255, 255), xb=(255, 255), mx=0),
+    ]
+
+
+REVIEW_CASES = {"mx1": review_mx1, "mx2": review_mx2, "mx4": review_mx4}
+
+
+def review_stream(names=("mx1", "mx2", "mx4"), bt_both=True, geometry=None, first_tag=0x30):
+    """Command words and A, B and C beats of the review cases, each case once
+    stage-major and, with bt_both, once more lane-major."""
+    geometry = geometry or Geometry()
+    words = []
+    streams = {"a": [], "b": [], "c": []}
+    cases = []
+    tag = first_tag
+    for name in names:
+        for case in REVIEW_CASES[name]():
+            for bt in (0, 1) if bt_both else (0,):
+                words.append(case.command(tag, bt))
+                for port, beats in zip("abc", case.packets(tag, bt, geometry)):
+                    streams[port].extend(beats)
+                cases.append((case, bt))
+                tag = (tag + 1) & 0xFF
+    return words, streams, cases
