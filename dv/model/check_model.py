@@ -2141,6 +2141,76 @@ def review_case_failures():
     return checks, failures
 
 
+CASE_SYNTAX = """
+instr e2m1_scaled fmt=e2m1 rows=2 mx bt in_flush
+fill a random
+fill b random
+fill c random
+set a row=1 stage=2 elem=3 0.5
+set xa row=0 block=1 0x85
+set xb lane=3-6 block=0 120
+set xb lane=15 block=* 0xff
+instr e4m3_plain_bt fmt=e4m3 rows=3 bt
+fill a random
+fill b random
+set b stage=5 lane=11 elem=* -448
+instr mxint8 fmt=int8 rows=1 mx c_zero
+fill a random
+fill b 0x7f
+fill xb random
+instr dp_bt fmt=fp64 rows=2 bt
+fill a random
+fill b random
+fill c random
+"""
+
+
+def case_syntax_failures(seed):
+    """bt, mx and scale lines of the directed case files, rebuilt independently."""
+    failures = []
+    checks = 0
+    path = os.path.join(os.environ.get("TMPDIR", "/tmp"), f"erm_case_syntax_{os.getpid()}.txt")
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write(CASE_SYNTAX)
+    try:
+        items = gen.directed_items(path, seed)
+    finally:
+        os.remove(path)
+    for item in items:
+        variant = model.VARIANT_DP if (item.word & 0xF) in fp.DP_FORMATS else model.VARIANT_LP
+        geometry = model.Geometry(variant)
+        packets = {port: item.packets[port][0] if item.packets[port] else [] for port in "abc"}
+        streams = {port: list(packets[port]) for port in "abc"}
+        outcomes, proto, _ = model.run([item.word], streams["a"], streams["b"], streams["c"], geometry)
+        expect = independent_rows(item.word, packets["a"], packets["b"], packets["c"], geometry)
+        checks += 1
+        if proto or outcomes[0].poisoned:
+            failures.append(f"{item.comment}: PROTO_STATUS {proto:03x}")
+            continue
+        mask = (1 << geometry.lane_w) - 1
+        for row, (beat, (lanes, _)) in enumerate(zip(outcomes[0].beats, expect)):
+            checks += 1
+            if [(beat.data >> (geometry.lane_w * lane)) & mask for lane in range(geometry.lanes)] != lanes:
+                failures.append(f"{item.comment} row {row} differs")
+
+    # Where the case lines put their values
+    scaled, plain, mxint8, _ = items
+    checks += 4
+    b_data = [beat.data for beat in plain.packets["b"][0]]
+    if model.b_store(model.Geometry(), 1, b_data)[5][11] != 0xFEFEFEFE:
+        failures.append("e4m3_plain_bt: stage 5 lane 11 not in the lane-major place")
+    if any(beat.user for beat in plain.packets["a"][0] + plain.packets["b"][0]):
+        failures.append("e4m3_plain_bt: TUSER set without mx or scales")
+    xa = [model.a_scale(beat.user, stage) for beat in scaled.packets["a"][0] for stage in (0, 4)]
+    users = [beat.user for beat in scaled.packets["b"][0]]
+    xb = [model.b_scale(users, stage, lane) for lane in (2, 3, 6, 7, 15) for stage in (0, 4)]
+    if xa != [127, 0x85, 127, 127] or xb != [127, 127, 120, 127, 120, 127, 127, 127, 255, 255]:
+        failures.append(f"e2m1_scaled: scales {xa} {xb}")
+    if mxint8.word & (1 << model.CMD_MX_BIT) == 0 or (scaled.word >> model.CMD_BT_BIT) & 3 != 3:
+        failures.append("bt and mx modes not in the command words")
+    return checks, failures
+
+
 def mx_cell_chunk(task):
     fmt_name, seed, count = task
     checker = StageChecker()
@@ -2238,6 +2308,7 @@ def main():
     add("bt layout round trip, every lane count", [("bt_layout_failures", (SEED + 32,))])
     add("vector TUSER fields", [("vector_user_failures", (SEED + 33,))])
     add("review cases mx1, mx2 and mx4", [("review_case_failures", ())])
+    add("case file lines of bt and mx", [("case_syntax_failures", (SEED + 34,))])
     add("bt and mx instruction streams", [("scaled_stream_failures", (model.VARIANT_LP, SEED + 40 + part, 15)) for part in range(4)])
     add("bt instruction streams with 5 lanes", [("scaled_stream_failures", (model.VARIANT_LP, SEED + 44, 15, 5))])
     add("dp bt instruction streams", [("scaled_stream_failures", (model.VARIANT_DP, SEED + 45 + part, 40)) for part in range(2)])

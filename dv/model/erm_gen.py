@@ -653,6 +653,22 @@ def scaled_stream(seed, count, geometry=None, bt_rate=0.5, sr_rate=0.3):
     return items
 
 
+def review_items(names=("mx1", "mx2", "mx4"), bt_both=True):
+    """The block scaling review cases as vector file items."""
+    words, streams, cases = model.review_stream(names, bt_both)
+    items = []
+    offsets = {port: 0 for port in "abc"}
+    for word, (case, bt) in zip(words, cases):
+        item = Item(word, f"{case.name}{' bt' if bt else ''}")
+        command = model.Command(word, model.Geometry())
+        for port in "abc":
+            count = command.beats(port, model.Geometry())
+            item.packets[port].append(streams[port][offsets[port] : offsets[port] + count])
+            offsets[port] += count
+        items.append(item)
+    return items
+
+
 # Protocol error stream
 LP_ILLEGAL = (
     (1 << 7, fp.FMT_BF16, 0, "illegal, reserved bit 7"),
@@ -967,6 +983,8 @@ def parse_float(form, text):
         return bits | (1 << (form.width - 1)) if text.startswith("-") else bits
     sign = 1 if text.startswith("-") else 0
     name = text.lstrip("+-")
+    if form.finite and name in ("inf", "qnan", "snan"):
+        raise ValueError(f"{form.name} has no {name}")
     if name == "inf":
         if form.fn_nan:
             raise ValueError(f"{form.name} has no infinity")
@@ -1047,8 +1065,14 @@ class CaseInstr:
         self.b = [[[0] * self.per for _ in range(self.lanes)] for _ in range(8)]
         self.c = [[0] * self.lanes for _ in range(rows)]
         self.rng = rng
+        self.xa = [[fp.SCALE_BIAS] * 2 for _ in range(rows)]
+        self.xb = [[fp.SCALE_BIAS] * 2 for _ in range(self.lanes)]
+        self.scaled = "mx" in modes
 
     def fill(self, target, text):
+        if target in ("xa", "xb"):
+            self.set(target, {}, text)
+            return
         for elems, is_c in self.cells(target, {}):
             for index in range(len(elems)):
                 elems[index] = self.value(text, is_c)
@@ -1074,11 +1098,35 @@ class CaseInstr:
         return [(self.c[r], True) for r in rows]
 
     def set(self, target, where, text):
+        if target in ("xa", "xb"):
+            self.set_scale(target, where, text)
+            return
         elems = index_range(where.get("elem", "*"), self.per)
         lanes = index_range(where.get("lane", "*"), self.lanes)
         for cell, is_c in self.cells(target, where):
             for index in lanes if is_c else elems:
                 cell[index] = self.value(text, is_c)
+
+    def set_scale(self, target, where, text):
+        """E8M0 scales of rows (xa) or lanes (xb), per block of four stages."""
+        places = self.xa if target == "xa" else self.xb
+        picked = index_range(where.get("row" if target == "xa" else "lane", "*"), len(places))
+        for index in picked:
+            for block in index_range(where.get("block", "*"), 2):
+                value = self.rng.randrange(256) if text == "random" else int(text, 0)
+                if not 0 <= value <= 255:
+                    raise ValueError(f"scale {text} is not a byte")
+                places[index][block] = value
+        self.scaled = True
+
+    def add_scales(self, item):
+        """Scales on the TUSER of the A and B beats, once a case gives any."""
+        if not self.scaled:
+            return
+        for beat, pair in zip(item.packets["a"][0], self.xa):
+            beat.user = model.a_user_word(pair)
+        for beat, user in zip(item.packets["b"][0], model.b_user_words(self.xb)):
+            beat.user = user
 
     def join(self, elems):
         return fp.join_dword(self.fmt, elems)
@@ -1092,6 +1140,8 @@ class CaseInstr:
         for beat in range(4):
             values = [word(e[0]) for e in self.b[2 * beat] + self.b[2 * beat + 1]]
             beats.append(pack_words(values, 64))
+        if "bt" in self.modes:
+            beats = lane_major(model.Geometry(model.VARIANT_DP), beats)
         item.add_packet("b", tag, beats)
         if not c_zero:
             item.add_packet("c", tag, [pack_words([word(v) for v in row], 64) for row in self.c])
@@ -1106,13 +1156,17 @@ class CaseInstr:
             return self.dp_item(item, tag, modes.get("c_zero"))
         join = self.join
         item.add_packet("a", tag, [pack_words([join(e) for e in row], 32) for row in self.a])
-        item.add_packet("b", tag, [pack_words([join(e) for e in beat], 32) for beat in self.b])
+        beats = [pack_words([join(e) for e in beat], 32) for beat in self.b]
+        if "bt" in self.modes:
+            beats = lane_major(model.Geometry(), beats)
+        item.add_packet("b", tag, beats)
         if not modes.get("c_zero"):
             item.add_packet("c", tag, [pack_words(row, 32) for row in self.c])
+        self.add_scales(item)
         return item
 
 
-MODE_NAMES = ("in_flush", "out_flush", "a_signed", "b_signed", "c_zero", "sr")
+MODE_NAMES = ("in_flush", "out_flush", "a_signed", "b_signed", "c_zero", "sr", "bt", "mx")
 
 
 def parse_cases(path, seed):
