@@ -1923,8 +1923,7 @@ def independent_rows(word, a_beats, b_beats, c_beats, geometry):
     well-formed packets."""
     fmt = word & 0xF
     rows = ((word >> 4) & 7) + 1
-    bit = lambda n: (word >> n) & 1  # noqa: E731
-    in_flush, out_flush, a_signed, b_signed, c_zero, sr, bt, mx = (bit(n) for n in (8, 9, 10, 11, 12, 13, 14, 15))
+    in_flush, out_flush, a_signed, b_signed, c_zero, sr, bt, mx = ((word >> bit) & 1 for bit in range(8, 16))
     seed = (word >> 24) & 0xFFFF
     lp = geometry.variant == model.VARIANT_LP
     width = geometry.lane_w
