@@ -1380,10 +1380,16 @@ def main(argv=None):
     top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
+    review = sub.add_parser("review", help="block scaling review cases as a top-level vector file")
+    review.add_argument("--cases", nargs="+", choices=list(model.REVIEW_CASES), default=list(model.REVIEW_CASES))
+    review.add_argument("--name", default="mx_review")
+    review.add_argument("--out", required=True)
     args = parser.parse_args(argv)
 
     if args.command == "cell":
         write_lines(args.out, cell_vectors(args.fmt, args.seed, args.count))
+    elif args.command == "review":
+        write_lines(args.out, vec_lines(args.name, review_items(args.cases)))
     else:
         write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed), geometry_of(args.test)))
     return 0

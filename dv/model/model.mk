@@ -14,7 +14,7 @@ CELL_SEED ?= 1
 model-check: venv
 	JOBS=$(JOBS) $(PY) $(MODEL_DIR)/check_model.py
 
-model-vectors: $(addprefix $(BUILD)/vectors/,$(addsuffix .vec,$(MODEL_TESTS)) cell_bf16.txt cell_mixed.txt)
+model-vectors: $(addprefix $(BUILD)/vectors/,$(addsuffix .vec,$(MODEL_TESTS)) cell_bf16.txt cell_mixed.txt cell_mx.txt)
 
 $(BUILD)/vectors:
 	mkdir -p $@
