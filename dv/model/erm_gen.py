@@ -1213,10 +1213,11 @@ def directed_items(path, seed):
 def vec_lines(name, items, geometry=None, scales=None):
     """Lines of a vector file. A and B lines carry their TUSER as a trailing
     field when it is non-zero, or on every line when scales is set, which by
-    default it is for a set with an mx command."""
+    default it is for a set with a legal mx command."""
     geometry = geometry or model.Geometry()
     if scales is None:
-        scales = any((item.word >> model.CMD_MX_BIT) & 1 for item in items)
+        commands = [model.Command(item.word, geometry) for item in items]
+        scales = any(command.mx and not command.illegal for command in commands)
     streams = {port: [beat for item in items for packet in item.packets[port] for beat in packet] for port in "abc"}
     outcomes, proto, leftovers = model.run([item.word for item in items], streams["a"], streams["b"], streams["c"], geometry)
     for port, count in leftovers.items():
