@@ -117,7 +117,7 @@ before release 1.2. In the LP build a
 command with bit 13 or any of bits 39:24 set was illegal in release 1.0 and now
 runs. The INT8
 and INT4 modes are ignored for the floating formats, and the denormal modes and
-``sr`` are ignored for INT8 and INT4.
+``sr`` are ignored for INT8 without ``mx`` and for INT4.
 
 Stochastic rounding draws its random values from the seed and the position of
 each stage result, as the design document states in section "Stochastic
@@ -195,7 +195,8 @@ scale of the lane for the stage's block g = s / 4. A scale is an E8M0 byte
 (``float8_e8m0fnu``): X stands for 2^(X - 127), and 255 is NaN. With ``mx``,
 INT8 is MXINT8: each element is its signed value times 2^-6, ``a_signed`` and
 ``b_signed`` are ignored, and the result is FP32 with flags like every ``mx``
-format. The arithmetic, the NaN scale and the flags are in the design document,
+format. MXINT8 rounds as ``sr`` selects and takes both denormal modes, and
+since its elements are integers, input flush acts on the partial alone. The arithmetic, the NaN scale and the flags are in the design document,
 section "Block scaling".
 
 ==========  ===============================  ======================================
