@@ -1568,7 +1568,25 @@ def bt_top_set(test, seed):
         return bt_proto_items(seed + offset, geometry)
     if base == "bt_reset_traffic":
         return bt_stream_items(seed + offset, geometry, 100, formats, bt_rate=0.75)
-    return bt_stream_items(seed + offset, geometry, 150, formats, sr_rate=0.5)
+    items = bt_stream_items(seed + offset, geometry, 150, formats, sr_rate=0.5)
+    check_mix(test, items, geometry)
+    return items
+
+
+def check_mix(name, items, geometry):
+    """Fail the generation unless every format of the build comes with and
+    without bt, and in the LP build stochastic rounding comes with bt."""
+    seen = set()
+    for item in items:
+        cmd = model.Command(item.word, geometry)
+        seen.add((cmd.fmt, cmd.bt))
+        seen.add(("sr", cmd.bt and cmd.sr))
+    missing = [f"{fmt_label(fmt)} {'with' if bt else 'without'} bt" for fmt in geometry.formats for bt in (0, 1)
+               if (fmt, bt) not in seen]
+    if geometry.has_sr and ("sr", 1) not in seen:
+        missing.append("sr with bt")
+    if missing:
+        raise SystemExit(f"{name}: no instruction of {', '.join(missing)}")
 
 
 def geometry_of(test):
