@@ -233,7 +233,7 @@ Registers and rate
 ~~~~~~~~~~~~~~~~~~
 
 The ``apb`` test first reads every register at its reset value, ``CONFIG`` at
-0x0A081000 (LP) or 0x0A080401 (DP), and ``irq`` low. ``INT_ENABLE`` and
+0xFA081000 (LP) or 0x4A080401 (DP), and ``irq`` low. ``INT_ENABLE`` and
 ``CTRL`` written with all ones, single fields and zero must read back with
 reserved bits as zero, and a write with ``PSTRB`` = 0 and ``PPROT`` = 7 takes
 effect. Writes to the read-only registers change nothing, and ones written to a
@@ -257,6 +257,50 @@ and the rate is the result beats over the span, because a BF16 row is the 256
 MACs of peak. It prints ``MAC rate: X% of peak (256 MACs/cycle)`` and fails
 below 97.0%. ``dp_rate`` runs 1,000 binary64 instructions of M = 8 and prints
 ``FMA rate: X% of peak (32 FMAs/cycle)``, with the same limit.
+
+Transposed B load
+~~~~~~~~~~~~~~~~~
+
+The ``bt`` tests send B packets lane-major and stage-major side by side. The
+generator builds a lane-major packet from its stage-major twin with a
+transposition of its own, written from the layout tables of the interface
+document, and the model then reads it through its own ``bt`` path, so a wrong
+layout in either shows up as a mismatch. Every test has a DP twin
+(``dp_bt_equiv`` and so on) on binary64 and binary32.
+
+================  =====================================  =============================================================================
+Test (LP)         Mode, vectors, stalls                  Stimulus
+================  =====================================  =============================================================================
+``bt_equiv``      ``stream``, ``bt_equiv``, 10%          Each instruction twice with the same operands and modes, once in each layout,
+                                                         over every format of the build with M = 1 and 8, with and without C
+``bt_b2b``        ``stream``, ``bt_b2b``, none           160 instructions of one or two rows whose B packets run back to back, with both
+                                                         changes of layout (``+btearly``)
+``rate_bt``       ``rate``, ``rate_bt``, none            1,000 repeat-8 instructions of BF16 (DP: binary64), runs of each layout of
+                                                         random length (``+needbt``)
+``bt_proto``      ``proto``, ``bt_proto``, 10%           The ``proto_errors`` stream with ``bt`` on most commands and on every command
+                                                         whose B packet is short, long or preceded by a stray (``+needbt``)
+``bt_reset``      ``reset``, ``bt_reset_traffic``, 10%   100 random instructions, three in four with ``bt`` (``+needbt``)
+``bt_mix_stall``  ``stream``, ``bt_mix_stall``, 30%      150 random instructions, half with ``bt``, every format, stochastic rounding
+                                                         and INT4 among them, and random operand TUSER on a third
+================  =====================================  =============================================================================
+
+The generator stops when a ``bt_equiv`` pair differs in any result beat (data,
+TUSER other than the tag, and TLAST) or is poisoned, so the test compares the
+block against two equal expectations. It also stops when ``bt_mix_stall`` lacks
+a format of the build with or without ``bt``, or (LP) a stochastic instruction
+with ``bt``.
+
+With ``+btearly`` both stalls must be zero. Every B beat must be taken in
+consecutive cycles, the stream must change layout both ways, and the cycles
+from each instruction's B TLAST to its first result beat must be the same for
+every instruction of both layouts. The B port is the bottleneck of this
+stream, so each instruction issues as soon as its B packet allows, and a
+lane-major packet must not delay its instruction.
+
+With ``+needbt`` the ``proto`` test requires a short, a long and a stray B
+packet of a ``bt`` command, the ``rate`` test a mix of both layouts, and the
+``reset`` test a half-written ``bt`` B packet with every port stalled at every
+reset.
 
 Cover points
 ~~~~~~~~~~~~
