@@ -7,8 +7,8 @@ module erm_add_lp (
     input wire clk,
 
     // Step controls
-    input wire [8:0] add_ctl_p2,
-    input wire [8:0] add_ctl_p3,
+    input wire [9:0] add_ctl_p2,
+    input wire [9:0] add_ctl_p3,
 
     // Terms and row summary, P2
     input wire [259:0] add_term_p2,

@@ -7,9 +7,9 @@ module erm_align_lp (
     input wire clk,
 
     // Step controls
-    input wire [8:0] aln_ctl_p0,
-    input wire [8:0] aln_ctl_p1,
-    input wire [8:0] aln_ctl_p2,
+    input wire [9:0] aln_ctl_p0,
+    input wire [9:0] aln_ctl_p1,
+    input wire [9:0] aln_ctl_p2,
 
     // Carry-save products, P0
     input wire [95:0] aln_mul_s_p0,

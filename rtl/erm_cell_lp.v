@@ -10,12 +10,12 @@ module erm_cell_lp (
     input wire rst_n,
 
     // Step controls
-    input wire [8:0] cell_ctl_m0,
-    input wire [8:0] cell_ctl_m1,
-    input wire [8:0] cell_ctl_p0,
-    input wire [8:0] cell_ctl_p1,
-    input wire [8:0] cell_ctl_p2,
-    input wire [8:0] cell_ctl_p3,
+    input wire [9:0] cell_ctl_m0,
+    input wire [9:0] cell_ctl_m1,
+    input wire [9:0] cell_ctl_p0,
+    input wire [9:0] cell_ctl_p1,
+    input wire [9:0] cell_ctl_p2,
+    input wire [9:0] cell_ctl_p3,
 
     // Operands
     input wire [31:0] cell_a_m0,
@@ -24,6 +24,12 @@ module erm_cell_lp (
     input wire [ 3:0] cell_bpar_m0,
     input wire [31:0] cell_c_p0,
     input wire [ 3:0] cell_cpar_p0,
+
+    // Block scales of the row and lane, M0
+    input wire [7:0] cell_ascale_m0,
+    input wire       cell_aspar_m0,
+    input wire [7:0] cell_bscale_m0,
+    input wire       cell_bspar_m0,
 
     // Position and stochastic rounding fields of the row, P1
     input wire [ 2:0] cell_stage,

@@ -9,7 +9,7 @@ module erm_round_lp (
     input wire clk,
 
     // Step control
-    input wire [8:0] rnd_ctl_p3,
+    input wire [9:0] rnd_ctl_p3,
 
     // Sum and limits, P3
     input wire [50:0] rnd_mag_p3,

@@ -3,8 +3,8 @@ module erm_cell_lp_sva (
     input logic clk,
     input logic rst_n,
 
-    input logic [8:0] cell_ctl_m0,
-    input logic [8:0] cell_ctl_p3,
+    input logic [9:0] cell_ctl_m0,
+    input logic [9:0] cell_ctl_p3,
 
     input logic [3:0] cell_mul_en_m0,
     input logic [3:0] cell_mul_en_m1,
@@ -22,10 +22,10 @@ module erm_cell_lp_sva (
     input logic [15:0] cell_chk_p2,
     input logic [15:0] cell_chk_p3,
 
-    input logic [8:0] cell_ctl_m1,
-    input logic [8:0] cell_ctl_p0,
-    input logic [8:0] cell_ctl_p1,
-    input logic [8:0] cell_ctl_p2,
+    input logic [9:0] cell_ctl_m1,
+    input logic [9:0] cell_ctl_p0,
+    input logic [9:0] cell_ctl_p1,
+    input logic [9:0] cell_ctl_p2,
 
     input logic [ 2:0] cell_stage,
     input logic [ 3:0] cell_lane,

@@ -158,7 +158,9 @@ module tb_cell_lp;
   endtask
 
   // Design under test
-  logic [8:0] ctl_m0, ctl_m1, ctl_p0, ctl_p1, ctl_p2, ctl_p3;
+  logic [9:0] ctl_m0, ctl_m1, ctl_p0, ctl_p1, ctl_p2, ctl_p3;
+  logic [7:0] ascale_m0, bscale_m0;
+  logic aspar_m0, bspar_m0;
   logic [31:0] a_m0, b_m0, c_p0;
   logic [3:0] apar_m0, bpar_m0, cpar_p0;
   logic [2:0] stage_tie;
@@ -186,6 +188,10 @@ module tb_cell_lp;
       .cell_bpar_m0  (bpar_m0),
       .cell_c_p0     (c_p0),
       .cell_cpar_p0  (cpar_p0),
+      .cell_ascale_m0(ascale_m0),
+      .cell_aspar_m0 (aspar_m0),
+      .cell_bscale_m0(bscale_m0),
+      .cell_bspar_m0 (bspar_m0),
       .cell_stage    (stage_tie),
       .cell_lane     (lane_tie),
       .cell_sr_p1    (sr_p1),
@@ -332,7 +338,7 @@ module tb_cell_lp;
   task automatic drive_row(input integer idx);
     logic [3:0] par_flip_a, par_flip_b;
     ctl_m0 <= {
-      vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+      1'b0, vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
     };
     a_m0 <= vec_a[idx];
     b_m0 <= vec_b[idx];
@@ -349,7 +355,7 @@ module tb_cell_lp;
     logic [3:0] fmt, modes;
     logic [31:0] a, b, c;
     random_operands(fmt, modes, a, b, c);
-    ctl_m0 <= {modes, fmt, 1'b1};
+    ctl_m0 <= {1'b0, modes, fmt, 1'b1};
     a_m0 <= a;
     b_m0 <= b;
     apar_m0 <= byte_par(a);
@@ -398,7 +404,7 @@ module tb_cell_lp;
 
   task automatic drive_bubble();
     // Bubbles carry random fields and parity faults, which must all be ignored
-    ctl_m0 <= {8'($urandom), 1'b0};
+    ctl_m0 <= {9'($urandom), 1'b0};
     a_m0 <= $urandom;
     b_m0 <= $urandom;
     apar_m0 <= 4'($urandom);
@@ -623,7 +629,7 @@ module tb_cell_lp;
     @(posedge clk);
     place_row(idx);
     ctl_m0 <= {
-      vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+      1'b0, vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
     };
     a_m0 <= vec_a[idx];
     b_m0 <= vec_b[idx];
@@ -979,7 +985,7 @@ module tb_cell_lp;
     @(posedge clk);
     place_row(idx);
     ctl_m0 <= {
-      vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+      1'b0, vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
     };
     a_m0 <= vec_a[idx];
     b_m0 <= vec_b[idx];
@@ -1064,6 +1070,10 @@ module tb_cell_lp;
     vec_count = 0;
     load_errors = 0;
     rst_n = 1'b0;
+    ascale_m0 = 8'd127;
+    bscale_m0 = 8'd127;
+    aspar_m0 = 1'b1;
+    bspar_m0 = 1'b1;
 
     if (!$value$plusargs("root=%s", root)) root = ".";
     if (!$value$plusargs("build=%s", build)) build = ".";
