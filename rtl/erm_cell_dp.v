@@ -8,14 +8,16 @@ module erm_cell_dp (
     input wire clk,
     input wire rst_n,
 
-    // Step controls
-    input wire [8:0] cell_ctl_m0,
-    input wire [8:0] cell_ctl_m1,
-    input wire [8:0] cell_ctl_m2,
-    input wire [8:0] cell_ctl_p0,
-    input wire [8:0] cell_ctl_p1,
-    input wire [8:0] cell_ctl_p2,
-    input wire [8:0] cell_ctl_p3,
+    // Step controls, whose block scaling bit the DP build ignores
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [9:0] cell_ctl_m0,
+    input wire [9:0] cell_ctl_m1,
+    input wire [9:0] cell_ctl_m2,
+    input wire [9:0] cell_ctl_p0,
+    input wire [9:0] cell_ctl_p1,
+    input wire [9:0] cell_ctl_p2,
+    input wire [9:0] cell_ctl_p3,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Operands
     input wire [63:0] cell_a_m0,
@@ -310,7 +312,7 @@ module erm_cell_dp (
 
   erm_fma_dp_align u_align (
       .clk              (clk),
-      .aln_ctl_p0       (cell_ctl_p0),
+      .aln_ctl_p0       (cell_ctl_p0[ERM_CTL_MX-1:0]),
       .aln_c_p0         (cell_c_p0),
       .aln_mul_s_p0     (cell_mul_s_p0),
       .aln_mul_c_p0     (cell_mul_c_p0),
@@ -350,7 +352,7 @@ module erm_cell_dp (
 
   erm_fma_dp_add u_add (
       .clk            (clk),
-      .add_ctl_p1     (cell_ctl_p1),
+      .add_ctl_p1     (cell_ctl_p1[ERM_CTL_MX-1:0]),
       .add_mul_s_p1   (cell_mul_s_p1),
       .add_mul_c_p1   (cell_mul_c_p1),
       .add_mul_wrap_p1(cell_mul_wrap_p1),
@@ -447,7 +449,7 @@ module erm_cell_dp (
 
   erm_fma_dp_norm u_norm (
       .clk            (clk),
-      .nrm_ctl_p2     (cell_ctl_p2),
+      .nrm_ctl_p2     (cell_ctl_p2[ERM_CTL_MX-1:0]),
       .nrm_mag_p2     (cell_mag_p2),
       .nrm_exp_base_p2(cell_exp_base_p2),
       .nrm_limit_p2   (cell_limit_p2),
@@ -465,7 +467,7 @@ module erm_cell_dp (
 
   erm_fma_dp_round u_round (
       .clk            (clk),
-      .rnd_ctl_p3     (cell_ctl_p3),
+      .rnd_ctl_p3     (cell_ctl_p3[ERM_CTL_MX-1:0]),
       .rnd_sig_p3     (cell_sig_p3),
       .rnd_lost_p3    (cell_lost_p3),
       .rnd_zero_p3    (cell_zero_p3),

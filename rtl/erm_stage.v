@@ -1,9 +1,9 @@
-// One stage of the array across all lanes. The row sideband and the A beat
-// pass through four skew registers to the next stage with their parity
-// untouched, while the stage selects the B bank named by the row, checks the
-// sideband and bank tag, and drives the step controls of its cells from a
-// local parity-protected pipeline. Every check of a step is folded into one
-// registered record (lowest lane, lowest type) and into the row's failed bit.
+// One stage of the array across all lanes. The row sideband, the A beat and
+// (LP) the A scales pass through four skew registers to the next stage with
+// their parity untouched, while the stage selects the B bank named by the row,
+// checks the sideband and bank tag, and drives the step controls and block
+// scales of its cells. Every check of a step is folded into one registered
+// record (lowest lane, lowest type) and into the row's failed bit.
 module erm_stage #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -20,6 +20,11 @@ module erm_stage #(
     input wire [     51:0] stg_sb_in,
     input wire [  A_W-1:0] stg_a_in,
     input wire [A_W/8-1:0] stg_apar_in,
+    // The DP build and the last stages leave scale bytes unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [     15:0] stg_ascale_in,
+    input wire [      1:0] stg_aspar_in,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Incoming partial, cycle P0
     input wire [  LANES*LANE_W-1:0] stg_p_in,
@@ -38,10 +43,20 @@ module erm_stage #(
     input wire [               3:0] bh_bank1_tag,
     input wire                      bh_bank1_tagpar,
 
-    // Sideband and A beat to the next stage, L cycles later
+    // B scales of both banks, one byte and parity bit per lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [LANES*8-1:0] bh_bank0_scale,
+    input wire [  LANES-1:0] bh_bank0_spar,
+    input wire [LANES*8-1:0] bh_bank1_scale,
+    input wire [  LANES-1:0] bh_bank1_spar,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Sideband, A beat and A scales to the next stage, L cycles later
     output wire [     51:0] stg_sb_out,
     output wire [  A_W-1:0] stg_a_out,
     output wire [A_W/8-1:0] stg_apar_out,
+    output wire [     15:0] stg_ascale_out,
+    output wire [      1:0] stg_aspar_out,
 
     // Registered outgoing partial
     output wire [  LANES*LANE_W-1:0] stg_p_out,
@@ -119,6 +134,53 @@ module erm_stage #(
   assign stg_a_out = stg_a_skew_q[(ERM_L-1)*A_W+:A_W];
   assign stg_apar_out = stg_apar_skew_q[(ERM_L-1)*A_W/8+:A_W/8];
 
+  // A scale skew, LP only. A byte is carried only while a later stage reads
+  // it (stages 3 to 6 drop byte 0, stage 7 carries none) and a dropped byte
+  // leaves as zero with good parity. The parity is checked by the cells that
+  // read the byte, on mx rows only.
+  localparam integer SCALE_GROUP = STAGE / ERM_SCALE_GROUP_STAGES;
+  localparam integer SCALE_KEEP_FIRST = (STAGE + 1) / ERM_SCALE_GROUP_STAGES;
+
+  genvar group;
+
+  generate
+    if (VARIANT == ERM_VARIANT_LP) begin : g_ascale
+      for (group = 0; group < ERM_SCALE_GROUPS; group = group + 1) begin : g_group
+        if (group >= SCALE_KEEP_FIRST) begin : g_keep
+          reg [ERM_L*ERM_SCALE_W-1:0] stg_ascale_skew_q;
+          reg [            ERM_L-1:0] stg_aspar_skew_q;
+
+          always @(posedge clk) begin
+            if (stg_sb_in[ERM_SB_VALID]) begin
+              stg_ascale_skew_q[0+:ERM_SCALE_W] <= stg_ascale_in[group*ERM_SCALE_W+:ERM_SCALE_W];
+              stg_aspar_skew_q[0] <= stg_aspar_in[group];
+            end
+          end
+
+          for (pos = 1; pos < ERM_L; pos = pos + 1) begin : g_skew
+            always @(posedge clk) begin
+              if (stg_sb_skew_q[pos-1][ERM_SB_VALID]) begin
+                stg_ascale_skew_q[pos*ERM_SCALE_W+:ERM_SCALE_W] <=
+                    stg_ascale_skew_q[(pos-1)*ERM_SCALE_W+:ERM_SCALE_W];
+                stg_aspar_skew_q[pos] <= stg_aspar_skew_q[pos-1];
+              end
+            end
+          end
+
+          assign stg_ascale_out[group*ERM_SCALE_W+:ERM_SCALE_W] =
+              stg_ascale_skew_q[(ERM_L-1)*ERM_SCALE_W+:ERM_SCALE_W];
+          assign stg_aspar_out[group] = stg_aspar_skew_q[ERM_L-1];
+        end else begin : g_drop
+          assign stg_ascale_out[group*ERM_SCALE_W+:ERM_SCALE_W] = {ERM_SCALE_W{1'b0}};
+          assign stg_aspar_out[group] = 1'b0;
+        end
+      end
+    end else begin : g_no_ascale
+      assign stg_ascale_out = {2 * ERM_SCALE_W{1'b0}};
+      assign stg_aspar_out  = 2'b00;
+    end
+  endgenerate
+
   // M0 sideband fields and checks
   wire stg_valid_m0 = stg_sb_in[ERM_SB_VALID];
   wire [ERM_SLOT_W-1:0] stg_slot_m0 = stg_sb_in[ERM_SB_SLOT_LSB+:ERM_SLOT_W];
@@ -137,6 +199,15 @@ module erm_stage #(
   wire [A_SLICE_W-1:0] stg_a_m0 = stg_a_in[STAGE*A_SLICE_W+:A_SLICE_W];
   wire [A_SLICE_PW-1:0] stg_apar_m0 = stg_apar_in[STAGE*A_SLICE_PW+:A_SLICE_PW];
 
+  // Scales of this stage's block, B from the row's bank. The DP cells take
+  // none.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ERM_SCALE_W-1:0] stg_ascale_m0 = stg_ascale_in[SCALE_GROUP*ERM_SCALE_W+:ERM_SCALE_W];
+  wire stg_aspar_m0 = stg_aspar_in[SCALE_GROUP];
+  wire [LANES*ERM_SCALE_W-1:0] stg_bscale_m0 = stg_bsel_m0 ? bh_bank1_scale : bh_bank0_scale;
+  wire [LANES-1:0] stg_bspar_m0 = stg_bsel_m0 ? bh_bank1_spar : bh_bank0_spar;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Step controls, M0 to P3, with parity carried from M0
   wire [ERM_CTL_W-1:0] stg_ctl_m0;
   assign stg_ctl_m0[ERM_CTL_VALID] = stg_valid_m0;
@@ -145,6 +216,7 @@ module erm_stage #(
   assign stg_ctl_m0[ERM_CTL_OUTFLUSH] = stg_sb_in[ERM_SB_OUTFLUSH];
   assign stg_ctl_m0[ERM_CTL_ASIGNED] = stg_sb_in[ERM_SB_ASIGNED];
   assign stg_ctl_m0[ERM_CTL_BSIGNED] = stg_sb_in[ERM_SB_BSIGNED];
+  assign stg_ctl_m0[ERM_CTL_MX] = stg_sb_in[ERM_SB_MX];
 
   reg  [ERM_CTL_W-1:0] stg_ctl_q   [1:STEPS-1];
   reg                  stg_ctlpar_q[1:STEPS-1];
@@ -232,6 +304,10 @@ module erm_stage #(
             .cell_bpar_m0  (stg_bpar_m0[lane*LANE_PW+:LANE_PW]),
             .cell_c_p0     (stg_p_in[lane*LANE_W+:LANE_W]),
             .cell_cpar_p0  (stg_ppar_in[lane*LANE_PW+:LANE_PW]),
+            .cell_ascale_m0(stg_ascale_m0),
+            .cell_aspar_m0 (stg_aspar_m0),
+            .cell_bscale_m0(stg_bscale_m0[lane*ERM_SCALE_W+:ERM_SCALE_W]),
+            .cell_bspar_m0 (stg_bspar_m0[lane]),
             .cell_sr_p1    (stg_sb_p1[ERM_SB_SR]),
             .cell_seed_p1  (stg_sb_p1[ERM_SB_SEED_LSB+:ERM_SR_W]),
             .cell_row_p1   (stg_sb_p1[ERM_SB_ROW_LSB+:ERM_ROW_W]),

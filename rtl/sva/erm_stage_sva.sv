@@ -5,7 +5,8 @@ module erm_stage_sva #(
     parameter integer LANE_W = 32,
     parameter integer A_W = 256,
     parameter integer M_LAT = 2,
-    parameter integer STEPS = 6
+    parameter integer STEPS = 6,
+    parameter integer STAGE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +14,8 @@ module erm_stage_sva #(
     input wire [       51:0] stg_sb_in,
     input wire [    A_W-1:0] stg_a_in,
     input wire [  A_W/8-1:0] stg_apar_in,
+    input wire [       15:0] stg_ascale_in,
+    input wire [        1:0] stg_aspar_in,
     input wire [        3:0] stg_flags_in,
     input wire               stg_failed_in,
     input wire               stg_fpar_in,
@@ -20,9 +23,15 @@ module erm_stage_sva #(
     input wire               bh_bank0_tagpar,
     input wire [        3:0] bh_bank1_tag,
     input wire               bh_bank1_tagpar,
+    input wire [LANES*8-1:0] bh_bank0_scale,
+    input wire [  LANES-1:0] bh_bank0_spar,
+    input wire [LANES*8-1:0] bh_bank1_scale,
+    input wire [  LANES-1:0] bh_bank1_spar,
     input wire [       51:0] stg_sb_out,
     input wire [    A_W-1:0] stg_a_out,
     input wire [  A_W/8-1:0] stg_apar_out,
+    input wire [       15:0] stg_ascale_out,
+    input wire [        1:0] stg_aspar_out,
     input wire [        3:0] stg_flags_out,
     input wire               stg_failed_out,
     input wire               stg_fpar_out,
@@ -32,11 +41,15 @@ module erm_stage_sva #(
 
     input wire [STEPS*LANES*16-1:0] stg_cell_chk,
     input wire [       LANES*4-1:0] stg_cell_flags,
-    input wire [               8:0] stg_ctl_m0,
-    input wire [               8:0] stg_ctl_p3,
+    input wire [               9:0] stg_ctl_m0,
+    input wire [               9:0] stg_ctl_p3,
     input wire                      stg_ctlpar_err_p3,
     input wire [               1:0] stg_fail_m_p0,
-    input wire [              51:0] stg_sb_p1
+    input wire [              51:0] stg_sb_p1,
+    input wire [               7:0] stg_ascale_m0,
+    input wire                      stg_aspar_m0,
+    input wire [       LANES*8-1:0] stg_bscale_m0,
+    input wire [         LANES-1:0] stg_bspar_m0
 );
 
   `include "erm_dpas_defs.vh"
@@ -99,6 +112,39 @@ module erm_stage_sva #(
       stg_apar_in, ERM_L
   ));
 
+  // A scale skew. A byte is carried while a later stage reads it, and the DP
+  // build carries none.
+  for (genvar group = 0; group < ERM_SCALE_GROUPS; group++) begin : g_ascale
+    localparam bit KEEP = VARIANT == ERM_VARIANT_LP &&
+        group >= (STAGE + 1) / ERM_SCALE_GROUP_STAGES;
+
+    if (KEEP) begin : g_keep
+      a_ascale_skew :
+      assert property (@(posedge clk) disable iff (!rst_n) warm >= ERM_L && $past(
+          stg_sb_in[ERM_SB_VALID], ERM_L
+      ) |-> {stg_aspar_out[group], stg_ascale_out[group*8+:8]} == $past(
+          {stg_aspar_in[group], stg_ascale_in[group*8+:8]}, ERM_L
+      ));
+    end else begin : g_drop
+      a_ascale_drop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {stg_aspar_out[group], stg_ascale_out[group*8+:8]} == 9'd0);
+    end
+  end
+
+  // Scales at M0, the row's group of A and the row's bank of B
+  localparam integer SCALE_GROUP = STAGE / ERM_SCALE_GROUP_STAGES;
+
+  a_ascale_m0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {stg_aspar_m0, stg_ascale_m0} ==
+          {stg_aspar_in[SCALE_GROUP], stg_ascale_in[SCALE_GROUP*8+:8]});
+
+  a_bscale_m0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {stg_bspar_m0, stg_bscale_m0} == (stg_sb_in[ERM_SB_BSEL] ?
+          {bh_bank1_spar, bh_bank1_scale} : {bh_bank0_spar, bh_bank0_scale}));
+
   // The cells read the row's stochastic rounding fields from this position
   a_sb_p1 :
   assert property (@(posedge clk) disable iff (!rst_n) warm > M_LAT |-> stg_sb_p1 == sb_d[M_LAT+1]);
@@ -108,6 +154,12 @@ module erm_stage_sva #(
       warm < ERM_L |-> !stg_sb_out[ERM_SB_VALID] && !stg_sb_out[ERM_SB_PRE_VALID]);
 
   // Step controls
+  a_ctl_m0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_ctl_m0 == {stg_sb_in[ERM_SB_MX], stg_sb_in[ERM_SB_BSIGNED], stg_sb_in[ERM_SB_ASIGNED],
+                     stg_sb_in[ERM_SB_OUTFLUSH], stg_sb_in[ERM_SB_INFLUSH],
+                     stg_sb_in[ERM_SB_FMT_LSB+:4], stg_sb_in[ERM_SB_VALID]});
+
   a_ctl_p3 :
   assert property (@(posedge clk) disable iff (!rst_n)
       warm >= STEPS |-> stg_ctl_p3 == ctl_d[STEPS-1]);
@@ -224,6 +276,9 @@ module erm_stage_sva #(
   c_failed_row :
   cover property (@(posedge clk) disable iff (!rst_n)
       stg_failed_out && sb_d[STEPS][ERM_SB_VALID] && !failed_in_d[STEPS-M_LAT]);
+  c_mx_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stg_sb_in[ERM_SB_VALID] && stg_sb_in[ERM_SB_MX]);
   c_row_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
       stg_sb_in[ERM_SB_VALID] ##1 stg_sb_in[ERM_SB_VALID]);
@@ -236,13 +291,16 @@ bind erm_stage erm_stage_sva #(
     .LANE_W (LANE_W),
     .A_W    (A_W),
     .M_LAT  (M_LAT),
-    .STEPS  (STEPS)
+    .STEPS  (STEPS),
+    .STAGE  (STAGE)
 ) u_erm_stage_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .stg_sb_in        (stg_sb_in),
     .stg_a_in         (stg_a_in),
     .stg_apar_in      (stg_apar_in),
+    .stg_ascale_in    (stg_ascale_in),
+    .stg_aspar_in     (stg_aspar_in),
     .stg_flags_in     (stg_flags_in),
     .stg_failed_in    (stg_failed_in),
     .stg_fpar_in      (stg_fpar_in),
@@ -250,9 +308,15 @@ bind erm_stage erm_stage_sva #(
     .bh_bank0_tagpar  (bh_bank0_tagpar),
     .bh_bank1_tag     (bh_bank1_tag),
     .bh_bank1_tagpar  (bh_bank1_tagpar),
+    .bh_bank0_scale   (bh_bank0_scale),
+    .bh_bank0_spar    (bh_bank0_spar),
+    .bh_bank1_scale   (bh_bank1_scale),
+    .bh_bank1_spar    (bh_bank1_spar),
     .stg_sb_out       (stg_sb_out),
     .stg_a_out        (stg_a_out),
     .stg_apar_out     (stg_apar_out),
+    .stg_ascale_out   (stg_ascale_out),
+    .stg_aspar_out    (stg_aspar_out),
     .stg_flags_out    (stg_flags_out),
     .stg_failed_out   (stg_failed_out),
     .stg_fpar_out     (stg_fpar_out),
@@ -265,5 +329,9 @@ bind erm_stage erm_stage_sva #(
     .stg_ctl_p3       (stg_ctl_step[STEPS-1]),
     .stg_ctlpar_err_p3(stg_ctlpar_err_p3),
     .stg_fail_m_p0    (stg_fail_m_q[M_LAT]),
-    .stg_sb_p1        (stg_sb_skew_q[M_LAT])
+    .stg_sb_p1        (stg_sb_skew_q[M_LAT]),
+    .stg_ascale_m0    (stg_ascale_m0),
+    .stg_aspar_m0     (stg_aspar_m0),
+    .stg_bscale_m0    (stg_bscale_m0),
+    .stg_bspar_m0     (stg_bspar_m0)
 );

@@ -73,7 +73,8 @@ module stage_bench #(
   localparam integer G_LANE_FLAGS = 6;
   localparam integer G_SR = 7;
   localparam integer G_DOT = 8;
-  localparam integer GROUPS = 9;
+  localparam integer G_ASCALE = 9;
+  localparam integer GROUPS = 10;
 
   // Outcomes of a flip
   localparam integer O_FLIPS = 0;
@@ -170,10 +171,16 @@ module stage_bench #(
   logic [P_W/8-1:0] bank_par[2];
   logic [ERM_SLOT_W-1:0] bank_tag[2];
   logic bank_tagpar[2];
+  logic [2*ERM_SCALE_W-1:0] ascale_in;
+  logic [1:0] aspar_in;
+  logic [LANES*ERM_SCALE_W-1:0] bank_scale[2];
+  logic [LANES-1:0] bank_spar[2];
 
   wire [ERM_SB_W-1:0] sb_out;
   wire [A_W-1:0] a_out;
   wire [A_W/8-1:0] apar_out;
+  wire [2*ERM_SCALE_W-1:0] ascale_out;
+  wire [1:0] aspar_out;
   wire [P_W-1:0] p_out;
   wire [P_W/8-1:0] ppar_out;
   wire [ERM_FLAG_W-1:0] flags_out;
@@ -197,6 +204,8 @@ module stage_bench #(
       .stg_sb_in      (sb_in),
       .stg_a_in       (a_in),
       .stg_apar_in    (apar_in),
+      .stg_ascale_in  (ascale_in),
+      .stg_aspar_in   (aspar_in),
       .stg_p_in       (p_in),
       .stg_ppar_in    (ppar_in),
       .stg_flags_in   (flags_in),
@@ -210,9 +219,15 @@ module stage_bench #(
       .bh_bank1_par   (bank_par[1]),
       .bh_bank1_tag   (bank_tag[1]),
       .bh_bank1_tagpar(bank_tagpar[1]),
+      .bh_bank0_scale (bank_scale[0]),
+      .bh_bank0_spar  (bank_spar[0]),
+      .bh_bank1_scale (bank_scale[1]),
+      .bh_bank1_spar  (bank_spar[1]),
       .stg_sb_out     (sb_out),
       .stg_a_out      (a_out),
       .stg_apar_out   (apar_out),
+      .stg_ascale_out (ascale_out),
+      .stg_aspar_out  (aspar_out),
       .stg_p_out      (p_out),
       .stg_ppar_out   (ppar_out),
       .stg_flags_out  (flags_out),
@@ -240,10 +255,30 @@ module stage_bench #(
   logic [ERM_SB_W-1:0] h_sb[HIST];
   logic [A_W-1:0] h_a[HIST];
   logic [A_W/8-1:0] h_apar[HIST];
+  logic [2*ERM_SCALE_W-1:0] h_ascale[HIST];
+  logic [1:0] h_aspar[HIST];
   int h_row[HIST];
   logic [ERM_FLAG_W-1:0] h_flags_in[HIST];
   logic h_failed_in[HIST];
   logic [ERM_CHK_W-1:0] h_chk[HIST][STEPS][LANES];
+
+  // An A scale byte rides the skew only in the LP build and only while a
+  // later stage reads it
+  function automatic bit scale_kept(input int group);
+    return VARIANT == ERM_VARIANT_LP && group >= (STAGE + 1) / ERM_SCALE_GROUP_STAGES;
+  endfunction
+
+  function automatic logic [2*ERM_SCALE_W+1:0] scale_expected(input int past);
+    logic [2*ERM_SCALE_W+1:0] expected;
+    expected = '0;
+    for (int group = 0; group < ERM_SCALE_GROUPS; group++) begin
+      if (scale_kept(group)) begin
+        expected[group*ERM_SCALE_W+:ERM_SCALE_W] = h_ascale[past][group*ERM_SCALE_W+:ERM_SCALE_W];
+        expected[2*ERM_SCALE_W+group] = h_aspar[past][group];
+      end
+    end
+    return expected;
+  endfunction
 
   function automatic int slot_of(input int cycle);
     return ((cycle % HIST) + HIST) % HIST;
@@ -278,6 +313,8 @@ module stage_bench #(
   bit obs_a_change;
   bit obs_a_par;
   bit obs_a_used;
+  bit obs_ascale_change;
+  bit obs_ascale_par;
   bit [LANES-1:0] obs_p_change;
   bit [LANES-1:0] obs_p_par;
   bit obs_flags_change;
@@ -328,6 +365,9 @@ module stage_bench #(
     if (sb_out !== h_sb[past]) report($sformatf("sb_out %h, expected %h", sb_out, h_sb[past]));
     if (h_sb[past][ERM_SB_VALID] && {a_out, apar_out} !== {h_a[past], h_apar[past]})
       report("A beat or its parity changed through the skew");
+    if (h_sb[past][ERM_SB_VALID] && {aspar_out, ascale_out} !== scale_expected(past))
+      report($sformatf(
+             "A scales %h parity %b, expected %h", ascale_out, aspar_out, scale_expected(past)));
 
     // Records of every step
     for (int step = 0; step < STEPS; step++) begin
@@ -432,6 +472,23 @@ module stage_bench #(
           obs_a_used |= data_changed || apar_out[k] !== h_apar[past][k];
         end
       end
+      for (int group = 0; group < ERM_SCALE_GROUPS; group++) begin
+        if (scale_kept(group)) begin
+          logic [ERM_SCALE_W-1:0] scale;
+          scale = ascale_out[group*ERM_SCALE_W+:ERM_SCALE_W];
+          if (scale !== h_ascale[past][group*ERM_SCALE_W+:ERM_SCALE_W]) begin
+            if (obs_text == "")
+              obs_text = $sformatf(
+                  "A scale %0d %h, expected %h",
+                  group,
+                  scale,
+                  h_ascale[past][group*ERM_SCALE_W+:ERM_SCALE_W]
+              );
+            obs_ascale_change = 1'b1;
+          end
+          obs_ascale_par |= aspar_out[group] !== ^scale;
+        end
+      end
     end
 
     // Records. The lane 0 checks of the P3 cell are read one edge before
@@ -518,6 +575,10 @@ module stage_bench #(
     logic [P_W/8-1:0] par[2];
     logic [ERM_SLOT_W-1:0] tag[2];
     logic tagpar[2];
+    logic [2*ERM_SCALE_W-1:0] ascale;
+    logic [1:0] aspar;
+    logic [LANES*ERM_SCALE_W-1:0] scale[2];
+    logic [LANES-1:0] spar[2];
     logic [P_W-1:0] p;
     logic [P_W/8-1:0] ppar;
     logic [ERM_FLAG_W-1:0] flags;
@@ -554,6 +615,10 @@ module stage_bench #(
       sb[ERM_SB_ROW_LSB+:ERM_ROW_W] = vec_row[row];
       sb[ERM_SB_SR] = vec_sr[row];
       sb[ERM_SB_SEED_LSB+:ERM_SR_W] = vec_seed[row];
+
+      // The LP vectors carry no block scaling. The DP cell must ignore mx, so
+      // its rows keep the random bit.
+      if (VARIANT == ERM_VARIANT_LP) sb[ERM_SB_MX] = 1'b0;
     end
     sb[ERM_SB_PAR] = 1'b0;
     sb[ERM_SB_PAR] = ^sb;
@@ -585,6 +650,12 @@ module stage_bench #(
       end
     end
 
+    // A scales with good parity
+    ascale = 16'($urandom);
+    for (int group = 0; group < ERM_SCALE_GROUPS; group++) begin
+      aspar[group] = ^ascale[group*ERM_SCALE_W+:ERM_SCALE_W];
+    end
+
     // B banks. The other bank holds noise with random parity and tag.
     for (int bank = 0; bank < 2; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -593,10 +664,15 @@ module stage_bench #(
       end
       tag[bank] = 4'($urandom);
       tagpar[bank] = 1'($urandom);
+      for (int lane = 0; lane < LANES; lane++) begin
+        scale[bank][lane*ERM_SCALE_W+:ERM_SCALE_W] = 8'($urandom);
+        spar[bank][lane] = 1'($urandom);
+      end
     end
     if (valid) begin
       tag[bsel] = sb[ERM_SB_SLOT_LSB+:ERM_SLOT_W];
       for (int lane = 0; lane < LANES; lane++) begin
+        spar[bsel][lane] = ^scale[bsel][lane*ERM_SCALE_W+:ERM_SCALE_W];
         data[bsel][lane*LANE_W+:LANE_W] = vec_b[row][lane][LANE_W-1:0];
         par[bsel][lane*LANE_PAR+:LANE_PAR] = lane_par(vec_b[row][lane][LANE_W-1:0]);
         if (faults && chance(24)) begin
@@ -655,6 +731,8 @@ module stage_bench #(
     h_sb[slot] = sb;
     h_a[slot] = a;
     h_apar[slot] = apar;
+    h_ascale[slot] = ascale;
+    h_aspar[slot] = aspar;
     h_row[slot] = row;
     h_flags_in[slot] = flags;
     h_failed_in[slot] = failed;
@@ -662,7 +740,11 @@ module stage_bench #(
     sb_in <= sb;
     a_in <= a;
     apar_in <= apar;
+    ascale_in <= ascale;
+    aspar_in <= aspar;
     bank_data <= data;
+    bank_scale <= scale;
+    bank_spar <= spar;
     bank_par <= par;
     bank_tag <= tag;
     bank_tagpar <= tagpar;
@@ -672,6 +754,44 @@ module stage_bench #(
     failed_in <= failed;
     fpar_in <= fpar;
   endtask
+
+  // Scales at the LP cells in M0. A cell reads the A scale of its stage's
+  // group and the B scale of its own lane from the row's bank.
+  if (VARIANT == ERM_VARIANT_LP) begin : g_cell_scales
+    localparam integer GROUP = STAGE / ERM_SCALE_GROUP_STAGES;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      wire [ERM_SCALE_W-1:0] ascale_seen = dut.g_lp.g_lane[lane].u_cell.cell_ascale_m0;
+      wire aspar_seen = dut.g_lp.g_lane[lane].u_cell.cell_aspar_m0;
+      wire [ERM_SCALE_W-1:0] bscale_seen = dut.g_lp.g_lane[lane].u_cell.cell_bscale_m0;
+      wire bspar_seen = dut.g_lp.g_lane[lane].u_cell.cell_bspar_m0;
+      wire bank = sb_in[ERM_SB_BSEL];
+
+      always @(posedge clk) begin
+        if (rst_n && !stop && !flip_mode && cycle >= WARM && sb_in[ERM_SB_VALID]) begin
+          if ({aspar_seen, ascale_seen} !==
+              {aspar_in[GROUP], ascale_in[GROUP*ERM_SCALE_W+:ERM_SCALE_W]})
+            report($sformatf(
+                   "lane %0d A scale %h parity %b at M0, expected %h",
+                   lane,
+                   ascale_seen,
+                   aspar_seen,
+                   ascale_in[GROUP*ERM_SCALE_W+:ERM_SCALE_W]
+                   ));
+          if ({bspar_seen, bscale_seen} !==
+              {bank_spar[bank][lane], bank_scale[bank][lane*ERM_SCALE_W+:ERM_SCALE_W]})
+            report($sformatf(
+                   "lane %0d B scale %h parity %b at M0, expected %h of bank %0d",
+                   lane,
+                   bscale_seen,
+                   bspar_seen,
+                   bank_scale[bank][lane*ERM_SCALE_W+:ERM_SCALE_W],
+                   bank
+                   ));
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && !stop && (!done || flip_mode)) begin
@@ -692,7 +812,7 @@ module stage_bench #(
   end
 
   // Flip sweep over the stage's own registers from the flop list: the A skew
-  // with its parity, the sideband skew, the step controls with their parity,
+  // with its parity, the A scale skew (LP), the sideband skew, the step controls with their parity,
   // the failed and flags path, the records, and the lane output registers of
   // the result and flags. In LP the random value and dot unit registers of
   // each lane are swept too, because they take their position, sideband
@@ -754,9 +874,13 @@ module stage_bench #(
     return text.len() >= tail.len() && text.substr(text.len() - tail.len(), text.len() - 1) == tail;
   endfunction
 
-  // Stochastic rounding and the dot unit exist only in the LP cell
+  // Stochastic rounding, the dot unit and the scale skew exist only in LP
   function automatic bit group_used(input int group);
     return VARIANT == ERM_VARIANT_LP || group < G_SR;
+  endfunction
+
+  function automatic bit group_full(input int group);
+    return group == G_SR || group == G_DOT;
   endfunction
 
   function automatic string group_name(input int group);
@@ -769,6 +893,7 @@ module stage_bench #(
       G_PART: return "lane result";
       G_SR: return "random value";
       G_DOT: return "INT4 dot unit";
+      G_ASCALE: return "A scale skew";
       default: return "lane flags";
     endcase
   endfunction
@@ -783,6 +908,7 @@ module stage_bench #(
       G_REC: return "none, a record bit only replays the row";
       G_SR: return "type 7 in the P2 record or type 9 in the P3 record, same lane";
       G_DOT: return "type 6 in a record of the same lane";
+      G_ASCALE: return "A parity (1) of the stage that reads the scale";
       default: return "partial parity (4) of the next stage in the same lane";
     endcase
   endfunction
@@ -793,6 +919,7 @@ module stage_bench #(
     lane = 0;
     if (starts_with(path, "stg_a_skew_q") || starts_with(path, "stg_apar_skew_q")) return G_A;
     if (starts_with(path, "stg_sb_skew_q")) return G_SB;
+    if (starts_with(path, "g_ascale.")) return G_ASCALE;
     if (starts_with(path, "stg_ctl_q") || starts_with(path, "stg_ctlpar_q")) return G_CTL;
     if (starts_with(
             path, "stg_fail_m_q"
@@ -816,7 +943,7 @@ module stage_bench #(
       end
       if (VARIANT == ERM_VARIANT_LP) begin
         prefix = $sformatf("g_lp.g_lane[%0d].u_cell.", k);
-        lane = k;
+        lane   = k;
         if (starts_with(path, {prefix, "u_sr."})) return G_SR;
         if (starts_with(path, {prefix, "u_mul."}) && !starts_with(path, {prefix, "u_mul.g_slice"}))
           return G_DOT;
@@ -882,7 +1009,7 @@ module stage_bench #(
   // A sampled sweep still flips one bit of every register. The random value
   // and dot unit registers are few, so they are flipped in full.
   function automatic bit flip_kept(input int index, input int bit_index, input int round);
-    return flop_group[index] >= G_SR || sample_keep(index, bit_index, round) ||
+    return group_full(flop_group[index]) || sample_keep(index, bit_index, round) ||
         (bit_index == sample_pick(index, 0, flop_width[index]) &&
          round == sample_pick(index, 1, FLIP_ROUNDS));
   endfunction
@@ -892,6 +1019,7 @@ module stage_bench #(
     text = "";
     if (obs_sb_par) text = {text, " sideband parity,"};
     if (obs_a_par) text = {text, " A parity,"};
+    if (obs_ascale_par) text = {text, " A scale parity,"};
     for (int lane = 0; lane < LANES; lane++) begin
       if (obs_p_par[lane]) text = {text, $sformatf(" partial parity lane %0d,", lane)};
     end
@@ -926,6 +1054,8 @@ module stage_bench #(
     obs_a_change = 1'b0;
     obs_a_par = 1'b0;
     obs_a_used = 1'b0;
+    obs_ascale_change = 1'b0;
+    obs_ascale_par = 1'b0;
     obs_p_change = '0;
     obs_p_par = '0;
     obs_flags_change = 1'b0;
@@ -949,12 +1079,13 @@ module stage_bench #(
     // Verdict
     group = flop_group[index];
     lane = flop_lane[index];
-    changed = obs_sb_change || obs_a_change || |obs_p_change || obs_flags_change ||
+    changed = obs_sb_change || obs_a_change || obs_ascale_change || |obs_p_change || obs_flags_change ||
         obs_failed_change;
-    flagged = obs_sb_par || obs_a_par || |obs_p_par || obs_fpar || |obs_rec;
+    flagged = obs_sb_par || obs_a_par || obs_ascale_par || |obs_p_par || obs_fpar || |obs_rec;
     shadowed = 1'b0;
     case (group)
       G_A: specified = obs_a_par;
+      G_ASCALE: specified = obs_ascale_par;
       G_SB: specified = obs_sb_par;
       G_CTL: begin
         int lowest;
@@ -996,6 +1127,7 @@ module stage_bench #(
       outcome[group][O_SHADOWED]++;
     end else begin
       waived = flop_waiver[index] >= 0 && obs_flags_change && !obs_sb_change && !obs_a_change &&
+          !obs_ascale_change &&
           !(|obs_p_change) && !obs_failed_change;
       if (waived) outcome[group][O_WAIVED]++;
       else outcome[group][flagged?O_OTHER : O_MISSED]++;
@@ -1082,10 +1214,10 @@ module stage_bench #(
         errors++;
       end
     end
-    $display("  changed: the row's result, flags, failed bit, sideband or an A byte of a later");
-    $display("  stage differs. shadowed: a control flip whose P3 record names the lower type that");
-    $display("  the lane 0 cell raised in the same step. flagged: unchanged, but a record or a");
-    $display("  parity error downstream replays it.");
+    $display("  changed: the row's result, flags, failed bit, sideband, or an A byte or scale");
+    $display("  of a later stage differs. shadowed: a control flip whose P3 record names the");
+    $display("  lower type that the lane 0 cell raised in the same step. flagged: unchanged,");
+    $display("  but a record or a parity error downstream replays it.");
     $display("  none: unchanged and unflagged, of them %0d A flips in slices of this or an earlier",
              outcome[G_A][O_USED_SLICE]);
     $display("  stage and %0d record lane or type flips without a detection",
@@ -1165,6 +1297,8 @@ module stage_bench #(
       h_sb[k] = '0;
       h_a[k] = '0;
       h_apar[k] = '0;
+      h_ascale[k] = '0;
+      h_aspar[k] = '0;
       h_row[k] = -1;
       h_flags_in[k] = '0;
       h_failed_in[k] = 1'b0;
@@ -1175,6 +1309,8 @@ module stage_bench #(
     sb_in = '0;
     a_in = '0;
     apar_in = '0;
+    ascale_in = '0;
+    aspar_in = '0;
     p_in = '0;
     ppar_in = '0;
     flags_in = '0;
@@ -1185,6 +1321,8 @@ module stage_bench #(
       bank_par[bank] = '0;
       bank_tag[bank] = '0;
       bank_tagpar[bank] = 1'b0;
+      bank_scale[bank] = '0;
+      bank_spar[bank] = '0;
     end
 
     repeat (4) @(posedge clk);
