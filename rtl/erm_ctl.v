@@ -26,6 +26,7 @@ module erm_ctl #(
     input  wire [A_W-1:0] s_a_tdata,
     input  wire           s_a_tlast,
     input  wire [    7:0] s_a_tid,
+    input  wire [   15:0] s_a_tuser,
 
     // B operand
     input  wire         s_b_tvalid,
@@ -33,6 +34,7 @@ module erm_ctl #(
     input  wire [511:0] s_b_tdata,
     input  wire         s_b_tlast,
     input  wire [  7:0] s_b_tid,
+    input  wire [ 31:0] s_b_tuser,
 
     // C operand
     input  wire           s_c_tvalid,
@@ -68,13 +70,18 @@ module erm_ctl #(
     output wire         sbuf_bwr_valid,
     output wire [  3:0] sbuf_bwr_slot,
     output wire [  2:0] sbuf_bwr_beat,
+    output wire         sbuf_bwr_bt,
     output wire [511:0] sbuf_bwr_data,
     output wire [ 63:0] sbuf_bwr_par,
+    output wire [ 31:0] sbuf_bwr_scale,
+    output wire [  3:0] sbuf_bwr_spar,
 
     // Stage 0 inputs
     output wire [              51:0] seq_sb,
     output wire [           A_W-1:0] sbuf_a_row,
     output wire [         A_W/8-1:0] sbuf_apar_row,
+    output wire [              15:0] sbuf_ascale_row,
+    output wire [               1:0] sbuf_aspar_row,
     output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
@@ -105,6 +112,7 @@ module erm_ctl #(
   wire [ 3:0] seq_bfill_slot;
   wire [ 7:0] seq_bfill_tag;
   wire [ 3:0] seq_bfill_beats;
+  wire        seq_bfill_bt;
   wire        seq_cfill_valid;
   wire [ 3:0] seq_cfill_slot;
   wire [ 7:0] seq_cfill_tag;
@@ -222,6 +230,7 @@ module erm_ctl #(
       .seq_bfill_slot    (seq_bfill_slot),
       .seq_bfill_tag     (seq_bfill_tag),
       .seq_bfill_beats   (seq_bfill_beats),
+      .seq_bfill_bt      (seq_bfill_bt),
       .sbuf_bdone        (sbuf_bdone),
       .sbuf_bbad         (sbuf_bbad),
       .seq_cfill_valid   (seq_cfill_valid),
@@ -276,11 +285,13 @@ module erm_ctl #(
       .s_a_tdata      (s_a_tdata),
       .s_a_tlast      (s_a_tlast),
       .s_a_tid        (s_a_tid),
+      .s_a_tuser      (s_a_tuser),
       .s_b_tvalid     (s_b_tvalid),
       .s_b_tready     (s_b_tready),
       .s_b_tdata      (s_b_tdata),
       .s_b_tlast      (s_b_tlast),
       .s_b_tid        (s_b_tid),
+      .s_b_tuser      (s_b_tuser),
       .s_c_tvalid     (s_c_tvalid),
       .s_c_tready     (s_c_tready),
       .s_c_tdata      (s_c_tdata),
@@ -296,6 +307,7 @@ module erm_ctl #(
       .seq_bfill_slot (seq_bfill_slot),
       .seq_bfill_tag  (seq_bfill_tag),
       .seq_bfill_beats(seq_bfill_beats),
+      .seq_bfill_bt   (seq_bfill_bt),
       .sbuf_bdone     (sbuf_bdone),
       .sbuf_bbad      (sbuf_bbad),
       .seq_cfill_valid(seq_cfill_valid),
@@ -307,14 +319,19 @@ module erm_ctl #(
       .sbuf_bwr_valid (sbuf_bwr_valid),
       .sbuf_bwr_slot  (sbuf_bwr_slot),
       .sbuf_bwr_beat  (sbuf_bwr_beat),
+      .sbuf_bwr_bt    (sbuf_bwr_bt),
       .sbuf_bwr_data  (sbuf_bwr_data),
       .sbuf_bwr_par   (sbuf_bwr_par),
+      .sbuf_bwr_scale (sbuf_bwr_scale),
+      .sbuf_bwr_spar  (sbuf_bwr_spar),
       .seq_iss_valid  (seq_iss_valid),
       .seq_iss_slot   (seq_iss_slot),
       .seq_iss_row    (seq_iss_row),
       .seq_iss_czero  (seq_iss_czero),
       .sbuf_a_row     (sbuf_a_row),
       .sbuf_apar_row  (sbuf_apar_row),
+      .sbuf_ascale_row(sbuf_ascale_row),
+      .sbuf_aspar_row (sbuf_aspar_row),
       .sbuf_c_row     (sbuf_c_row),
       .sbuf_cpar_row  (sbuf_cpar_row),
       .sbuf_pe_evt    (sbuf_pe_evt),

@@ -2,7 +2,9 @@
 // taken and pass a register slice, and then A and C rows go to their hold RAMs
 // and B beats to the held B stores of the stages. A rows are read with the
 // issue address and C rows with the same address M_LAT cycles later, so each
-// reaches stage 0 in the cycle it is used.
+// reaches stage 0 in the cycle it is used. In the LP build the TUSER scales
+// ride with their beat as extra bytes of the port data, so they get byte
+// parity at the input and land beside the data.
 module erm_stage_buf #(
     parameter integer VARIANT = 0,
     parameter integer LANES = 16,
@@ -19,6 +21,9 @@ module erm_stage_buf #(
     input  wire [A_W-1:0] s_a_tdata,
     input  wire           s_a_tlast,
     input  wire [    7:0] s_a_tid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [   15:0] s_a_tuser,
+    // verilator lint_on UNUSEDSIGNAL
 
     // B port
     input  wire         s_b_tvalid,
@@ -26,6 +31,9 @@ module erm_stage_buf #(
     input  wire [511:0] s_b_tdata,
     input  wire         s_b_tlast,
     input  wire [  7:0] s_b_tid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [ 31:0] s_b_tuser,
+    // verilator lint_on UNUSEDSIGNAL
 
     // C port
     input  wire           s_c_tvalid,
@@ -45,6 +53,7 @@ module erm_stage_buf #(
     input  wire [3:0] seq_bfill_slot,
     input  wire [7:0] seq_bfill_tag,
     input  wire [3:0] seq_bfill_beats,
+    input  wire       seq_bfill_bt,
     output wire       sbuf_bdone,
     output wire       sbuf_bbad,
     input  wire       seq_cfill_valid,
@@ -58,8 +67,11 @@ module erm_stage_buf #(
     output wire         sbuf_bwr_valid,
     output wire [  3:0] sbuf_bwr_slot,
     output wire [  2:0] sbuf_bwr_beat,
+    output wire         sbuf_bwr_bt,
     output wire [511:0] sbuf_bwr_data,
     output wire [ 63:0] sbuf_bwr_par,
+    output wire [ 31:0] sbuf_bwr_scale,
+    output wire [  3:0] sbuf_bwr_spar,
 
     // Hold RAM read, cycle t0
     input wire       seq_iss_valid,
@@ -70,6 +82,8 @@ module erm_stage_buf #(
     // Stage 0 operands: A at t0 + 2, C at t0 + 2 + M_LAT
     output wire [           A_W-1:0] sbuf_a_row,
     output wire [         A_W/8-1:0] sbuf_apar_row,
+    output wire [              15:0] sbuf_ascale_row,
+    output wire [               1:0] sbuf_aspar_row,
     output wire [  LANES*LANE_W-1:0] sbuf_c_row,
     output wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
 
@@ -83,13 +97,18 @@ module erm_stage_buf #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer M_LAT = (VARIANT == ERM_VARIANT_DP) ? ERM_M_LAT_DP : ERM_M_LAT_LP;
+  localparam integer SCALES = (VARIANT == ERM_VARIANT_DP) ? 0 : 1;
   localparam integer AP_W = A_W / 8;
-  localparam integer A_ROW_W = A_W + AP_W;
+  localparam integer A_IN_W = A_W + SCALES * ERM_A_USER_W;
+  localparam integer AIP_W = A_IN_W / 8;
+  localparam integer A_ROW_W = A_IN_W + AIP_W;
   localparam integer P_W = LANES * LANE_W;
   localparam integer PP_W = P_W / 8;
   localparam integer C_ROW_W = P_W + PP_W;
   localparam integer CP_W = C_W / 8;
   localparam integer BP_W = ERM_B_W / 8;
+  localparam integer B_IN_W = ERM_B_W + SCALES * ERM_B_USER_W;
+  localparam integer BIP_W = B_IN_W / 8;
 
   localparam integer RD_W = 2 * (M_LAT + 1) + M_LAT * ERM_HOLD_AW;
   localparam integer RD_ZERO_LSB = M_LAT + 1;
@@ -99,11 +118,17 @@ module erm_stage_buf #(
   wire                         sbuf_run_err;
 
   // Port outputs
+  // The A and C ports keep no side bits and drive their side output zero
+  // verilator lint_off UNUSEDSIGNAL
+  wire                         sbuf_a_side;
+  wire                         sbuf_c_side;
+  // verilator lint_on UNUSEDSIGNAL
   wire                         sbuf_a_write;
   wire [       ERM_SLOT_W-1:0] sbuf_a_slot;
   wire [        ERM_ROW_W-1:0] sbuf_a_beat;
-  wire [              A_W-1:0] sbuf_a_data;
-  wire [             AP_W-1:0] sbuf_a_par;
+  wire [           A_IN_W-1:0] sbuf_a_in;
+  wire [           A_IN_W-1:0] sbuf_a_data;
+  wire [            AIP_W-1:0] sbuf_a_par;
   wire                         sbuf_a_short;
   wire                         sbuf_a_long;
   wire                         sbuf_a_stray;
@@ -111,8 +136,10 @@ module erm_stage_buf #(
   wire                         sbuf_b_write;
   wire [       ERM_SLOT_W-1:0] sbuf_b_slot;
   wire [        ERM_ROW_W-1:0] sbuf_b_beat;
-  wire [          ERM_B_W-1:0] sbuf_b_data;
-  wire [             BP_W-1:0] sbuf_b_par;
+  wire                         sbuf_b_bt;
+  wire [           B_IN_W-1:0] sbuf_b_in;
+  wire [           B_IN_W-1:0] sbuf_b_data;
+  wire [            BIP_W-1:0] sbuf_b_par;
   wire                         sbuf_b_short;
   wire                         sbuf_b_long;
   wire                         sbuf_b_stray;
@@ -162,25 +189,38 @@ module erm_stage_buf #(
       .vote_err(sbuf_run_err)
   );
 
+  // Port data, with the scale bytes above the operand in LP
+  generate
+    if (SCALES != 0) begin : g_user
+      assign sbuf_a_in = {s_a_tuser, s_a_tdata};
+      assign sbuf_b_in = {s_b_tuser, s_b_tdata};
+    end else begin : g_no_user
+      assign sbuf_a_in = s_a_tdata;
+      assign sbuf_b_in = s_b_tdata;
+    end
+  endgenerate
+
   // Operand ports
   erm_stage_buf_port #(
-      .DATA_W(A_W)
+      .DATA_W(A_IN_W)
   ) u_a_port (
       .clk            (clk),
       .rst_n          (rst_n),
       .port_run       (sbuf_run),
       .port_in_valid  (s_a_tvalid),
       .port_in_ready  (s_a_tready),
-      .port_in_data   (s_a_tdata),
+      .port_in_data   (sbuf_a_in),
       .port_in_last   (s_a_tlast),
       .port_in_id     (s_a_tid),
       .port_fill_valid(seq_afill_valid),
       .port_fill_slot (seq_afill_slot),
       .port_fill_tag  (seq_afill_tag),
       .port_fill_beats(seq_afill_beats),
+      .port_fill_side (1'b0),
       .port_write     (sbuf_a_write),
       .port_slot      (sbuf_a_slot),
       .port_beat      (sbuf_a_beat),
+      .port_side      (sbuf_a_side),
       .port_data      (sbuf_a_data),
       .port_par       (sbuf_a_par),
       .port_done      (sbuf_adone),
@@ -192,23 +232,27 @@ module erm_stage_buf #(
   );
 
   erm_stage_buf_port #(
-      .DATA_W(ERM_B_W)
+      .DATA_W (B_IN_W),
+      .SIDE_W (1),
+      .SIDE_EN(1)
   ) u_b_port (
       .clk            (clk),
       .rst_n          (rst_n),
       .port_run       (sbuf_run),
       .port_in_valid  (s_b_tvalid),
       .port_in_ready  (s_b_tready),
-      .port_in_data   (s_b_tdata),
+      .port_in_data   (sbuf_b_in),
       .port_in_last   (s_b_tlast),
       .port_in_id     (s_b_tid),
       .port_fill_valid(seq_bfill_valid),
       .port_fill_slot (seq_bfill_slot),
       .port_fill_tag  (seq_bfill_tag),
       .port_fill_beats(seq_bfill_beats),
+      .port_fill_side (seq_bfill_bt),
       .port_write     (sbuf_b_write),
       .port_slot      (sbuf_b_slot),
       .port_beat      (sbuf_b_beat),
+      .port_side      (sbuf_b_bt),
       .port_data      (sbuf_b_data),
       .port_par       (sbuf_b_par),
       .port_done      (sbuf_bdone),
@@ -234,9 +278,11 @@ module erm_stage_buf #(
       .port_fill_slot (seq_cfill_slot),
       .port_fill_tag  (seq_cfill_tag),
       .port_fill_beats(seq_cfill_beats),
+      .port_fill_side (1'b0),
       .port_write     (sbuf_c_write),
       .port_slot      (sbuf_c_slot),
       .port_beat      (sbuf_c_beat),
+      .port_side      (sbuf_c_side),
       .port_data      (sbuf_c_data),
       .port_par       (sbuf_c_par),
       .port_done      (sbuf_cdone),
@@ -322,7 +368,7 @@ module erm_stage_buf #(
   end
 
   assign sbuf_a_row = sbuf_a_row_q[A_W-1:0];
-  assign sbuf_apar_row = sbuf_a_row_q[A_W+:AP_W];
+  assign sbuf_apar_row = sbuf_a_row_q[A_IN_W+:AP_W];
   assign sbuf_c_row = sbuf_c_row_q[P_W-1:0];
   assign sbuf_cpar_row = sbuf_c_row_q[P_W+:PP_W];
 
@@ -330,8 +376,24 @@ module erm_stage_buf #(
   assign sbuf_bwr_valid = sbuf_b_write;
   assign sbuf_bwr_slot = sbuf_b_slot;
   assign sbuf_bwr_beat = sbuf_b_beat;
-  assign sbuf_bwr_data = sbuf_b_data;
-  assign sbuf_bwr_par = sbuf_b_par;
+  assign sbuf_bwr_bt = sbuf_b_bt;
+  assign sbuf_bwr_data = sbuf_b_data[ERM_B_W-1:0];
+  assign sbuf_bwr_par = sbuf_b_par[BP_W-1:0];
+
+  // Scales of the A row and the B write
+  generate
+    if (SCALES != 0) begin : g_scale
+      assign sbuf_ascale_row = sbuf_a_row_q[A_W+:ERM_A_USER_W];
+      assign sbuf_aspar_row  = sbuf_a_row_q[A_IN_W+AP_W+:ERM_A_USER_W/8];
+      assign sbuf_bwr_scale  = sbuf_b_data[ERM_B_W+:ERM_B_USER_W];
+      assign sbuf_bwr_spar   = sbuf_b_par[BP_W+:ERM_B_USER_W/8];
+    end else begin : g_no_scale
+      assign sbuf_ascale_row = {ERM_A_USER_W{1'b0}};
+      assign sbuf_aspar_row  = {(ERM_A_USER_W / 8) {1'b0}};
+      assign sbuf_bwr_scale  = {ERM_B_USER_W{1'b0}};
+      assign sbuf_bwr_spar   = {(ERM_B_USER_W / 8) {1'b0}};
+    end
+  endgenerate
 
   // Protocol events
   always @(posedge clk or negedge rst_n) begin

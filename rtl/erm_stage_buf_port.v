@@ -1,6 +1,10 @@
-// Operand port with input byte parity, packet framing and a register slice
+// Operand port with input byte parity, packet framing and a register slice.
+// SIDE_W bits of the fill pointer (the B layout) are kept in the slice's voted
+// address beside the slot and beat when SIDE_EN is set.
 module erm_stage_buf_port #(
-    parameter integer DATA_W = 512
+    parameter integer DATA_W  = 512,
+    parameter integer SIDE_W  = 1,
+    parameter integer SIDE_EN = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,15 +18,19 @@ module erm_stage_buf_port #(
     input  wire [       7:0] port_in_id,
 
     // Fill pointer
-    input wire       port_fill_valid,
-    input wire [3:0] port_fill_slot,
-    input wire [7:0] port_fill_tag,
-    input wire [3:0] port_fill_beats,
+    input wire              port_fill_valid,
+    input wire [       3:0] port_fill_slot,
+    input wire [       7:0] port_fill_tag,
+    input wire [       3:0] port_fill_beats,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [SIDE_W-1:0] port_fill_side,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Beat to store, one cycle after it was taken
     output wire                port_write,
     output wire [         3:0] port_slot,
     output wire [         2:0] port_beat,
+    output wire [  SIDE_W-1:0] port_side,
     output wire [  DATA_W-1:0] port_data,
     output wire [DATA_W/8-1:0] port_par,
 
@@ -42,15 +50,17 @@ module erm_stage_buf_port #(
 
   localparam integer PAR_W = DATA_W / 8;
   localparam integer SLICE_W = DATA_W + PAR_W;
+  localparam integer ADDR_W = ERM_HOLD_AW + ((SIDE_EN != 0) ? SIDE_W : 0);
 
-  wire                   port_fire;
-  wire [      PAR_W-1:0] port_in_par;
-  wire                   port_frm_write;
-  wire [  ERM_ROW_W-1:0] port_frm_beat;
-  wire                   port_frm_err;
-  wire [    SLICE_W-1:0] port_slice_data;
-  wire [ERM_HOLD_AW-1:0] port_slice_addr;
-  wire                   port_slice_err;
+  wire                 port_fire;
+  wire [    PAR_W-1:0] port_in_par;
+  wire                 port_frm_write;
+  wire [ERM_ROW_W-1:0] port_frm_beat;
+  wire                 port_frm_err;
+  wire [  SLICE_W-1:0] port_slice_data;
+  wire [   ADDR_W-1:0] port_skid_addr;
+  wire [   ADDR_W-1:0] port_slice_addr;
+  wire                 port_slice_err;
 
   // Out of reset, TREADY follows the fill pointer valid alone. The done pulse
   // of a last beat comes in the cycle the beat is taken, so the pointer has
@@ -85,15 +95,26 @@ module erm_stage_buf_port #(
       .frm_vote_err  (port_frm_err)
   );
 
+  // Slice address: side bits, slot, beat
+  generate
+    if (SIDE_EN != 0) begin : g_side
+      assign port_skid_addr = {port_fill_side, port_fill_slot, port_frm_beat};
+      assign port_side = port_slice_addr[ERM_HOLD_AW+:SIDE_W];
+    end else begin : g_no_side
+      assign port_skid_addr = {port_fill_slot, port_frm_beat};
+      assign port_side = {SIDE_W{1'b0}};
+    end
+  endgenerate
+
   erm_skid #(
       .WIDTH (SLICE_W),
-      .ADDR_W(ERM_HOLD_AW)
+      .ADDR_W(ADDR_W)
   ) u_skid (
       .clk           (clk),
       .rst_n         (rst_n),
       .skid_in_load  (port_fire),
       .skid_in_write (port_frm_write),
-      .skid_in_addr  ({port_fill_slot, port_frm_beat}),
+      .skid_in_addr  (port_skid_addr),
       .skid_in_data  ({port_in_par, port_in_data}),
       .skid_out_write(port_write),
       .skid_out_addr (port_slice_addr),

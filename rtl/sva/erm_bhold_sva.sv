@@ -139,7 +139,7 @@ bind erm_bhold erm_bhold_sva #(
     .bh_bank1_par   (bh_bank1_par),
     .bh_bank1_tag   (bh_bank1_tag),
     .bh_bank1_tagpar(bh_bank1_tagpar),
-    .bh_wr_hit      (bh_wr_hit),
+    .bh_wr_hit      (|(bh_wr_data_we | bh_wr_scale_we)),
     .bh_rd_data     (bh_rd_data),
     .bh_rd_par      (bh_rd_par)
 );
