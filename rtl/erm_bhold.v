@@ -127,7 +127,8 @@ module erm_bhold #(
       wire bh_bt_hit = bh_wr_beat == BT_BEAT[ERM_ROW_W-1:0];
 
       assign bh_wr_data_we[lane_idx] = bh_wr_valid & (bh_wr_bt ? bh_bt_hit : bh_sm_hit);
-      assign bh_wr_scale_we[lane_idx] = bh_wr_valid & (bh_wr_beat == SC_BEAT[ERM_ROW_W-1:0]);
+      assign bh_wr_scale_we[lane_idx] = (SCALES != 0) && bh_wr_valid &&
+          bh_wr_beat == SC_BEAT[ERM_ROW_W-1:0];
 
       assign bh_wr_lanes[lane_idx*LANE_W+:LANE_W] = bh_wr_bt ?
           bh_wr_data[BT_SRC_LSB+:LANE_W] : bh_wr_data[SM_LSB+:LANE_W];

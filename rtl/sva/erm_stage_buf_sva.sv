@@ -9,7 +9,9 @@ module erm_stage_buf_sva #(
     parameter integer LANE_W = 32,
     parameter integer A_W = 256,
     parameter integer C_W = 512,
-    parameter integer C_DELAY = 2
+    parameter integer C_DELAY = 2,
+    parameter integer A_IN_W = (VARIANT == 1) ? A_W : A_W + 16,
+    parameter integer B_IN_W = (VARIANT == 1) ? 512 : 544
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +21,7 @@ module erm_stage_buf_sva #(
     input logic [A_W-1:0] s_a_tdata,
     input logic           s_a_tlast,
     input logic [    7:0] s_a_tid,
+    input logic [   15:0] s_a_tuser,
     input logic           seq_afill_valid,
     input logic [    3:0] seq_afill_slot,
     input logic [    7:0] seq_afill_tag,
@@ -31,10 +34,12 @@ module erm_stage_buf_sva #(
     input logic [511:0] s_b_tdata,
     input logic         s_b_tlast,
     input logic [  7:0] s_b_tid,
+    input logic [ 31:0] s_b_tuser,
     input logic         seq_bfill_valid,
     input logic [  3:0] seq_bfill_slot,
     input logic [  7:0] seq_bfill_tag,
     input logic [  3:0] seq_bfill_beats,
+    input logic         seq_bfill_bt,
     input logic         sbuf_bdone,
     input logic         sbuf_bbad,
 
@@ -56,9 +61,17 @@ module erm_stage_buf_sva #(
 
     input logic [  LANES*LANE_W-1:0] sbuf_c_row,
     input logic [LANES*LANE_W/8-1:0] sbuf_cpar_row,
+    input logic [              15:0] sbuf_ascale_row,
+    input logic [               1:0] sbuf_aspar_row,
 
-    input logic       sbuf_bwr_valid,
-    input logic [3:0] sbuf_bwr_slot,
+    input logic         sbuf_bwr_valid,
+    input logic [  3:0] sbuf_bwr_slot,
+    input logic [  2:0] sbuf_bwr_beat,
+    input logic         sbuf_bwr_bt,
+    input logic [511:0] sbuf_bwr_data,
+    input logic [ 63:0] sbuf_bwr_par,
+    input logic [ 31:0] sbuf_bwr_scale,
+    input logic [  3:0] sbuf_bwr_spar,
     input logic [9:0] sbuf_pe_evt,
 
     // Internal state
@@ -82,6 +95,7 @@ module erm_stage_buf_sva #(
     input logic sbuf_b_write,
     input logic [3:0] sbuf_b_slot,
     input logic [2:0] sbuf_b_beat,
+    input logic sbuf_b_bt,
     input logic sbuf_b_short,
     input logic sbuf_b_long,
     input logic sbuf_b_stray,
@@ -96,11 +110,11 @@ module erm_stage_buf_sva #(
     input logic sbuf_c_frm_write,
     input logic [2:0] sbuf_c_frm_beat,
 
-    // Proof twins
-    input logic [  A_W-1:0] sbuf_a_data,
-    input logic [A_W/8-1:0] sbuf_a_par,
-    input logic [    511:0] sbuf_b_data,
-    input logic [     63:0] sbuf_b_par,
+    // Proof twins, with the scale bytes above the A and B data in LP
+    input logic [  A_IN_W-1:0] sbuf_a_data,
+    input logic [A_IN_W/8-1:0] sbuf_a_par,
+    input logic [  B_IN_W-1:0] sbuf_b_data,
+    input logic [B_IN_W/8-1:0] sbuf_b_par,
     input logic [  C_W-1:0] sbuf_c_data,
     input logic [C_W/8-1:0] sbuf_c_par
 );
@@ -146,6 +160,48 @@ module erm_stage_buf_sva #(
 
   a_bwr_slot :
   assert property (sbuf_bwr_valid |-> sbuf_bwr_slot < SVA_SLOTS);
+
+  // The B write leaves the slice with the layout that was captured with its
+  // beat, never the one the fill pointer names by then
+  a_bwr_fields :
+  assert property (sbuf_bwr_valid == sbuf_b_write && sbuf_bwr_slot == sbuf_b_slot &&
+      sbuf_bwr_beat == sbuf_b_beat && sbuf_bwr_bt == sbuf_b_bt &&
+      sbuf_bwr_data == sbuf_b_data[511:0] && sbuf_bwr_par == sbuf_b_par[63:0]);
+
+  a_bwr_scale :
+  assert property (VARIANT == ERM_VARIANT_DP ?
+      sbuf_bwr_scale == '0 && sbuf_bwr_spar == '0 && sbuf_ascale_row == '0 &&
+          sbuf_aspar_row == '0 :
+      sbuf_bwr_scale == sbuf_b_data[B_IN_W-1-:32] && sbuf_bwr_spar == sbuf_b_par[B_IN_W/8-1-:4]);
+
+  c_bwr_bt_pointer_moved :
+  cover property (sbuf_bwr_valid && seq_bfill_valid && sbuf_bwr_bt != seq_bfill_bt);
+
+  // B counterpart of the A rule above. A slot's first row, and with it the
+  // stage 0 preload of its B entry, comes after the TLAST write of the slot's
+  // B packet and not in the cycle of a B write to that slot. A packet is open
+  // from its first taken beat until the write of its TLAST beat, one cycle
+  // after the done pulse, which a_b_issue_unwritten covers.
+  logic [ERM_SLOTS-1:0] b_open;
+  logic [ERM_SLOTS-1:0] b_open_d;
+
+  always_comb begin
+    b_open_d = b_open;
+    if (sbuf_b_frm_write && seq_bfill_slot < SVA_SLOTS) b_open_d[seq_bfill_slot] = 1'b1;
+    if (sbuf_bdone && seq_bfill_slot < SVA_SLOTS) b_open_d[seq_bfill_slot] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_open <= '0;
+    else b_open <= b_open_d;
+  end
+
+  a_b_issue_unwritten :
+  assert property (seq_iss_valid && sbuf_b_write |-> sbuf_b_slot != seq_iss_slot);
+
+  a_b_issue_open :
+  assert property (seq_iss_valid && seq_iss_slot < SVA_SLOTS |-> !b_open[seq_iss_slot] &&
+      !(sbuf_b_frm_write && seq_bfill_slot == seq_iss_slot));
 
   a_pe_illegal :
   assert property (!sbuf_pe_evt[ERM_PE_ILLEGAL]);
@@ -313,6 +369,8 @@ module erm_stage_buf_sva #(
       seq_bfill_slot
   ) && sbuf_b_beat == $past(
       sbuf_b_frm_beat
+  ) && sbuf_b_bt == $past(
+      seq_bfill_bt
   ))));
 
   a_b_write_slot :
@@ -451,22 +509,24 @@ module erm_stage_buf_sva #(
   };
   wire [PORTS-1:0] twin_in_last = {s_c_tlast, s_b_tlast, s_a_tlast};
   logic [7:0] twin_in_id[PORTS];
-  logic [511:0] twin_in_data[PORTS];
+  localparam int TW = 576;
+  localparam bit LP_USER = VARIANT != ERM_VARIANT_DP;
+  logic [TW-1:0] twin_in_data[PORTS];
   logic [3:0] twin_fill_slot[PORTS];
   logic [7:0] twin_fill_tag[PORTS];
   logic [3:0] twin_fill_beats[PORTS];
   logic [3:0] twin_slot[PORTS];
   logic [2:0] twin_beat[PORTS];
-  logic [511:0] twin_data[PORTS];
-  logic [63:0] twin_par[PORTS];
+  logic [TW-1:0] twin_data[PORTS];
+  logic [TW/8-1:0] twin_par[PORTS];
 
   always_comb begin
     twin_in_id[0] = s_a_tid;
     twin_in_id[1] = s_b_tid;
     twin_in_id[2] = s_c_tid;
-    twin_in_data[0] = 512'(s_a_tdata);
-    twin_in_data[1] = s_b_tdata;
-    twin_in_data[2] = 512'(s_c_tdata);
+    twin_in_data[0] = LP_USER ? TW'({s_a_tuser, s_a_tdata}) : TW'(s_a_tdata);
+    twin_in_data[1] = LP_USER ? TW'({s_b_tuser, s_b_tdata}) : TW'(s_b_tdata);
+    twin_in_data[2] = TW'(s_c_tdata);
     twin_fill_slot[0] = seq_afill_slot;
     twin_fill_slot[1] = seq_bfill_slot;
     twin_fill_slot[2] = seq_cfill_slot;
@@ -482,12 +542,12 @@ module erm_stage_buf_sva #(
     twin_beat[0] = sbuf_a_beat;
     twin_beat[1] = sbuf_b_beat;
     twin_beat[2] = sbuf_c_beat;
-    twin_data[0] = 512'(sbuf_a_data);
-    twin_data[1] = sbuf_b_data;
-    twin_data[2] = 512'(sbuf_c_data);
-    twin_par[0] = 64'(sbuf_a_par);
-    twin_par[1] = sbuf_b_par;
-    twin_par[2] = 64'(sbuf_c_par);
+    twin_data[0] = TW'(sbuf_a_data);
+    twin_data[1] = TW'(sbuf_b_data);
+    twin_data[2] = TW'(sbuf_c_data);
+    twin_par[0] = (TW / 8)'(sbuf_a_par);
+    twin_par[1] = (TW / 8)'(sbuf_b_par);
+    twin_par[2] = (TW / 8)'(sbuf_c_par);
   end
 
   wire [PORTS-1:0] twin_write = {sbuf_c_write, sbuf_b_write, sbuf_a_write};
@@ -507,17 +567,17 @@ module erm_stage_buf_sva #(
     logic past_keep;
     logic [3:0] past_slot;
     logic [2:0] past_beat;
-    logic [511:0] past_data;
+    logic [TW-1:0] past_data;
 
     wire beat_match = open ? match : twin_in_id[port] == twin_fill_tag[port];
     wire [3:0] beat_pos = open ? pos : 4'd0;
     wire beat_keep = beat_match && beat_pos < twin_fill_beats[port];
     wire packet_end = twin_fire[port] && twin_in_last[port];
 
-    logic [63:0] past_par;
+    logic [TW/8-1:0] past_par;
 
     always_comb begin
-      for (int byte_idx = 0; byte_idx < 64; byte_idx++) begin
+      for (int byte_idx = 0; byte_idx < TW / 8; byte_idx++) begin
         past_par[byte_idx] = ^past_data[8*byte_idx+:8];
       end
     end
@@ -619,7 +679,9 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .LANE_W (LANE_W),
     .A_W    (A_W),
     .C_W    (C_W),
-    .C_DELAY(M_LAT)
+    .C_DELAY(M_LAT),
+    .A_IN_W (A_IN_W),
+    .B_IN_W (B_IN_W)
 ) u_erm_stage_buf_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -628,6 +690,7 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .s_a_tdata(s_a_tdata),
     .s_a_tlast(s_a_tlast),
     .s_a_tid(s_a_tid),
+    .s_a_tuser(s_a_tuser),
     .seq_afill_valid(seq_afill_valid),
     .seq_afill_slot(seq_afill_slot),
     .seq_afill_tag(seq_afill_tag),
@@ -639,10 +702,12 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .s_b_tdata(s_b_tdata),
     .s_b_tlast(s_b_tlast),
     .s_b_tid(s_b_tid),
+    .s_b_tuser(s_b_tuser),
     .seq_bfill_valid(seq_bfill_valid),
     .seq_bfill_slot(seq_bfill_slot),
     .seq_bfill_tag(seq_bfill_tag),
     .seq_bfill_beats(seq_bfill_beats),
+    .seq_bfill_bt(seq_bfill_bt),
     .sbuf_bdone(sbuf_bdone),
     .sbuf_bbad(sbuf_bbad),
     .s_c_tvalid(s_c_tvalid),
@@ -661,8 +726,16 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .seq_iss_czero(seq_iss_czero),
     .sbuf_c_row(sbuf_c_row),
     .sbuf_cpar_row(sbuf_cpar_row),
+    .sbuf_ascale_row(sbuf_ascale_row),
+    .sbuf_aspar_row(sbuf_aspar_row),
     .sbuf_bwr_valid(sbuf_bwr_valid),
     .sbuf_bwr_slot(sbuf_bwr_slot),
+    .sbuf_bwr_beat(sbuf_bwr_beat),
+    .sbuf_bwr_bt(sbuf_bwr_bt),
+    .sbuf_bwr_data(sbuf_bwr_data),
+    .sbuf_bwr_par(sbuf_bwr_par),
+    .sbuf_bwr_scale(sbuf_bwr_scale),
+    .sbuf_bwr_spar(sbuf_bwr_spar),
     .sbuf_pe_evt(sbuf_pe_evt),
     .sbuf_run(sbuf_run),
     .sbuf_raddr(sbuf_raddr),
@@ -685,6 +758,7 @@ bind erm_stage_buf erm_stage_buf_sva #(
     .sbuf_b_write(sbuf_b_write),
     .sbuf_b_slot(sbuf_b_slot),
     .sbuf_b_beat(sbuf_b_beat),
+    .sbuf_b_bt(sbuf_b_bt),
     .sbuf_b_short(sbuf_b_short),
     .sbuf_b_long(sbuf_b_long),
     .sbuf_b_stray(sbuf_b_stray),

@@ -46,6 +46,7 @@ module tb_stage_buf;
   // Owner is the index of the fill pointer the beat belongs to, counted per port
   typedef struct packed {
     logic [511:0] data;
+    logic [31:0]  user;
     logic         last;
     logic [7:0]   id;
     logic [31:0]  owner;
@@ -55,6 +56,7 @@ module tb_stage_buf;
     logic [3:0]  slot;
     logic [7:0]  tag;
     logic [3:0]  beats;
+    logic        bt;
     logic [31:0] due;
   } fill_t;
 
@@ -66,7 +68,9 @@ module tb_stage_buf;
   typedef struct packed {
     logic [3:0]   slot;
     logic [2:0]   beat;
+    logic         bt;
     logic [511:0] data;
+    logic [31:0]  scale;
   } bwrite_t;
 
   typedef struct packed {
@@ -115,6 +119,7 @@ module tb_stage_buf;
   // Stream drivers
   logic                            drv_valid      [ PORTS];
   logic [       511:0]             drv_data       [ PORTS];
+  logic [        31:0]             drv_user       [ PORTS];
   logic                            drv_last       [ PORTS];
   logic [         7:0]             drv_id         [ PORTS];
   wire                             drv_ready      [ PORTS];
@@ -125,6 +130,7 @@ module tb_stage_buf;
   logic [         3:0]             fill_slot      [ PORTS];
   logic [         7:0]             fill_tag       [ PORTS];
   logic [         3:0]             fill_beats     [ PORTS];
+  logic                            fill_bt        [ PORTS];
   wire                             port_done      [ PORTS];
   wire                             port_bad       [ PORTS];
 
@@ -138,10 +144,15 @@ module tb_stage_buf;
   wire                             sbuf_bwr_valid;
   wire  [         3:0]             sbuf_bwr_slot;
   wire  [         2:0]             sbuf_bwr_beat;
+  wire                             sbuf_bwr_bt;
   wire  [       511:0]             sbuf_bwr_data;
   wire  [        63:0]             sbuf_bwr_par;
+  wire  [        31:0]             sbuf_bwr_scale;
+  wire  [         3:0]             sbuf_bwr_spar;
   wire  [     A_W-1:0]             sbuf_a_row;
   wire  [   A_W/8-1:0]             sbuf_apar_row;
+  wire  [        15:0]             sbuf_ascale_row;
+  wire  [         1:0]             sbuf_aspar_row;
   wire  [     P_W-1:0]             sbuf_c_row;
   wire  [    PP_W-1:0]             sbuf_cpar_row;
   wire  [         9:0]             sbuf_pe_evt;
@@ -151,6 +162,8 @@ module tb_stage_buf;
   logic [ERM_SB_W-1:0]             pre_sb         [STORES];
   wire  [  STORES-1:0][1:0][511:0] bank_data;
   wire  [  STORES-1:0][1:0][ 63:0] bank_par;
+  wire  [  STORES-1:0][1:0][127:0] bank_scale;
+  wire  [  STORES-1:0][1:0][ 15:0] bank_spar;
   wire  [  STORES-1:0][1:0][  3:0] bank_tag;
   wire  [  STORES-1:0][1:0]        bank_tagpar;
 
@@ -168,11 +181,13 @@ module tb_stage_buf;
       .s_a_tdata      (drv_data[PORT_A][A_W-1:0]),
       .s_a_tlast      (drv_last[PORT_A]),
       .s_a_tid        (drv_id[PORT_A]),
+      .s_a_tuser      (drv_user[PORT_A][15:0]),
       .s_b_tvalid     (drv_valid[PORT_B]),
       .s_b_tready     (drv_ready[PORT_B]),
       .s_b_tdata      (drv_data[PORT_B]),
       .s_b_tlast      (drv_last[PORT_B]),
       .s_b_tid        (drv_id[PORT_B]),
+      .s_b_tuser      (drv_user[PORT_B]),
       .s_c_tvalid     (drv_valid[PORT_C]),
       .s_c_tready     (drv_ready[PORT_C]),
       .s_c_tdata      (drv_data[PORT_C][C_W-1:0]),
@@ -188,6 +203,7 @@ module tb_stage_buf;
       .seq_bfill_slot (fill_slot[PORT_B]),
       .seq_bfill_tag  (fill_tag[PORT_B]),
       .seq_bfill_beats(fill_beats[PORT_B]),
+      .seq_bfill_bt   (fill_bt[PORT_B]),
       .sbuf_bdone     (port_done[PORT_B]),
       .sbuf_bbad      (port_bad[PORT_B]),
       .seq_cfill_valid(fill_valid[PORT_C]),
@@ -199,14 +215,19 @@ module tb_stage_buf;
       .sbuf_bwr_valid (sbuf_bwr_valid),
       .sbuf_bwr_slot  (sbuf_bwr_slot),
       .sbuf_bwr_beat  (sbuf_bwr_beat),
+      .sbuf_bwr_bt    (sbuf_bwr_bt),
       .sbuf_bwr_data  (sbuf_bwr_data),
       .sbuf_bwr_par   (sbuf_bwr_par),
+      .sbuf_bwr_scale (sbuf_bwr_scale),
+      .sbuf_bwr_spar  (sbuf_bwr_spar),
       .seq_iss_valid  (iss_valid),
       .seq_iss_slot   (iss_slot),
       .seq_iss_row    (iss_row),
       .seq_iss_czero  (iss_czero),
       .sbuf_a_row     (sbuf_a_row),
       .sbuf_apar_row  (sbuf_apar_row),
+      .sbuf_ascale_row(sbuf_ascale_row),
+      .sbuf_aspar_row (sbuf_aspar_row),
       .sbuf_c_row     (sbuf_c_row),
       .sbuf_cpar_row  (sbuf_cpar_row),
       .sbuf_pe_evt    (sbuf_pe_evt),
@@ -227,15 +248,22 @@ module tb_stage_buf;
           .bh_wr_valid    (sbuf_bwr_valid),
           .bh_wr_slot     (sbuf_bwr_slot),
           .bh_wr_beat     (sbuf_bwr_beat),
+          .bh_wr_bt       (sbuf_bwr_bt),
           .bh_wr_data     (sbuf_bwr_data),
           .bh_wr_par      (sbuf_bwr_par),
+          .bh_wr_scale    (sbuf_bwr_scale),
+          .bh_wr_spar     (sbuf_bwr_spar),
           .bh_sb          (pre_sb[store_idx]),
           .bh_bank0_data  (bank_data[store_idx][0]),
           .bh_bank0_par   (bank_par[store_idx][0]),
+          .bh_bank0_scale (bank_scale[store_idx][0]),
+          .bh_bank0_spar  (bank_spar[store_idx][0]),
           .bh_bank0_tag   (bank_tag[store_idx][0]),
           .bh_bank0_tagpar(bank_tagpar[store_idx][0]),
           .bh_bank1_data  (bank_data[store_idx][1]),
           .bh_bank1_par   (bank_par[store_idx][1]),
+          .bh_bank1_scale (bank_scale[store_idx][1]),
+          .bh_bank1_spar  (bank_spar[store_idx][1]),
           .bh_bank1_tag   (bank_tag[store_idx][1]),
           .bh_bank1_tagpar(bank_tagpar[store_idx][1])
       );
@@ -246,6 +274,10 @@ module tb_stage_buf;
       wire [  DP_P_W-1:0] dp_data1;
       wire [DP_P_W/8-1:0] dp_par0;
       wire [DP_P_W/8-1:0] dp_par1;
+      wire [DP_LANES*8-1:0] dp_scale0;
+      wire [DP_LANES*8-1:0] dp_scale1;
+      wire [  DP_LANES-1:0] dp_spar0;
+      wire [  DP_LANES-1:0] dp_spar1;
 
       erm_bhold #(
           .VARIANT(ERM_VARIANT_DP),
@@ -258,15 +290,22 @@ module tb_stage_buf;
           .bh_wr_valid    (sbuf_bwr_valid),
           .bh_wr_slot     (sbuf_bwr_slot),
           .bh_wr_beat     (sbuf_bwr_beat),
+          .bh_wr_bt       (sbuf_bwr_bt),
           .bh_wr_data     (sbuf_bwr_data),
           .bh_wr_par      (sbuf_bwr_par),
+          .bh_wr_scale    (sbuf_bwr_scale),
+          .bh_wr_spar     (sbuf_bwr_spar),
           .bh_sb          (pre_sb[store_idx]),
           .bh_bank0_data  (dp_data0),
           .bh_bank0_par   (dp_par0),
+          .bh_bank0_scale (dp_scale0),
+          .bh_bank0_spar  (dp_spar0),
           .bh_bank0_tag   (bank_tag[store_idx][0]),
           .bh_bank0_tagpar(bank_tagpar[store_idx][0]),
           .bh_bank1_data  (dp_data1),
           .bh_bank1_par   (dp_par1),
+          .bh_bank1_scale (dp_scale1),
+          .bh_bank1_spar  (dp_spar1),
           .bh_bank1_tag   (bank_tag[store_idx][1]),
           .bh_bank1_tagpar(bank_tagpar[store_idx][1])
       );
@@ -275,6 +314,10 @@ module tb_stage_buf;
       assign bank_data[store_idx][1] = {{(512 - DP_P_W) {1'b0}}, dp_data1};
       assign bank_par[store_idx][0]  = {{(64 - DP_P_W / 8) {1'b0}}, dp_par0};
       assign bank_par[store_idx][1]  = {{(64 - DP_P_W / 8) {1'b0}}, dp_par1};
+      assign bank_scale[store_idx][0] = {{(128 - DP_LANES * 8) {1'b0}}, dp_scale0};
+      assign bank_scale[store_idx][1] = {{(128 - DP_LANES * 8) {1'b0}}, dp_scale1};
+      assign bank_spar[store_idx][0] = {{(16 - DP_LANES) {1'b0}}, dp_spar0};
+      assign bank_spar[store_idx][1] = {{(16 - DP_LANES) {1'b0}}, dp_spar1};
     end
   endgenerate
 
@@ -328,16 +371,52 @@ module tb_stage_buf;
     return sb;
   endfunction
 
-  // B beat number and lanes that each store keeps
-  function automatic int store_beat(input int store);
-    return (store < LP_STORES) ? store : (DP_FIRST_STAGE + store - LP_STORES) / 2;
+  // Held B image of every store, lane by lane, from the B layout tables of
+  // the interface. An LP lane is 32 bits with its scale byte, a DP lane 64
+  // bits without one.
+  logic [511:0] store_img[STORES][ERM_SLOTS];
+  logic [127:0] store_scale[STORES][ERM_SLOTS];
+  logic [15:0] store_known[STORES][ERM_SLOTS];
+
+  task automatic write_b_image(input int slot, input int beat, input bit bt,
+                               input logic [511:0] data, input logic [31:0] user);
+    for (int s = 0; s < LP_STORES; s++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int src;
+        bit hit;
+        hit = bt ? (beat == lane / 2) : (beat == s);
+        src = bt ? 256 * (lane % 2) + 32 * s : 32 * lane;
+        if (hit) begin
+          store_img[s][slot][32*lane+:32] = data[src+:32];
+          store_known[s][slot][lane] = 1'b1;
+        end
+        if (beat == lane / 2) store_scale[s][slot][8*lane+:8] = user[16*(lane%2)+8*(s/4)+:8];
+      end
+    end
+    for (int s = LP_STORES; s < STORES; s++) begin
+      int stage;
+      stage = DP_FIRST_STAGE + s - LP_STORES;
+      for (int lane = 0; lane < DP_LANES; lane++) begin
+        int src;
+        bit hit;
+        hit = bt ? (beat == lane) : (beat == stage / 2);
+        src = bt ? 64 * stage : 256 * (stage % 2) + 64 * lane;
+        if (hit) begin
+          store_img[s][slot][64*lane+:64] = data[src+:64];
+          store_known[s][slot][lane] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [15:0] scale_par(input logic [127:0] scale);
+    logic [15:0] par;
+    for (int lane = 0; lane < 16; lane++) par[lane] = ^scale[8*lane+:8];
+    return par;
   endfunction
 
-  function automatic logic [511:0] store_slice(input int store, input logic [511:0] beat);
-    int stage;
-    if (store < LP_STORES) return beat;
-    stage = DP_FIRST_STAGE + store - LP_STORES;
-    return {256'd0, beat[256*(stage%2)+:256]};
+  function automatic logic [15:0] store_lanes(input int store);
+    return (store < LP_STORES) ? 16'hffff : 16'h000f;
   endfunction
 
   // Scoreboard
@@ -361,8 +440,7 @@ module tb_stage_buf;
   bit a_known[ERM_HOLD_ROWS];
   logic [511:0] c_image[ERM_HOLD_ROWS];
   bit c_known[ERM_HOLD_ROWS];
-  logic [511:0] b_image[ERM_SLOTS][B_BEATS];
-  bit b_known[ERM_SLOTS][B_BEATS];
+  bit b_layout[ERM_SLOTS];
 
   // Coverage of what the test meant to exercise
   int unsigned seen_event[PORTS][4];
@@ -372,6 +450,8 @@ module tb_stage_buf;
   int unsigned ptr_queued[PORTS];
   int unsigned ptr_done[PORTS];
   int unsigned seen_bwrite;
+  int unsigned seen_bwrite_bt;
+  int unsigned seen_bt_moved;
   int unsigned seen_a_rows;
   int unsigned seen_c_rows;
   int unsigned seen_c_zero;
@@ -406,8 +486,10 @@ module tb_stage_buf;
   logic [3:0] pre_prev_slot[STORES];
   bit pre_prev_bank[STORES];
   logic [511:0] pre_prev_data[STORES];
+  logic [127:0] pre_prev_scale[STORES];
   bit model_known[STORES][2];
   logic [511:0] model_data[STORES][2];
+  logic [127:0] model_scale[STORES][2];
   logic [3:0] model_tag[STORES][2];
 
   always @(posedge clk) begin
@@ -525,11 +607,13 @@ module tb_stage_buf;
         fill_slot[p]  <= fill_queue[p][0].slot;
         fill_tag[p]   <= fill_queue[p][0].tag;
         fill_beats[p] <= fill_queue[p][0].beats;
+        fill_bt[p]    <= fill_queue[p][0].bt;
       end else begin
         fill_valid[p] <= 1'b0;
         fill_slot[p]  <= 4'hf;
         fill_tag[p]   <= 8'hxx;
         fill_beats[p] <= 4'hx;
+        fill_bt[p]    <= 1'bx;
       end
     end
 
@@ -544,12 +628,14 @@ module tb_stage_buf;
           beat = drv_queue[p].pop_front();
           drv_valid[p] <= 1'b1;
           drv_data[p]  <= beat.data;
+          drv_user[p]  <= beat.user;
           drv_last[p]  <= beat.last;
           drv_id[p]    <= beat.id;
           drv_owner[p] <= beat.owner;
         end else begin
           drv_valid[p] <= 1'b0;
           drv_data[p]  <= {16{rng_drv[p]}};
+          drv_user[p]  <= ~rng_drv[p];
           drv_last[p]  <= rng_drv[p][3];
           drv_id[p]    <= rng_drv[p][15:8];
         end
@@ -560,7 +646,10 @@ module tb_stage_buf;
     if (rst_n && sbuf_bwr_valid) begin
       bwrite_t expected;
       seen_bwrite++;
+      if (sbuf_bwr_bt) seen_bwrite_bt++;
+      if (fill_valid[PORT_B] && fill_bt[PORT_B] != sbuf_bwr_bt) seen_bt_moved++;
       if (sbuf_bwr_par != byte_par(sbuf_bwr_data)) fail("B write parity");
+      if (sbuf_bwr_spar != byte_par(512'(sbuf_bwr_scale)) [3:0]) fail("B scale parity");
       if (bwrite_queue.size() == 0) begin
         fail("unexpected B write");
       end else begin
@@ -574,6 +663,11 @@ module tb_stage_buf;
                expected.slot,
                expected.beat
                ));
+        if (sbuf_bwr_bt != expected.bt)
+          fail($sformatf("B write slot %0d beat %0d layout %b, expected %b", sbuf_bwr_slot,
+                         sbuf_bwr_beat, sbuf_bwr_bt, expected.bt));
+        if (sbuf_bwr_scale != expected.scale)
+          fail($sformatf("B write slot %0d beat %0d scales", sbuf_bwr_slot, sbuf_bwr_beat));
       end
     end
 
@@ -593,6 +687,9 @@ module tb_stage_buf;
           fail($sformatf("A row slot %0d row %0d data", hist[2].slot, hist[2].row));
         if (sbuf_apar_row != byte_par(a_image[addr]) [A_W/8-1:0])
           fail($sformatf("A row slot %0d row %0d parity", hist[2].slot, hist[2].row));
+        if (sbuf_ascale_row != a_image[addr][A_W+:16] ||
+            sbuf_aspar_row != byte_par(a_image[addr]) [A_W/8+:2])
+          fail($sformatf("A row slot %0d row %0d scales", hist[2].slot, hist[2].row));
       end
     end
     if (hist_valid[2+M_LAT]) begin
@@ -633,6 +730,9 @@ module tb_stage_buf;
           if (bank_data[s][b] != model_data[s][b]) fail($sformatf("store %0d bank %0d data", s, b));
           if (bank_par[s][b] != byte_par(model_data[s][b]))
             fail($sformatf("store %0d bank %0d parity", s, b));
+          if (bank_scale[s][b] != model_scale[s][b] ||
+              bank_spar[s][b] != scale_par(model_scale[s][b]))
+            fail($sformatf("store %0d bank %0d scales", s, b));
           if (bank_tag[s][b] != model_tag[s][b] || bank_tagpar[s][b] != ^model_tag[s][b])
             fail($sformatf(
                  "store %0d bank %0d tag %0d, expected %0d", s, b, bank_tag[s][b], model_tag[s][b]
@@ -642,6 +742,7 @@ module tb_stage_buf;
       if (pre_prev_valid[s]) begin
         model_known[s][pre_prev_bank[s]] = 1'b1;
         model_data[s][pre_prev_bank[s]]  = pre_prev_data[s];
+        model_scale[s][pre_prev_bank[s]] = pre_prev_scale[s];
         model_tag[s][pre_prev_bank[s]]   = pre_prev_slot[s];
       end
       pre_prev_valid[s] = rst_n && pre_sb[s][ERM_SB_PRE_VALID];
@@ -651,8 +752,10 @@ module tb_stage_buf;
         int slot;
         slot = int'(pre_prev_slot[s]);
         seen_preload[s]++;
-        if (!b_known[slot][store_beat(s)]) fail("preload of a B entry that was never written");
-        pre_prev_data[s] = store_slice(s, b_image[slot][store_beat(s)]);
+        if (store_known[s][slot] != store_lanes(s))
+          fail("preload of a B entry that was never written");
+        pre_prev_data[s] = (s < LP_STORES) ? store_img[s][slot] : {256'd0, store_img[s][slot][255:0]};
+        pre_prev_scale[s] = (s < LP_STORES) ? store_scale[s][slot] : '0;
       end
       rng_pre = xs_next(rng_pre);
       if (preload_queue[s].size() > 0 && (rng_pre % 100) >= preload_gap_pct) begin
@@ -671,10 +774,12 @@ module tb_stage_buf;
   int phase_slots[$];
   int prev_slots[$];
 
-  function automatic beat_t make_beat(input logic [511:0] data, input bit last,
-                                      input logic [7:0] id, input int unsigned owner);
+  function automatic beat_t make_beat(input logic [511:0] data, input logic [31:0] user,
+                                      input bit last, input logic [7:0] id,
+                                      input int unsigned owner);
     beat_t beat;
     beat.data  = data;
+    beat.user  = user;
     beat.last  = last;
     beat.id    = id;
     beat.owner = owner;
@@ -694,17 +799,19 @@ module tb_stage_buf;
     endcase
     for (int beat = 0; beat < length; beat++) begin
       logic [511:0] data;
+      logic [ 31:0] user;
       logic [  7:0] id;
       data = rand_wide();
+      user = rand_main();
       if (beat == 0) id = (kind == EV_STRAY) ? tag ^ 8'(1 + below(255)) : tag;
       else id = (below(2) != 0) ? tag : 8'(rand_main());
-      drv_queue[p].push_back(make_beat(data, beat == length - 1, id, ptr_queued[p]));
+      drv_queue[p].push_back(make_beat(data, user, beat == length - 1, id, ptr_queued[p]));
       if (kind != EV_STRAY && beat < count) begin
         int addr;
         addr = 8 * slot + beat;
         case (p)
           PORT_A: begin
-            a_image[addr] = {256'd0, data[A_W-1:0]};
+            a_image[addr] = {240'd0, user[15:0], data[A_W-1:0]};
             a_known[addr] = 1'b1;
           end
           PORT_C: begin
@@ -712,9 +819,14 @@ module tb_stage_buf;
             c_known[addr] = 1'b1;
           end
           default: begin
-            b_image[slot][beat] = data;
-            b_known[slot][beat] = 1'b1;
-            bwrite_queue.push_back('{slot: 4'(slot), beat: 3'(beat), data: data});
+            write_b_image(slot, beat, b_layout[slot], data, user);
+            bwrite_queue.push_back('{
+                slot: 4'(slot),
+                beat: 3'(beat),
+                bt: b_layout[slot],
+                data: data,
+                scale: user
+            });
           end
         endcase
       end
@@ -765,8 +877,14 @@ module tb_stage_buf;
         if (p == PORT_C && czero[slot]) continue;
         count_p = (p == PORT_B) ? B_BEATS : rows[slot];
         if (!burst) due += below(25);
-        fill_pend[p].push_back('{slot: 4'(slot), tag: tags[slot], beats: 4'(count_p), due: due
-                               });
+        if (p == PORT_B) b_layout[slot] = below(2) != 0;
+        fill_pend[p].push_back('{
+            slot: 4'(slot),
+            tag: tags[slot],
+            beats: 4'(count_p),
+            bt: (p == PORT_B) && b_layout[slot],
+            due: due
+        });
         if (!init && below(4) == 0) begin
           int strays;
           strays = 1 + below(2);
@@ -849,6 +967,7 @@ module tb_stage_buf;
   function automatic bit covered();
     bit ok;
     ok = (seen_bwrite > 0) && (seen_a_rows > 0) && (seen_c_rows > 0) && (seen_c_zero > 0);
+    ok = ok && (seen_bwrite_bt > 0) && (seen_bwrite_bt < seen_bwrite) && (seen_bt_moved > 0);
     ok = ok && (seen_release_check == PORTS);
     for (int p = 0; p < PORTS; p++) begin
       for (int k = 0; k < 4; k++) ok = ok && (seen_event[p][k] > 0);
@@ -1073,6 +1192,8 @@ module tb_stage_buf;
     cycle = 0;
     finished = 1'b0;
     seen_bwrite = 0;
+    seen_bwrite_bt = 0;
+    seen_bt_moved = 0;
     seen_a_rows = 0;
     seen_c_rows = 0;
     seen_c_zero = 0;
@@ -1102,6 +1223,8 @@ module tb_stage_buf;
     for (int p = 0; p < PORTS; p++) begin
       drv_valid[p] = 1'b0;
       fill_valid[p] = 1'b0;
+      fill_bt[p] = 1'b0;
+      drv_user[p] = '0;
       done_prev[p] = 1'b0;
       bad_prev[p] = 1'b0;
       gap_pct[p] = 0;
@@ -1128,7 +1251,8 @@ module tb_stage_buf;
     end
     for (int slot = 0; slot < ERM_SLOTS; slot++) begin
       all_slots.push_back(slot);
-      for (int beat = 0; beat < B_BEATS; beat++) b_known[slot][beat] = 1'b0;
+      b_layout[slot] = 1'b0;
+      for (int s = 0; s < STORES; s++) store_known[s][slot] = '0;
     end
 
     #1 rst_pin_n = 1'b0;
@@ -1191,6 +1315,8 @@ module tb_stage_buf;
     finished = 1'b1;
     $display("cycles %0d, B writes %0d, A rows %0d, C rows %0d, C zero rows %0d", cycle,
              seen_bwrite, seen_a_rows, seen_c_rows, seen_c_zero);
+    $display("B writes lane-major %0d, with the pointer on the other layout %0d", seen_bwrite_bt,
+             seen_bt_moved);
     for (int p = 0; p < PORTS; p++)
     $display(
         "port %0d: exact %0d, short %0d, long %0d, stray %0d, back-to-back %0d, %s %0d, %s %0d",
