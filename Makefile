@@ -87,6 +87,7 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/fault/faults.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
+-include dv/formal/bt/bt.mk
 -include dv/formal/dot4/dot4.mk
 -include dv/probes/probes.mk
 
@@ -222,7 +223,8 @@ test: venv
 # Multiplier proofs in steps at reduced widths
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
-formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain formal-seq
+formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain formal-seq \
+	formal-bt
 
 # Every task of the run must end in PASS, a cover task fails on an unreached cover
 FORMAL_PASS = for status in $(1)/status; do \
