@@ -1579,16 +1579,13 @@ def command_failures():
 MX_FIELD = {fp.FMT_BF16: 16, fp.FMT_FP16: 16, fp.FMT_E4M3: 8, fp.FMT_E5M2: 8, fp.FMT_E2M1: 4,
             fp.FMT_E2M3: 8, fp.FMT_E3M2: 8, fp.FMT_INT8: 8}
 SCALE_VALUES = [float(x) for x in np.arange(256, dtype=np.uint8).view(E8M0).astype(np.float64)]
-MX_DEFS = None
 
 
+@functools.lru_cache(maxsize=None)
 def mx_tops():
     """Field tops of the E2M1 and MXINT8 product sums, from the shared definitions."""
-    global MX_DEFS
-    if MX_DEFS is None:
-        defs = defs_constants()
-        MX_DEFS = {fp.FMT_E2M1: defs["ERM_MX_TOP_E2M1"], fp.FMT_INT8: defs["ERM_MX_TOP_INT8"]}
-    return MX_DEFS
+    defs = defs_constants()
+    return {fp.FMT_E2M1: defs["ERM_MX_TOP_E2M1"], fp.FMT_INT8: defs["ERM_MX_TOP_INT8"]}
 
 
 def power_of_two(value):
