@@ -1110,6 +1110,90 @@ def coverage_failures(fmt_name, seed, count):
     return checks, failures
 
 
+# Corners that every block-scaled cell set must reach
+MX_BINS = (
+    "NaN scale",
+    "NaN scale beside invalid",
+    "scale 255 without mx",
+    "overflow from the scales",
+    "underflow from the scales",
+    "sticky-only addend",
+    "exact cancellation",
+    "negative zero result",
+    "zero products beside -0",
+    "denormal result",
+    "stochastic result off nearest",
+    "ignored bits 7:6",
+)
+
+# INT8 without mx is the integer path, which these sets leave out. An MXINT8
+# zero product sum is +0, so -0 comes only from a negative result rounded or
+# flushed to zero.
+MX_UNREACHABLE = {
+    (fp.FMT_INT8, "scale 255 without mx"),
+    (fp.FMT_INT8, "negative zero result"),
+}
+
+
+def mx_cell_bins(fields):
+    fmt, in_flush, out_flush, _, _, sr, seed, row, stage, lane, mx, xa, xb, a_dword, b_dword, c_bits, r_bits, r_flags = fields
+    hits = set()
+    nan_scale = fp.SCALE_NAN in (xa, xb)
+    if mx and nan_scale:
+        hits.add("NaN scale")
+        if r_flags & fp.FLAG_NV:
+            hits.add("NaN scale beside invalid")
+    if not mx and nan_scale:
+        hits.add("scale 255 without mx")
+    if fmt in (fp.FMT_E2M3, fp.FMT_E3M2) and (a_dword | b_dword) & 0xC0C0C0C0:
+        hits.add("ignored bits 7:6")
+    if r_bits == 0x80000000:
+        hits.add("negative zero result")
+    if r_bits & 0x7F800000 == 0 and r_bits & 0x7FFFFF:
+        hits.add("denormal result")
+    if nan_scale and mx:
+        return hits
+    shift = xa + xb - 2 * fp.SCALE_BIAS if mx else 0
+    if r_flags & fp.FLAG_OF and shift > 0:
+        hits.add("overflow from the scales")
+    if r_flags & fp.FLAG_UF and shift < -100:
+        hits.add("underflow from the scales")
+    trace = fp.StageTrace()
+    result = fp.lp_stage_fp(fmt, in_flush, out_flush, a_dword, b_dword, c_bits, trace, scale=shift)
+    live = [t for t in trace.addends if t[1]]
+    if not trace.special and live:
+        if trace.sum == 0:
+            hits.add("exact cancellation")
+        if any(t[2] <= trace.top - fp.LP_WIN for t in live):
+            hits.add("sticky-only addend")
+    if not trace.special and c_bits == 0x80000000 and not any(t[1] for t in trace.addends[:-1]):
+        hits.add("zero products beside -0")
+    if not trace.special and live:
+        if sr and (r_bits, r_flags) != result:
+            hits.add("stochastic result off nearest")
+    return hits
+
+
+def mx_coverage_failures(fmt_name, seed, count):
+    counts = {}
+    formats = set()
+    for line in gen.cell_vectors(fmt_name, seed, count):
+        fields = [int(x, 16) for x in line.split()]
+        formats.add(fields[0])
+        for name in mx_cell_bins(fields):
+            counts[(fields[0], name)] = counts.get((fields[0], name), 0) + 1
+    failures = []
+    checks = 0
+    for fmt in sorted(formats & set(fp.MX_FORMATS)):
+        for name in MX_BINS:
+            if (fmt, name) in MX_UNREACHABLE or (name == "ignored bits 7:6" and fmt not in (fp.FMT_E2M3, fp.FMT_E3M2)):
+                continue
+            checks += 1
+            if counts.get((fmt, name), 0) < 5:
+                failures.append(f"{fp.FMT_NAMES[fmt]}: {name} hit {counts.get((fmt, name), 0)} times")
+    return checks, failures
+
+
 # Random value of stochastic rounding, restated with NumPy
 def defs_constants():
     """Localparams of the shared definitions file, by name."""
@@ -2301,6 +2385,7 @@ def main():
         add(f"mx random stages {fp.FMT_NAMES[fmt]}", [("mx_stage_failures", (fmt, SEED + 31 + fmt, 15000))])
     for name in ("mx", "e2m1", "e2m3", "e3m2", "mxint8"):
         add(f"cell vectors {name}", [("mx_cell", (name, 1, 20000))])
+        add(f"cell vector corners {name}", [("mx_coverage_failures", (name, 1, 20000))])
     add("bt layout round trip, every lane count", [("bt_layout_failures", (SEED + 32,))])
     add("vector TUSER fields", [("vector_user_failures", (SEED + 33,))])
     add("review cases mx1, mx2 and mx4", [("review_case_failures", ())])

@@ -359,6 +359,10 @@ def mx_cell_operands(fmt, rng):
         # C cancels the product sum
         total = sum(fp.int8_signed(x) * fp.int8_signed(y) for x, y in zip(fp.split_dword(fmt, a), fp.split_dword(fmt, b)))
         c = fp32_exact_bits(Fraction(-total, 1 << 12))
+    elif pick < 0.47:
+        # Zero products are +0, so a -0 partial must not survive
+        a = 0
+        c = 0x80000000
     else:
         c = random_value(fp.FP32_FORMAT, rng, 0.05)
     modes = tuple(rng.getrandbits(1) for _ in range(4))
@@ -386,8 +390,12 @@ def mx_cell_lines(fmt_name, seed, count):
             fmt = MX_CELL_NAMES[fmt_name]
             mx = int(fmt == fp.FMT_INT8 or rng.random() < 0.75)
         in_flush, out_flush, a_signed, b_signed, a, b, c = mx_cell_operands(fmt, rng)
+        a = junk_pad(fmt, rng, a)
+        b = junk_pad(fmt, rng, b)
         xa = random_scale(rng)
         xb = random_scale(rng)
+        if fp.SCALE_NAN in (xa, xb) and rng.random() < 0.3:
+            c = snan(fp.FP32_FORMAT, rng, rng.getrandbits(1))
         sr = rng.getrandbits(1)
         r = rng.getrandbits(16)
         row = rng.randrange(CELL_ROWS)
