@@ -452,11 +452,8 @@ def lp_stage(fmt, in_flush, out_flush, a_signed, b_signed, a_dword, b_dword, c_b
     """
     mx = int(bool(mx) and fmt in MX_FORMATS)
 
-    # MXINT8 rounds like the floating formats. The interface document says
-    # that sr and the denormal modes are ignored for INT8, but the design
-    # document applies the rounding, flags and output flush of the LP path to
-    # every mx format, and its partial is an FP32 value, so we take the design
-    # document's reading, with input flush applying to the partial.
+    # MXINT8 takes sr and both denormal modes, and input flush reaches only
+    # its FP32 partial because the elements are integers.
     if fmt in INT_FORMATS and not mx:
         result = lp_stage_int(fmt, a_signed, b_signed, a_dword, b_dword, c_bits)
     else:
