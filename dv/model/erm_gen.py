@@ -1003,6 +1003,394 @@ def directed_items(path, seed):
     return [instr.item(tags.next()) for instr in parse_cases(path, seed)]
 
 
+# Block-scaled sets. The TUSER and bt layouts are packed here from the
+# interface document, apart from the model's own unpacking.
+def mx_word(fmt, rows, tag, mx=0, bt=0, c_zero=0, modes=None, extra=0):
+    modes = modes or {}
+    return model.encode_command(fmt, rows, tag, c_zero=c_zero, extra=extra, bt=bt, mx=mx, **modes)
+
+
+def mx_lane_major(b_beats):
+    """LP B packet in the lane-major layout: beat j holds lanes 2j and 2j+1."""
+    return [
+        pack_words([(b_beats[s] >> (32 * (2 * j + h))) & 0xFFFFFFFF for h in (0, 1) for s in range(8)], 32)
+        for j in range(8)
+    ]
+
+
+def mx_a_user(scales):
+    """A TUSER of one row from the scales of blocks 0 and 1."""
+    return scales[0] | (scales[1] << 8)
+
+
+def mx_b_users(lane_scales):
+    """B TUSER of each beat from the scales of every lane, blocks 0 and 1."""
+    users = []
+    for beat in range(8):
+        word = 0
+        for half in (0, 1):
+            lane = 2 * beat + half
+            for block in (0, 1):
+                word |= lane_scales[lane][block] << (16 * half + 8 * block)
+        users.append(word)
+    return users
+
+
+def mx_item(word, comment, a_rows, a_scales, b_beats, b_scales, c_rows):
+    """Instruction block with its scales on the A and B TUSER. B data is given
+    stage-major and sent in the layout that the command's bt names."""
+    tag = (word >> model.CMD_TAG_LSB) & 0xFF
+    item = Item(word, comment)
+    item.add_packet("a", tag, a_rows, [mx_a_user(s) for s in a_scales])
+    bt = (word >> model.CMD_BT_BIT) & 1
+    item.add_packet("b", tag, mx_lane_major(b_beats) if bt else b_beats, mx_b_users(b_scales))
+    if not (word >> model.CMD_CZERO_BIT) & 1:
+        item.add_packet("c", tag, c_rows)
+    return item
+
+
+def mx_random_scale(rng):
+    """An E8M0 scale near 2^0, with the ends and the NaN code now and then."""
+    pick = rng.random()
+    if pick < 0.03:
+        return rng.choice((0, 1, 253, 254, 255))
+    if pick < 0.3:
+        return fp.SCALE_BIAS
+    return fp.SCALE_BIAS + rng.randint(-8, 8)
+
+
+def mx_code(fmt, rng):
+    """Random element code. E2M3 and E3M2 codes get random ignored bits 7:6."""
+    if fmt == fp.FMT_E2M1:
+        return rng.getrandbits(4)
+    if fmt in fp.MXFP_FORMATS:
+        return rng.getrandbits(8)
+    return lp_element(fmt, rng, rng.random() < 0.25)
+
+
+def mx_c_value(fmt, mx, rng):
+    """C is FP32 for every format with mx and for the floating formats."""
+    if fmt in INT_FORMATS and not mx:
+        return random_int32(rng)
+    return lp_c_value(fp.FMT_BF16, rng, rng.random() < 0.25)
+
+
+def mx_random_item(rng, fmt, rows, tag, mx, bt, c_zero=0, sr=0, comment=""):
+    """Random instruction of any LP format. Scales are sent with every command
+    and must be ignored without mx."""
+    modes = {name: rng.getrandbits(1) for name in ("in_flush", "out_flush", "a_signed", "b_signed")}
+    extra = sr_fields(sr, rng.getrandbits(16))
+    word = mx_word(fmt, rows, tag, mx, bt, c_zero, modes, extra)
+    # An unknown format gets BF16 data
+    data_fmt = fmt if fmt in fp.ELEM_WIDTH else fp.FMT_BF16
+    count = 32 // fp.ELEM_WIDTH[data_fmt]
+    a_rows = [pack_words([fp.join_dword(data_fmt, [mx_code(data_fmt, rng) for _ in range(count)]) for _ in range(8)], 32)
+              for _ in range(rows)]
+    b_beats = [pack_words([fp.join_dword(data_fmt, [mx_code(data_fmt, rng) for _ in range(count)]) for _ in range(16)],
+                          32) for _ in range(8)]
+    c_rows = [pack_words([mx_c_value(fmt, mx, rng) for _ in range(16)], 32) for _ in range(rows)]
+    a_scales = [(mx_random_scale(rng), mx_random_scale(rng)) for _ in range(rows)]
+    b_scales = [(mx_random_scale(rng), mx_random_scale(rng)) for _ in range(16)]
+    return mx_item(word, comment, a_rows, a_scales, b_beats, b_scales, c_rows)
+
+
+def mx_stream(seed, count, plan, rows=None, c_zero_rate=0.2):
+    """Random instructions, each drawn from plan: (format, mx, sr, bt) rates."""
+    rng = random.Random(seed)
+    tags = TagCounter(rng.randrange(256))
+    items = []
+    for _ in range(count):
+        fmt, mx_rate, sr_rate, bt_rate = rng.choice(plan)
+        mx = int(rng.random() < mx_rate)
+        sr = int(rng.random() < sr_rate)
+        bt = int(rng.random() < bt_rate)
+        m = rows or rng.randint(1, 8)
+        label = f"{fp.FMT_NAMES.get(fmt, fmt)}{' mx' if mx else ''}{' sr' if sr else ''}{' bt' if bt else ''}"
+        items.append(mx_random_item(rng, fmt, m, tags.next(), mx, bt, int(rng.random() < c_zero_rate), sr,
+                                    comment=label))
+    return items
+
+
+# Every LP format, with and without mx, sr and bt where the format takes them
+MX_TRAFFIC = (
+    (fp.FMT_BF16, 0.0, 0.5, 0.5),
+    (fp.FMT_FP16, 0.0, 0.5, 0.5),
+    (fp.FMT_E4M3, 0.6, 0.5, 0.5),
+    (fp.FMT_E5M2, 0.6, 0.5, 0.5),
+    (fp.FMT_INT8, 0.6, 0.3, 0.5),
+    (fp.FMT_INT4, 0.0, 0.3, 0.5),
+    (fp.FMT_E2M1, 0.7, 0.5, 0.5),
+    (fp.FMT_E2M3, 0.7, 0.5, 0.5),
+    (fp.FMT_E3M2, 0.7, 0.5, 0.5),
+)
+
+
+def mx_rate_items(seed):
+    """MXFP4 at full rate: repeat-8 E2M1 instructions with mx, bt in runs."""
+    rng = random.Random(seed)
+    tags = TagCounter(rng.randrange(256))
+    items = []
+    bt = 0
+    for _ in range(1000):
+        if rng.random() < 0.3:
+            bt ^= 1
+        items.append(mx_random_item(rng, fp.FMT_E2M1, 8, tags.next(), 1, bt, comment="e2m1 mx"))
+    return items
+
+
+def mx_bt_vote_items(seed, dp):
+    """Short instructions of every format of the build, about half of them
+    with bt, for flips of the voted B write address."""
+    rng = random.Random(seed)
+    tags = TagCounter(0x70)
+    items = []
+    for index in range(40):
+        tag = tags.next()
+        rows = rng.randint(1, 4)
+        bt = (index // 2) % 2
+        if dp:
+            fmt = rng.choice(fp.DP_FORMATS)
+            items.append(mx_dp_item(rng, fmt, rows, tag, mx_word(fmt, rows, tag, 0, bt, int(rng.random() < 0.2)),
+                                    "bt" if bt else ""))
+        else:
+            fmt, mx_rate, _, _ = rng.choice(MX_TRAFFIC)
+            items.append(mx_random_item(rng, fmt, rows, tag, int(rng.random() < mx_rate), bt,
+                                        int(rng.random() < 0.2), comment="bt" if bt else ""))
+    return items
+
+
+# Illegal block-scaled commands, each followed by legal ones of the build,
+# then the whole protocol error stream of the build
+MX_ILLEGAL_LP = (
+    (fp.FMT_BF16, 1, 0, "illegal, mx with BF16"),
+    (fp.FMT_FP16, 1, 0, "illegal, mx with FP16"),
+    (fp.FMT_INT4, 1, 0, "illegal, mx with INT4"),
+    (fp.FMT_BF16, 1, 1, "illegal, mx and bt with BF16"),
+    (fp.FMT_INT4, 1, 1, "illegal, mx and bt with INT4"),
+    (11, 1, 0, "illegal, format 11 with mx"),
+)
+MX_ILLEGAL_DP = (
+    (fp.FMT_FP64, 1, 0, "illegal, mx in the DP build"),
+    (fp.FMT_FP32, 1, 1, "illegal, mx and bt in the DP build"),
+    (fp.FMT_E2M1, 0, 0, "illegal, format 6 in the DP build"),
+    (fp.FMT_E2M3, 0, 1, "illegal, format 7 in the DP build"),
+    (fp.FMT_E3M2, 0, 0, "illegal, format 10 in the DP build"),
+    (fp.FMT_E2M1, 1, 0, "illegal, format 6 with mx in the DP build"),
+)
+
+
+def mx_dp_item(rng, fmt, rows, tag, word, comment):
+    """DP instruction block with random scales on the TUSER, which the DP
+    build ignores."""
+    item = Item(word, comment)
+    a_rows, b_beats, c_rows = dp_operands(fp.FMT_FP64 if fmt not in fp.DP_FORMATS else fmt, rows, rng, False)
+    if (word >> model.CMD_BT_BIT) & 1:
+        b_beats = [pack_words([(b_beats[s // 2] >> (64 * (j + 4 * (s % 2)))) & ((1 << 64) - 1) for s in range(8)], 64)
+                   for j in range(4)]
+    item.add_packet("a", tag, a_rows, [rng.getrandbits(16) for _ in a_rows])
+    item.add_packet("b", tag, b_beats, [rng.getrandbits(32) for _ in b_beats])
+    if not (word >> model.CMD_CZERO_BIT) & 1:
+        item.add_packet("c", tag, c_rows)
+    return item
+
+
+def mx_illegal_items(seed, dp):
+    rng = random.Random(seed)
+    tags = TagCounter(0xC0)
+    items = []
+    for fmt, mx, bt, comment in MX_ILLEGAL_DP if dp else MX_ILLEGAL_LP:
+        for c_zero in (0, 1):
+            rows = rng.randint(1, 8)
+            tag = tags.next()
+            word = mx_word(fmt, rows, tag, mx, bt, c_zero)
+            if dp:
+                items.append(mx_dp_item(rng, fmt, rows, tag, word, comment))
+            else:
+                items.append(mx_random_item(rng, fmt, rows, tag, mx, bt, c_zero, comment=comment))
+
+            # Legal neighbours, mx ones in the LP build
+            for _ in range(2):
+                tag = tags.next()
+                rows = rng.randint(1, 8)
+                if dp:
+                    fmt_ok = rng.choice(fp.DP_FORMATS)
+                    bt_ok = rng.getrandbits(1)
+                    word = mx_word(fmt_ok, rows, tag, 0, bt_ok, int(rng.random() < 0.2))
+                    items.append(mx_dp_item(rng, fmt_ok, rows, tag, word, "legal, after an illegal command"))
+                else:
+                    fmt_ok = rng.choice(fp.MX_FORMATS)
+                    items.append(mx_random_item(rng, fmt_ok, rows, tag, 1, rng.getrandbits(1),
+                                                int(rng.random() < 0.2), comment="legal mx, after an illegal command"))
+    # The proto mode wants every kind of packet error, so the build's own
+    # protocol stream follows
+    geometry = model.Geometry(model.VARIANT_DP if dp else model.VARIANT_LP)
+    return items + proto_items(seed + 1, geometry)
+
+
+# Directed cases with scales and layouts
+class MxCaseInstr(CaseInstr):
+    """A directed instruction with block scales (127 unless set) and bt."""
+
+    def __init__(self, label, fmt, rows, modes, rng, seed=0):
+        super().__init__(label, fmt, rows, [m for m in modes if m not in ("mx", "bt")], rng, 0, seed)
+        self.mx = int("mx" in modes)
+        self.bt = int("bt" in modes)
+        self.a_scales = [[fp.SCALE_BIAS, fp.SCALE_BIAS] for _ in range(rows)]
+        self.b_scales = [[fp.SCALE_BIAS, fp.SCALE_BIAS] for _ in range(16)]
+
+    def value(self, text, is_c):
+        # MXINT8 takes an FP32 partial like the new formats
+        fp32_c = self.fmt in fp.MXFP_FORMATS or (self.mx and self.fmt == fp.FMT_INT8)
+        if is_c and fp32_c:
+            return mx_c_value(self.fmt, 1, self.rng) if text == "random" else parse_float(fp.FP32_FORMAT, text.lower())
+        if self.fmt in fp.MXFP_FORMATS:
+            return mx_elem_value(self.fmt, text, self.rng)
+        return super().value(text, is_c)
+
+    def word(self, target, where, text):
+        """A whole dword of A or B as raw bits."""
+        bits = int(text, 16) & 0xFFFFFFFF
+        elems = fp.split_dword(self.fmt, bits)
+        for cell, _ in self.cells(target, where):
+            cell[:] = elems
+
+    def scale(self, target, where, text):
+        value = int(text, 0)
+        if not 0 <= value <= 255:
+            raise ValueError(f"scale {text} is no E8M0 byte")
+        blocks = index_range(where.get("blk", "*"), 2)
+        if target == "a":
+            rows = index_range(where.get("row", "*"), self.rows)
+            for r in rows:
+                for g in blocks:
+                    self.a_scales[r][g] = value
+        elif target == "b":
+            for lane in index_range(where.get("lane", "*"), 16):
+                for g in blocks:
+                    self.b_scales[lane][g] = value
+        else:
+            raise ValueError(f"no scales on {target}")
+
+    def item(self, tag):
+        modes = {name: 1 for name in self.modes}
+        extra = sr_fields(modes.pop("sr", 0), self.seed)
+        c_zero = modes.pop("c_zero", 0)
+        word = mx_word(self.fmt, self.rows, tag, self.mx, self.bt, c_zero, modes, extra)
+        a_rows = [pack_words([self.join(e) for e in row], 32) for row in self.a]
+        b_beats = [pack_words([self.join(e) for e in beat], 32) for beat in self.b]
+        c_rows = [pack_words(row, 32) for row in self.c]
+        return mx_item(word, self.label, a_rows, self.a_scales, b_beats, self.b_scales, c_rows)
+
+
+def mx_elem_value(fmt, text, rng):
+    """Code of an element of a format without infinity or NaN: raw bits, or a
+    value that the format holds exactly, found by decoding every code."""
+    text = text.lower()
+    width = fp.ELEM_WIDTH[fmt]
+    if text == "random":
+        return mx_code(fmt, rng)
+    if text.lstrip("-").startswith("0x"):
+        bits = int(text.lstrip("-"), 16)
+        sign_bit = fp.ELEM_FORMATS[fmt].width - 1
+        return bits | (1 << sign_bit) if text.startswith("-") else bits & ((1 << width) - 1)
+    sign = int(text.startswith("-"))
+    name = text.lstrip("+-")
+    if "p" in name:
+        mantissa, power = name.split("p")
+        wanted = Fraction(mantissa) * Fraction(2) ** int(power)
+    else:
+        wanted = Fraction(name)
+    form = fp.ELEM_FORMATS[fmt]
+    for code in range(1 << form.width):
+        kind, code_sign, sig, exp = fp.decode_elem(fmt, code, False)
+        if code_sign != sign:
+            continue
+        value = Fraction(0) if kind == fp.ZERO else Fraction(sig) * Fraction(2) ** (exp - form.bias - form.frac_bits)
+        if value == wanted:
+            return code
+    raise ValueError(f"{text} is not exact in {form.name}")
+
+
+MX_MODE_NAMES = MODE_NAMES + ("mx", "bt")
+
+
+def parse_mx_cases(path, seed):
+    """Instructions of a directed case file with two more modes, mx and bt,
+    and two more keywords: word (a raw dword of A or B) and scale."""
+    rng = random.Random(seed)
+    instrs = []
+    current = None
+    with open(path, encoding="ascii") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].split()
+            if not line:
+                continue
+            try:
+                keyword = line[0]
+                if keyword == "instr":
+                    opts = dict(word.split("=", 1) for word in line[2:] if "=" in word)
+                    modes = [word for word in line[2:] if "=" not in word]
+                    for mode in modes:
+                        if mode not in MX_MODE_NAMES:
+                            raise ValueError(f"unknown mode {mode}")
+                    fmt = MX_FMT_CODES[opts.get("fmt", "e4m3")]
+                    seed_word = int(opts.get("seed", "0"), 16)
+                    current = MxCaseInstr(line[1], fmt, int(opts.get("rows", "1")), modes, rng, seed_word)
+                    instrs.append(current)
+                elif keyword in ("fill", "set", "word", "scale"):
+                    if keyword == "fill":
+                        current.fill(line[1], line[2])
+                        continue
+                    where = dict(word.split("=", 1) for word in line[2:-1])
+                    getattr(current, keyword)(line[1], where, line[-1])
+                else:
+                    raise ValueError(f"unknown keyword {keyword}")
+            except (ValueError, KeyError, IndexError, AttributeError) as error:
+                raise SystemExit(f"{path}:{number}: {error}") from error
+    return instrs
+
+
+MX_FMT_CODES = {name: code for code, name in fp.FMT_NAMES.items() if code not in fp.DP_FORMATS}
+
+
+def mx_directed_items(path, seed):
+    tags = TagCounter(0x30)
+    return [instr.item(tags.next()) for instr in parse_mx_cases(path, seed)]
+
+
+# Fault sets: mx rows beside rows of the same formats without mx, so that
+# scale flips land on both
+MX_FAULT = (
+    (fp.FMT_E4M3, 0.7, 0.3, 0.5),
+    (fp.FMT_E5M2, 0.7, 0.3, 0.5),
+    (fp.FMT_INT8, 0.7, 0.0, 0.5),
+    (fp.FMT_E2M1, 0.7, 0.3, 0.5),
+    (fp.FMT_E2M3, 0.7, 0.3, 0.5),
+    (fp.FMT_E3M2, 0.7, 0.3, 0.5),
+)
+
+MX_LP_TESTS = ("mx_directed", "mx_illegal", "mx_stall", "rate_mx", "fault_mx", "bt_vote")
+MX_DP_TESTS = ("dp_mx_illegal", "dp_bt_vote")
+
+
+def mx_top_items(test, seed):
+    if test == "mx_directed":
+        return mx_directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "mx_directed.txt"), seed)
+    if test == "mx_illegal":
+        return mx_illegal_items(seed + 21000, False)
+    if test == "dp_mx_illegal":
+        return mx_illegal_items(seed + 21500, True)
+    if test == "mx_stall":
+        return mx_stream(seed + 22000, 150, MX_TRAFFIC)
+    if test == "rate_mx":
+        return mx_rate_items(seed + 23000)
+    if test == "bt_vote":
+        return mx_bt_vote_items(seed + 24000, False)
+    if test == "dp_bt_vote":
+        return mx_bt_vote_items(seed + 24500, True)
+    return mx_stream(seed + 25000, 48, MX_FAULT)
+
+
 # Vector files
 def vec_lines(name, items, geometry=None):
     geometry = geometry or model.Geometry()
@@ -1057,6 +1445,8 @@ MIX_FORMATS = FP_LP_FORMATS + INT_FORMATS
 
 
 def top_items(test, seed):
+    if test in MX_LP_TESTS or test in MX_DP_TESTS:
+        return mx_top_items(test, seed)
     formats_lp = list(RELEASE_LP_FORMATS)
     if test == "bf16_directed":
         return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "bf16_directed.txt"), seed)
@@ -1106,6 +1496,8 @@ DP_TESTS = ("dp_directed", "dp_random", "dp_stall", "dp_proto_errors", "dp_reset
 
 
 def geometry_of(test):
+    if test in MX_DP_TESTS:
+        return model.Geometry(model.VARIANT_DP)
     return model.Geometry(model.VARIANT_DP if test in DP_TESTS else model.VARIANT_LP)
 
 
@@ -1124,7 +1516,7 @@ def main(argv=None):
     cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "int4", "mixed"], default="mixed")
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
-    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS, required=True)
+    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS + MX_LP_TESTS + MX_DP_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     args = parser.parse_args(argv)
