@@ -1760,6 +1760,9 @@ endtask
 
 `include "erm_tb_review_live.svh"
 
+// Block-scaled formats and the bt vote
+`include "erm_tb_review_mx.svh"
+
 task automatic run_review();
   string test;
   test = "";
@@ -1780,6 +1783,9 @@ task automatic run_review();
     "slot_records", "drain_table", "b_route", "framing", "rst_sync", "checker", "stage_failed",
         "stage_records":
     review_ctl_class(test);
+    "mx_rate": review_mx_rate();
+    "mx_scale": review_mx_scale();
+    "bt_vote": review_bt_vote();
     default: fail({"unknown review test ", test});
   endcase
 endtask
