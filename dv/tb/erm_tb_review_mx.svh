@@ -69,7 +69,8 @@ longint mx_restart_at;
 int     mx_restart_slot;
 int     mx_restart_row;
 
-always @(negedge clk) begin
+always begin
+  @(negedge clk);
   if (rst_n && mx_fired < 0 && (u_dpas.stg_rec_det != '0 || u_dpas.u_ctl.drn_rec_det))
     mx_fired = cycle;
   if (rst_n && mx_restart_at < 0 && u_dpas.u_ctl.chk_restart_valid) begin
@@ -220,7 +221,7 @@ task automatic review_bt_vote();
         $assertcontrol(4, 255, 5);
         mx_flip_target(target, bit_index, old_value, new_value);
         where = $sformatf("%s bit %0d, %s beat, cycle %0d", mx_target_name(target), bit_index,
-                          layout ? "lane-major" : "stage-major", cycle);
+                          (layout != 0) ? "lane-major" : "stage-major", cycle);
         if (new_value !== ~old_value) begin
           fail($sformatf("flip of %s not stored (%b then %b)", where, old_value, new_value));
           continue;
@@ -337,7 +338,7 @@ endfunction
 task automatic mx_stored_flip(bit b_side, int index, output bit ok);
   logic [          63:0] cmd;
   logic [MX_ENTRY_MAX-1:0] bits;
-  logic [MX_ENTRY_MAX-1:0] before       [MX_HOLD_ROWS];
+  logic [MX_ENTRY_MAX-1:0] earlier       [MX_HOLD_ROWS];
   logic [          63:0] want;
   logic [          31:0] log0;
   logic [          31:0] log1;
@@ -370,10 +371,10 @@ task automatic mx_stored_flip(bit b_side, int index, output bit ok);
   // Stored words before the packet
   @(negedge clk);
   if (b_side)
-    for (int slot = 0; slot < ERM_SLOTS; slot++) mx_store_access(stage, half, slot, 1'b0, 0, before[slot]);
+    for (int slot = 0; slot < ERM_SLOTS; slot++) mx_store_access(stage, half, slot, 1'b0, 0, earlier[slot]);
   else
     for (int addr = 0; addr < MX_HOLD_ROWS; addr++)
-      before[addr] = MX_ENTRY_MAX'(u_dpas.u_ctl.u_stage_buf.u_a_ram.ram_mem[addr]);
+      earlier[addr] = MX_ENTRY_MAX'(u_dpas.u_ctl.u_stage_buf.u_a_ram.ram_mem[addr]);
 
   // Everything but the operand that would let the instruction issue
   sent_before = b_side ? u_feed_b.sent : u_feed_a.sent;
@@ -404,7 +405,7 @@ task automatic mx_stored_flip(bit b_side, int index, output bit ok);
     end
     if (same) begin
       places++;
-      if (bits !== before[candidate]) begin
+      if (bits !== earlier[candidate]) begin
         changed++;
         place = candidate;
       end else if (changed == 0) begin
