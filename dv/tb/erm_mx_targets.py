@@ -21,7 +21,7 @@ KINDS = [
     ),
     ("a_scale_skew", [r"^g_stage\[\d+\]\.u_stage\.stg_as(cale|par)\w*$"]),
     ("bank_scale", [r"^g_stage\[\d+\]\.u_bhold\.bh_bank[01]_s(cale|par)\w*$"]),
-    ("cell_scale", [r"^g_stage\[\d+\]\.u_stage\.g_lp\.g_lane\[\d+\]\.u_cell\.[\w.]*s(cale|par)\w*$"]),
+    ("cell_scale", [r"^g_stage\[\d+\]\.u_stage\.g_lp\.g_lane\[\d+\]\.u_cell\.[\w.]*(scale|xsum|ssum)\w*$"]),
 ]
 
 SLICE = re.compile(r"^(.*)\[(\d+):(\d+)\]$")

@@ -27,7 +27,7 @@ localparam int MX_KIND_CELL = 3;
 localparam int MX_LIVE_KINDS = 3;
 
 localparam int MX_E2M1_PRODUCTS = 8;
-localparam int MX_DETECT_WINDOW = 100;
+localparam int MX_DETECT_WINDOW = 200;
 localparam int MX_ENTRY_MAX = 1024;
 localparam int MX_A_ROW_MAX = 512;
 localparam int MX_HOLD_ROWS = ERM_SLOTS * ERM_ROWS_MAX;
@@ -63,7 +63,9 @@ always @(posedge clk) begin
   end
 end
 
-// First check record and restart after a flip
+// First check record and restart after a flip. A record shows in the cycle
+// after its check, and cycle has counted on by the time we look, so the
+// check fired two counts back.
 longint mx_fired;
 longint mx_restart_at;
 int     mx_restart_slot;
@@ -71,10 +73,11 @@ int     mx_restart_row;
 
 always begin
   @(negedge clk);
+  #1;
   if (rst_n && mx_fired < 0 && (u_dpas.stg_rec_det != '0 || u_dpas.u_ctl.drn_rec_det))
-    mx_fired = cycle;
+    mx_fired = cycle - 2;
   if (rst_n && mx_restart_at < 0 && u_dpas.u_ctl.chk_restart_valid) begin
-    mx_restart_at   = cycle;
+    mx_restart_at   = cycle - 1;
     mx_restart_slot = int'(u_dpas.u_ctl.chk_restart_slot);
     mx_restart_row  = int'(u_dpas.u_ctl.chk_restart_row);
   end
