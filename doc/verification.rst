@@ -499,6 +499,106 @@ instruction that does not leave within 3,000 cycles. At the end ``STATUS`` must
 be idle, ``CNT_RETIRED`` must count every instruction, ``PROTO_STATUS`` must be
 zero and ``FLAGS`` may hold no flag beyond those of the vectors.
 
+Block-scaled formats
+--------------------
+
+The block-scaled tests run in the LP binary, and the two ``dp_`` tests in the
+DP binary. Their vector sets come from ``erm_gen.py`` like every other set. We
+pack the A and B TUSER scales and the lane-major B layout in the generator
+itself from the interface document, so a packing error in the model or the RTL
+shows up as a mismatch instead of agreeing with itself. Every A and B line of
+a set with an ``mx`` command carries its TUSER, and commands without ``mx``
+still get random scales, which they must ignore.
+
+==========================  ==================================  ==============================================================
+Test                        Mode, vectors, stalls               Stimulus and checks
+==========================  ==================================  ==============================================================
+``mx_directed``             ``stream``, ``mx_directed``, 10%    ``dv/tests/cases/mx_directed.txt``, every beat bit for bit
+``mx_illegal``              ``proto``, ``mx_illegal``, 10%      ``mx`` with BF16, FP16, INT4 and format 11, with and without
+                                                                ``bt`` and C, each followed by two legal ``mx`` commands, then
+                                                                the LP protocol error stream
+``dp_mx_illegal``           ``proto``, ``dp_mx_illegal``, 10%   ``mx`` on binary64 and binary32, formats 6, 7 and 10, format 6
+                                                                with ``mx``, legal DP neighbours with and without ``bt``,
+                                                                random TUSER on every beat, then the DP protocol error stream
+``mx_stall``                ``stream``, ``mx_stall``, 30%       150 instructions of every LP format, ``mx`` on most of those
+                                                                that take it, ``sr`` and ``bt`` on half, INT4 among them
+``rate_mx``                 ``review`` (``mx_rate``),           1,000 back-to-back repeat-8 E2M1 instructions with ``mx``,
+                            ``rate_mx``, none                   ``bt`` in random runs. One row is 1,024 MACs, and the row rate
+                                                                must be at least 97% of one per cycle with no stall
+``fault_mx``                ``review`` (``mx_scale``),          See below
+                            ``fault_mx`` three times
+``review_bt_vote``,         ``review`` (``bt_vote``),           Every bit of every copy of the voted B slice address flipped
+``dp_review_bt_vote``       ``bt_vote``, ``dp_bt_vote``, 10%    once with a stage-major and once with a lane-major beat in the
+                                                                slice. Each flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0,
+                                                                no log and no protocol error, and every beat must be exact
+==========================  ==================================  ==============================================================
+
+The directed file adds two modes (``mx`` and ``bt``) and two keywords to the
+syntax of ``bf16_directed.txt``. ``word a|b [row=R] [stage=S] [lane=L] HEX``
+sets whole dwords as raw bits, and ``scale a|b [row=R|lane=L] [blk=G] X`` sets
+an E8M0 scale, which is 127 unless set. Elements of E2M1, E2M3 and E3M2 are
+given as raw codes or as values the format holds exactly. The cases are:
+
+* the three review cases of block scaling (MX-1, MX-2 and MX-4): products of
+  +36 and -36 beside C = 2^-60 and of +0.25 and -0.25 beside C = 2^60, in E2M1
+  and MXINT8, eight -0 products with C = -0 in every flush mode, and a scale
+  of 255 beside a signaling NaN partial and beside infinity times zero;
+* scales 0, 127, 254 and 255 in each operand and block for every ``mx``
+  format, a scale sum that overflows and one that puts every product below the
+  window or (with scales 60 and 59) into the FP32 denormal range;
+* eight products of 6 x 6, four of -128 x -128 and total cancellation;
+* denormal elements of each new format under both flush modes, and each new
+  format without ``mx``;
+* ``mx`` with ``bt`` and with ``sr``, and MXINT8 with ``sr`` and both flush
+  modes.
+
+The model rounds MXINT8 like the floating formats, with ``sr``, input flush
+of the partial and output flush, following the design document. The
+interface document says that ``sr`` and the denormal modes are ignored for
+INT8, so the MXINT8 cases with those modes settle which reading the RTL takes.
+
+Scale flips
+~~~~~~~~~~~
+
+``fault_mx`` flips scale state in two phases. In the first, one bit of a
+random register of the A scale skew, the bank scales or the lane cells is
+flipped every 20 to 60 cycles on traffic. Within 200 cycles the flip must
+either restart a row, whose beat then leaves exact within 48 cycles of the
+check, or leave no trace (it hit a row without ``mx`` or a scale already
+read). The next flip waits until the replayed instruction has retired. Each
+kind must be replayed at least once, and ``CNT_CORR`` must equal the replays.
+
+In the second phase one instruction at a time is sent to the idle block with
+its B packet (or its A packet) held back, so it cannot issue. One bit of the
+A scales of a row in the A hold RAM, or of a lane's B scale in the held B
+entry of a stage, is flipped, and the held packet is then let go. An ``mx``
+instruction must leave with at least one poisoned row and log type 1 (A) or 2
+(B) with its tag, the row (A) or the stage and lane (B), and count in
+``CNT_UNCORR``. An instruction without ``mx`` must leave exact with nothing
+reported. Two ``mx`` and one plain flip are needed on each side.
+
+No document places the scales inside a hold RAM row or a held B entry, so the
+test finds them by value. It takes the word that holds the packet's data (the
+one that changed with the packet when earlier passes left copies), and looks
+above the data for the only position of the row's two scale bytes or of the
+eight scale bytes of the entry's lanes. An instruction whose place stays
+unclear is skipped.
+
+``dv/tb/erm_mx_targets.py`` picks the registers of the first phase and of the
+bt vote from the one-lane flop list by these names. Only the voted B slice
+address is named in the design document, so the scale patterns follow the port
+names, and a kind that matches nothing fails its test at run time.
+
+==================  ====================================================================================
+Kind                Registers
+==================  ====================================================================================
+``bt_vote``         ``u_ctl.u_stage_buf`` B port ``u_skid.u_vote``, or else a B write register with bt
+                    in its name
+``a_scale_skew``    ``g_stage[s].u_stage.stg_ascale*``, ``stg_aspar*``
+``bank_scale``      ``g_stage[s].u_bhold.bh_bank0_scale*``, ``bh_bank0_spar*`` and the bank 1 twins
+``cell_scale``      Lane cell registers whose names hold ``scale``, ``xsum`` or ``ssum``
+==================  ====================================================================================
+
 Unit tests
 ----------
 

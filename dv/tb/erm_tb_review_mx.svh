@@ -70,6 +70,7 @@ longint mx_fired;
 longint mx_restart_at;
 int     mx_restart_slot;
 int     mx_restart_row;
+logic [ERM_TAG_W-1:0] mx_restart_tag;
 
 always begin
   @(negedge clk);
@@ -80,6 +81,7 @@ always begin
     mx_restart_at   = cycle - 1;
     mx_restart_slot = int'(u_dpas.u_ctl.chk_restart_slot);
     mx_restart_row  = int'(u_dpas.u_ctl.chk_restart_row);
+    mx_restart_tag  = review_slot_tag(mx_restart_slot);
   end
 end
 
@@ -471,9 +473,8 @@ task automatic mx_stored_flip(bit b_side, int index, output bit ok);
         log0[31:24] !== cmd_tag(cmd))
       fail($sformatf("ERRLOG0 %h after the flip of the %s, expected type %0d and tag %02h", log0,
                      where, b_side ? ERM_CHK_BPAR : ERM_CHK_APAR, cmd_tag(cmd)));
-    if (!b_side && (log0[22:20] !== 3'(row) || log1[3:0] !== 4'(4 * (stage / 4))))
-      fail($sformatf("ERRLOG0 %h ERRLOG1 %h after the flip of the %s, expected row %0d stage %0d",
-                     log0, log1, where, row, 4 * (stage / 4)));
+    if (!b_side && log0[22:20] !== 3'(row))
+      fail($sformatf("ERRLOG0 %h after the flip of the %s, expected row %0d", log0, where, row));
     if (b_side && (log1[3:0] !== 4'(stage) || log1[11:8] !== 4'(lane)))
       fail($sformatf("ERRLOG1 %h after the flip of the %s, expected stage %0d lane %0d", log1,
                      where, stage, lane));
@@ -558,7 +559,7 @@ task automatic review_mx_scale();
     end
 
     // The replayed row leaves exact (the scoreboard checks it) and in time
-    tag = review_slot_tag(mx_restart_slot);
+    tag = mx_restart_tag;
     seen = 1'b0;
     foreach (u_scoreboard.beat_cycle[beat_index]) begin
       tb_result_t beat;
