@@ -527,6 +527,8 @@ Test                        Mode, vectors, stalls               Stimulus and che
                                                                 must be at least 97% of one per cycle with no stall
 ``fault_mx``                ``review`` (``mx_scale``),          See below
                             ``fault_mx`` three times
+``fault_cell_mx``           ``fault``, ``fault_mx`` four        As ``fault_cell``, on traffic whose cells hold scale sums and
+                            times, port ready                   widened exponents
 ``review_bt_vote``,         ``review`` (``bt_vote``),           Every bit of every copy of the voted B slice address flipped
 ``dp_review_bt_vote``       ``bt_vote``, ``dp_bt_vote``, 10%    once with a stage-major and once with a lane-major beat in the
                                                                 slice. Each flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0,

@@ -1,7 +1,7 @@
 # Top-level tests of the block-scaled formats and the bt vote, run from the
 # binaries of top.mk
 
-TOP_MX_TESTS_LP := mx_directed mx_illegal mx_stall rate_mx fault_mx review_bt_vote
+TOP_MX_TESTS_LP := mx_directed mx_illegal mx_stall rate_mx fault_mx fault_cell_mx review_bt_vote
 TOP_MX_TESTS_DP := dp_mx_illegal dp_review_bt_vote
 TOP_TESTS_LP += $(TOP_MX_TESTS_LP)
 TOP_TESTS_DP += $(TOP_MX_TESTS_DP)
@@ -12,6 +12,7 @@ TOP_VEC_mx_illegal := mx_illegal
 TOP_VEC_mx_stall := mx_stall
 TOP_VEC_rate_mx := rate_mx
 TOP_VEC_fault_mx := fault_mx
+TOP_VEC_fault_cell_mx := fault_mx
 TOP_VEC_review_bt_vote := bt_vote
 TOP_VEC_dp_mx_illegal := dp_mx_illegal
 TOP_VEC_dp_review_bt_vote := dp_bt_vote
@@ -23,6 +24,9 @@ TOP_ARGS_mx_stall := +mode=stream +seed=83 +stall=30 +rstall=30
 TOP_ARGS_rate_mx := +mode=review +review=mx_rate +seed=84 +stall=0 +rstall=0
 TOP_ARGS_fault_mx := +mode=review +review=mx_scale +seed=85 +stall=10 +rstall=0 +passes=3 \
 	+gapmin=20 +gapmax=60
+# Every register of the lane cell on mixed mx traffic, so the scale sum and the
+# widened exponents are among the targets
+TOP_ARGS_fault_cell_mx := +mode=fault +fault=cell +seed=88 +stall=10 +rstall=0 +passes=4
 TOP_ARGS_review_bt_vote := +mode=review +review=bt_vote +seed=86 +stall=10 +rstall=10 \
 	+gapmin=0 +gapmax=8
 TOP_ARGS_dp_review_bt_vote := +mode=review +review=bt_vote +seed=87 +stall=10 +rstall=10 \
