@@ -564,11 +564,12 @@ Scale flips
 
 ``fault_mx`` flips scale state in two phases. In the first, one bit of a
 random register of the A scale skew, the bank scales or the lane cells is
-flipped every 20 to 60 cycles on traffic. Within 200 cycles the flip must
-either restart a row, whose beat then leaves exact within 48 cycles of the
-check, or leave no trace (it hit a row without ``mx`` or a scale already
-read). The next flip waits until the replayed instruction has retired. Each
-kind must be replayed at least once, and ``CNT_CORR`` must equal the replays.
+flipped on traffic, the kinds in turn, 20 to 60 cycles apart. Within 100
+cycles the flip must either restart a row, whose beat then leaves exact within
+48 cycles of the check, or leave no trace (it hit a row without ``mx`` or a
+scale already read). The next flip waits until the replayed instruction has
+retired. A kind is done after two replays, and it fails with none in 30 flips.
+``CNT_CORR`` must equal the replays.
 
 In the second phase one instruction at a time is sent to the idle block with
 its B packet (or its A packet) held back, so it cannot issue. One bit of the

@@ -27,7 +27,9 @@ localparam int MX_KIND_CELL = 3;
 localparam int MX_LIVE_KINDS = 3;
 
 localparam int MX_E2M1_PRODUCTS = 8;
-localparam int MX_DETECT_WINDOW = 200;
+localparam int MX_DETECT_WINDOW = 100;
+localparam int MX_REPLAYS_WANTED = 2;
+localparam int MX_FLIPS_MAX = 30;
 localparam int MX_ENTRY_MAX = 1024;
 localparam int MX_A_ROW_MAX = 512;
 localparam int MX_HOLD_ROWS = ERM_SLOTS * ERM_ROWS_MAX;
@@ -524,7 +526,8 @@ task automatic review_mx_scale();
   if (vectors.proto_expect() != 0) fail("stimulus of the scale flip test has protocol errors");
   if (rstall != 0) fail("the result port must always be ready in a fault test");
 
-  // Live flips, one kind after the other, on busy traffic
+  // Live flips on busy traffic, each kind in turn until it has its replays
+  // or its flips are used up. Traffic is topped up as it runs low.
   passes = 0;
   for (int pass = 0; pass < fault_passes; pass++) mx_queue_pass(passes);
   u_scoreboard.allow_poison = 1'b0;
@@ -532,10 +535,17 @@ task automatic review_mx_scale();
   worst = 0;
   kind = 0;
   forever begin
+    bit more;
+    more = 1'b0;
+    for (int k = 0; k < MX_LIVE_KINDS; k++)
+      if (targets[k].size() != 0 && replayed[k] < MX_REPLAYS_WANTED && flips[k] < MX_FLIPS_MAX)
+        more = 1'b1;
+    if (!more || passes >= MX_MAX_PASSES) break;
     repeat (fault_gap_min + u_fault.pick(0, fault_gap_max - fault_gap_min)) @(posedge clk);
-    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) break;
+    if (u_scoreboard.expected.size() - u_scoreboard.next < 2 * DRAIN_CYCLES) mx_queue_pass(passes);
     kind = (kind + 1) % MX_LIVE_KINDS;
-    if (targets[kind].size() == 0) continue;
+    if (targets[kind].size() == 0 || replayed[kind] >= MX_REPLAYS_WANTED || flips[kind] >= MX_FLIPS_MAX)
+      continue;
     target = targets[kind][u_fault.pick(0, targets[kind].size() - 1)];
     bit_index = u_fault.pick(0, MX_WIDTH[target] - 1);
 
