@@ -622,7 +622,7 @@ task automatic review_mx_scale();
   tries = 0;
   single = 0;
   while ((stored[0][0] < 2 || stored[0][1] < 1 || stored[1][0] < 2 || stored[1][1] < 1) &&
-         tries < 60) begin
+         tries < 100) begin
     bit b_side;
     bit want_mx;
     tries++;
