@@ -554,10 +554,9 @@ given as raw codes or as values the format holds exactly. The cases are:
 * ``mx`` with ``bt`` and with ``sr``, and MXINT8 with ``sr`` and both flush
   modes.
 
-The model rounds MXINT8 like the floating formats, with ``sr``, input flush
-of the partial and output flush, following the design document. The
-interface document says that ``sr`` and the denormal modes are ignored for
-INT8, so the MXINT8 cases with those modes settle which reading the RTL takes.
+MXINT8 rounds as ``sr`` selects and takes both denormal modes, with input
+flush acting on the partial alone, so the MXINT8 cases run with ``sr`` and
+with both flush modes.
 
 Scale flips
 ~~~~~~~~~~~
