@@ -4,6 +4,7 @@ module erm_tb_feeder
   import erm_tb_pkg::*;
 #(
     parameter int W = 512,
+    parameter int UW = 1,
     parameter int PORT_ID = 0
 ) (
     input  logic           clk,
@@ -13,7 +14,8 @@ module erm_tb_feeder
     input  logic           ready,
     output logic   [W-1:0] data,
     output logic           last,
-    output logic   [  7:0] tid
+    output logic   [  7:0] tid,
+    output logic   [UW-1:0] user
 );
 
   tb_beat_t           queue               [$];
@@ -26,6 +28,9 @@ module erm_tb_feeder
 
   // Statistics
   longint             first_handshake;
+  longint             last_handshake;
+  longint             tlast_cycles        [$];
+  logic        [ 7:0] last_tid;
   int                 sent;
   int                 gap_cycles;
   int                 backpressure_cycles;
@@ -37,6 +42,8 @@ module erm_tb_feeder
     no_gap_next = 1'b0;
     rng_state = 32'h1;
     first_handshake = -1;
+    last_handshake = -1;
+    last_tid = '0;
     sent = 0;
     gap_cycles = 0;
     backpressure_cycles = 0;
@@ -82,7 +89,10 @@ module erm_tb_feeder
       if (valid && ready) begin
         sent++;
         in_packet = !last;
+        last_tid = tid;
         if (first_handshake < 0) first_handshake = cycle;
+        last_handshake = cycle;
+        if (last) tlast_cycles.push_back(cycle);
       end
       if (valid && !ready) backpressure_cycles++;
 
@@ -95,6 +105,7 @@ module erm_tb_feeder
           data  <= beat.data[W-1:0];
           last  <= beat.last;
           tid   <= beat.tid;
+          user  <= beat.user[UW-1:0];
           no_gap_next = 1'b0;
         end else begin
           if (queue.size() != 0 && !hold) gap_cycles++;
@@ -102,6 +113,7 @@ module erm_tb_feeder
           // Scramble idle data so that a beat taken without TVALID shows up
           data  <= ~data;
           tid   <= ~tid;
+          user  <= ~user;
         end
       end
     end
