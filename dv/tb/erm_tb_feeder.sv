@@ -29,6 +29,7 @@ module erm_tb_feeder
   // Statistics
   longint             first_handshake;
   longint             last_handshake;
+  longint             first_cycles        [$];
   longint             tlast_cycles        [$];
   logic        [ 7:0] last_tid;
   int                 sent;
@@ -88,6 +89,7 @@ module erm_tb_feeder
     end else begin
       if (valid && ready) begin
         sent++;
+        if (!in_packet) first_cycles.push_back(cycle);
         in_packet = !last;
         last_tid = tid;
         if (first_handshake < 0) first_handshake = cycle;

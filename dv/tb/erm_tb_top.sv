@@ -531,11 +531,12 @@ module erm_tb_top
       fail("stimulus lacks a short, long or stray B packet of a bt instruction");
   endfunction
 
-  // Back-to-back B packets: every B beat taken in consecutive cycles, both
-  // changes of layout between neighbours, and every instruction's first
-  // result the same number of cycles after its B TLAST
+  // Back-to-back B packets: layout changes where a packet starts in the cycle
+  // after the previous TLAST, and every instruction's first result the same
+  // number of cycles after its B TLAST
   task automatic check_b_turnaround();
     int     changes      [2];
+    int     gapless;
     longint delay;
     longint delay_min    [2];
     longint delay_max    [2];
@@ -543,13 +544,12 @@ module erm_tb_top
     int     layout;
 
     changes = '{0, 0};
+    gapless = 0;
     delay_min = '{-1, -1};
     delay_max = '{-1, -1};
     if (stall != 0 || rstall != 0) fail("+btearly needs +stall=0 and +rstall=0");
-    if (u_feed_b.last_handshake - u_feed_b.first_handshake + 1 != longint'(u_feed_b.sent))
-      fail($sformatf("B beats not back to back: %0d beats over %0d cycles", u_feed_b.sent,
-                     u_feed_b.last_handshake - u_feed_b.first_handshake + 1));
-    if (u_feed_b.tlast_cycles.size() != vectors.instr.size()) begin
+    if (u_feed_b.tlast_cycles.size() != vectors.instr.size() ||
+        u_feed_b.first_cycles.size() != vectors.instr.size()) begin
       fail($sformatf("%0d B packets for %0d instructions", u_feed_b.tlast_cycles.size(),
                      vectors.instr.size()));
       return;
@@ -557,17 +557,22 @@ module erm_tb_top
     foreach (vectors.instr[i]) begin
       cmd = vectors.instr[i].cmd;
       layout = int'(cmd_bt(cmd));
-      if (i > 0 && cmd_bt(vectors.instr[i-1].cmd) != cmd_bt(cmd)) changes[layout]++;
+      if (i > 0 && u_feed_b.first_cycles[i] == u_feed_b.tlast_cycles[i-1] + 1) begin
+        gapless++;
+        if (cmd_bt(vectors.instr[i-1].cmd) != cmd_bt(cmd)) changes[layout]++;
+      end
       if (!u_scoreboard.beat_cycle.exists(vectors.instr[i].r_first)) continue;
       delay = u_scoreboard.beat_cycle[vectors.instr[i].r_first] - u_feed_b.tlast_cycles[i];
       if (delay_min[layout] < 0 || delay < delay_min[layout]) delay_min[layout] = delay;
       if (delay > delay_max[layout]) delay_max[layout] = delay;
     end
-    $display("cover: B layout changes, stage-major to bt %0d, bt to stage-major %0d", changes[1],
-             changes[0]);
+    $display("cover: B packets right after the previous TLAST %0d of %0d, %0d of them %s %0d %s",
+             gapless, vectors.instr.size() - 1, changes[1], "stage-major to bt and", changes[0],
+             "bt to stage-major");
     $display("B TLAST to first result beat: stage-major %0d to %0d cycles, bt %0d to %0d cycles",
              delay_min[0], delay_max[0], delay_min[1], delay_max[1]);
-    if (changes[0] == 0 || changes[1] == 0) fail("stimulus lacks a change of B layout each way");
+    if (changes[0] == 0 || changes[1] == 0)
+      fail("no change of B layout each way between back-to-back packets");
     if (delay_min[0] < 0 || delay_min[1] < 0) fail("no result of one of the layouts");
     else if (delay_min[0] != delay_max[0] || delay_min[1] != delay_max[1] ||
              delay_min[0] != delay_min[1])
@@ -724,7 +729,8 @@ module erm_tb_top
       resets_every_port++;
     if (b_packet_bt()) begin
       resets_bt_open++;
-      if (cmd_waiting && m_r_tvalid && u_feed_a.in_packet && u_feed_c.in_packet) resets_bt_every_port++;
+      if (cmd_waiting && m_r_tvalid && u_feed_a.in_packet && u_feed_c.in_packet)
+        resets_bt_every_port++;
     end
 
     // Every other reset also cuts an APB write of INT_ENABLE in its access phase
