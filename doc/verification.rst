@@ -290,12 +290,14 @@ block against two equal expectations. It also stops when ``bt_mix_stall`` lacks
 a format of the build with or without ``bt``, or (LP) a stochastic instruction
 with ``bt``.
 
-With ``+btearly`` both stalls must be zero. Every B beat must be taken in
-consecutive cycles, the stream must change layout both ways, and the cycles
-from each instruction's B TLAST to its first result beat must be the same for
-every instruction of both layouts. The B port is the bottleneck of this
-stream, so each instruction issues as soon as its B packet allows, and a
-lane-major packet must not delay its instruction.
+With ``+btearly`` both stalls must be zero. At least one B packet of each
+layout must start in the cycle after the TLAST of a packet of the other, and
+the cycles from each instruction's B TLAST to its first result beat must be
+the same for every instruction of both layouts. B is the last operand of every
+instruction in this stream, so each instruction issues as soon as its B packet
+allows, and a lane-major packet must not delay its instruction. The B stream
+is not gapless in the DP build, because ten slots do not cover a 4-beat packet
+per instruction and the 42 cycles from B TLAST to the first result.
 
 With ``+needbt`` the ``proto`` test requires a short, a long and a stray B
 packet of a ``bt`` command, the ``rate`` test a mix of both layouts, and the
