@@ -34,6 +34,81 @@ negative zero result and correct rounding, and for INT8 the extremes and the
 INT32 wrap. Overflow is not required of FP16, E4M3 and E5M2, nor infinity times
 zero of E4M3.
 
+Block scaling and bt
+~~~~~~~~~~~~~~~~~~~~
+
+Every code of E2M1, E2M3 and E3M2 is decoded with and without input flush and
+compared with ml_dtypes (``float4_e2m1fn``, ``float6_e2m3fn``,
+``float6_e3m2fn``), and every E8M0 code with ``float8_e8m0fnu``. The command
+bits, format codes, TUSER widths, CONFIG bits, scale constants and the field
+tops of the E2M1 and MXINT8 sums are read from ``rtl/erm_dpas_defs.vh`` and
+must equal the model's. The products of every operand pair of the three formats
+are compared as for E4M3, and every E2M1 pair once more through the doubled
+integer codes the dot unit multiplies (2a times 2b, over 4). The product sums
+of 20,000 random MXINT8 and E2M1 dwords, one in seven of them cancelling, must
+equal a NumPy int32 dot product before scaling and sit below the field top that
+a random scale moves.
+
+Every stage of a new format or with ``mx`` is checked in exact rational
+arithmetic. Each product is multiplied by 2^(XA + XB - 254), E2M1 and MXINT8
+products enter as one exact sum and the other formats' products one by one,
+and every addend is cut at the 48-bit window below the largest field top with
+a sticky bit. A scale of 255 acts as a quiet NaN operand. The result and flags
+must equal the rounded window sum bit for bit. The result must also lie within
+half an ulp (one ulp with ``sr``) of the exact sum plus one window unit per
+addend, and may overflow only when the exact sum is that close to the
+threshold. The rule checks 15,000 random stages of each ``mx`` format (E4M3,
+E5M2, MXINT8, E2M1, E2M3 and E3M2), most of them with ``mx`` and with scales
+near 2^0, at both ends and at 255, and the 20,000 rows of each block-scaled
+cell set: ``mx`` (the six formats mixed), ``e2m1``, ``e2m3``, ``e3m2`` and
+``mxint8``.
+
+Each of these cell sets must reach every corner below at least five times per
+format: a NaN scale, alone and beside an invalid operation, a scale of 255
+without ``mx``, overflow and underflow caused by the scales, a sticky-only
+addend, exact cancellation, a negative zero result, zero products beside a -0
+partial, a denormal result, a stochastic result other than the nearest one,
+and for E2M3 and E3M2 set bits 7:6 in an element byte. MXINT8 need not reach
+a scale of 255 without ``mx``, because INT8 without ``mx`` is the integer path
+that these sets leave out, nor a negative zero result, because its zero product
+sum is +0.
+
+The transposed B load is checked by a round trip. For both builds, every lane
+count and 1, 2, 4 and 8 stages, a random B matrix is packed stage-major and
+lane-major with NumPy reshapes, and the model's held B store of either packet
+must hold the matrix, with the fields of missing lanes and stages dropped. The
+packets that the model builds back from the full matrix must be the same two.
+The worked example of the interface document (section "Operand layouts") and
+the places of XA and XB in the TUSER words are checked on their own.
+
+Whole ``bt`` and ``mx`` instructions are rebuilt from the port data by a second
+implementation: the B matrix from a reshape of the beats (transposed for
+``bt``), XB from the B TUSER bytes, and every row stage by stage through the
+exact rule above, a plain integer sum (INT8 and INT4 without ``mx``) or
+SoftFloat (DP). It runs on random streams of every format of each build, 60
+LP instructions, 15 more with 5 lanes and 80 DP, with ``bt`` on half, ``mx``
+on most instructions whose format takes it, ``sr`` on some, junk in the
+ignored bits 7:6, and random TUSER on half of the instructions without ``mx``.
+Each ``bt`` instruction is also sent with its stage-major packet and must give
+the same beats. The case file lines of ``bt``, ``mx`` and the scales (section
+"Vector files") are checked the same way on a small case file, and the place of
+a lane-major dword, the scales and the command bits are checked directly.
+
+The review cases MX-1, MX-2 and MX-4 (document "Design review") are one-row
+instructions whose results are worked out apart from the model: exact
+cancellation beside a tiny or a huge partial in E2M1 and MXINT8, the sign of a
+zero product sum in every flush mode, and a NaN scale beside a signaling NaN,
+infinity times zero or a quiet NaN, as well as a scale of 255 that must be
+ignored without ``mx``. Each case is sent in both B layouts, and every lane
+must hold the worked value and flags with poison clear. ``erm_gen.py review``
+writes them as a vector file.
+
+The command group checks that ``mx`` is legal only with formats 2, 3, 4, 6, 7
+and 10 of the LP build and ``bt`` with every format of both builds, and that
+CONFIG reads 0xFA081000 (LP) and 0x4A080401 (DP). The vector file writer and
+reader are checked by a round trip, with and without TUSER fields, and the
+stream read back must give the same R lines through the model.
+
 Running the tests
 -----------------
 
@@ -86,6 +161,11 @@ Plusarg                     Default              Meaning
 ``+review=<name>``          none                 Review test
 ``+passes=<n>``             1                    Replays of the vector file
 ``+gapmin``, ``+gapmax``    100, 300             Fewest and most cycles between two faults
+``+btearly``                off                  Check that B beats were taken back to back and that every
+                                                 instruction issued as early as its B TLAST allows (stream)
+``+needbt``                 off                  Require ``bt`` in the stimulus: both layouts (rate), short,
+                                                 long and stray B packets of ``bt`` instructions (proto), a
+                                                 ``bt`` B packet open at every reset (reset)
 ==========================  ===================  ============================================================
 
 Vector files
@@ -95,16 +175,26 @@ Vector files
 ``<build>/vectors/<name>.vec``, with white space between fields, hex without
 ``0x`` and ``#`` starting a comment line.
 
-============================  ==========================================================================
-Line                          Fields
-============================  ==========================================================================
-``T <name>``                  Test name, the first line
-``I <cmd>``                   16 hex digits, starts an instruction block
-``A <tlast> <tid> <data>``    One A beat, 64 (LP) or 128 (DP) hex digits
-``B <tlast> <tid> <data>``    One B beat, 128 hex digits
-``C <tlast> <tid> <data>``    One C beat, 128 (LP) or 64 (DP) hex digits
-``R <tlast> <tuser> <data>``  One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of data
-============================  ==========================================================================
+====================================  ====================================================================
+Line                                  Fields
+====================================  ====================================================================
+``T <name>``                          Test name, the first line
+``I <cmd>``                           16 hex digits, starts an instruction block
+``A <tlast> <tid> <data> [<tuser>]``  One A beat, 64 (LP) or 128 (DP) hex digits, TUSER in 4 hex digits
+``B <tlast> <tid> <data> [<tuser>]``  One B beat, 128 hex digits, TUSER in 8 hex digits
+``C <tlast> <tid> <data>``            One C beat, 128 (LP) or 64 (DP) hex digits
+``R <tlast> <tuser> <data>``          One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of
+                                      data
+====================================  ====================================================================
+
+The TUSER field of an A or B line is optional and reads as zero when it is
+left out. The generator writes it on every A and B line of a set that holds a
+legal ``mx`` command, and elsewhere only where TUSER is not zero, as on the
+random scales that a command without ``mx`` must ignore. The testbench takes
+exactly 4 (A) or 8 (B) hex digits and fails on a TUSER field on a C line or on
+a fifth field, and the model's reader refuses a value wider than its port. The
+B data of a ``bt`` instruction is written lane-major, in the order the beats
+are sent.
 
 A malformed packet is simply the beats listed, and a C packet sent with a
 ``c_zero`` command is listed in that command's block. A poisoned beat has zero
@@ -112,6 +202,48 @@ data and TUSER ``poison`` set, keeps its row and tag, and its row's flags are
 not accumulated. The testbench frames each operand stream itself (interface
 document, section "Operand flow and ordering") to work out the ``PROTO_STATUS``
 the block must end with.
+
+Case files
+~~~~~~~~~~
+
+The directed sets are written from case files in ``dv/tests/cases``. Two
+parsers read them. The general one reads ``bf16_directed.txt``,
+``int4_directed.txt`` and ``dp_directed.txt``, whose headers describe the
+``instr``, ``fill`` and ``set`` lines for elements, and it also takes the modes
+``bt`` and ``mx`` and the scale lines ``xa`` and ``xb``. None of these three
+files uses them yet, and only the model check's own case file does. The
+block-scaled parser reads ``mx_directed.txt`` alone. It takes the same
+``instr``, ``fill`` and ``set`` lines for elements, and sets scales and raw
+dwords with its own ``scale`` and ``word`` lines.
+
+==================================================  =========  ====================================================
+Line                                                Parser     Meaning
+==================================================  =========  ====================================================
+``instr <label> fmt=<f> rows=<m> [bt] [mx] ...``    Both       ``bt`` sends the B packet lane-major, ``mx`` sets
+                                                               command bit 15
+``set xa [row=<r>] [block=<g>] <x>``                General    E8M0 scale of block g of A row r
+``set xb [lane=<l>] [block=<g>] <x>``               General    E8M0 scale of block g of lane l
+``fill xa <x>``, ``fill xb <x>``                    General    Every A or every B scale
+``scale a [row=<r>] [blk=<g>] <x>``                 MX         E8M0 scale of block g of A row r
+``scale b [lane=<l>] [blk=<g>] <x>``                MX         E8M0 scale of block g of lane l
+``word a [row=<r>] [stage=<s>] <hex>``              MX         Whole A dword of row r and stage s as raw bits
+``word b [stage=<s>] [lane=<l>] <hex>``             MX         Whole B dword of stage s and lane l as raw bits
+==================================================  =========  ====================================================
+
+An index is a number, a range (``3-6``) or ``*``, which is also the default. A
+scale is a byte in decimal or with ``0x``, and the general parser also takes
+``random``. Every scale is 127 until it is set. With the general parser an
+instruction with ``mx`` or with any scale line sends all its scales on the A
+and B TUSER, and any other instruction sends TUSER zero. The block-scaled
+parser sends the scales with every instruction, with or without ``mx``. For
+example, these lines give lanes 3 to 6 of an E2M1 instruction a B scale of 2^-7
+in block 0, which holds stages 0 to 3::
+
+    instr e2m1_scaled fmt=e2m1 rows=2 mx bt
+    fill a random
+    fill b random
+    fill c random
+    set xb lane=3-6 block=0 120
 
 Top-level tests
 ---------------
@@ -233,7 +365,7 @@ Registers and rate
 ~~~~~~~~~~~~~~~~~~
 
 The ``apb`` test first reads every register at its reset value, ``CONFIG`` at
-0x0A081000 (LP) or 0x0A080401 (DP), and ``irq`` low. ``INT_ENABLE`` and
+0xFA081000 (LP) or 0x4A080401 (DP), and ``irq`` low. ``INT_ENABLE`` and
 ``CTRL`` written with all ones, single fields and zero must read back with
 reserved bits as zero, and a write with ``PSTRB`` = 0 and ``PPROT`` = 7 takes
 effect. Writes to the read-only registers change nothing, and ones written to a
@@ -535,10 +667,8 @@ Test                        Mode, vectors, stalls               Stimulus and che
                                                                 no log and no protocol error, and every beat must be exact
 ==========================  ==================================  ==============================================================
 
-The directed file adds two modes (``mx`` and ``bt``) and two keywords to the
-syntax of ``bf16_directed.txt``. ``word a|b [row=R] [stage=S] [lane=L] HEX``
-sets whole dwords as raw bits, and ``scale a|b [row=R|lane=L] [blk=G] X`` sets
-an E8M0 scale, which is 127 unless set. Elements of E2M1, E2M3 and E3M2 are
+The directed file is read by the block-scaled parser, with the ``scale`` and
+``word`` lines of section "Case files". Elements of E2M1, E2M3 and E3M2 are
 given as raw codes or as values the format holds exactly. The cases are:
 
 * the three review cases of block scaling (MX-1, MX-2 and MX-4): products of
