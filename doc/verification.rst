@@ -248,8 +248,8 @@ in block 0, which holds stages 0 to 3::
 Top-level tests
 ---------------
 
-Every LP test except ``fmt_random`` and ``review_fifo`` has a DP twin on
-binary64 and binary32 vectors, named with ``dp_`` in front (``dp_apb``) or in
+Every LP test of the table down to ``review_*``, except ``fmt_random`` and
+``review_fifo``, has a DP twin on binary64 and binary32 vectors, named with ``dp_`` in front (``dp_apb``) or in
 place of ``bf16_`` (``dp_directed``). The DP fault tests replay their vectors
 six times (cell tests twelve), because ``dp_random`` has fewer rows.
 
@@ -412,6 +412,50 @@ acceptance because it failed) needs two upsets in one register or a checker
 fault, and is waived with that reason in ``cover_points.txt``, so a hit fails
 the report.
 
+The transposed B load and block scaling add these ``cover property``
+statements.
+
+=====================================================  ===============================================================
+Cover                                                  Reached when
+=====================================================  ===============================================================
+``erm_bhold_sva.c_write_bt``                           A lane-major B write enables lanes of the held B store
+``erm_bhold_sva.c_write_bt_after_stage_major``         A lane-major write follows a stage-major one in the next cycle
+``erm_bhold_sva.c_write_stage_major_after_bt``         The same the other way round
+``erm_bhold_sva.c_pre_bt_entry``                       A preload reads an entry last written lane-major
+``erm_stage_buf_sva.c_bwr_bt_pointer_moved``           A B write leaves with a layout other than the one the fill
+                                                       pointer names by then (design review, BT-1)
+``erm_seq_sva.c_bfill_bt``                             A B packet of a ``bt`` slot ends
+``erm_seq_sva.c_mx_row``                               A valid row leaves the sequencer with ``mx`` on its sideband
+``erm_seq_sva.c_mx_restart``                           The row issued right after a restart belongs to an ``mx`` slot
+``erm_stage_sva.c_mx_row``                             A valid row with ``mx`` enters a stage
+=====================================================  ===============================================================
+
+Some unit tests require their own count of the same event. ``unit-stage_buf``
+needs lane-major writes, stage-major writes and writes with the pointer already
+on the other layout, and ``unit-seq`` needs ``bt`` B packets, ``mx`` rows and
+``mx`` rows of a replayed instruction on the sideband. ``unit-stage`` gives its
+DP rows a random ``mx`` bit, which the DP cell must ignore. The layout changes
+between consecutive writes and the preload of a lane-major entry are left to
+the top-level ``bt`` tests, ``bt_b2b`` above all.
+
+The testbench prints these counts of its own:
+
+=====================================================  ===============================================================
+Counts                                                 Printed by
+=====================================================  ===============================================================
+Short, long and stray B packets of ``bt`` commands     Proto mode with ``+needbt`` (``bt_proto``, ``dp_bt_proto``)
+Layout changes each way between B packets              ``+btearly`` (``bt_b2b``, ``dp_bt_b2b``)
+Resets with a ``bt`` B packet open, and with every     Reset mode with ``+needbt`` (``bt_reset``, ``dp_bt_reset``)
+port stalled as well
+``bt`` vote flips, with each layout in the slice       ``review_bt_vote``, ``dp_review_bt_vote``
+Flips and replays of the A scale skew, bank scale      ``fault_mx``, first phase, one line per kind
+and cell scale kinds
+Stored flips of A and B scales, with and without       ``fault_mx``, second phase
+``mx``
+=====================================================  ===============================================================
+
+Each of these tests also fails by itself when one of its counts is zero.
+
 Fault tests
 -----------
 
@@ -506,6 +550,50 @@ Registers                                              Flipped by
                                                        ``faults_directed_lp`` group ``dot4_rows``, campaign class ``dot_product``
 ``u_mul.u_dot.dot_s_q``, ``dot_c_q``, ``dot_res_q``    As the row above, with group ``dot4_pair``
 =====================================================  ================================================================================
+
+Transposed B load and scale state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the tests that flip each register that the transposed B load
+and block scaling added, or that now carries ``bt`` or ``mx``. The outcome of
+each flip is the one in the interface document's table of protected state,
+and the names are those of the flop list of ``erm_flops.py``.
+
+=========================================================  ====================================================================================
+Registers                                                  Flipped by
+=========================================================  ====================================================================================
+``u_ctl.u_stage_buf.u_b_port.u_skid.u_vote.vote_a_q``      ``review_bt_vote`` and ``dp_review_bt_vote`` (every bit of every copy, with a beat of
+to ``vote_c_q`` (write bit, slot, beat and ``bt`` of       each layout in the slice), ``unit-stage_buf`` (every bit of every voted copy, at
+the B write)                                               least twice), campaign class ``staging_control``
+Per-lane data and scale write enables of the held B        None. The checker asserts that they follow the B write inputs in the same cycle
+store (``bh_wr_data_we``, ``bh_wr_scale_we``)              (``a_wr_data_lanes``, ``a_wr_scale_lanes``), so they hold no state of their own,
+                                                           and a fault reaches them through the voted address above
+Scale bytes and parity in the A hold RAM                   ``fault_mx`` second phase (A side), campaign class ``a_hold``. ``fault_hold`` flips
+(``u_ctl.u_stage_buf.u_a_ram.ram_mem``, 306 bits)          data and parity bits only
+Scale bytes and parity in the held B entries               ``fault_mx`` second phase (B side), campaign class ``held_b_store``. ``fault_hold``
+(``g_stage[s].u_bhold.g_half[h].g_slot[k].bh_entry_q``)    flips data and parity bits only
+A scale skew (``g_stage[s].u_stage.g_ascale.g_group[g]``   ``unit-stage_lp`` flip sweep (group "A scale skew", flagged by the scale parity at
+``.g_keep.stg_ascale_skew_q``, ``stg_aspar_skew_q``)       the stage output), ``fault_mx`` first phase (kind ``a_scale_skew``)
+Bank scales (``g_stage[s].u_bhold.g_scale``                ``fault_mx`` first phase (kind ``bank_scale``)
+``.bh_bank0_scale_q``, ``bh_bank0_spar_q``, bank 1
+twins)
+Preload read of the scales (``g_stage[s].u_bhold``         None
+``.g_scale.bh_rd_scale_q``, ``bh_rd_spar_q``)
+Scale sum, NaN-scale bit and widened exponents of the      ``fault_mx`` first phase (kind ``cell_scale``), ``fault_cell_mx``. The sweep of
+lane cells                                                 ``unit-cell_lp`` flips every cell register, but all its rows run without ``mx``
+                                                           and with scales of 127
+Scale bytes and parity in the A and B port slices          Campaign class ``port_skid`` only
+(``u_ctl.u_stage_buf.u_a_port.u_skid.skid_data_q``,
+B twin)
+``bt`` and ``mx`` in the slot records                      ``unit-seq`` phase ``recflip`` (every bit of every copy), ``review_slot_records``,
+(``u_ctl.u_seq.u_slots.slt_rec_a_q`` to ``slt_rec_c_q``)   campaign class ``seq_voted``
+``mx`` (bit 50) and parity (bit 51) of the row             Flip sweeps of ``unit-stage`` and ``unit-stage_lp`` (sampled), campaign classes
+sideband in the sequencer, the skew registers and          ``seq_sideband``, ``sideband_skew`` and ``drain_sideband``. ``fault_transient`` and
+the drain                                                  ``fault_sr_int4`` do not aim at them
+=========================================================  ====================================================================================
+
+``fault_mx``, ``fault_cell_mx``, ``review_bt_vote`` and ``dp_review_bt_vote``
+are listed in ``dv/known_failures.txt`` (section "Block-scaled formats").
 
 Review tests
 ------------
@@ -631,11 +719,73 @@ instruction that does not leave within 3,000 cycles. At the end ``STATUS`` must
 be idle, ``CNT_RETIRED`` must count every instruction, ``PROTO_STATUS`` must be
 zero and ``FLAGS`` may hold no flag beyond those of the vectors.
 
+Transposed B load
+-----------------
+
+The ``bt`` tests run in both binaries, each LP test with a DP twin named with
+``dp_`` in front, on the formats of its build (LP: BF16, FP16, E4M3, E5M2,
+INT8, INT4, E2M1, E2M3 and E3M2, all without ``mx``; DP: binary64 and
+binary32). The generator lays out every lane-major packet from the interface
+document's table itself (``transpose_b``), apart from the model, and every beat
+is compared with the model's expected beat as in the other traffic tests.
+Every test ends with the register checks of "Checks of the traffic tests".
+
+================  ==========================================  ======================================================================
+Test              Mode, vectors, stalls                       Stimulus and checks
+================  ==========================================  ======================================================================
+``bt_equiv``      ``stream``, ``bt_equiv``, 10%               Every format with M = 1 and 8, with and without C, each instruction
+                                                              sent twice with the same operands and modes, stage-major and
+                                                              lane-major in random order (DP: two pairs per case), ``sr`` on half
+                                                              of the LP floating pairs. The generator stops unless both
+                                                              instructions of a pair give the same beats but for the tag.
+``bt_b2b``        ``stream``, ``bt_b2b``, none, ``+btearly``  160 instructions of one or two rows in random formats, layouts
+                                                              starting 0, 0, 1, 1, 0, 1 and random after that, C = 0 on 30%. See
+                                                              below.
+``rate_bt``       ``rate``, ``rate_bt``, none, ``+needbt``    1,000 back-to-back repeat-8 BF16 (DP: binary64) instructions with C,
+                                                              ``bt`` changing with probability one half at each instruction. Rules
+                                                              of ``rate`` and ``dp_rate``, and both layouts must be present.
+``bt_proto``      ``proto``, ``bt_proto``, 10%, ``+needbt``   The protocol error stream of ``proto_errors`` with ``bt`` on every
+                                                              instruction of the B packet errors and on three in four of the
+                                                              others. A complete B packet is laid out again lane-major, and a
+                                                              malformed one is sent as it is, because its data is never used.
+                                                              Short, long and stray B packets of ``bt`` instructions are required.
+``bt_reset``      ``reset``, ``bt_reset_traffic``, 10%,       100 random instructions of 1 to 8 rows, ``bt`` on three in four,
+                  ``+needbt``                                 random operand TUSER on 30%. Every reset must find a ``bt`` B packet
+                                                              open and every port stalled.
+``bt_mix_stall``  ``stream``, ``bt_mix_stall``, 30%           150 random instructions of 1 to 8 rows, ``bt`` on half, ``sr`` on
+                                                              half of the LP floating instructions and a seed on every LP
+                                                              command, C = 0 on 20%, random operand TUSER on 30%
+================  ==========================================  ======================================================================
+
+``bt_b2b`` runs with no stall on any port, so every B packet follows the one
+before without a gap. With ``+btearly`` the test requires that the B beats were
+taken in consecutive cycles from the first to the last, that the stream holds
+one B packet per instruction and at least one change of layout each way
+between neighbours, and that the first result beat of every instruction came
+the same number of cycles after its B TLAST, whichever its layout. A slot that
+issued late, or a beat written with its neighbour's layout (design review,
+BT-1), shows as a different delay or a wrong beat. The run prints the number of
+layout changes each way and the range of delays per layout.
+
+In ``bt_proto`` the testbench walks the B stream against the commands in
+order and counts the short and long B packets of ``bt`` instructions, and the
+stray B packets with a wrong TID that arrive while a ``bt`` instruction waits
+for its packet. Each count must be at least one, and the generator already
+refuses a stream without them.
+
+In ``bt_reset`` the search for a reset point first waits for a ``bt`` B packet
+open beside the conditions of "Reset in traffic", and settles for less after
+200 cycles. With ``+needbt`` every reset must nevertheless have found a ``bt``
+B packet open with the command, the A and C packets and a result beat all
+stalled, so a reset taken at a weaker point fails the test.
+
 Block-scaled formats
 --------------------
 
 The block-scaled tests run in the LP binary, and the two ``dp_`` tests in the
-DP binary. Their vector sets come from ``erm_gen.py`` like every other set. We
+DP binary. Every test of this section is listed in ``dv/known_failures.txt``,
+because it needs the scale ports of the stage and the block scaling of the LP
+cell. Their vector sets come from ``erm_gen.py`` like every other set. We
 pack the A and B TUSER scales and the lane-major B layout in the generator
 itself from the interface document, so a packing error in the model or the RTL
 shows up as a mismatch instead of agreeing with itself. Every A and B line of
