@@ -91,7 +91,7 @@ on most instructions whose format takes it, ``sr`` on some, junk in the
 ignored bits 7:6, and random TUSER on half of the instructions without ``mx``.
 Each ``bt`` instruction is also sent with its stage-major packet and must give
 the same beats. The case file lines of ``bt``, ``mx`` and the scales (section
-"Vector files") are checked the same way on a small case file, and the place of
+"Case files") are checked the same way on a small case file, and the place of
 a lane-major dword, the scales and the command bits are checked directly.
 
 The review cases MX-1, MX-2 and MX-4 (document "Design review") are one-row
@@ -211,10 +211,12 @@ parsers read them. The general one reads ``bf16_directed.txt``,
 ``int4_directed.txt`` and ``dp_directed.txt``, whose headers describe the
 ``instr``, ``fill`` and ``set`` lines for elements, and it also takes the modes
 ``bt`` and ``mx`` and the scale lines ``xa`` and ``xb``. None of these three
-files uses them yet, and only the model check's own case file does. The
-block-scaled parser reads ``mx_directed.txt`` alone. It takes the same
-``instr``, ``fill`` and ``set`` lines for elements, and sets scales and raw
-dwords with its own ``scale`` and ``word`` lines.
+files uses them yet, and only the model check's own case file does. The MX
+parser reads ``mx_directed.txt`` alone. It takes the same ``instr``, ``fill``
+and ``set`` lines for elements, and sets scales and raw dwords with its own
+``scale`` and ``word`` lines. It accepts ``xa`` and ``xb`` lines too but never
+sends those scales, so a scale in ``mx_directed.txt`` must be given by a
+``scale`` line.
 
 ==================================================  =========  ====================================================
 Line                                                Parser     Meaning
@@ -234,8 +236,8 @@ An index is a number, a range (``3-6``) or ``*``, which is also the default. A
 scale is a byte in decimal or with ``0x``, and the general parser also takes
 ``random``. Every scale is 127 until it is set. With the general parser an
 instruction with ``mx`` or with any scale line sends all its scales on the A
-and B TUSER, and any other instruction sends TUSER zero. The block-scaled
-parser sends the scales with every instruction, with or without ``mx``. For
+and B TUSER, and any other instruction sends TUSER zero. The MX parser sends
+the scales with every instruction, with or without ``mx``. For
 example, these lines give lanes 3 to 6 of an E2M1 instruction a B scale of 2^-7
 in block 0, which holds stages 0 to 3::
 
@@ -723,9 +725,9 @@ Transposed B load
 -----------------
 
 The ``bt`` tests run in both binaries, each LP test with a DP twin named with
-``dp_`` in front, on the formats of its build (LP: BF16, FP16, E4M3, E5M2,
-INT8, INT4, E2M1, E2M3 and E3M2, all without ``mx``; DP: binary64 and
-binary32). The generator lays out every lane-major packet from the interface
+``dp_`` in front. They use every format of their build, which is BF16, FP16,
+E4M3, E5M2, INT8, INT4, E2M1, E2M3 and E3M2 without ``mx`` in the LP build,
+and binary64 and binary32 in the DP build. The generator lays out every lane-major packet from the interface
 document's table itself (``transpose_b``), apart from the model, and every beat
 is compared with the model's expected beat as in the other traffic tests.
 Every test ends with the register checks of "Checks of the traffic tests".
@@ -817,8 +819,8 @@ Test                        Mode, vectors, stalls               Stimulus and che
                                                                 no log and no protocol error, and every beat must be exact
 ==========================  ==================================  ==============================================================
 
-The directed file is read by the block-scaled parser, with the ``scale`` and
-``word`` lines of section "Case files". Elements of E2M1, E2M3 and E3M2 are
+The directed file is read by the MX parser, with the ``scale`` and ``word``
+lines of section "Case files". Elements of E2M1, E2M3 and E3M2 are
 given as raw codes or as values the format holds exactly. The cases are:
 
 * the three review cases of block scaling (MX-1, MX-2 and MX-4): products of
@@ -894,13 +896,14 @@ Unit            Stimulus and checks
 ``apb_regs``    Every register, counter, the error log and the interrupt of ``erm_apb_regs``.
 ``seq``         ``erm_seq`` and ``erm_chk`` together, with records injected at chosen history taps. Phases ``random``, ``rate``,
                 ``credits``, ``illegal``, ``cmdparity``, ``recflip``, ``disable``, ``histidle``, ``pendidle``, ``restart``,
-                ``replayfail``, ``oldest``, ``pair``, ``allpoison``, ``backtoback``, ``lost``, ``histpar``, ``histpoison``, ``ctlflip``,
-                ``chkflip``, ``histsweep``, ``randfault``, ``cmdflip``, ``wraprestart`` and ``realloc``. ``cmdflip`` flips each of the 64
-                command bits and the parity bit once in a queued command, and ``histsweep`` flips random history taps and bits in traffic
-                with gaps and holds the replay to the limit. ``pendidle`` flips a history bit in the cycle in which the drain accepts the
-                last issued row, while the next instruction waits for its A operand, so that the checker only clears the history at the
-                pending restart (``c_pend_idle``). Each run writes its flop lists into the folder it was started in.
-                ``make unit-seq-seeds`` runs the bench at every seed in ``SEQ_SEEDS``, each in a folder of its own.
+                ``replayfail``, ``oldest``, ``pair``, ``allpoison``, ``backtoback``, ``btmx``, ``lost``, ``histpar``, ``histpoison``,
+                ``ctlflip``, ``chkflip``, ``histsweep``, ``randfault``, ``cmdflip``, ``wraprestart`` and ``realloc``. ``cmdflip`` flips
+                each of the 64 command bits and the parity bit once in a queued command, and ``histsweep`` flips random history taps and
+                bits in traffic with gaps and holds the replay to the limit. ``pendidle`` flips a history bit in the cycle in which the
+                drain accepts the last issued row, while the next instruction waits for its A operand, so that the checker only clears the
+                history at the pending restart (``c_pend_idle``). Each run writes its flop lists into the folder it was started in.
+                ``btmx`` sends ``bt`` and ``mx`` commands of every block-scaled format through restarts and needs a replayed ``mx``
+                row. ``make unit-seq-seeds`` runs the bench at every seed in ``SEQ_SEEDS``, each in a folder of its own.
 ``stage_buf``   ``erm_stage_buf`` and ``erm_bhold``. A beat is only taken while its own fill pointer is current. Every bit of every voted
                 copy and of the reset chains flipped in traffic at least twice, with no change to any write, read or packet end and one
                 ``sbuf_vote_fix`` pulse per voted-copy flip.
@@ -978,6 +981,7 @@ Records                                                             None, a reco
 Lane result and flags registers                                     Partial parity (4) of the next stage in the same lane
 Random value registers (``u_sr``)                                   Type 7 in the P2 or type 9 in the P3 record, same lane
 Dot unit (``u_mul.u_dot``)                                          Multiplier residue (6) in the P0 record, same lane
+A scale skew (LP, ``g_ascale``)                                     A parity (1) of the stage that reads the scale
 ==================================================================  =============================================================
 
 Sampled sweeps
@@ -1612,8 +1616,9 @@ Scope limits
 
 No test or proof covers these cases.
 
-* LP formats other than BF16 in the protocol-error, reset, register and review
-  tests and in ``fault_double`` and ``fault_hold``, which run BF16 vectors only.
+* LP formats other than BF16 in the protocol-error, register and review tests
+  and in ``fault_double`` and ``fault_hold``, which run BF16 vectors only. Of
+  the reset tests, ``bt_reset`` runs every LP format.
 * Reset while ``irq`` is high.
 * The drain's bounded wait and its type 16 log at the top level, because no
   single flip at the top can lose a row copy (``unit-drain_wait`` only).
