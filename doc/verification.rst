@@ -1157,6 +1157,13 @@ transposed B load and block scaling, which are the format and ``mx`` decode and
 and it still does by its own checks on a copy whose file list leaves out
 ``erm_seq_sva.sv``.
 The new decode replaced the lines of m59 and m60, so those rows were removed.
+The seed ``bt-mx-staging`` draw (m87 to m97) takes the changed lines that name
+``bt``, a write enable, a slot or beat hit or the ``mx`` step control, which
+gives the ``mx`` control of ``erm_stage.v`` (against ``unit-stage``) and eleven
+lines of ``erm_bhold.v`` (against ``unit-stage_buf``). Both tests kill all of
+them through their bound checkers. In ``erm_stage_buf.v`` the captured ``bt``
+rides in the voted slice address as a plain concatenation, which no operator
+applies to.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
