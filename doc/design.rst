@@ -213,7 +213,12 @@ the held B write ``sbuf_bwr_*`` to all stages one cycle after the beat is
 taken. The B layout is recorded the same way. ``bt`` is read from the slot
 record through the fill pointer when the beat is taken and kept in the slice's
 voted address beside the slot and beat, because by the time the last beat is
-written the pointer already names the next packet, whose layout may differ. A slot's first row issues no earlier than two cycles after its last done
+written the pointer already names the next packet, whose layout may differ.
+For example, when a lane-major packet for slot 3 is followed at once by a
+stage-major packet for slot 4, beat 7 of slot 3 is written with ``bt`` set in
+the cycle that beat 0 of slot 4 is taken with ``bt`` clear.
+
+A slot's first row issues no earlier than two cycles after its last done
 pulse, so the row is in the RAM before it is read (``a_a_issue_unwritten`` and
 its C twin).
 
@@ -270,7 +275,9 @@ sequencer issues a slot's first row no earlier than two cycles after its last
 B done pulse, and the preload mark runs ``ERM_B_LOAD`` cycles ahead of the row,
 so stage 0 reads the entry at least one cycle after the last write. The bound
 checker of the held B store asserts that no preload reads an entry in the cycle
-it is written or before the packet that fills it has ended.
+it is written, and that no later beat of the packet that fills the entry
+writes it after a preload has read it. A new packet for the slot starts at
+beat 0 again.
 
 Stage
 -----
