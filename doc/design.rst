@@ -298,9 +298,22 @@ P3    Normalize, round (nearest even or stochastic), flush,       Magnitude resi
 ====  ==========================================================  ================================
 
 The stage keeps one pipeline of the sideband's control fields for M0 to P3
-under parity and drives each step's control (valid, format, modes) to all lanes
-as ``cell_ctl_*``. Step registers load only when the step holds a valid row,
+under parity and drives each step's control (valid, format, modes and ``mx``
+from sideband bit 50, ten bits in all) to all lanes as ``cell_ctl_*``. The DP
+cell ignores ``mx``. Step registers load only when the step holds a valid row,
 and the idle multiplier slices of 16-bit formats are held.
+
+In the LP build the row's two A scale bytes travel beside the A beat in skew
+registers of their own (``stg_ascale_skew_q``, ``stg_aspar_skew_q``), each byte
+with its parity bit, and load under the same valid bits. A stage carries a byte
+only while a later stage reads it. Stages 3 to 6 pass byte 1 alone and stage 7
+passes neither, and a dropped byte leaves as zero with good parity. At M0 every
+cell of stage s gets A scale byte s / 4 (``cell_ascale_m0``, ``cell_aspar_m0``)
+and the B scale of its own lane from the bank that the row selects
+(``cell_bscale_m0``, ``cell_bspar_m0``). The stage checks no scale itself. The
+cells check both parity bits on ``mx`` rows and report them as A (1) and B (2)
+parity, so a scale flip on a row without ``mx`` has no effect. The DP build has
+no scale registers and its cells take no scales.
 
 Each cell returns a vector of check types per step. The stage ORs every check
 of a row into the row's ``failed`` bit, which travels with the partial, and
