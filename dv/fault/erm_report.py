@@ -18,7 +18,11 @@ FIELDS = ("number", "sampling", "port", "path", "bit", "cycle", "outcome", "late
 RESTART = re.compile(r"restart at row (\d+) tag (\w+)")
 AIM = re.compile(r"aimed at row (\d+) tag (\w+)")
 UNCORRECTED = re.compile(r"CNT_UNCORR (\d+)")
-KINDS = ("nearest FP", "stochastic FP", "INT8", "INT4", "binary64", "binary32")
+KINDS = ("nearest FP", "stochastic FP", "INT8", "MXINT8", "INT4", "E2M1", "E2M3", "E3M2", "binary64",
+         "binary32")
+FORMAT_KINDS = {4: "INT8", 5: "INT4", 6: "E2M1", 7: "E2M3", 8: "binary64", 9: "binary32", 10: "E3M2"}
+BT_BIT = 14
+MX_BIT = 15
 DRAW_LIMIT = 50_000_000
 
 
@@ -54,18 +58,21 @@ def command_kind(command):
     fmt = command & 0xF
     if fmt <= 3:
         return "stochastic FP" if command >> 13 & 1 else "nearest FP"
-    return {4: "INT8", 5: "INT4", 8: "binary64", 9: "binary32"}.get(fmt, f"fmt {fmt}")
+    if fmt == 4 and command >> MX_BIT & 1:
+        return "MXINT8"
+    return FORMAT_KINDS.get(fmt, f"fmt {fmt}")
 
 
 def read_workload(path, count):
-    """Tag, row count and kind of the first count instructions of a vector file."""
+    """Tag, row count, kind, layout and scaling of the first count instructions of a vector file."""
     workload = []
     for line in open(path):
         fields = line.split()
         if fields[:1] == ["I"]:
             command = int(fields[1], 16)
             workload.append({"tag": f"{command >> 16 & 0xFF:02x}", "rows": (command >> 4 & 7) + 1,
-                             "kind": command_kind(command)})
+                             "kind": command_kind(command), "bt": bool(command >> BT_BIT & 1),
+                             "mx": bool(command >> MX_BIT & 1)})
     return workload[:count]
 
 
@@ -130,23 +137,37 @@ def replay_aims(trials, order, draw, control_percent, class_every, copies, spans
     return None
 
 
-def kind_table(trials, workload, copies):
-    """Trials by the kind of the instruction whose row they were aimed at."""
+def aimed_rows(title, column, groups, trials, workload):
+    """Trials by a property of the instruction whose row they were aimed at,
+    one line per group of instructions and one for the trials with no row."""
     header = f"{'hits':>6} {'no effect':>9} {'corrected':>9} {'poisoned':>8} {'receiver':>8} {'silent':>6}"
-    print(f"Trials by the kind of the aimed row, {len(copies)} row copies of {len(workload)} instructions\n"
-          f"{'kind':<18} {header}  detected of result-altering")
-    kinds = [kind for kind in KINDS if any(entry["kind"] == kind for entry in workload)]
-    kinds += sorted({entry["kind"] for entry in workload} - set(kinds))
-    for kind in kinds + [None]:
-        subset = [trial for trial in trials if trial["kind"] == kind]
+    print(f"{title}\n{column:<18} {header}  detected of result-altering")
+    for name, chosen in groups + [("no aimed row", None)]:
+        subset = [trial for trial in trials
+                  if (trial["entry"] is None if chosen is None else trial["entry"] is not None
+                      and chosen(trial["entry"]))]
         counts = tally(subset)
         altering = counts["hits"] - counts["none"]
         detected = altering - counts["silent"]
-        rows = sum(entry["rows"] for entry in workload if entry["kind"] == kind)
+        rows = sum(entry["rows"] for entry in workload if chosen and chosen(entry))
         note = (f"{detected} of {altering}" + (f" ({100.0 * detected / altering:.1f}%)" if altering else "")
-                + (f", {rows} rows" if kind else ", storage and control flips at a drawn cycle"))
-        print(row_text(kind or "no aimed row", counts, note))
+                + (f", {rows} rows" if chosen else ", storage and control flips at a drawn cycle"))
+        print(row_text(name, counts, note))
     print()
+
+
+def kind_table(trials, workload, copies):
+    """Trials by the format of the aimed row, then by its B layout and block scaling."""
+    kinds = [kind for kind in KINDS if any(entry["kind"] == kind for entry in workload)]
+    kinds += sorted({entry["kind"] for entry in workload} - set(kinds))
+    aimed_rows(f"Trials by the kind of the aimed row, {len(copies)} row copies of {len(workload)} instructions",
+               "kind", [(kind, lambda entry, kind=kind: entry["kind"] == kind) for kind in kinds],
+               trials, workload)
+
+    # A row of a bt instruction with mx counts on both lines
+    aimed_rows("Trials by the B layout and block scaling of the aimed row", "rows",
+               [("bt", lambda entry: entry["bt"]), ("mx", lambda entry: entry["mx"]),
+                ("neither", lambda entry: not entry["bt"] and not entry["mx"])], trials, workload)
 
 
 def directed_checks(trials, groups):
@@ -275,7 +296,7 @@ def main():
         by_tag = {entry["tag"]: entry for entry in workload}
         for trial in trials:
             aim = AIM.search(trial["detail"])
-            trial["kind"] = by_tag[aim.group(2)]["kind"] if aim and aim.group(2) in by_tag else None
+            trial["entry"] = by_tag[aim.group(2)] if aim and aim.group(2) in by_tag else None
     elif workload and None in (args.control_percent, args.class_every):
         problems.append("--control-percent and --class-every are needed to replay the draws")
     elif workload and len(trials) == args.trials:
@@ -284,7 +305,7 @@ def main():
         if mismatch:
             problems.append(f"replayed draws differ from the log, {mismatch}")
         for trial in trials if not mismatch else ():
-            trial["kind"] = None if trial["copy"] is None else workload[row_copies[trial["copy"]][0]]["kind"]
+            trial["entry"] = None if trial["copy"] is None else workload[row_copies[trial["copy"]][0]]
     workload_text = last(r"^CAMPAIGN (workload.*)$", "")
 
     print(f"Fault campaign, {build} build, {len(trials)} trials, {workload_text}")
@@ -321,7 +342,7 @@ def main():
     for name in sorted({name for population, name, _ in targets.values() if population == "none"}):
         print(f"{name:<18} not flipped: {checks.get(name, '')}")
     print()
-    if workload and all("kind" in trial for trial in trials):
+    if workload and all("entry" in trial for trial in trials):
         kind_table(trials, workload, row_copies)
     if not args.directed:
         for population, (detected, altering) in figures.items():
