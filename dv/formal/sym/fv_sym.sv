@@ -1,5 +1,7 @@
 // Two copies of the LP block at reduced size, copy 2 given the operands of
-// copy 1 with two lane columns (MODE 0) or two rows (MODE 1) exchanged
+// copy 1 with two lane columns (MODE 0) or two rows (MODE 1) exchanged, block
+// scales included. The command is free apart from rep and sr, so both B
+// layouts and mx are covered.
 module fv_sym #(
     parameter integer MODE   = 0,
     parameter integer LANES  = 2,
@@ -26,10 +28,14 @@ module fv_sym #(
     input wire fv_r_ready,
 
     // Operand values, held from the first cycle
-    input wire [              63:0] fv_cmd_in,
-    input wire [      8*A_USED-1:0] fv_a_in,
+    input wire [             63:0] fv_cmd_in,
+    input wire [     8*A_USED-1:0] fv_a_in,
     input wire [STAGES*B_USED-1:0] fv_b_in,
-    input wire [      8*C_USED-1:0] fv_c_in,
+    input wire [     8*C_USED-1:0] fv_c_in,
+
+    // Block scales, 16 bits per A row and per B lane, held from the first cycle
+    input wire [    8*16-1:0] fv_as_in,
+    input wire [LANES*16-1:0] fv_bs_in,
 
     // APB, free in every cycle and the same for both copies
     input wire        fv_psel,
@@ -64,18 +70,23 @@ module fv_sym #(
   reg [8*A_USED-1:0] fv_a;
   reg [STAGES*B_USED-1:0] fv_b;
   reg [8*C_USED-1:0] fv_c;
+  reg [8*16-1:0] fv_as;
+  reg [LANES*16-1:0] fv_bs;
 
   always @(posedge clk) begin
     if (fv_first) begin
       fv_cmd <= fv_cmd_in;
-      fv_a <= fv_a_in;
-      fv_b <= fv_b_in;
-      fv_c <= fv_c_in;
+      fv_a   <= fv_a_in;
+      fv_b   <= fv_b_in;
+      fv_c   <= fv_c_in;
+      fv_as  <= fv_as_in;
+      fv_bs  <= fv_bs_in;
     end
   end
 
   wire [2:0] fv_rep = fv_cmd[ERM_CMD_REP_LSB+:ERM_CMD_REP_W];
   wire [7:0] fv_tag = fv_cmd[ERM_CMD_TAG_LSB+:ERM_TAG_W];
+  wire fv_bt = fv_cmd[ERM_CMD_BT_BIT];
 
   // The exchange is fixed, so that the two copies stay alike bit for bit and
   // the solver can merge them
@@ -158,6 +169,16 @@ module fv_sym #(
     end
   endfunction
 
+  // and B lanes with their scales through the lane exchange
+  function [3:0] fv_lane_map;
+    input [3:0] lane;
+    begin
+      if (MODE == MODE_COLUMN && lane == fv_lane1) fv_lane_map = fv_lane2;
+      else if (MODE == MODE_COLUMN && lane == fv_lane2) fv_lane_map = fv_lane1;
+      else fv_lane_map = lane;
+    end
+  endfunction
+
   // Operand bits outside the reduced array are zero, B beats past the last
   // stage as well. Inside it only bit 0 of every byte is free, which names
   // every byte of every lane and row apart while keeping the solver's work
@@ -170,34 +191,61 @@ module fv_sym #(
   wire [A_W-1:0] two_a_data = {
     {(A_W - A_USED) {1'b0}}, fv_a[fv_row_map(fv_a_beat)*A_USED+:A_USED] & A_FREE
   };
-  reg [B_USED-1:0] one_b_used;
 
-  integer stage;
-  always @* begin
-    one_b_used = {B_USED{1'b0}};
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin
-      if (fv_b_beat == stage) one_b_used = fv_b[stage*B_USED+:B_USED] & B_FREE;
+  // B beats in the layout of the command. Lane l of stage s is beat s at bits
+  // 32l+31:32l, or with bt beat l/2 at bits 256(l%2)+32s+31:256(l%2)+32s. The
+  // scales of lane l are always beat l/2 at bits 16(l%2)+15:16(l%2) of TUSER.
+  function [B_W-1:0] fv_b_beat_data;
+    input copy_two;
+    input [2:0] beat;
+    integer stage;
+    integer lane;
+    integer from;
+    begin
+      fv_b_beat_data = {B_W{1'b0}};
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          from = copy_two ? fv_lane_map(lane) : lane;
+          if (!fv_bt && beat == stage) begin
+            fv_b_beat_data[lane*LANE_W+:LANE_W] = fv_b[stage*B_USED+from*LANE_W+:LANE_W] &
+                B_FREE[0+:LANE_W];
+          end else if (fv_bt && beat == lane / 2) begin
+            fv_b_beat_data[(lane%2)*(B_W/2)+stage*LANE_W+:LANE_W] =
+                fv_b[stage*B_USED+from*LANE_W+:LANE_W] & B_FREE[0+:LANE_W];
+          end
+        end
+      end
     end
-  end
+  endfunction
 
-  wire [B_W-1:0] one_b_data = {{(B_W - B_USED) {1'b0}}, one_b_used};
+  function [ERM_B_USER_W-1:0] fv_b_beat_scales;
+    input copy_two;
+    input [2:0] beat;
+    integer lane;
+    integer from;
+    begin
+      fv_b_beat_scales = {ERM_B_USER_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        from = copy_two ? fv_lane_map(lane) : lane;
+        if (beat == lane / 2) fv_b_beat_scales[(lane%2)*16+:16] = fv_bs[from*16+:16];
+      end
+    end
+  endfunction
+
+  wire [B_W-1:0] one_b_data = fv_b_beat_data(1'b0, fv_b_beat);
+  wire [B_W-1:0] two_b_data = fv_b_beat_data(1'b1, fv_b_beat);
+  wire [ERM_B_USER_W-1:0] one_b_user = fv_b_beat_scales(1'b0, fv_b_beat);
+  wire [ERM_B_USER_W-1:0] two_b_user = fv_b_beat_scales(1'b1, fv_b_beat);
+  wire [ERM_A_USER_W-1:0] one_a_user = fv_as[fv_a_beat*16+:16];
+  wire [ERM_A_USER_W-1:0] two_a_user = fv_as[fv_row_map(fv_a_beat)*16+:16];
+
   wire [C_W-1:0] one_c_data = {{(C_W - C_USED) {1'b0}}, fv_c[fv_c_beat*C_USED+:C_USED] & C_FREE};
-  wire [C_W-1:0] two_c_row = {{(C_W - C_USED) {1'b0}}, fv_c[fv_row_map(fv_c_beat)*C_USED+:C_USED] & C_FREE};
+  wire [C_W-1:0] two_c_row = {
+    {(C_W - C_USED) {1'b0}}, fv_c[fv_row_map(fv_c_beat)*C_USED+:C_USED] & C_FREE
+  };
 
-  // and B and C lanes through the lane exchange
-  wire [B_W-1:0] b_swapped;
+  // and C lanes through the lane exchange
   wire [C_W-1:0] c_swapped;
-
-  sym_lane_swap #(
-      .WIDTH (B_W),
-      .LANES (LANES),
-      .LANE_W(LANE_W)
-  ) u_b_swap (
-      .swap_in   (one_b_data),
-      .swap_lane1(fv_lane1),
-      .swap_lane2(fv_lane2),
-      .swap_out  (b_swapped)
-  );
 
   sym_lane_swap #(
       .WIDTH (C_W),
@@ -210,7 +258,6 @@ module fv_sym #(
       .swap_out  (c_swapped)
   );
 
-  wire [B_W-1:0] two_b_data = (MODE == MODE_COLUMN) ? b_swapped : one_b_data;
   wire [C_W-1:0] two_c_data = (MODE == MODE_COLUMN) ? c_swapped : two_c_row;
 
   // Copies
@@ -227,11 +274,13 @@ module fv_sym #(
       .s_a_tvalid (fv_a_valid),
       .s_a_tready (one_a_ready),
       .s_a_tdata  (one_a_data),
+      .s_a_tuser  (one_a_user),
       .s_a_tlast  (a_last),
       .s_a_tid    (fv_tag),
       .s_b_tvalid (fv_b_valid),
       .s_b_tready (one_b_ready),
       .s_b_tdata  (one_b_data),
+      .s_b_tuser  (one_b_user),
       .s_b_tlast  (b_last),
       .s_b_tid    (fv_tag),
       .s_c_tvalid (fv_c_valid),
@@ -270,11 +319,13 @@ module fv_sym #(
       .s_a_tvalid (fv_a_valid),
       .s_a_tready (two_a_ready),
       .s_a_tdata  (two_a_data),
+      .s_a_tuser  (two_a_user),
       .s_a_tlast  (a_last),
       .s_a_tid    (fv_tag),
       .s_b_tvalid (fv_b_valid),
       .s_b_tready (two_b_ready),
       .s_b_tdata  (two_b_data),
+      .s_b_tuser  (two_b_user),
       .s_b_tlast  (b_last),
       .s_b_tid    (fv_tag),
       .s_c_tvalid (fv_c_valid),
@@ -329,8 +380,12 @@ module fv_sym #(
   // Last result beat of the instruction
   wire r_last_take = one_r_valid && fv_r_ready && one_r_last;
   wire c_zero = fv_cmd[ERM_CMD_CZERO_BIT];
-  wire legal = (fv_cmd & ERM_CMD_RSVD_MASK_LP) == 64'd0 &&
-      fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] <= ERM_FMT_INT4;
+  wire [3:0] fv_fmt = fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W];
+  wire fv_mx = fv_cmd[ERM_CMD_MX_BIT];
+  wire fmt_legal = fv_fmt <= ERM_FMT_E2M3 || fv_fmt == ERM_FMT_E3M2;
+  wire mx_legal = !fv_mx || (fv_fmt != ERM_FMT_BF16 && fv_fmt != ERM_FMT_FP16 &&
+      fv_fmt != ERM_FMT_INT4);
+  wire legal = (fv_cmd & ERM_CMD_RSVD_MASK_LP) == 64'd0 && fmt_legal && mx_legal;
   wire poison = one_r_user[ERM_RU_POISON_BIT];
 
   // Write to CTRL seen
@@ -349,6 +404,8 @@ module fv_sym #(
       cover (r_last_take && fv_ctrl_written);
       cover (r_last_take && legal && !poison && fv_cmd[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] == ERM_FMT_INT4 &&
              fv_cmd[ERM_CMD_SEED_LSB+:ERM_CMD_SEED_W] != 16'd0);
+      cover (r_last_take && legal && !poison && !c_zero && fv_bt);
+      cover (r_last_take && legal && !poison && !c_zero && fv_mx);
       if (MODE == MODE_COLUMN) begin
         cover (r_last_take && legal && !poison && !c_zero && fv_lane1 != fv_lane2 &&
                one_r_data[2*LANE_W-1:0] != two_r_data[2*LANE_W-1:0]);

@@ -1,7 +1,8 @@
 // Lane and row symmetry of the LP block at reduced size with its own cells.
 // Copy 1 takes random instructions, copy 2 the same with two lane columns of
 // B and C exchanged, and copy 3 the same with two rows of A and C exchanged in
-// every instruction. The symmetry checkers of the proofs compare the results.
+// every instruction. The block scales move with their lanes and rows. The
+// symmetry checkers of the proofs compare the results.
 // Stochastic rounding stays off (sr = 0) with a random seed, because its
 // random value depends on the row and the lane and so is outside both
 // symmetries.
@@ -38,16 +39,35 @@ module tb_sym #(
   logic [63:0] cmd_word[MAX_CMD];
   int cmd_rows[MAX_CMD];
   logic [A_W-1:0] a_rows[MAX_CMD][8];
+  logic [ERM_A_USER_W-1:0] a_scales[MAX_CMD][8];
   logic [B_W-1:0] b_beats[MAX_CMD][8];
+  logic [ERM_B_USER_W-1:0] b_scales[MAX_CMD][8];
   logic [C_W-1:0] c_rows[MAX_CMD][8];
   logic [2:0] row1[MAX_CMD];
   logic [2:0] row2[MAX_CMD];
   logic [3:0] lane1;
   logic [3:0] lane2;
 
+  // Every LP format, with mx on half of the commands that allow it
+  localparam logic [3:0] FORMATS[9] = '{
+      ERM_FMT_BF16,
+      ERM_FMT_FP16,
+      ERM_FMT_E4M3,
+      ERM_FMT_E5M2,
+      ERM_FMT_INT8,
+      ERM_FMT_INT4,
+      ERM_FMT_E2M1,
+      ERM_FMT_E2M3,
+      ERM_FMT_E3M2
+  };
+
   function automatic logic [63:0] random_cmd(int index, int rows);
     logic [63:0] word = 64'd0;
-    word[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] = 4'($urandom_range(0, int'(ERM_FMT_INT4)));
+    logic [ 3:0] fmt = FORMATS[$urandom_range(0, 8)];
+    word[ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] = fmt;
+    word[ERM_CMD_BT_BIT] = 1'($urandom);
+    word[ERM_CMD_MX_BIT] = fmt != ERM_FMT_BF16 && fmt != ERM_FMT_FP16 && fmt != ERM_FMT_INT4 &&
+        1'($urandom);
     word[ERM_CMD_REP_LSB+:ERM_CMD_REP_W] = 3'(rows - 1);
     word[ERM_CMD_INFLUSH_BIT] = 1'($urandom);
     word[ERM_CMD_OUTFLUSH_BIT] = 1'($urandom);
@@ -69,6 +89,38 @@ module tb_sym #(
     logic [511:0] swapped = beat;
     swapped[lane1*LANE_W+:LANE_W] = beat[lane2*LANE_W+:LANE_W];
     swapped[lane2*LANE_W+:LANE_W] = beat[lane1*LANE_W+:LANE_W];
+    return swapped;
+  endfunction
+
+  function automatic int lane_map(int lane);
+    if (lane == int'(lane1)) return int'(lane2);
+    if (lane == int'(lane2)) return int'(lane1);
+    return lane;
+  endfunction
+
+  // B beat of copy 2. With bt, beat j holds lanes 2j and 2j+1 of every
+  // stage in its two halves, so the exchange moves halves between beats.
+  function automatic logic [511:0] swapped_b_beat(int index, int beat);
+    logic [511:0] swapped;
+    if (!cmd_word[index][ERM_CMD_BT_BIT]) return swap_lanes(b_beats[index][beat]);
+    swapped = b_beats[index][beat];
+    for (int half = 0; half < 2; half++) begin
+      int from;
+      from = lane_map(2 * beat + half);
+      swapped[256*half+:256] = b_beats[index][from/2][256*(from%2)+:256];
+    end
+    return swapped;
+  endfunction
+
+  // The scales of lane l are bits 16(l%2)+15:16(l%2) of beat l/2 in both
+  // layouts
+  function automatic logic [ERM_B_USER_W-1:0] swapped_b_scales(int index, int beat);
+    logic [ERM_B_USER_W-1:0] swapped;
+    for (int half = 0; half < 2; half++) begin
+      int from;
+      from = lane_map(2 * beat + half);
+      swapped[16*half+:16] = b_scales[index][from/2][16*(from%2)+:16];
+    end
     return swapped;
   endfunction
 
@@ -131,8 +183,12 @@ module tb_sym #(
 
   wire [A_W-1:0] one_a_data = a_rows[a_cmd][a_beat];
   wire [A_W-1:0] three_a_data = a_rows[a_cmd][row_map(a_cmd, a_beat)];
+  wire [ERM_A_USER_W-1:0] one_a_user = a_scales[a_cmd][a_beat];
+  wire [ERM_A_USER_W-1:0] three_a_user = a_scales[a_cmd][row_map(a_cmd, a_beat)];
   wire [B_W-1:0] one_b_data = b_beats[b_cmd][b_beat];
-  wire [B_W-1:0] two_b_data = swap_lanes(b_beats[b_cmd][b_beat]);
+  wire [B_W-1:0] two_b_data = swapped_b_beat(b_cmd, b_beat);
+  wire [ERM_B_USER_W-1:0] one_b_user = b_scales[b_cmd][b_beat];
+  wire [ERM_B_USER_W-1:0] two_b_user = swapped_b_scales(b_cmd, b_beat);
   wire [C_W-1:0] one_c_data = c_rows[c_cmd][c_beat];
   wire [C_W-1:0] two_c_data = swap_lanes(c_rows[c_cmd][c_beat]);
   wire [C_W-1:0] three_c_data = c_rows[c_cmd][row_map(c_cmd, c_beat)];
@@ -167,9 +223,9 @@ module tb_sym #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_valid <= 1'b0;
-      a_valid <= 1'b0;
-      b_valid <= 1'b0;
-      c_valid <= 1'b0;
+      a_valid   <= 1'b0;
+      b_valid   <= 1'b0;
+      c_valid   <= 1'b0;
     end else begin
       if (!cmd_valid || one_cmd_ready) begin
         cmd_valid <= (cmd_next + int'(cmd_valid && one_cmd_ready)) < num_cmd &&
@@ -223,10 +279,10 @@ module tb_sym #(
   end
 
   // Register outputs, unused
-  logic [31:0] prdata[3];
-  logic [2:0] pready;
-  logic [2:0] pslverr;
-  logic [2:0] irq;
+  logic [31:0] prdata  [3];
+  logic [ 2:0] pready;
+  logic [ 2:0] pslverr;
+  logic [ 2:0] irq;
 
   // Copies
   erm_dpas #(
@@ -242,11 +298,13 @@ module tb_sym #(
       .s_a_tvalid (a_valid),
       .s_a_tready (one_a_ready),
       .s_a_tdata  (one_a_data),
+      .s_a_tuser  (one_a_user),
       .s_a_tlast  (a_last),
       .s_a_tid    (a_id),
       .s_b_tvalid (b_valid),
       .s_b_tready (one_b_ready),
       .s_b_tdata  (one_b_data),
+      .s_b_tuser  (one_b_user),
       .s_b_tlast  (b_last),
       .s_b_tid    (b_id),
       .s_c_tvalid (c_valid),
@@ -285,11 +343,13 @@ module tb_sym #(
       .s_a_tvalid (a_valid),
       .s_a_tready (two_a_ready),
       .s_a_tdata  (one_a_data),
+      .s_a_tuser  (one_a_user),
       .s_a_tlast  (a_last),
       .s_a_tid    (a_id),
       .s_b_tvalid (b_valid),
       .s_b_tready (two_b_ready),
       .s_b_tdata  (two_b_data),
+      .s_b_tuser  (two_b_user),
       .s_b_tlast  (b_last),
       .s_b_tid    (b_id),
       .s_c_tvalid (c_valid),
@@ -328,11 +388,13 @@ module tb_sym #(
       .s_a_tvalid (a_valid),
       .s_a_tready (three_a_ready),
       .s_a_tdata  (three_a_data),
+      .s_a_tuser  (three_a_user),
       .s_a_tlast  (a_last),
       .s_a_tid    (a_id),
       .s_b_tvalid (b_valid),
       .s_b_tready (three_b_ready),
       .s_b_tdata  (one_b_data),
+      .s_b_tuser  (one_b_user),
       .s_b_tlast  (b_last),
       .s_b_tid    (b_id),
       .s_c_tvalid (c_valid),
@@ -429,6 +491,8 @@ module tb_sym #(
   int seed;
   int total_rows;
   int int4_cmds;
+  int bt_cmds;
+  int mx_cmds;
   int cycles;
 
   initial begin
@@ -443,6 +507,8 @@ module tb_sym #(
     lane2 = 4'((int'(lane1) + $urandom_range(1, LANES - 1)) % LANES);
     total_rows = 0;
     int4_cmds = 0;
+    bt_cmds = 0;
+    mx_cmds = 0;
     for (int index = 0; index < num_cmd; index++) begin
       cmd_rows[index] = $urandom_range(1, 8);
       cmd_word[index] = random_cmd(index, cmd_rows[index]);
@@ -450,14 +516,19 @@ module tb_sym #(
       row2[index] = 3'($urandom_range(0, cmd_rows[index] - 1));
       total_rows += cmd_rows[index];
       if (cmd_word[index][ERM_CMD_FMT_LSB+:ERM_CMD_FMT_W] == ERM_FMT_INT4) int4_cmds++;
+      bt_cmds += int'(cmd_word[index][ERM_CMD_BT_BIT]);
+      mx_cmds += int'(cmd_word[index][ERM_CMD_MX_BIT]);
       for (int beat = 0; beat < 8; beat++) begin
-        a_rows[index][beat] = A_W'(random_beat());
-        b_beats[index][beat] = random_beat();
-        c_rows[index][beat] = random_beat();
+        a_rows[index][beat]   = A_W'(random_beat());
+        a_scales[index][beat] = 16'($urandom);
+        b_beats[index][beat]  = random_beat();
+        b_scales[index][beat] = $urandom;
+        c_rows[index][beat]   = random_beat();
       end
     end
-    $display("tb_sym: %0d instructions (%0d INT4), %0d rows, lanes %0d and %0d exchanged",
-             num_cmd, int4_cmds, total_rows, lane1, lane2);
+    $display(
+        "tb_sym: %0d instructions (%0d INT4, %0d bt, %0d mx), %0d rows, lanes %0d and %0d exchanged",
+        num_cmd, int4_cmds, bt_cmds, mx_cmds, total_rows, lane1, lane2);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -469,10 +540,11 @@ module tb_sym #(
     end
     repeat (4) @(posedge clk);
 
-    $display("tb_sym: %0d beats in %0d cycles, %0d poisoned, %0d changed by the lane exchange, %0d by the row exchange",
-             beats, cycles, poisoned, column_diff, row_diff);
+    $display(
+        "tb_sym: %0d beats in %0d cycles, %0d poisoned, %0d changed by the lane exchange, %0d by the row exchange",
+        beats, cycles, poisoned, column_diff, row_diff);
     if (r_cmd == num_cmd && beats == total_rows && poisoned == 0 && column_diff > 0 &&
-        row_diff > 0 && int4_cmds > 0)
+        row_diff > 0 && int4_cmds > 0 && bt_cmds > 0 && mx_cmds > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
