@@ -923,8 +923,10 @@ Symmetry
 The symmetry proof (``dv/formal/sym``) runs two LP copies of ``erm_dpas`` side
 by side from reset with 2 lanes and 1 stage (tasks ``column_*`` and ``row_*``)
 or 2 stages (``column2_*`` and ``row2_*``). Copy 2 gets the command, handshake
-timing and A stream of copy 1, but with lanes 0 and 1 of every B beat and C row
-exchanged (column tasks) or rows 0 and 1 of A and C exchanged (row tasks).
+timing and A stream of copy 1, but with B lanes 0 and 1 and their scales and
+lanes 0 and 1 of every C row exchanged (column tasks), or rows 0 and 1 of A
+with their scales and of C exchanged (row tasks). The B lanes are exchanged in
+the layout that ``bt`` selects.
 ``sym_check.sv`` compares the result streams cycle by cycle. With two stages
 the proof also covers the A skew, sideband and partial sum between the stages.
 
@@ -940,8 +942,10 @@ TUSER flags                            Equal on beats before r1 and from r2 on (
 =====================================  =================================================================================================
 
 In both copies the lane cell is replaced by ``erm_cell_lp_abs.sv``, which
-computes ``C + (A ^ {B[15:0], B[31:16]}) + controls`` and its byte parity with
-the real cell's timing, flags from the sum and no check ever set. It has the
+computes ``C + (A ^ {B[15:0], B[31:16]}) + controls + scales`` and its byte
+parity with the real cell's timing, flags from the sum and no check ever set.
+The scale term places the A scale and its parity bit above the B scale and its
+parity bit, whether or not ``mx`` is set. It has the
 real cell's stage, lane, ``sr``, seed and row ports and mixes them in only when
 ``sr`` is set.
 
@@ -950,9 +954,11 @@ only) and S3 (operand packets framed by the beat counts and carrying the
 command's tag) are also asserted. S2 accepts one command whose word is free
 except ``rep``, which is at most 1, and ``sr``, which is clear. Stochastic
 rounding draws r from the row and lane, so neither symmetry holds for it, and
-with ``sr`` free ``column_prove`` fails. The seed stays free, and a cover
-reaches a legal INT4 instruction with a non-zero seed. S4 makes operand bits outside the two lanes
-and the stages zero and leaves only bit 0 of every byte free inside them. S5
+with ``sr`` free ``column_prove`` fails. The seed, ``bt`` and ``mx`` stay free.
+Covers reach a legal INT4 instruction with a non-zero seed and legal
+instructions with ``bt`` and with ``mx``. S4 makes operand bits outside the two
+lanes and the stages zero and leaves only bit 0 of every byte free inside them.
+The scale bytes of the two lanes and of every A row are free in full. S5
 puts rows 0 and 1 inside the instruction in the row tasks. S6 starts registers
 and RAM rows without reset at zero in both copies (``setundef -init -zero``).
 The APB inputs are free and the same in both copies, and the read data,
@@ -966,12 +972,15 @@ depths of 30 and 34. Because of S4 and S6 a leak of never-written contents into
 a result is not seen, and because the cell never raises a check, replay, poison
 and the drain wait are not exercised. A copy of the RTL with bit 0 of lane 0's
 partial into stage 1 XORed with bit 0 of lane 1's must fail ``column2_prove``,
-which is checked by hand outside ``make formal``.
+which is checked by hand outside ``make formal``. So must a copy whose cells all
+take the B scale of lane 0 (``column_prove``) and one whose cells take the A
+scale of the previous row (``row_prove``).
 
 ``unit-sym`` runs the same checker as concurrent assertions on three copies
 with their real cells (``LANES`` = 2, ``STAGES`` = 1 by default). Copy 2 has
 the two lanes exchanged and copy 3 a random row pair of every instruction, over
-300 random instructions of every LP format with random stalls.
+300 random instructions of every LP format with random stalls, ``bt`` and
+``mx``, and the scales move with their lanes and rows.
 
 Coverage
 --------
