@@ -393,7 +393,8 @@ INT8 and INT4. Elements are sign or zero extended by ``a_signed`` and
 ``b_signed``, and the result is (c + sum of exact products) modulo 2^32 as an
 INT32 pattern. A dword holds four INT8 elements or eight INT4 elements (element
 i in bits ``4i+3:4i``), so an INT4 stage is a DP8.5. Both raise no flags and
-ignore the denormal modes and ``sr``.
+ignore the denormal modes and ``sr``. INT8 with ``mx`` is MXINT8, a floating
+format with an FP32 result (section "Block scaling").
 
 Stochastic rounding
 ~~~~~~~~~~~~~~~~~~~
@@ -453,14 +454,15 @@ INT4 dot unit
 ~~~~~~~~~~~~~
 
 ``erm_dot4_lp`` sits in ``erm_mul_lp`` beside the four slices. It extends the
-eight A and B elements to 5 bits by ``a_signed`` and ``b_signed``, forms the
+eight A and B elements to 5 bits by ``a_signed`` and ``b_signed`` (an E2M1
+element enters as 2v instead, section "Block scaling"), forms the
 eight exact products in M0 and reduces them with a compressor tree over M0 and
 M1 to one carry-save pair, registered for P0. The dot sum lies between -960
 and 1,800, so the tree adds a bias of 2^12 and works on 12 bits with no carry
 lost, and P0 turns the bias into 2^24 with constant bits. The tree is a Dadda
 column compressor, because the row tree of the slices came out at about 2,800
 cells against 2,036 for these short rows (``make synth-cell_lp``). For an INT4
-row the slices are held
+row (and an E2M1 row) the slices are held
 by their enables and slice 0's outputs to P0 (pair, residue and mismatch) come
 from the dot unit instead, with (s + c) mod 2^24 equal to the dot sum as a
 24-bit pattern, so the alignment step takes it as a single INT8-style product
@@ -544,6 +546,44 @@ and 2), and every later cell register that holds a scale, the scale sum, the
 NaN-scale bit or an exponent that includes them has parity or residue, checked
 in the step that reads it.
 
+In the cell
+^^^^^^^^^^^
+
+Field tops travel through the cell as T + 512 in 10 bits. That holds every
+scaled top (about -280 to +290) and leaves 0 free for a zero addend, which
+stays below every real top. The adder and the rounder work out the FP32
+exponent in 11-bit signed arithmetic from L = E - 384, so a top above the FP32
+range takes the overflow path to infinity and one far below it takes the right
+shift below the denormal grid, where every bit becomes sticky.
+
+Unpack forms the scale sum XA + XB - 254 at M0 as a 10-bit two's complement
+value (zero without ``mx``) and the NaN-scale bit. Both are registered to M1
+and P0 under one parity bit (``cell_scale_par_m1``, ``cell_scale_par_p0``),
+checked as type 7 in each of those steps. In P0 the sum is added to every
+non-zero product top before the largest top is picked, so P1 to P3 only ever
+see scaled tops and need nothing new. The NaN-scale bit joins the NaN summary
+of the elements and the partial in P0.
+
+E2M3 and E3M2 take the E4M3 and E5M2 paths through the slices and the window
+(their products are 8 and 6 bits wide) with their own top offsets, and bits
+7:6 of each byte are never read.
+
+The exact sums come out of P0 in product slot 0. For E2M1 the dot unit turns
+every code into 2v in M0 (-0.5 and 0.5 become 0 under input flush), and its
+pair stands in for slice 0 as for INT4. For MXINT8 the four slices run as for
+INT8 with signed elements, and P0 compresses the four pairs into one with four
+rows of 3:2 counters. In both cases P0 adds P and P - 1 side by side and takes
+abs(P) as P or ~(P - 1), which with the sign of P becomes the addend. A zero P
+is found from the pair without the carry chain: s + c is zero modulo 2^24
+exactly when every bit of s XOR c equals the OR of the two bits one place
+below. A zero P gives the slot top 0, so the partial alone sets E. P1 places
+abs(P) at the window top (11 bits for E2M1, 17 for MXINT8) and shifts it like
+any product.
+
+For example, MXINT8 with A = 0x80808080 and B = 0x80808080 gives P = 65,536,
+which needs all 17 bits, and with XA = XB = 127 the addend is 2^16 * 2^-12 =
+16.
+
 LP multiplier
 ~~~~~~~~~~~~~
 
@@ -577,9 +617,13 @@ it is written, against a small predicted residue or parity register, and the
 result goes combinationally into ``cell_chk_<step>``, so no step is added.
 
 * Products (P1). r(P) = r(product) + P[23] for the resolved 24-bit product P,
-  because the pattern's sign bit weighs 2^24 more than it should.
+  because the pattern's sign bit weighs 2^24 more than it should. Slot 0 of an
+  E2M1 or MXINT8 row holds abs(P) instead, and its residue is the dot residue
+  or the sum of the four slice residues, negated when P is negative.
 * Alignment (P2). The window w = kept * 2^s + dropped gives r(kept) = (r(w) -
-  r(dropped)) * 2^s, plus 1 when the sticky OR sets bit 0. A negative term is
+  r(dropped)) * 2^s, plus 1 when the sticky OR sets bit 0. The exact sums
+  sit 37 (E2M1) or 31 (MXINT8) places up in the window, an odd distance, so
+  their window residue is minus the residue of abs(P). A negative term is
   the one's complement over 52 bits, which negates the residue because 2^52 - 1
   is a multiple of 3.
 * Adder (P3). The sum of r(term) - term[51] + carry over the five terms

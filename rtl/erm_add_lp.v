@@ -56,16 +56,18 @@ module erm_add_lp (
   localparam integer LZ_W = 6;
   localparam integer EXP_W = 11;
 
-  // With E carried as T + 256, a magnitude normalized to bit MAG_W-1 has the
-  // biased FP32 exponent E - 127 - lz, so L = E - 128 is the largest shift
-  // that stays normal.
-  localparam [EXP_W-1:0] LIM_OFS = 11'd128;
-  localparam [EXP_W-1:0] RSHIFT_OFS = 11'd127;
+  // With E carried as T + 512, a magnitude normalized to bit MAG_W-1 has the
+  // biased FP32 exponent E - 383 - lz, so L = E - 384 is the largest shift
+  // that stays normal. Every exponent below is signed in 11 bits, which holds
+  // the scaled range.
+  localparam [EXP_W-1:0] LIM_OFS = 11'd384;
+  localparam [EXP_W-1:0] RSHIFT_OFS = 11'd383;
   localparam [EXP_W-1:0] RSHIFT_MAX = 11'd63;
 
   wire add_valid_p2 = add_ctl_p2[ERM_CTL_VALID];
   wire [3:0] add_fmt_p2 = add_ctl_p2[ERM_CTL_FMT_LSB+:4];
-  wire add_int_p2 = (add_fmt_p2 == ERM_FMT_INT8) | (add_fmt_p2 == ERM_FMT_INT4);
+  wire add_int_p2 = ((add_fmt_p2 == ERM_FMT_INT8) & ~add_ctl_p2[ERM_CTL_MX])
+      | (add_fmt_p2 == ERM_FMT_INT4);
 
   wire [SUM_W-1:0] add_t0_p2 = add_term_p2[0*SUM_W+:SUM_W];
   wire [SUM_W-1:0] add_t1_p2 = add_term_p2[1*SUM_W+:SUM_W];
@@ -230,7 +232,8 @@ module erm_add_lp (
   // (2 modulo 3) when negative.
   wire add_valid_p3 = add_ctl_p3[ERM_CTL_VALID];
   wire [3:0] add_fmt_p3 = add_ctl_p3[ERM_CTL_FMT_LSB+:4];
-  wire add_int_p3 = (add_fmt_p3 == ERM_FMT_INT8) | (add_fmt_p3 == ERM_FMT_INT4);
+  wire add_int_p3 = ((add_fmt_p3 == ERM_FMT_INT8) & ~add_ctl_p3[ERM_CTL_MX])
+      | (add_fmt_p3 == ERM_FMT_INT4);
   wire [1:0] add_mag_res_chk_p3;
 
   erm_mod3 #(

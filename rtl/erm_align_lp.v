@@ -1,8 +1,9 @@
 // LP addend preparation over steps P0 and P1. P0 resolves the carry-save
-// products, unpacks the incoming partial, merges the special values and finds
-// the largest field top E. P1 shifts every addend into the 48-bit window below
-// E, ORs its shifted-out bits into bit 0, and hands the adder two's complement
-// terms with their +1 carries kept apart.
+// products (or sums them exactly for E2M1 and MXINT8), unpacks the incoming
+// partial, merges the special values and finds the largest field top E after
+// adding the scale sum to the product tops. P1 shifts every addend into the
+// 48-bit window below E, ORs its shifted-out bits into bit 0, and hands the
+// adder two's complement terms with their +1 carries kept apart.
 module erm_align_lp (
     input wire clk,
 
@@ -25,6 +26,8 @@ module erm_align_lp (
     input wire        aln_inf_pos_p0,
     input wire        aln_inf_neg_p0,
     input wire        aln_zero_neg_p0,
+    input wire [ 9:0] aln_scale_sum_p0,
+    input wire        aln_scale_nan_p0,
 
     // Incoming partial, P0
     input wire [31:0] aln_part_p0,
@@ -57,17 +60,32 @@ module erm_align_lp (
   localparam integer SUM_W = ERM_LP_SUM_W;
   localparam integer SHIFT_W = 6;
 
-  // Field top of the partial, T + 256 = ec + 130
-  localparam [TOP_W-1:0] PART_TOP_OFS = 10'd130;
+  // Field top of the partial, T + 512 = ec + 386
+  localparam [TOP_W-1:0] PART_TOP_OFS = 10'd386;
+
+  // Field tops of the exact product sums before the scale sum, 512 plus
+  // ERM_MX_TOP_E2M1 and ERM_MX_TOP_INT8
+  localparam [TOP_W-1:0] SUM_TOP_E2M1 = 10'd521;
+  localparam [TOP_W-1:0] SUM_TOP_INT8 = 10'd517;
+
+  // Significand widths of the sums, which sit at the window top
+  localparam integer SUM_SIG_E2M1 = ERM_MX_TOP_E2M1 + 2;
+  localparam integer SUM_SIG_INT8 = ERM_MX_TOP_INT8 + 12;
 
   // Step P0
 
   wire aln_valid_p0 = aln_ctl_p0[ERM_CTL_VALID];
   wire [3:0] aln_fmt_p0 = aln_ctl_p0[ERM_CTL_FMT_LSB+:4];
   wire aln_in_flush_p0 = aln_ctl_p0[ERM_CTL_INFLUSH];
-  wire aln_int_p0 = (aln_fmt_p0 == ERM_FMT_INT8) | (aln_fmt_p0 == ERM_FMT_INT4);
+  wire aln_mx_p0 = aln_ctl_p0[ERM_CTL_MX];
+  wire aln_int8_p0 = (aln_fmt_p0 == ERM_FMT_INT8);
+  wire aln_e2m1_p0 = (aln_fmt_p0 == ERM_FMT_E2M1);
+  wire aln_mxint8_p0 = aln_int8_p0 & aln_mx_p0;
+  wire aln_sum_fmt_p0 = aln_e2m1_p0 | aln_mxint8_p0;
+  wire aln_int_p0 = (aln_int8_p0 & ~aln_mx_p0) | (aln_fmt_p0 == ERM_FMT_INT4);
   wire aln_half_p0 = (aln_fmt_p0 == ERM_FMT_BF16) | (aln_fmt_p0 == ERM_FMT_FP16);
-  wire aln_byte_p0 = (aln_fmt_p0 == ERM_FMT_E4M3) | (aln_fmt_p0 == ERM_FMT_E5M2);
+  wire aln_byte_p0 = (aln_fmt_p0 == ERM_FMT_E4M3) | (aln_fmt_p0 == ERM_FMT_E5M2)
+      | (aln_fmt_p0 == ERM_FMT_E2M3) | (aln_fmt_p0 == ERM_FMT_E3M2);
   wire [PRODS-1:0] aln_used_p0 = {{2{aln_byte_p0}}, {2{aln_half_p0 | aln_byte_p0}}};
 
   // Product resolve
@@ -80,6 +98,73 @@ module erm_align_lp (
           + aln_mul_c_p0[PROD_W*prod+:PROD_W];
     end
   endgenerate
+
+  // Exact product sum of E2M1 (the dot pair in slot 0) and MXINT8 (all four
+  // slice pairs), modulo 2^24
+  function automatic [2*PROD_W-1:0] csa_row;
+    input [PROD_W-1:0] x;
+    input [PROD_W-1:0] y;
+    input [PROD_W-1:0] z;
+    begin
+      csa_row = {
+        (x[PROD_W-2:0] & y[PROD_W-2:0]) | (x[PROD_W-2:0] & z[PROD_W-2:0])
+          | (y[PROD_W-2:0] & z[PROD_W-2:0]),
+        1'b0,
+        x ^ y ^ z
+      };
+    end
+  endfunction
+
+  wire [PROD_W-1:0] aln_s0_p0 = aln_mul_s_p0[0*PROD_W+:PROD_W];
+  wire [PROD_W-1:0] aln_c0_p0 = aln_mul_c_p0[0*PROD_W+:PROD_W];
+  wire [2*PROD_W-1:0] aln_row1_p0 = csa_row(aln_s0_p0, aln_c0_p0, aln_mul_s_p0[1*PROD_W+:PROD_W]);
+  wire [2*PROD_W-1:0] aln_row2_p0 = csa_row(
+      aln_mul_c_p0[1*PROD_W+:PROD_W], aln_mul_s_p0[2*PROD_W+:PROD_W], aln_mul_c_p0[2*PROD_W+:PROD_W]
+  );
+  wire [2*PROD_W-1:0] aln_row3_p0 = csa_row(
+      aln_row1_p0[PROD_W-1:0], aln_row1_p0[2*PROD_W-1:PROD_W], aln_row2_p0[PROD_W-1:0]
+  );
+  wire [2*PROD_W-1:0] aln_row4_p0 = csa_row(
+      aln_row2_p0[2*PROD_W-1:PROD_W], aln_mul_s_p0[3*PROD_W+:PROD_W], aln_mul_c_p0[3*PROD_W+:PROD_W]
+  );
+  wire [2*PROD_W-1:0] aln_row5_p0 = csa_row(
+      aln_row3_p0[PROD_W-1:0], aln_row3_p0[2*PROD_W-1:PROD_W], aln_row4_p0[PROD_W-1:0]
+  );
+  wire [2*PROD_W-1:0] aln_row6_p0 = csa_row(
+      aln_row5_p0[PROD_W-1:0], aln_row5_p0[2*PROD_W-1:PROD_W], aln_row4_p0[2*PROD_W-1:PROD_W]
+  );
+
+  wire [PROD_W-1:0] aln_sum_s_p0 = aln_mxint8_p0 ? aln_row6_p0[PROD_W-1:0] : aln_s0_p0;
+  wire [PROD_W-1:0] aln_sum_c_p0 = aln_mxint8_p0 ? aln_row6_p0[2*PROD_W-1:PROD_W] : aln_c0_p0;
+
+  // Magnitude from P and P - 1 side by side, as -P = ~(P - 1)
+  wire [2*PROD_W-1:0] aln_dec_p0 = csa_row(aln_sum_s_p0, aln_sum_c_p0, {PROD_W{1'b1}});
+  wire [PROD_W-1:0] aln_sum_p0 = aln_sum_s_p0 + aln_sum_c_p0;
+  wire [PROD_W-1:0] aln_sum_m1_p0 = aln_dec_p0[PROD_W-1:0] + aln_dec_p0[2*PROD_W-1:PROD_W];
+  wire aln_sum_neg_p0 = aln_sum_p0[PROD_W-1];
+  wire [PROD_W-1:0] aln_sum_mag_p0 = aln_sum_neg_p0 ? ~aln_sum_m1_p0 : aln_sum_p0;
+
+  // A zero sum is found from the pair without the carry chain. s + c is zero
+  // modulo 2^24 exactly when every bit of s ^ c equals the OR of the bits
+  // below it, which is then the carry into that bit.
+  wire aln_sum_zero_p0 = ~|((aln_sum_s_p0 ^ aln_sum_c_p0)
+      ^ {aln_sum_s_p0[PROD_W-2:0] | aln_sum_c_p0[PROD_W-2:0], 1'b0});
+
+  // Residue of the magnitude from the slice or dot residues
+  wire [1:0] aln_quad_res_p0 = erm_mod3_add(
+      erm_mod3_add(
+          aln_mul_res_p0[1:0], aln_mul_res_p0[3:2]
+      ),
+      erm_mod3_add(
+          aln_mul_res_p0[5:4], aln_mul_res_p0[7:6])
+  );
+  wire [1:0] aln_sum_res_p0 = aln_mxint8_p0 ? aln_quad_res_p0 : aln_mul_res_p0[1:0];
+  wire [1:0] aln_sum_mag_res_p0 = aln_sum_neg_p0 ? erm_mod3_sub(
+      2'd0, aln_sum_res_p0
+  ) : aln_sum_res_p0;
+
+  wire [PROD_W-1:0] aln_prod0_p0 = aln_sum_fmt_p0 ? aln_sum_mag_p0 : aln_prod_p0[PROD_W-1:0];
+  wire [1:0] aln_res0_p0 = aln_sum_fmt_p0 ? aln_sum_mag_res_p0 : aln_mul_res_p0[1:0];
 
   // Partial unpack
   wire aln_part_sign_p0 = aln_part_p0[31];
@@ -95,20 +180,33 @@ module erm_align_lp (
   wire [TOP_W-1:0] aln_part_top_p0 = aln_part_zero_p0 ? {TOP_W{1'b0}}
       : {2'd0, aln_part_denorm_p0 ? 8'd1 : aln_part_exp_p0} + PART_TOP_OFS;
 
-  // Largest field top, by pairwise compares so that the select is one level deep.
-  // Each pair is compared once, and the lower term wins a tie.
+  // Product field tops with the scale sum, which is zero without mx. A zero
+  // product keeps top 0.
+  wire [TOP_W-1:0] aln_sum_top_p0 = (aln_e2m1_p0 ? SUM_TOP_E2M1 : SUM_TOP_INT8) + aln_scale_sum_p0;
   wire [TERMS*TOP_W-1:0] aln_tops_p0;
-  wire [TERMS-1:0] aln_top_sel_p0;
-  wire [TOP_W-1:0] aln_top_pick_p0[0:TERMS];
-  wire [TERMS*TERMS-1:0] aln_above_p0;
 
   generate
     for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_prod_top
-      assign aln_tops_p0[TOP_W*prod+:TOP_W] = aln_used_p0[prod] ? aln_prod_exp_p0[TOP_W*prod+:TOP_W]
-          : {TOP_W{1'b0}};
+      wire [TOP_W-1:0] aln_exp_p0 = aln_prod_exp_p0[TOP_W*prod+:TOP_W];
+      wire [TOP_W-1:0] aln_scaled_p0 = aln_exp_p0 + aln_scale_sum_p0;
+      wire aln_live_p0 = aln_used_p0[prod] & |aln_exp_p0;
+
+      if (prod == 0) begin : g_sum_slot
+        assign aln_tops_p0[TOP_W*prod+:TOP_W] = aln_sum_fmt_p0
+            ? (aln_sum_zero_p0 ? {TOP_W{1'b0}} : aln_sum_top_p0)
+            : (aln_live_p0 ? aln_scaled_p0 : {TOP_W{1'b0}});
+      end else begin : g_prod_slot
+        assign aln_tops_p0[TOP_W*prod+:TOP_W] = aln_live_p0 ? aln_scaled_p0 : {TOP_W{1'b0}};
+      end
     end
   endgenerate
   assign aln_tops_p0[TOP_W*PRODS+:TOP_W] = aln_part_top_p0;
+
+  // Largest field top, by pairwise compares so that the select is one level deep.
+  // Each pair is compared once, and the lower term wins a tie.
+  wire [TERMS-1:0] aln_top_sel_p0;
+  wire [TOP_W-1:0] aln_top_pick_p0[0:TERMS];
+  wire [TERMS*TERMS-1:0] aln_above_p0;
 
   genvar term;
   genvar other;
@@ -135,8 +233,8 @@ module erm_align_lp (
   endgenerate
   assign aln_top_pick_p0[0] = {TOP_W{1'b0}};
 
-  // Special values
-  wire aln_any_nan_p0 = aln_nan_p0 | aln_part_nan_p0;
+  // Special values. A NaN scale is a quiet NaN operand of every product.
+  wire aln_any_nan_p0 = aln_nan_p0 | aln_part_nan_p0 | aln_scale_nan_p0;
   wire aln_any_snan_p0 = aln_snan_p0 | aln_part_snan_p0;
   wire aln_any_inf_pos_p0 = aln_inf_pos_p0 | (aln_part_inf_p0 & ~aln_part_sign_p0);
   wire aln_any_inf_neg_p0 = aln_inf_neg_p0 | (aln_part_inf_p0 & aln_part_sign_p0);
@@ -175,13 +273,14 @@ module erm_align_lp (
   reg aln_zero_neg_p1;
   reg aln_side_par_p1;
 
-  wire [PRODS-1:0] aln_prod_neg_p0 = aln_used_p0 & aln_prod_sign_p0;
+  wire [PRODS-1:0] aln_prod_neg_p0 = aln_sum_fmt_p0 ? {{(PRODS - 1) {1'b0}}, aln_sum_neg_p0}
+      : aln_used_p0 & aln_prod_sign_p0;
   wire [TOP_W-1:0] aln_top_p0 = aln_top_pick_p0[TERMS];
 
   always @(posedge clk) begin
     if (aln_valid_p0) begin
-      aln_prod_p1 <= aln_prod_p0;
-      aln_mul_res_p1 <= aln_mul_res_p0;
+      aln_prod_p1 <= {aln_prod_p0[PRODS*PROD_W-1:PROD_W], aln_prod0_p0};
+      aln_mul_res_p1 <= {aln_mul_res_p0[PRODS*2-1:2], aln_res0_p0};
       aln_prod_neg_p1 <= aln_prod_neg_p0;
       aln_prod_top_p1 <= aln_tops_p0[PRODS*TOP_W-1:0];
       aln_part_p1 <= aln_part_load_p0;
@@ -213,16 +312,22 @@ module erm_align_lp (
 
   wire aln_valid_p1 = aln_ctl_p1[ERM_CTL_VALID];
   wire [3:0] aln_fmt_p1 = aln_ctl_p1[ERM_CTL_FMT_LSB+:4];
-  wire aln_int8_p1 = (aln_fmt_p1 == ERM_FMT_INT8);
+  wire aln_mx_p1 = aln_ctl_p1[ERM_CTL_MX];
+  wire aln_int8_p1 = (aln_fmt_p1 == ERM_FMT_INT8) & ~aln_mx_p1;
+  wire aln_mxint8_p1 = (aln_fmt_p1 == ERM_FMT_INT8) & aln_mx_p1;
   wire aln_int4_p1 = (aln_fmt_p1 == ERM_FMT_INT4);
+  wire aln_e2m1_p1 = (aln_fmt_p1 == ERM_FMT_E2M1);
   wire aln_int_p1 = aln_int8_p1 | aln_int4_p1;
   wire aln_bf16_p1 = (aln_fmt_p1 == ERM_FMT_BF16);
   wire aln_fp16_p1 = (aln_fmt_p1 == ERM_FMT_FP16);
-  wire aln_e4m3_p1 = (aln_fmt_p1 == ERM_FMT_E4M3);
-  wire aln_e5m2_p1 = (aln_fmt_p1 == ERM_FMT_E5M2);
-  wire aln_quad_p1 = aln_e4m3_p1 | aln_e5m2_p1 | aln_int8_p1;
+  wire aln_m3_p1 = (aln_fmt_p1 == ERM_FMT_E4M3) | (aln_fmt_p1 == ERM_FMT_E2M3);
+  wire aln_m2_p1 = (aln_fmt_p1 == ERM_FMT_E5M2) | (aln_fmt_p1 == ERM_FMT_E3M2);
+  wire aln_sum_fmt_p1 = aln_e2m1_p1 | aln_mxint8_p1;
+  wire aln_quad_p1 = aln_m3_p1 | aln_m2_p1 | aln_int8_p1;
   wire aln_low_used_p1 = aln_quad_p1 | aln_bf16_p1 | aln_fp16_p1;
-  wire [PRODS-1:0] aln_used_p1 = {{2{aln_quad_p1}}, aln_low_used_p1, aln_low_used_p1 | aln_int4_p1};
+  wire [PRODS-1:0] aln_used_p1 = {
+    {2{aln_quad_p1}}, aln_low_used_p1, aln_low_used_p1 | aln_int4_p1 | aln_sum_fmt_p1
+  };
 
   // Product resolve check
   wire [PRODS-1:0] aln_prod_err_p1;
@@ -272,24 +377,39 @@ module erm_align_lp (
       wire [21:0] aln_prod_sig_p1 = aln_prod_p1[PROD_W*prod+:22];
       wire aln_bf16_used_p1 = (prod < 2) & aln_bf16_p1;
       wire aln_fp16_used_p1 = (prod < 2) & aln_fp16_p1;
+      wire aln_e2m1_used_p1 = (prod == 0) & aln_e2m1_p1;
+      wire aln_mxint8_used_p1 = (prod == 0) & aln_mxint8_p1;
 
       assign aln_sig_top_p1[WIN*prod+:WIN] =
           ({WIN{aln_bf16_used_p1}} & {aln_prod_sig_p1[15:0], 32'd0})
           | ({WIN{aln_fp16_used_p1}} & {aln_prod_sig_p1[21:0], 26'd0})
-          | ({WIN{aln_e4m3_p1}} & {aln_prod_sig_p1[7:0], 40'd0})
-          | ({WIN{aln_e5m2_p1}} & {aln_prod_sig_p1[5:0], 42'd0});
+          | ({WIN{aln_m3_p1}} & {aln_prod_sig_p1[7:0], 40'd0})
+          | ({WIN{aln_m2_p1}} & {aln_prod_sig_p1[5:0], 42'd0})
+          | ({WIN{aln_e2m1_used_p1}} & {
+        aln_prod_sig_p1[SUM_SIG_E2M1-1:0], {(WIN - SUM_SIG_E2M1) {1'b0}}
+      }) | ({WIN{aln_mxint8_used_p1}} & {
+        aln_prod_sig_p1[SUM_SIG_INT8-1:0], {(WIN - SUM_SIG_INT8) {1'b0}}
+      });
     end
   endgenerate
   assign aln_sig_top_p1[WIN*PRODS+:WIN] = {aln_part_p1[23:0], 24'd0};
 
-  // Every placement moves a significand up by an even distance, so the window
-  // keeps the residue of the product or partial
+  // The element products and the partial move up by an even distance, so the
+  // window keeps their residue. The exact sums move up by 37 (E2M1) or 31
+  // (MXINT8) places, which doubles the residue.
   wire [TERMS*2-1:0] aln_win_res_p1;
 
   generate
     for (prod = 0; prod < PRODS; prod = prod + 1) begin : g_win_res
-      assign aln_win_res_p1[2*prod+:2] = (aln_used_p1[prod] & ~aln_int_p1)
+      wire [1:0] aln_used_res_p1 = (aln_used_p1[prod] & ~aln_int_p1)
           ? aln_mul_res_p1[2*prod+:2] : 2'd0;
+      if (prod == 0) begin : g_sum_res
+        assign aln_win_res_p1[2*prod+:2] = aln_sum_fmt_p1 ? erm_mod3_sub(
+            2'd0, aln_used_res_p1
+        ) : aln_used_res_p1;
+      end else begin : g_prod_res
+        assign aln_win_res_p1[2*prod+:2] = aln_used_res_p1;
+      end
     end
   endgenerate
   assign aln_win_res_p1[2*PRODS+:2] = aln_part_res_p1;

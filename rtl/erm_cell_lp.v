@@ -2,9 +2,8 @@
 // the incoming FP32 partial (or the INT32 sum for INT8 and INT4), rounded once
 // to nearest even or stochastically. M0 unpacks, M1 finishes the products, P0
 // and P1 align every addend into the window, P2 adds, and P3 rounds and packs.
-// Operand parity is checked in M0 and partial parity in P0, and every later
-// register is checked in the step after it is written against a residue, a
-// parity bit or a duplicate.
+// E2M1 and MXINT8 products are summed exactly into one addend, and on an mx
+// row the scale sum XA + XB - 254 moves every product's field top at P0.
 module erm_cell_lp (
     input wire clk,
     input wire rst_n,
@@ -76,8 +75,13 @@ module erm_cell_lp (
     end
   endgenerate
 
-  wire cell_apar_err_m0 = cell_valid_m0 & |(cell_apar_calc_m0 ^ cell_apar_m0);
-  wire cell_bpar_err_m0 = cell_valid_m0 & |(cell_bpar_calc_m0 ^ cell_bpar_m0);
+  // Scale bytes count as A and B parity on mx rows
+  wire cell_mx_m0 = cell_ctl_m0[ERM_CTL_MX];
+  wire cell_aspar_err_m0 = cell_mx_m0 & (^{cell_ascale_m0, cell_aspar_m0});
+  wire cell_bspar_err_m0 = cell_mx_m0 & (^{cell_bscale_m0, cell_bspar_m0});
+
+  wire cell_apar_err_m0 = cell_valid_m0 & (|(cell_apar_calc_m0 ^ cell_apar_m0) | cell_aspar_err_m0);
+  wire cell_bpar_err_m0 = cell_valid_m0 & (|(cell_bpar_calc_m0 ^ cell_bpar_m0) | cell_bspar_err_m0);
   wire cell_ppar_err_p0 = cell_valid_p0 & |(cell_cpar_calc_p0 ^ cell_cpar_p0);
 
   // Check vectors
@@ -115,19 +119,26 @@ module erm_cell_lp (
   wire cell_inf_pos_m0;
   wire cell_inf_neg_m0;
   wire cell_zero_neg_m0;
+  wire [TOP_W-1:0] cell_scale_sum_m0;
+  wire cell_scale_nan_m0;
 
   erm_unpack_lp u_unpack (
       .unp_fmt      (cell_ctl_m0[ERM_CTL_FMT_LSB+:4]),
       .unp_in_flush (cell_ctl_m0[ERM_CTL_INFLUSH]),
       .unp_a_signed (cell_ctl_m0[ERM_CTL_ASIGNED]),
       .unp_b_signed (cell_ctl_m0[ERM_CTL_BSIGNED]),
+      .unp_mx       (cell_mx_m0),
       .unp_a        (cell_a_m0),
       .unp_b        (cell_b_m0),
+      .unp_ascale   (cell_ascale_m0),
+      .unp_bscale   (cell_bscale_m0),
       .unp_mul_x    (cell_mul_x_m0),
       .unp_mul_y    (cell_mul_y_m0),
       .unp_slice_en (cell_slice_en_m0),
       .unp_prod_exp (cell_prod_exp_m0),
       .unp_prod_sign(cell_prod_sign_m0),
+      .unp_scale_sum(cell_scale_sum_m0),
+      .unp_scale_nan(cell_scale_nan_m0),
       .unp_nan      (cell_nan_m0),
       .unp_snan     (cell_snan_m0),
       .unp_inv      (cell_inv_m0),
@@ -140,12 +151,14 @@ module erm_cell_lp (
   wire [3:0] cell_fmt_m1 = cell_ctl_m1[ERM_CTL_FMT_LSB+:4];
   wire cell_half_m1 = (cell_fmt_m1 == ERM_FMT_BF16) | (cell_fmt_m1 == ERM_FMT_FP16);
   wire cell_quad_m1 = (cell_fmt_m1 == ERM_FMT_E4M3) | (cell_fmt_m1 == ERM_FMT_E5M2)
+      | (cell_fmt_m1 == ERM_FMT_E2M3) | (cell_fmt_m1 == ERM_FMT_E3M2)
       | (cell_fmt_m1 == ERM_FMT_INT8);
   wire [SLICES-1:0] cell_slice_en_m1 = {{2{cell_quad_m1}}, {2{cell_half_m1 | cell_quad_m1}}};
 
   wire [3:0] cell_fmt_p0 = cell_ctl_p0[ERM_CTL_FMT_LSB+:4];
   wire cell_half_p0 = (cell_fmt_p0 == ERM_FMT_BF16) | (cell_fmt_p0 == ERM_FMT_FP16);
   wire cell_quad_p0 = (cell_fmt_p0 == ERM_FMT_E4M3) | (cell_fmt_p0 == ERM_FMT_E5M2)
+      | (cell_fmt_p0 == ERM_FMT_E2M3) | (cell_fmt_p0 == ERM_FMT_E3M2)
       | (cell_fmt_p0 == ERM_FMT_INT8);
   wire [SLICES-1:0] cell_slice_en_p0 = {{2{cell_quad_p0}}, {2{cell_half_p0 | cell_quad_p0}}};
 
@@ -153,10 +166,14 @@ module erm_cell_lp (
   wire [SLICES-1:0] cell_mul_en_m1 = {SLICES{cell_valid_m1}} & cell_slice_en_m1;
   wire [SLICES-1:0] cell_mul_en_p0 = {SLICES{cell_valid_p0}} & cell_slice_en_p0;
 
-  // INT4 dot unit enables and the slice 0 select
-  wire cell_dot_en_m0 = cell_valid_m0 & (cell_ctl_m0[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT4);
-  wire cell_dot_en_m1 = cell_valid_m1 & (cell_fmt_m1 == ERM_FMT_INT4);
-  wire cell_dot_sel_p0 = cell_valid_p0 & (cell_fmt_p0 == ERM_FMT_INT4);
+  // Dot unit enables and the slice 0 select, INT4 and E2M1
+  wire [3:0] cell_fmt_m0 = cell_ctl_m0[ERM_CTL_FMT_LSB+:4];
+  wire cell_e2m1_m0 = (cell_fmt_m0 == ERM_FMT_E2M1);
+  wire cell_dot_en_m0 = cell_valid_m0 & ((cell_fmt_m0 == ERM_FMT_INT4) | cell_e2m1_m0);
+  wire cell_dot_en_m1 = cell_valid_m1 & ((cell_fmt_m1 == ERM_FMT_INT4)
+      | (cell_fmt_m1 == ERM_FMT_E2M1));
+  wire cell_dot_sel_p0 = cell_valid_p0 & ((cell_fmt_p0 == ERM_FMT_INT4)
+      | (cell_fmt_p0 == ERM_FMT_E2M1));
 
   // Multiplier
   wire [SLICES*24-1:0] cell_mul_s_p0;
@@ -178,13 +195,15 @@ module erm_cell_lp (
       .mul_b_m0       (cell_b_m0),
       .mul_a_signed_m0(cell_ctl_m0[ERM_CTL_ASIGNED]),
       .mul_b_signed_m0(cell_ctl_m0[ERM_CTL_BSIGNED]),
+      .mul_e2m1_m0    (cell_e2m1_m0),
+      .mul_in_flush_m0(cell_ctl_m0[ERM_CTL_INFLUSH]),
       .mul_s_p0       (cell_mul_s_p0),
       .mul_c_p0       (cell_mul_c_p0),
       .mul_res_p0     (cell_mul_res_p0),
       .mul_res_err_p0 (cell_mul_res_err_p0)
   );
 
-  // Bit 0 carries the dot unit's check on an INT4 row
+  // Bit 0 carries the dot unit's check on an INT4 or E2M1 row
   wire [SLICES-1:0] cell_mulres_mask_p0 = cell_mul_en_p0 | {{(SLICES - 1) {1'b0}}, cell_dot_sel_p0};
 
   assign cell_mulres_err_p0 = |(cell_mul_res_err_p0 & cell_mulres_mask_p0);
@@ -285,8 +304,34 @@ module erm_cell_lp (
     cell_spec_par_p0
   };
 
-  assign cell_side_err_m1 = |cell_prod_err_m1 | cell_spec_err_m1;
-  assign cell_side_err_p0 = |cell_prod_err_p0 | cell_spec_err_p0;
+  // Scale sum and NaN-scale bit, M0 to M1 to P0 under one parity bit
+  reg [TOP_W-1:0] cell_scale_sum_m1;
+  reg cell_scale_nan_m1;
+  reg cell_scale_par_m1;
+  reg [TOP_W-1:0] cell_scale_sum_p0;
+  reg cell_scale_nan_p0;
+  reg cell_scale_par_p0;
+
+  always @(posedge clk) begin
+    if (cell_valid_m0) begin
+      cell_scale_sum_m1 <= cell_scale_sum_m0;
+      cell_scale_nan_m1 <= cell_scale_nan_m0;
+      cell_scale_par_m1 <= ^{cell_scale_sum_m0, cell_scale_nan_m0};
+    end
+    if (cell_valid_m1) begin
+      cell_scale_sum_p0 <= cell_scale_sum_m1;
+      cell_scale_nan_p0 <= cell_scale_nan_m1;
+      cell_scale_par_p0 <= cell_scale_par_m1;
+    end
+  end
+
+  wire cell_scale_err_m1 = cell_valid_m1
+      & ^{cell_scale_sum_m1, cell_scale_nan_m1, cell_scale_par_m1};
+  wire cell_scale_err_p0 = cell_valid_p0
+      & ^{cell_scale_sum_p0, cell_scale_nan_p0, cell_scale_par_p0};
+
+  assign cell_side_err_m1 = |cell_prod_err_m1 | cell_spec_err_m1 | cell_scale_err_m1;
+  assign cell_side_err_p0 = |cell_prod_err_p0 | cell_spec_err_p0 | cell_scale_err_p0;
 
   // P0 and P1 alignment
   wire [5*TERM_W-1:0] cell_term_p2;
@@ -316,6 +361,8 @@ module erm_cell_lp (
       .aln_inf_pos_p0  (cell_inf_pos_p0),
       .aln_inf_neg_p0  (cell_inf_neg_p0),
       .aln_zero_neg_p0 (cell_zero_neg_p0),
+      .aln_scale_sum_p0(cell_scale_sum_p0),
+      .aln_scale_nan_p0(cell_scale_nan_p0),
       .aln_part_p0     (cell_c_p0),
       .aln_term_p2     (cell_term_p2),
       .aln_inc_p2      (cell_inc_p2),

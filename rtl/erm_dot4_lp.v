@@ -1,4 +1,6 @@
-// INT4 dot product of the A and B dwords over M0 and M1. M0 sorts the
+// INT4 or E2M1 dot product of the A and B dwords over M0 and M1. An E2M1
+// element enters as the 5-bit signed integer 2v, an INT4 one as itself
+// extended by its signedness. M0 sorts the
 // Baugh-Wooley bits of the eight 5-bit products into columns, biased so that
 // they sum to the dot product plus 2^12, and a Dadda tree of full and half
 // adders brings every column down to three bits. M1 finishes a 12-bit
@@ -15,6 +17,8 @@ module erm_dot4_lp (
     input wire [31:0] dot_b_m0,
     input wire        dot_a_signed_m0,
     input wire        dot_b_signed_m0,
+    input wire        dot_e2m1_m0,
+    input wire        dot_in_flush_m0,
 
     // (s + c) = dot product + 2^24, exactly
     output wire [23:0] dot_s_p0,
@@ -32,8 +36,9 @@ module erm_dot4_lp (
   localparam integer OUT_W = 24;
   localparam integer RES_W = 2;
 
-  // The dot product lies in -960 to 1,800, so with 2^12 added the columns
-  // sum to 3,136 to 5,896, which a pair of 12-bit vectors holds
+  // The dot product lies in -960 to 1,800 for INT4 and within +-1,152 for
+  // E2M1, so with 2^12 added the columns sum to 2,944 to 5,896, which a pair
+  // of 12-bit vectors holds
   localparam integer COLS = 12;
   localparam integer BIAS_COL = 8;
   localparam integer CUT_ROWS = 3;
@@ -138,7 +143,25 @@ module erm_dot4_lp (
   wire [31:0] dot_a_in_m0 = dot_a_m0 & {32{dot_en_m0}};
   wire [31:0] dot_b_in_m0 = dot_b_m0 & {32{dot_en_m0}};
 
-  // M0 element signs and residues
+  // E2M1 code s.ee.m to 2v, whose magnitude is 0, 1, 2, 3, 4, 6, 8 or 12
+  function automatic [ELEM_W:0] e2m1_double;
+    input [ELEM_W-1:0] code;
+    input in_flush;
+    reg [ELEM_W-1:0] magnitude;
+    begin
+      case (code[2:1])
+        2'd0: magnitude = {3'd0, code[0] & ~in_flush};
+        2'd1: magnitude = {3'd1, code[0]};
+        2'd2: magnitude = {2'd1, code[0], 1'b0};
+        default: magnitude = {1'b1, code[0], 2'd0};
+      endcase
+      e2m1_double = code[3] ? -{1'b0, magnitude} : {1'b0, magnitude};
+    end
+  endfunction
+
+  // M0 elements as a low nibble and a bit 4 of weight -16, and residues
+  wire [31:0] dot_a_low_m0;
+  wire [31:0] dot_b_low_m0;
   wire [ELEMS-1:0] dot_a_neg_m0;
   wire [ELEMS-1:0] dot_b_neg_m0;
   wire [ELEMS*RES_W-1:0] dot_prod_res_m0;
@@ -146,12 +169,19 @@ module erm_dot4_lp (
   genvar elem;
   generate
     for (elem = 0; elem < ELEMS; elem = elem + 1) begin : g_elem
-      wire [ELEM_W-1:0] dot_a_elem_m0 = dot_a_in_m0[ELEM_W*elem+:ELEM_W];
-      wire [ELEM_W-1:0] dot_b_elem_m0 = dot_b_in_m0[ELEM_W*elem+:ELEM_W];
+      wire [ELEM_W-1:0] dot_a_code_m0 = dot_a_in_m0[ELEM_W*elem+:ELEM_W];
+      wire [ELEM_W-1:0] dot_b_code_m0 = dot_b_in_m0[ELEM_W*elem+:ELEM_W];
+      wire [  ELEM_W:0] dot_a_double_m0 = e2m1_double(dot_a_code_m0, dot_in_flush_m0);
+      wire [  ELEM_W:0] dot_b_double_m0 = e2m1_double(dot_b_code_m0, dot_in_flush_m0);
+      wire [ELEM_W-1:0] dot_a_elem_m0 = dot_e2m1_m0 ? dot_a_double_m0[ELEM_W-1:0] : dot_a_code_m0;
+      wire [ELEM_W-1:0] dot_b_elem_m0 = dot_e2m1_m0 ? dot_b_double_m0[ELEM_W-1:0] : dot_b_code_m0;
 
-      // Bit 4 of the extended element, weight -16
-      assign dot_a_neg_m0[elem] = dot_a_signed_m0 & dot_a_elem_m0[ELEM_W-1];
-      assign dot_b_neg_m0[elem] = dot_b_signed_m0 & dot_b_elem_m0[ELEM_W-1];
+      assign dot_a_low_m0[ELEM_W*elem+:ELEM_W] = dot_a_elem_m0;
+      assign dot_b_low_m0[ELEM_W*elem+:ELEM_W] = dot_b_elem_m0;
+      assign dot_a_neg_m0[elem] = dot_e2m1_m0 ? dot_a_double_m0[ELEM_W]
+          : dot_a_signed_m0 & dot_a_code_m0[ELEM_W-1];
+      assign dot_b_neg_m0[elem] = dot_e2m1_m0 ? dot_b_double_m0[ELEM_W]
+          : dot_b_signed_m0 & dot_b_code_m0[ELEM_W-1];
 
       // A set bit 4 takes 16 off the unsigned element, 1 modulo 3
       wire [RES_W-1:0] dot_a_raw_res_m0;
@@ -206,13 +236,13 @@ module erm_dot4_lp (
         localparam integer BASE = OFS + elem * elem_bits(col);
 
         for (idx = 0; idx < ANDS; idx = idx + 1) begin : g_and
-          assign dot_bits_m0[BASE+idx] = dot_a_in_m0[ELEM_W*elem+A_LOW+idx]
-              & dot_b_in_m0[ELEM_W*elem+col-A_LOW-idx];
+          assign dot_bits_m0[BASE+idx] = dot_a_low_m0[ELEM_W*elem+A_LOW+idx]
+              & dot_b_low_m0[ELEM_W*elem+col-A_LOW-idx];
         end
 
         if (col >= 4 && col <= 7) begin : g_cross
-          assign dot_bits_m0[BASE+ANDS]   = ~(dot_a_neg_m0[elem] & dot_b_in_m0[ELEM_W*elem+col-4]);
-          assign dot_bits_m0[BASE+ANDS+1] = ~(dot_b_neg_m0[elem] & dot_a_in_m0[ELEM_W*elem+col-4]);
+          assign dot_bits_m0[BASE+ANDS] = ~(dot_a_neg_m0[elem] & dot_b_low_m0[ELEM_W*elem+col-4]);
+          assign dot_bits_m0[BASE+ANDS+1] = ~(dot_b_neg_m0[elem] & dot_a_low_m0[ELEM_W*elem+col-4]);
         end
 
         if (col == 8) begin : g_sign

@@ -1,4 +1,4 @@
-// Four signed 12 x 12 multiplier slices and the INT4 dot unit
+// Four signed 12 x 12 multiplier slices and the INT4 and E2M1 dot unit
 module erm_mul_lp (
     input wire clk,
     input wire rst_n,
@@ -12,7 +12,7 @@ module erm_mul_lp (
     input wire [47:0] mul_x_m0,
     input wire [47:0] mul_y_m0,
 
-    // INT4 dot unit, enables of its own and the select of an INT4 row at P0
+    // Dot unit, enables of its own and the select of an INT4 or E2M1 row at P0
     input wire        mul_dot_en_m0,
     input wire        mul_dot_en_m1,
     input wire        mul_dot_sel_p0,
@@ -20,9 +20,11 @@ module erm_mul_lp (
     input wire [31:0] mul_b_m0,
     input wire        mul_a_signed_m0,
     input wire        mul_b_signed_m0,
+    input wire        mul_e2m1_m0,
+    input wire        mul_in_flush_m0,
 
     // Carry-save products, (s + c) mod 2^24 = x * y, cycle P0. Slice 0 gives
-    // the INT4 dot sum instead when mul_dot_sel_p0 is set.
+    // the dot sum instead when mul_dot_sel_p0 is set.
     output wire [95:0] mul_s_p0,
     output wire [95:0] mul_c_p0,
 
@@ -76,7 +78,7 @@ module erm_mul_lp (
     end
   endgenerate
 
-  // INT4 dot unit
+  // Dot unit
   wire [PROD_W-1:0] mul_dot_s_p0;
   wire [PROD_W-1:0] mul_dot_c_p0;
   wire [RES_W-1:0] mul_dot_res_p0;
@@ -90,6 +92,8 @@ module erm_mul_lp (
       .dot_b_m0       (mul_b_m0),
       .dot_a_signed_m0(mul_a_signed_m0),
       .dot_b_signed_m0(mul_b_signed_m0),
+      .dot_e2m1_m0    (mul_e2m1_m0),
+      .dot_in_flush_m0(mul_in_flush_m0),
       .dot_s_p0       (mul_dot_s_p0),
       .dot_c_p0       (mul_dot_c_p0),
       .dot_res_p0     (mul_dot_res_p0),

@@ -54,7 +54,7 @@ module erm_round_lp (
   localparam [7:0] EXP_MAX = 8'hFF;
 
   wire rnd_valid_p3 = rnd_ctl_p3[ERM_CTL_VALID];
-  wire rnd_int8_p3 = (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8)
+  wire rnd_int8_p3 = ((rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8) & ~rnd_ctl_p3[ERM_CTL_MX])
       | (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT4);
   wire rnd_out_flush_p3 = rnd_ctl_p3[ERM_CTL_OUTFLUSH];
 

@@ -49,8 +49,9 @@ module erm_cell_lp_sva (
   wire [3:0] fmt_m0 = cell_ctl_m0[ERM_CTL_FMT_LSB+:4];
   wire [3:0] fmt_p3 = cell_ctl_p3[ERM_CTL_FMT_LSB+:4];
   wire half_m0 = (fmt_m0 == ERM_FMT_BF16) || (fmt_m0 == ERM_FMT_FP16);
-  wire float_p3 = (fmt_p3 <= ERM_FMT_E5M2);
-  wire int_p3 = (fmt_p3 == ERM_FMT_INT8) || (fmt_p3 == ERM_FMT_INT4);
+  wire mx_p3 = cell_ctl_p3[ERM_CTL_MX];
+  wire int_p3 = (fmt_p3 == ERM_FMT_INT8 && !mx_p3) || (fmt_p3 == ERM_FMT_INT4);
+  wire float_p3 = !int_p3;
 
   wire [3:0] rpar_calc = {
     ^cell_r_out[31:24], ^cell_r_out[23:16], ^cell_r_out[15:8], ^cell_r_out[7:0]
@@ -173,6 +174,14 @@ module erm_cell_lp_sva (
   cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E5M2);
   c_int8 :
   cover property (@(posedge clk) valid_p3 && int_p3);
+  c_e2m1 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E2M1);
+  c_e2m3 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E2M3);
+  c_e3m2 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_E3M2);
+  c_mxint8 :
+  cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_INT8 && mx_p3);
   c_back_to_back :
   cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3);
   c_bubble :

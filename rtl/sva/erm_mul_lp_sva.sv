@@ -23,6 +23,8 @@ module erm_mul_lp_sva (
     input wire [31:0] mul_b_m0,
     input wire        mul_a_signed_m0,
     input wire        mul_b_signed_m0,
+    input wire        mul_e2m1_m0,
+    input wire        mul_in_flush_m0,
 
     // Slice outputs ahead of the dot unit select, and the dot unit outputs
     input wire [95:0] mul_slice_s_p0,
@@ -132,12 +134,34 @@ module erm_mul_lp_sva (
 
   localparam [WIDE_W-1:0] OFFSET = WIDE_W'(1) << PROD_W;
 
-  // INT4 dot product as a plain sum of the extended elements
+  // E2M1 element times two, by table
+  function automatic integer sva_e2m1_double;
+    input [3:0] code;
+    input in_flush;
+    integer magnitude;
+    begin
+      case (code[2:0])
+        3'd0: magnitude = 0;
+        3'd1: magnitude = in_flush ? 0 : 1;
+        3'd2: magnitude = 2;
+        3'd3: magnitude = 3;
+        3'd4: magnitude = 4;
+        3'd5: magnitude = 6;
+        3'd6: magnitude = 8;
+        default: magnitude = 12;
+      endcase
+      sva_e2m1_double = code[3] ? -magnitude : magnitude;
+    end
+  endfunction
+
+  // INT4 or E2M1 dot product as a plain sum of the elements
   function automatic [PROD_W-1:0] sva_dot;
     input [31:0] a;
     input [31:0] b;
     input a_signed;
     input b_signed;
+    input e2m1;
+    input in_flush;
     integer index;
     integer a_elem;
     integer b_elem;
@@ -147,8 +171,13 @@ module erm_mul_lp_sva (
       for (index = 0; index < ELEMS; index = index + 1) begin
         a_elem = int'(a[4*index+:4]);
         b_elem = int'(b[4*index+:4]);
-        if (a_signed && a_elem >= 8) a_elem = a_elem - 16;
-        if (b_signed && b_elem >= 8) b_elem = b_elem - 16;
+        if (e2m1) begin
+          a_elem = sva_e2m1_double(a[4*index+:4], in_flush);
+          b_elem = sva_e2m1_double(b[4*index+:4], in_flush);
+        end else begin
+          if (a_signed && a_elem >= 8) a_elem = a_elem - 16;
+          if (b_signed && b_elem >= 8) b_elem = b_elem - 16;
+        end
         sum = sum + a_elem * b_elem;
       end
       sva_dot = PROD_W'(sum);
@@ -351,11 +380,14 @@ module erm_mul_lp_sva (
   reg sva_dot_loaded_p0;
   reg sva_dot_en_m0_q;
 
-  // Every property and cover of the dot product reads it after an INT4 row
+  // Every property and cover of the dot product reads it after an INT4 or E2M1 row
   // only, so other rows skip the element loop
   always @(*) begin
     sva_dot_m0 = {PROD_W{1'b0}};
-    if (mul_dot_en_m0) sva_dot_m0 = sva_dot(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0);
+    if (mul_dot_en_m0)
+      sva_dot_m0 = sva_dot(
+          mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0, mul_e2m1_m0, mul_in_flush_m0
+      );
   end
 
   always @(posedge clk) begin
@@ -424,6 +456,14 @@ module erm_mul_lp_sva (
   c_dot_highest :
   cover property (@(posedge clk) disable iff (!rst_n) mul_dot_en_m0 && sva_dot_m0 == PROD_W'(1800));
 
+  c_e2m1_lowest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mul_dot_en_m0 && mul_e2m1_m0 && sva_dot_m0 == PROD_W'(-1152));
+
+  c_e2m1_highest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mul_dot_en_m0 && mul_e2m1_m0 && sva_dot_m0 == PROD_W'(1152));
+
 endmodule
 
 bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
@@ -444,6 +484,8 @@ bind erm_mul_lp erm_mul_lp_sva u_mul_lp_sva (
     .mul_b_m0            (mul_b_m0),
     .mul_a_signed_m0     (mul_a_signed_m0),
     .mul_b_signed_m0     (mul_b_signed_m0),
+    .mul_e2m1_m0         (mul_e2m1_m0),
+    .mul_in_flush_m0     (mul_in_flush_m0),
     .mul_slice_s_p0      (mul_slice_s_p0),
     .mul_slice_c_p0      (mul_slice_c_p0),
     .mul_slice_res_p0    (mul_slice_res_p0),

@@ -5,7 +5,7 @@ module tb_cell_lp;
   `include "erm_dpas_defs.vh"
 
   localparam integer MAX_VECS = 300000;
-  localparam integer FMTS = 7;
+  localparam integer FMTS = 17;
   localparam integer SEED_DEFAULT = 1;
   localparam integer GEN_COUNT = 100000;
   localparam integer CORNER_REPEAT = 100;
@@ -13,6 +13,7 @@ module tb_cell_lp;
   localparam integer RAND_IDX = -2;
   localparam integer SR_COUNT = 40000;
   localparam integer INT4_COUNT = 10000;
+  localparam integer MX_COUNT = 40000;
   localparam integer ANY_PLACE = -1;
 
   // Clock and reset
@@ -37,23 +38,56 @@ module tb_cell_lp;
   logic [2:0] vec_row[MAX_VECS];
   integer vec_stage[MAX_VECS];
   integer vec_lane[MAX_VECS];
+  logic vec_mx[MAX_VECS];
+  logic [7:0] vec_xa[MAX_VECS];
+  logic [7:0] vec_xb[MAX_VECS];
   integer vec_count;
   integer load_errors;
 
-  function automatic string fmt_name(input logic [3:0] fmt);
+  // Counters per format, and per format again for mx rows
+  localparam integer IDX_E2M1 = 6;
+  localparam integer IDX_E2M3 = 7;
+  localparam integer IDX_E3M2 = 8;
+  localparam integer IDX_MX = 9;
+  localparam integer MX_KINDS = 6;
+
+  function automatic integer fmt_index(input logic [3:0] fmt, input logic mx);
+    integer index;
     case (fmt)
-      ERM_FMT_BF16: return "bf16";
-      ERM_FMT_FP16: return "fp16";
-      ERM_FMT_E4M3: return "e4m3";
-      ERM_FMT_E5M2: return "e5m2";
-      ERM_FMT_INT8: return "int8";
-      ERM_FMT_INT4: return "int4";
+      ERM_FMT_E2M1: index = IDX_E2M1;
+      ERM_FMT_E2M3: index = IDX_E2M3;
+      ERM_FMT_E3M2: index = IDX_E3M2;
+      default: index = (fmt <= ERM_FMT_INT4) ? int'(fmt) : FMTS - 1;
+    endcase
+    if (!mx) return index;
+    if (index >= IDX_E2M1 && index <= IDX_E3M2) return IDX_MX + index - IDX_E2M1;
+    if (index >= 2 && index <= 4) return IDX_MX + 3 + index - 2;
+    return FMTS - 1;
+  endfunction
+
+  function automatic string index_name(input integer index);
+    case (index)
+      0: return "bf16";
+      1: return "fp16";
+      2: return "e4m3";
+      3: return "e5m2";
+      4: return "int8";
+      5: return "int4";
+      IDX_E2M1: return "e2m1";
+      IDX_E2M3: return "e2m3";
+      IDX_E3M2: return "e3m2";
+      IDX_MX: return "mxe2m1";
+      IDX_MX + 1: return "mxe2m3";
+      IDX_MX + 2: return "mxe3m2";
+      IDX_MX + 3: return "mxe4m3";
+      IDX_MX + 4: return "mxe5m2";
+      IDX_MX + 5: return "mxint8";
       default: return "other";
     endcase
   endfunction
 
-  function automatic integer fmt_index(input logic [3:0] fmt);
-    return (fmt <= ERM_FMT_INT4) ? int'(fmt) : FMTS - 1;
+  function automatic string fmt_name(input logic [3:0] fmt);
+    return index_name(fmt_index(fmt, 1'b0));
   endfunction
 
   function automatic integer field_count(input string line);
@@ -78,7 +112,7 @@ module tb_cell_lp;
     integer lines;
     string  line;
     logic [31:0] f_fmt, f_in, f_out, f_as, f_bs, f_a, f_b, f_c, f_r, f_flags;
-    logic [31:0] f_sr, f_seed, f_row, f_stage, f_lane;
+    logic [31:0] f_sr, f_seed, f_row, f_stage, f_lane, f_mx, f_xa, f_xb;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       if (required) begin
@@ -108,6 +142,32 @@ module tb_cell_lp;
         f_row = $urandom;
         f_stage = ANY_PLACE;
         f_lane = ANY_PLACE;
+        f_mx = '0;
+        f_xa = $urandom;
+        f_xb = $urandom;
+      end else if (expected == 18) begin
+        fields = $sscanf(
+            line,
+            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            f_fmt,
+            f_in,
+            f_out,
+            f_as,
+            f_bs,
+            f_sr,
+            f_seed,
+            f_row,
+            f_stage,
+            f_lane,
+            f_mx,
+            f_xa,
+            f_xb,
+            f_a,
+            f_b,
+            f_c,
+            f_r,
+            f_flags
+        );
       end else if (expected == 15) begin
         fields = $sscanf(
             line,
@@ -128,8 +188,11 @@ module tb_cell_lp;
             f_r,
             f_flags
         );
+        f_mx = '0;
+        f_xa = $urandom;
+        f_xb = $urandom;
       end
-      if (fields != expected || (expected != 10 && expected != 15)) begin
+      if (fields != expected || (expected != 10 && expected != 15 && expected != 18)) begin
         $display("ERROR: %s line %0d: %0d fields", path, lines, fields);
         load_errors++;
         continue;
@@ -151,6 +214,9 @@ module tb_cell_lp;
       vec_row[vec_count] = f_row[2:0];
       vec_stage[vec_count] = int'($signed(f_stage));
       vec_lane[vec_count] = int'($signed(f_lane));
+      vec_mx[vec_count] = f_mx[0];
+      vec_xa[vec_count] = f_xa[7:0];
+      vec_xb[vec_count] = f_xb[7:0];
       vec_count++;
     end
     $fclose(fd);
@@ -268,16 +334,45 @@ module tb_cell_lp;
     return {1'($urandom), exp, (pick < 5) ? 23'd0 : 23'($urandom)};
   endfunction
 
+  // Formats of the random rows, and the ones that may take mx
+  localparam logic [3:0] RANDOM_FMTS[9] = '{
+      ERM_FMT_BF16,
+      ERM_FMT_FP16,
+      ERM_FMT_E4M3,
+      ERM_FMT_E5M2,
+      ERM_FMT_INT8,
+      ERM_FMT_INT4,
+      ERM_FMT_E2M1,
+      ERM_FMT_E2M3,
+      ERM_FMT_E3M2
+  };
+
+  function automatic bit mx_fmt(input logic [3:0] fmt);
+    return fmt == ERM_FMT_E4M3 || fmt == ERM_FMT_E5M2 || fmt == ERM_FMT_INT8
+        || fmt == ERM_FMT_E2M1 || fmt == ERM_FMT_E2M3 || fmt == ERM_FMT_E3M2;
+  endfunction
+
+  function automatic logic [7:0] random_scale();
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 60) return 8'(127 + $urandom_range(0, 16) - 8);
+    if (pick < 90) return 8'($urandom_range(0, 254));
+    if (pick < 95) return 8'($urandom_range(0, 1) != 0 ? 254 : 0);
+    return ERM_SCALE_NAN;
+  endfunction
+
   task automatic random_operands(output logic [3:0] fmt, output logic [3:0] modes,
                                  output logic [31:0] a, output logic [31:0] b,
-                                 output logic [31:0] c);
+                                 output logic [31:0] c, output logic mx);
     logic [15:0] elem_a[4];
     logic [15:0] elem_b[4];
     int count;
-    fmt = 4'($urandom_range(0, 5));
+    fmt = RANDOM_FMTS[$urandom_range(0, 8)];
     modes = 4'($urandom);
+    mx = mx_fmt(fmt) && $urandom_range(0, 1) != 0;
     c = random_fp32();
-    if (fmt == ERM_FMT_INT8 || fmt == ERM_FMT_INT4) begin
+    if (fmt == ERM_FMT_INT8 || fmt == ERM_FMT_INT4 || fmt == ERM_FMT_E2M1 || fmt == ERM_FMT_E2M3
+        || fmt == ERM_FMT_E3M2) begin
       a = $urandom;
       b = $urandom;
       if ($urandom_range(0, 3) == 0)
@@ -311,6 +406,27 @@ module tb_cell_lp;
     end
   endtask
 
+  // Scales of a row at M0, with a parity fault now and then on an mx row.
+  // Rows without mx get random scales and parity, which must be ignored.
+  task automatic drive_scales(input logic mx, input logic [7:0] xa, input logic [7:0] xb,
+                              input bit faults, output logic fault_a, output logic fault_b);
+    fault_a = 1'b0;
+    fault_b = 1'b0;
+    if (mx) begin
+      fault_a = faults && $urandom_range(0, 39) == 0;
+      fault_b = faults && $urandom_range(0, 39) == 0;
+      ascale_m0 <= xa;
+      bscale_m0 <= xb;
+      aspar_m0 <= (^xa) ^ fault_a;
+      bspar_m0 <= (^xb) ^ fault_b;
+    end else begin
+      ascale_m0 <= 8'($urandom);
+      bscale_m0 <= 8'($urandom);
+      aspar_m0 <= 1'($urandom);
+      bspar_m0 <= 1'($urandom);
+    end
+  endtask
+
   // Row pipeline, one register per step as the stage wrapper keeps it
   integer idx_m0, idx_m1, idx_p0, idx_p1, idx_p2, idx_p3, idx_out;
   logic valid_out;
@@ -337,8 +453,15 @@ module tb_cell_lp;
 
   task automatic drive_row(input integer idx);
     logic [3:0] par_flip_a, par_flip_b;
+    logic scale_fault_a, scale_fault_b;
     ctl_m0 <= {
-      1'b0, vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+      vec_mx[idx],
+      vec_modes[idx][3],
+      vec_modes[idx][2],
+      vec_modes[idx][1],
+      vec_modes[idx][0],
+      vec_fmt[idx],
+      1'b1
     };
     a_m0 <= vec_a[idx];
     b_m0 <= vec_b[idx];
@@ -346,20 +469,23 @@ module tb_cell_lp;
     par_flip_b = ($urandom_range(0, 19) == 0) ? 4'(1 << $urandom_range(0, 3)) : 4'd0;
     apar_m0 <= byte_par(vec_a[idx]) ^ par_flip_a;
     bpar_m0 <= byte_par(vec_b[idx]) ^ par_flip_b;
-    fault_a_m0 <= |par_flip_a;
-    fault_b_m0 <= |par_flip_b;
+    drive_scales(vec_mx[idx], vec_xa[idx], vec_xb[idx], 1'b1, scale_fault_a, scale_fault_b);
+    fault_a_m0 <= |par_flip_a | scale_fault_a;
+    fault_b_m0 <= |par_flip_b | scale_fault_b;
     idx_m0 <= idx;
   endtask
 
   task automatic drive_random();
     logic [3:0] fmt, modes;
     logic [31:0] a, b, c;
-    random_operands(fmt, modes, a, b, c);
-    ctl_m0 <= {1'b0, modes, fmt, 1'b1};
+    logic mx, scale_fault_a, scale_fault_b;
+    random_operands(fmt, modes, a, b, c, mx);
+    ctl_m0 <= {mx, modes, fmt, 1'b1};
     a_m0 <= a;
     b_m0 <= b;
     apar_m0 <= byte_par(a);
     bpar_m0 <= byte_par(b);
+    drive_scales(mx, random_scale(), random_scale(), 1'b0, scale_fault_a, scale_fault_b);
     fault_a_m0 <= 1'b0;
     fault_b_m0 <= 1'b0;
     rand_c_m0 <= c;
@@ -409,6 +535,10 @@ module tb_cell_lp;
     b_m0 <= $urandom;
     apar_m0 <= 4'($urandom);
     bpar_m0 <= 4'($urandom);
+    ascale_m0 <= 8'($urandom);
+    bscale_m0 <= 8'($urandom);
+    aspar_m0 <= 1'($urandom);
+    bspar_m0 <= 1'($urandom);
     fault_a_m0 <= 1'b0;
     fault_b_m0 <= 1'b0;
     idx_m0 <= -1;
@@ -452,16 +582,17 @@ module tb_cell_lp;
   task automatic check_result(input integer idx);
     integer fi;
     integer total_failed;
-    fi = fmt_index(vec_fmt[idx]);
+    fi = fmt_index(vec_fmt[idx], vec_mx[idx]);
     checked[fi]++;
-    if (vec_sr[idx] && !int_fmt(vec_fmt[idx])) checked_sr++;
+    if (vec_sr[idx] && !int_row(idx)) checked_sr++;
     if (r_out !== vec_r[idx] || flags_out !== vec_flags[idx] || rpar_out !== byte_par(r_out)) begin
       failed[fi]++;
       total_failed = 0;
       for (int k = 0; k < FMTS; k++) total_failed += failed[k];
       if (total_failed <= 20)
-        $display("MISMATCH vec %0d %s in%0d out%0d as%0d bs%0d sr%0d seed %h row %0d %s", idx,
-                 fmt_name(vec_fmt[idx]), vec_modes[idx][0], vec_modes[idx][1], vec_modes[idx][2],
+        $display("MISMATCH vec %0d %s mx%0d xa %h xb %h in%0d out%0d as%0d bs%0d sr%0d seed %h row %0d %s",
+                 idx, fmt_name(vec_fmt[idx]), vec_mx[idx], vec_xa[idx], vec_xb[idx],
+                 vec_modes[idx][0], vec_modes[idx][1], vec_modes[idx][2],
                  vec_modes[idx][3], vec_sr[idx], vec_seed[idx], vec_row[idx], $sformatf(
                  "stage %0d lane %0d a %h b %h c %h: got %h/%h par %h, exp %h/%h", stage_tie,
                  lane_tie, vec_a[idx], vec_b[idx], vec_c[idx], r_out, flags_out, rpar_out,
@@ -554,7 +685,7 @@ module tb_cell_lp;
   localparam string DUT_SCOPE = "tb_cell_lp.dut.";
   localparam integer FLIP_CYCLES = 7;
   localparam integer MAX_REGS = 256;
-  localparam integer MAX_OPS = 40;
+  localparam integer MAX_OPS = 80;
   localparam integer MISS_PRINT = 300;
 
   string flop_path[MAX_REGS];
@@ -629,12 +760,22 @@ module tb_cell_lp;
     @(posedge clk);
     place_row(idx);
     ctl_m0 <= {
-      1'b0, vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+      vec_mx[idx],
+      vec_modes[idx][3],
+      vec_modes[idx][2],
+      vec_modes[idx][1],
+      vec_modes[idx][0],
+      vec_fmt[idx],
+      1'b1
     };
     a_m0 <= vec_a[idx];
     b_m0 <= vec_b[idx];
     apar_m0 <= byte_par(vec_a[idx]);
     bpar_m0 <= byte_par(vec_b[idx]);
+    ascale_m0 <= vec_xa[idx];
+    bscale_m0 <= vec_xb[idx];
+    aspar_m0 <= ^vec_xa[idx];
+    bspar_m0 <= ^vec_xb[idx];
     for (int step = 0; step < 6; step++) chk_step[step] = '0;
     result = '0;
     flags = '0;
@@ -677,8 +818,8 @@ module tb_cell_lp;
   localparam integer ROWS_PER_FMT = 3;
   localparam integer SR_ROWS_PER_FMT = 2;
 
-  function automatic bit int_fmt(input logic [3:0] fmt);
-    return fmt == ERM_FMT_INT8 || fmt == ERM_FMT_INT4;
+  function automatic bit int_row(input integer idx);
+    return (vec_fmt[idx] == ERM_FMT_INT8 && !vec_mx[idx]) || vec_fmt[idx] == ERM_FMT_INT4;
   endfunction
 
   task automatic pick_rows(input integer first, output integer rows[MAX_OPS],
@@ -698,13 +839,13 @@ module tb_cell_lp;
     end
     for (int idx = first; idx < vec_count && row_count < MAX_OPS; idx++) begin
       r  = vec_r[idx];
-      fi = fmt_index(vec_fmt[idx]);
-      if (vec_sr[idx] && !int_fmt(vec_fmt[idx])) begin
+      fi = fmt_index(vec_fmt[idx], vec_mx[idx]);
+      if (vec_sr[idx] && !int_row(idx)) begin
         if (sr_per_fmt[fi] < SR_ROWS_PER_FMT) begin
           sr_per_fmt[fi]++;
           rows[row_count++] = idx;
         end
-      end else if (int_fmt(vec_fmt[idx]) || (r[30:23] != 8'hFF && r[30:23] != 8'd0)) begin
+      end else if (int_row(idx) || (r[30:23] != 8'hFF && r[30:23] != 8'd0)) begin
         if (per_fmt[fi] < ROWS_PER_FMT) begin
           per_fmt[fi]++;
           rows[row_count++] = idx;
@@ -722,16 +863,18 @@ module tb_cell_lp;
     end
   endtask
 
-  // The registers of stochastic rounding and of the INT4 dot unit must be
-  // caught by their own checks, and they are flipped in full on the rows that
-  // use them. Every other register may be caught by any check.
+  // The registers of stochastic rounding, of the dot unit and of the scale
+  // sum must be caught by their own checks, and they are flipped in full on
+  // the rows that use them. Every other register may be caught by any check.
   localparam integer C_OTHER = 0;
   localparam integer C_SR = 1;
   localparam integer C_DOT = 2;
-  localparam integer CLASSES = 3;
+  localparam integer C_SCALE = 3;
+  localparam integer CLASSES = 4;
 
   function automatic integer flop_class(input string path);
     if (path.len() > 5 && path.substr(0, 4) == "u_sr.") return C_SR;
+    if (path.len() > 11 && path.substr(0, 10) == "cell_scale_") return C_SCALE;
     if (path.len() > 6 && path.substr(0, 5) == "u_mul." &&
         !(path.len() > 13 && path.substr(0, 12) == "u_mul.g_slice"))
       return C_DOT;
@@ -739,15 +882,17 @@ module tb_cell_lp;
   endfunction
 
   function automatic bit full_sweep(input integer flop_cls, input integer idx);
-    if (flop_cls == C_SR) return vec_sr[idx] && !int_fmt(vec_fmt[idx]);
-    if (flop_cls == C_DOT) return vec_fmt[idx] == ERM_FMT_INT4;
+    if (flop_cls == C_SR) return vec_sr[idx] && !int_row(idx);
+    if (flop_cls == C_DOT) return vec_fmt[idx] == ERM_FMT_INT4 || vec_fmt[idx] == ERM_FMT_E2M1;
+    if (flop_cls == C_SCALE) return vec_mx[idx];
     return 1'b0;
   endfunction
 
   function automatic string class_name(input integer flop_cls);
     case (flop_cls)
       C_SR: return "stochastic rounding";
-      C_DOT: return "INT4 dot unit";
+      C_DOT: return "dot unit";
+      C_SCALE: return "scale sum";
       default: return "other";
     endcase
   endfunction
@@ -757,6 +902,7 @@ module tb_cell_lp;
   function automatic bit class_caught(input integer flop_cls, input logic [15:0] chk_step[6]);
     case (flop_cls)
       C_SR: return chk_step[4][ERM_CHK_ALNRES] || chk_step[5][ERM_CHK_RNDRES];
+      C_SCALE: return chk_step[1][ERM_CHK_ALNRES] || chk_step[2][ERM_CHK_ALNRES];
       C_DOT: begin
         for (int step = 0; step < 6; step++) if (chk_step[step][ERM_CHK_MULRES]) return 1'b1;
         return 1'b0;
@@ -903,14 +1049,14 @@ module tb_cell_lp;
   // Rows per point, +force_rows. No rows fails the test.
   integer force_rows;
 
-  logic [95:0] force_prod;
+  logic [23:0] force_prod;
   logic [259:0] force_term;
   logic [50:0] force_mag;
   logic [30:0] force_packed;
 
   function automatic string force_name(input integer point);
     case (point)
-      0: return "u_align.aln_prod_p0";
+      0: return "u_align.aln_prod0_p0";
       1: return "u_align.aln_term_p1";
       2: return "u_add.add_mag_p2";
       default: return "u_round.rnd_packed_p3";
@@ -946,12 +1092,13 @@ module tb_cell_lp;
     endcase
   endfunction
 
-  // The slice 0 product is in use in every format
+  // Product slot 0 is in use in every format. It holds the slice 0 product,
+  // the dot sum or the magnitude of an exact product sum.
   task automatic force_on(input integer point, input integer bit_index);
     case (point)
       0: begin
-        force_prod = dut.u_align.aln_prod_p0 ^ (96'd1 << bit_index);
-        force dut.u_align.aln_prod_p0 = force_prod;
+        force_prod = dut.u_align.aln_prod0_p0 ^ (24'd1 << bit_index);
+        force dut.u_align.aln_prod0_p0 = force_prod;
       end
       1: begin
         force_term = dut.u_align.aln_term_p1 ^ (260'd1 << bit_index);
@@ -970,7 +1117,7 @@ module tb_cell_lp;
 
   task automatic force_off(input integer point);
     case (point)
-      0: release dut.u_align.aln_prod_p0;
+      0: release dut.u_align.aln_prod0_p0;
       1: release dut.u_align.aln_term_p1;
       2: release dut.u_add.add_mag_p2;
       default: release dut.u_round.rnd_packed_p3;
@@ -985,12 +1132,22 @@ module tb_cell_lp;
     @(posedge clk);
     place_row(idx);
     ctl_m0 <= {
-      1'b0, vec_modes[idx][3], vec_modes[idx][2], vec_modes[idx][1], vec_modes[idx][0], vec_fmt[idx], 1'b1
+      vec_mx[idx],
+      vec_modes[idx][3],
+      vec_modes[idx][2],
+      vec_modes[idx][1],
+      vec_modes[idx][0],
+      vec_fmt[idx],
+      1'b1
     };
     a_m0 <= vec_a[idx];
     b_m0 <= vec_b[idx];
     apar_m0 <= byte_par(vec_a[idx]);
     bpar_m0 <= byte_par(vec_b[idx]);
+    ascale_m0 <= vec_xa[idx];
+    bscale_m0 <= vec_xb[idx];
+    aspar_m0 <= ^vec_xa[idx];
+    bspar_m0 <= ^vec_xb[idx];
     for (int step = 0; step < 6; step++) chk_step[step] = '0;
     at = force_cycle(point);
     for (int flip_at = 0; flip_at < FLIP_CYCLES; flip_at++) begin
@@ -1025,7 +1182,7 @@ module tb_cell_lp;
     logic [31:0] r;
     r = vec_r[idx];
     if (point != 3) return 1'b1;
-    return !int_fmt(vec_fmt[idx]) && r[30:23] != 8'hFF && r[30:23] != 8'd0;
+    return !int_row(idx) && r[30:23] != 8'hFF && r[30:23] != 8'd0;
   endfunction
 
   task automatic force_campaign(input integer first, output bit force_pass);
@@ -1058,9 +1215,9 @@ module tb_cell_lp;
 
   // Main sequence
   initial begin
-    string root, build, vec_path, directed_path, corner_path, sr_path, flop_list, cmd;
+    string root, build, vec_path, directed_path, corner_path, sr_path, mx_path, flop_list, cmd;
     integer model_first;
-    integer sr_count, int4_count;
+    integer sr_count, int4_count, mx_count;
     bit camp_pass;
     bit force_pass;
     integer total_checked, total_failed;
@@ -1153,6 +1310,27 @@ module tb_cell_lp;
     end
     load_vectors(sr_path, 1'b1);
 
+    // New element formats and block-scaled rows from the model
+    if (!$value$plusargs("mx_count=%d", mx_count)) mx_count = MX_COUNT;
+    mx_path = {build, "/cell_mx.txt"};
+    cmd = $sformatf(
+        {
+          "rm -f \"%s\" && \"${PY:-python3}\" \"%s/dv/unit/cell_lp/gen_cell_mx.py\"",
+          " --seed %0d --count %0d --out \"%s\""
+        },
+        mx_path,
+        root,
+        seed,
+        mx_count,
+        mx_path
+    );
+    $display("generating: %s", cmd);
+    if ($system(cmd) != 0) begin
+      $display("ERROR: block-scaled row generation failed");
+      load_errors++;
+    end
+    load_vectors(mx_path, 1'b1);
+
     if (!$value$plusargs("rand_ops=%d", rand_ops)) rand_ops = RAND_OPS;
     total_ops = vec_count + rand_ops;
     ops_out = 0;
@@ -1206,7 +1384,7 @@ module tb_cell_lp;
     total_failed  = 0;
     for (int k = 0; k < FMTS; k++) begin
       if (checked[k] != 0 || failed[k] != 0)
-        $display("  %-6s checked %6d  failed %6d", fmt_name(k[3:0]), checked[k], failed[k]);
+        $display("  %-6s checked %6d  failed %6d", index_name(k), checked[k], failed[k]);
       total_checked += checked[k];
       total_failed += failed[k];
     end
@@ -1215,7 +1393,9 @@ module tb_cell_lp;
     $display("  stochastic rows %0d, stage and lane changes %0d", checked_sr, moves);
     pass = (load_errors == 0) && (total_failed == 0) && (chk_failed == 0)
         && (total_checked == vec_count) && (vec_count > 0) && (checked_sr > 0)
-        && (checked[fmt_index(ERM_FMT_INT4)] > 0);
+        && (checked[fmt_index(ERM_FMT_INT4, 1'b0)] > 0) && (checked[IDX_E2M1] > 0)
+        && (checked[IDX_E2M3] > 0) && (checked[IDX_E3M2] > 0);
+    for (int k = IDX_MX; k < IDX_MX + MX_KINDS; k++) pass = pass && (checked[k] > 0);
     $display("  random rows %0d of %0d, result parity mismatches %0d", rand_checked, rand_ops,
              rand_failed);
     pass = pass && (rand_checked == rand_ops) && (rand_failed == 0) && (rand_ops > 0);

@@ -35,6 +35,8 @@ module tb_mul_lp;
   logic [31:0] mul_b_m0;
   logic mul_a_signed_m0;
   logic mul_b_signed_m0;
+  logic mul_e2m1_m0;
+  logic mul_in_flush_m0;
 
   erm_mul_lp dut (
       .clk            (clk),
@@ -50,6 +52,8 @@ module tb_mul_lp;
       .mul_b_m0       (mul_b_m0),
       .mul_a_signed_m0(mul_a_signed_m0),
       .mul_b_signed_m0(mul_b_signed_m0),
+      .mul_e2m1_m0    (mul_e2m1_m0),
+      .mul_in_flush_m0(mul_in_flush_m0),
       .mul_s_p0       (mul_s_p0),
       .mul_c_p0       (mul_c_p0),
       .mul_res_p0     (mul_res_p0),
@@ -95,9 +99,13 @@ module tb_mul_lp;
   // Booth digit patterns seen, per slice and digit position
   bit [7:0] booth_seen[SLICES][DIGITS];
 
+  // E2M1 elements as 2v, from the reference model, without and with input flush
+  longint e2m1_double[2][16];
+  bit e2m1_loaded;
+
   // Reference of the dot unit: the plain sum of the eight products
   function automatic longint dot_sum(input logic [31:0] a, input logic [31:0] b, input bit a_signed,
-                                     input bit b_signed);
+                                     input bit b_signed, input bit e2m1, input bit in_flush);
     longint sum;
     sum = 0;
     for (int i = 0; i < ELEMS; i++) begin
@@ -105,10 +113,58 @@ module tb_mul_lp;
       longint y;
       x = a_signed ? longint'($signed(a[4*i+:4])) : longint'(a[4*i+:4]);
       y = b_signed ? longint'($signed(b[4*i+:4])) : longint'(b[4*i+:4]);
+      if (e2m1) begin
+        x = e2m1_double[in_flush][a[4*i+:4]];
+        y = e2m1_double[in_flush][b[4*i+:4]];
+      end
       sum += x * y;
     end
     return sum;
   endfunction
+
+  task automatic load_e2m1_table();
+    string root;
+    string build;
+    string path;
+    int file;
+    int status;
+    int in_flush;
+    int code;
+    longint value;
+    e2m1_loaded = 1'b0;
+    if (!$value$plusargs("root=%s", root) || !$value$plusargs("build=%s", build)) begin
+      errors++;
+      $display("ERROR +root and +build are needed for the E2M1 table");
+      return;
+    end
+    path = {build, "/e2m1.txt"};
+    status = $system({
+      "rm -f ",
+      path,
+      " && \"$PY\" -c 'import sys; sys.path.insert(0, \"",
+      root,
+      "/dv/model\"); import erm_fp as fp; ",
+      "[print(f, c, fp.e2m1_double(c, f)) for f in (0, 1) for c in range(16)]' > ",
+      path
+    });
+    file = (status == 0) ? $fopen(path, "r") : 0;
+    if (file == 0) begin
+      errors++;
+      $display("ERROR no E2M1 table from the model, status %0d", status);
+      return;
+    end
+    for (int entry = 0; entry < 32; entry++) begin
+      if ($fscanf(file, "%d %d %d", in_flush, code, value) != 3 || in_flush != entry / 16
+          || code != entry % 16) begin
+        errors++;
+        $display("ERROR unparsed E2M1 table entry %0d", entry);
+        break;
+      end
+      e2m1_double[in_flush][code] = value;
+    end
+    $fclose(file);
+    e2m1_loaded = 1'b1;
+  endtask
 
   longint dot_m1;
   longint dot_p0;
@@ -126,7 +182,8 @@ module tb_mul_lp;
 
   always @(posedge clk) begin
     if (mul_dot_en_m0) begin
-      dot_m1 <= dot_sum(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0);
+      dot_m1 <= dot_sum(mul_a_m0, mul_b_m0, mul_a_signed_m0, mul_b_signed_m0, mul_e2m1_m0,
+                        mul_in_flush_m0);
       dot_valid_m1 <= 1'b1;
       dot_fresh_m1 <= 1'b1;
     end
@@ -290,6 +347,10 @@ module tb_mul_lp;
     @(posedge clk);
   endtask
 
+  // E2M1 mode of the dot unit rows that follow
+  bit dot_e2m1;
+  bit dot_in_flush;
+
   // Dot unit inputs for the next drive(), sampled at the same edge
   task automatic dot_inputs(input bit en_m0, input bit en_m1, input bit sel_p0,
                             input logic [31:0] a, input logic [31:0] b, input bit a_signed,
@@ -301,6 +362,8 @@ module tb_mul_lp;
     mul_b_m0 <= b;
     mul_a_signed_m0 <= a_signed;
     mul_b_signed_m0 <= b_signed;
+    mul_e2m1_m0 <= dot_e2m1;
+    mul_in_flush_m0 <= dot_in_flush;
   endtask
 
   function automatic logic [31:0] rng_word();
@@ -533,7 +596,7 @@ module tb_mul_lp;
     @(negedge clk);
     injections++;
     total = mul_s_p0[PROD_W-1:0] + mul_c_p0[PROD_W-1:0];
-    expected = PROD_W'(dot_sum(a, b, a_signed, b_signed));
+    expected = PROD_W'(dot_sum(a, b, a_signed, b_signed, dot_e2m1, dot_in_flush));
     detected = mul_res_err_p0[0];
     if (total !== expected && !detected) begin
       escapes++;
@@ -678,6 +741,7 @@ module tb_mul_lp;
     longint random_min;
     longint exhaustive_pairs;
     longint dot_first;
+    longint e2m1_first;
     bit int4_m0;
     bit int4_m1;
 
@@ -692,6 +756,10 @@ module tb_mul_lp;
     mul_b_m0 = '0;
     mul_a_signed_m0 = 1'b0;
     mul_b_signed_m0 = 1'b0;
+    mul_e2m1_m0 = 1'b0;
+    mul_in_flush_m0 = 1'b0;
+    dot_e2m1 = 1'b0;
+    dot_in_flush = 1'b0;
     dot_valid_m1 = 1'b0;
     dot_valid_p0 = 1'b0;
     dot_fresh_m1 = 1'b0;
@@ -821,6 +889,42 @@ module tb_mul_lp;
     dot_flush();
     $display("random INT4 rows done, %0d dot sums, %0d dot holds", dot_sums, dot_holds);
 
+    // E2M1 rows, every code pair at each element position in both flush
+    // modes, the ends of the sum, then random rows and enables
+    load_e2m1_table();
+    e2m1_first = dot_sums;
+    dot_e2m1 = 1'b1;
+    for (int elem = 0; elem < ELEMS; elem++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        dot_in_flush = mode[0];
+        for (int pair = 0; pair < 256; pair++) begin
+          logic [31:0] a;
+          logic [31:0] b;
+          a = rng_word();
+          b = rng_word();
+          a[4*elem+:4] = 4'(pair >> 4);
+          b[4*elem+:4] = 4'(pair);
+          dot_stream(a, b, 1'(rng_next()), 1'(rng_next() >> 1));
+        end
+      end
+    end
+    dot_in_flush = 1'b0;
+    dot_stream(32'h7777_7777, 32'h7777_7777, 1'b0, 1'b0);
+    dot_stream(32'h7777_7777, 32'hFFFF_FFFF, 1'b0, 1'b0);
+    dot_stream(32'hFFFF_FFFF, 32'hFFFF_FFFF, 1'b1, 1'b1);
+    for (longint n = 0; n < DOT_RANDOM_MIN * random_min / RANDOM_PRODUCTS_MIN; n++) begin
+      longint unsigned draw;
+      draw = rng_next();
+      dot_in_flush = draw[8];
+      dot_inputs(draw[1:0] != 2'd0, draw[3:2] != 2'd0, draw[5:4] != 2'd0, rng_word(), rng_word(),
+                 draw[6], draw[7]);
+      drive('0, '0, pick_word(), pick_word());
+    end
+    dot_flush();
+    dot_e2m1 = 1'b0;
+    dot_in_flush = 1'b0;
+    $display("E2M1 rows done, %0d dot sums", dot_sums - e2m1_first);
+
     // Row streams with bubbles, 16-bit rows hold slices 2 and 3 and INT4 rows
     // hold all four
     valid_m0 = '0;
@@ -867,6 +971,10 @@ module tb_mul_lp;
       errors++;
       $display("ERROR too few checks, %0d random products, %0d holds", products - random_first,
                holds);
+    end
+    if (!e2m1_loaded || dot_sums - e2m1_first < ELEMS * 2 * 256) begin
+      errors++;
+      $display("ERROR too few E2M1 checks, %0d dot sums", dot_sums - e2m1_first);
     end
     if (dot_first < ELEMS * 4 * 256 || dot_sums - dot_first < DOT_RANDOM_MIN / 4 * random_min /
         RANDOM_PRODUCTS_MIN || dot_holds == 0) begin
