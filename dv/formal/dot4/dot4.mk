@@ -1,5 +1,6 @@
-# INT4 dot unit proofs
-FORMAL_DOT4 := res pair_01 pair_23 pair_45 pair_67 cover
+# Dot unit proofs, INT4 and E2M1
+FORMAL_DOT4 := res pair_01 pair_23 pair_45 pair_67 cover e2m1_res e2m1_pair_01 e2m1_pair_23 \
+	e2m1_pair_45 e2m1_pair_67 e2m1_cover
 
 .PHONY: formal-dot4
 
