@@ -556,7 +556,8 @@ Unit            Stimulus and checks
                 design document fails.
 ``stage``       One DP ``erm_stage`` of 3 lanes at stage 5 driven from its ports, then a flip sweep of its registers, see below.
 ``stage_lp``    The same bench on one LP ``erm_stage`` of 2 lanes at stage 2, with rows of every LP format from the reference model,
-                INT4 and stochastic rows among them, and ``sr``, ``seed`` and the row index in the 51-bit sideband. The generator
+                INT4, stochastic and block-scaled rows among them, ``sr``, ``seed``, ``mx`` and the row index in the 52-bit
+                sideband, and the row's A scales and every lane's B scale on their ports. The generator
                 requires stochastic rows whose result changes with the stage, lane or row, and rows with equal lanes that differ only
                 through r.
 ``sym``         Lane and row symmetry of the LP block with INT4 among the formats and ``sr`` clear, see "Symmetry".
@@ -568,17 +569,21 @@ first. ``gen_stage.py`` gives lane 0 the corners and SoftFloat reference of
 directed corners and 3,000 random rows (``+count``). The testbench puts faults
 on the ports and predicts the stage's answer: sideband parity, a wrong B tag or
 tag parity, A parity inside and outside the slice, B parity in the selected
-bank, partial and flags parity, and the failed bit coming in. Every cycle it
-compares the sideband, the A skew and the record of every step, and for every
-row the lane results, flags and failed bit with their parity. A fault class
-never injected fails the run. A bubble's flags are the stale lane flags and
+bank, partial and flags parity, and the failed bit coming in. In LP it also
+flips the parity of an A scale (the stage's own group or the other) and of a
+lane's B scale, which is an A (1) or B (2) parity error on ``mx`` rows and
+nothing on other rows, and the DP rows carry a random ``mx`` bit that the cells
+must ignore. Every cycle it compares the sideband, the A skew and the A scale
+skew, the scales at every LP cell's M0 ports and the record of every step, and
+for every row the lane results, flags and failed bit with their parity. A fault
+class never injected fails the run. A bubble's flags are the stale lane flags and
 are not compared, while the bound checker asserts them in every cycle.
 
 The flip sweep then lists the stage's registers with ``erm_flops.py`` and
 flips each kept bit on a live row, STEPS + 1 cycles into a burst of
 back-to-back rows, in three bursts. A flip that changes a row's result, flags,
-failed bit, sideband or a later A byte must be flagged by the check named for
-its register group. A flip that changes nothing is counted as flagged or as
+failed bit, sideband or a later A byte or A scale must be flagged by the check
+named for its register group. A flip that changes nothing is counted as flagged or as
 without effect. A register with no group, a group never flipped, an unparsed
 flop list line, or a flip flagged by another check fails the run, except that
 a control flip may show the lower type that the lane 0 cell raised in the same
@@ -588,6 +593,7 @@ step.
 Registers                                                           Check
 ==================================================================  =============================================================
 A skew and its parity                                               A parity (1) of the stage that owns the byte
+A scale skew and its parity (LP)                                    A parity (1) of the stage that reads the scale, on ``mx`` rows
 Sideband skew                                                       Sideband parity (5) of the next stage
 ``stg_ctl_q``, ``stg_ctlpar_q``                                     Control parity (10) in the P3 record, lane 0
 ``stg_fail_m_q``, ``stg_pfailed_q``, ``stg_pflags_q``,              Flags parity (11) of the next stage

@@ -31,7 +31,10 @@ module stage_bench #(
   localparam integer MAX_ROWS = 50000;
   localparam integer HIST = 32;
   localparam integer WARM = 16;
-  localparam integer FIELDS = 9 + 4 * LANES;
+  // LP lines end with mx, the two A scales and the B scale of every lane
+  localparam integer SCALE_FIELDS = (VARIANT == ERM_VARIANT_LP) ? 2 + LANES : 0;
+  localparam integer FIELDS = 9 + 4 * LANES + SCALE_FIELDS;
+  localparam integer SCALE_GROUP = STAGE / ERM_SCALE_GROUP_STAGES;
 
   // A value driven in cycle n is registered at edge n+1 and read here one
   // edge later, so a path through k registers is seen k+1 cycles on.
@@ -51,7 +54,11 @@ module stage_bench #(
   localparam integer F_FAILED_IN = 9;
   localparam integer F_HIGH_LANE = 10;
   localparam integer F_TWO_TYPES = 11;
-  localparam integer F_CLASSES = 12;
+  localparam integer F_ASPAR = 12;
+  localparam integer F_ASPAR_QUIET = 13;
+  localparam integer F_BSPAR = 14;
+  localparam integer F_BSPAR_QUIET = 15;
+  localparam integer F_CLASSES = 16;
 
   // Flip sweep. Rows enter back to back for BURST cycles, and the flip lands
   // FLIP_AT cycles in, when every register of the stage holds one of them.
@@ -110,6 +117,9 @@ module stage_bench #(
   logic [63:0] vec_c[MAX_ROWS][LANES];
   logic [63:0] vec_r[MAX_ROWS][LANES];
   logic [3:0] vec_flags[MAX_ROWS][LANES];
+  logic vec_mx[MAX_ROWS];
+  logic [2*ERM_SCALE_W-1:0] vec_ascale[MAX_ROWS];
+  logic [ERM_SCALE_W-1:0] vec_bscale[MAX_ROWS][LANES];
   int vec_count;
   int errors;
 
@@ -151,6 +161,16 @@ module stage_bench #(
         vec_c[vec_count][lane] = word[10+4*lane];
         vec_r[vec_count][lane] = word[11+4*lane];
         vec_flags[vec_count][lane] = word[12+4*lane][3:0];
+      end
+      vec_mx[vec_count] = 1'b0;
+      vec_ascale[vec_count] = '0;
+      for (int lane = 0; lane < LANES; lane++) vec_bscale[vec_count][lane] = '0;
+      if (SCALE_FIELDS != 0) begin
+        vec_mx[vec_count] = word[9+4*LANES][0];
+        vec_ascale[vec_count] = word[10+4*LANES][2*ERM_SCALE_W-1:0];
+        for (int lane = 0; lane < LANES; lane++) begin
+          vec_bscale[vec_count][lane] = word[11+4*LANES+lane][ERM_SCALE_W-1:0];
+        end
       end
       vec_count++;
     end
@@ -336,7 +356,7 @@ module stage_bench #(
 
   function automatic string row_text(input int row, input int lane);
     return $sformatf(
-        "row %0d lane %0d fmt %h modes %b sr %b seed %h row index %0d a %h b %h c %h",
+        "row %0d lane %0d fmt %h modes %b sr %b seed %h row index %0d mx %b xa %h xb %h a %h b %h c %h",
         row,
         lane,
         vec_fmt[row],
@@ -344,6 +364,9 @@ module stage_bench #(
         vec_sr[row],
         vec_seed[row],
         vec_row[row],
+        vec_mx[row],
+        vec_ascale[row],
+        vec_bscale[row][lane],
         vec_a[row],
         vec_b[row][lane],
         vec_c[row][lane]
@@ -616,9 +639,8 @@ module stage_bench #(
       sb[ERM_SB_SR] = vec_sr[row];
       sb[ERM_SB_SEED_LSB+:ERM_SR_W] = vec_seed[row];
 
-      // The LP vectors carry no block scaling. The DP cell must ignore mx, so
-      // its rows keep the random bit.
-      if (VARIANT == ERM_VARIANT_LP) sb[ERM_SB_MX] = 1'b0;
+      // The DP cell must ignore mx, so its rows keep the random bit
+      if (VARIANT == ERM_VARIANT_LP) sb[ERM_SB_MX] = vec_mx[row];
     end
     sb[ERM_SB_PAR] = 1'b0;
     sb[ERM_SB_PAR] = ^sb;
@@ -650,10 +672,26 @@ module stage_bench #(
       end
     end
 
-    // A scales with good parity
-    ascale = 16'($urandom);
+    // A scales with good parity. A flip in the stage's own group is an A
+    // parity error of every lane on an mx row and nothing otherwise.
+    ascale = (valid && VARIANT == ERM_VARIANT_LP) ? vec_ascale[row] : 16'($urandom);
     for (int group = 0; group < ERM_SCALE_GROUPS; group++) begin
       aspar[group] = ^ascale[group*ERM_SCALE_W+:ERM_SCALE_W];
+    end
+    if (valid && VARIANT == ERM_VARIANT_LP && faults && chance(12)) begin
+      int group;
+      group = chance(2) ? SCALE_GROUP : $urandom_range(0, ERM_SCALE_GROUPS - 1);
+      aspar[group] = ~aspar[group];
+      if (group != SCALE_GROUP) begin
+        fault_count[F_APAR_OTHER]++;
+      end else if (vec_mx[row]) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          h_chk[slot][ERM_STEP_M0][lane][ERM_CHK_APAR] = 1'b1;
+        end
+        fault_count[F_ASPAR]++;
+      end else begin
+        fault_count[F_ASPAR_QUIET]++;
+      end
     end
 
     // B banks. The other bank holds noise with random parity and tag.
@@ -672,7 +710,18 @@ module stage_bench #(
     if (valid) begin
       tag[bsel] = sb[ERM_SB_SLOT_LSB+:ERM_SLOT_W];
       for (int lane = 0; lane < LANES; lane++) begin
+        if (VARIANT == ERM_VARIANT_LP)
+          scale[bsel][lane*ERM_SCALE_W+:ERM_SCALE_W] = vec_bscale[row][lane];
         spar[bsel][lane] = ^scale[bsel][lane*ERM_SCALE_W+:ERM_SCALE_W];
+        if (VARIANT == ERM_VARIANT_LP && faults && chance(24)) begin
+          spar[bsel][lane] = ~spar[bsel][lane];
+          if (vec_mx[row]) begin
+            h_chk[slot][ERM_STEP_M0][lane][ERM_CHK_BPAR] = 1'b1;
+            fault_count[F_BSPAR]++;
+          end else begin
+            fault_count[F_BSPAR_QUIET]++;
+          end
+        end
         data[bsel][lane*LANE_W+:LANE_W] = vec_b[row][lane][LANE_W-1:0];
         par[bsel][lane*LANE_PAR+:LANE_PAR] = lane_par(vec_b[row][lane][LANE_W-1:0]);
         if (faults && chance(24)) begin
@@ -874,8 +923,10 @@ module stage_bench #(
     return text.len() >= tail.len() && text.substr(text.len() - tail.len(), text.len() - 1) == tail;
   endfunction
 
-  // Stochastic rounding, the dot unit and the scale skew exist only in LP
+  // Stochastic rounding, the dot unit and the scale skew exist only in LP,
+  // and stage 7 carries no scale
   function automatic bit group_used(input int group);
+    if (group == G_ASCALE) return scale_kept(ERM_SCALE_GROUPS - 1);
     return VARIANT == ERM_VARIANT_LP || group < G_SR;
   endfunction
 
@@ -1337,10 +1388,18 @@ module stage_bench #(
         "  faults: bpar %0d, ppar %0d, flgpar %0d, failed in %0d, high lane %0d, two types %0d",
         fault_count[F_BPAR], fault_count[F_PPAR], fault_count[F_FLGPAR], fault_count[F_FAILED_IN],
         fault_count[F_HIGH_LANE], fault_count[F_TWO_TYPES]);
+    if (VARIANT == ERM_VARIANT_LP)
+      $display(
+          "  faults: A scale parity %0d (no mx %0d), B scale parity %0d (no mx %0d)",
+          fault_count[F_ASPAR],
+          fault_count[F_ASPAR_QUIET],
+          fault_count[F_BSPAR],
+          fault_count[F_BSPAR_QUIET]
+      );
 
-    // Every fault class must have been injected
+    // Every fault class must have been injected, the scale classes in LP only
     for (int k = 0; k < F_CLASSES; k++) begin
-      if (fault_count[k] == 0) begin
+      if (fault_count[k] == 0 && (VARIANT == ERM_VARIANT_LP || k < F_ASPAR)) begin
         $display("ERROR: fault class %0d never injected", k);
         errors++;
       end
