@@ -941,7 +941,8 @@ Unit            Stimulus and checks
                 design document fails.
 ``stage``       One DP ``erm_stage`` of 3 lanes at stage 5 driven from its ports, then a flip sweep of its registers, see below.
 ``stage_lp``    The same bench on one LP ``erm_stage`` of 2 lanes at stage 2, with rows of every LP format from the reference model,
-                INT4 and stochastic rows among them, and ``sr``, ``seed`` and the row index in the 51-bit sideband. The generator
+                INT4, stochastic and block-scaled rows among them, ``sr``, ``seed``, ``mx`` and the row index in the 52-bit
+                sideband, and the row's A scales and every lane's B scale on their ports. The generator
                 requires stochastic rows whose result changes with the stage, lane or row, and rows with equal lanes that differ only
                 through r.
 ``sym``         Lane and row symmetry of the LP block with INT4 among the formats and ``sr`` clear, see "Symmetry".
@@ -953,17 +954,21 @@ first. ``gen_stage.py`` gives lane 0 the corners and SoftFloat reference of
 directed corners and 3,000 random rows (``+count``). The testbench puts faults
 on the ports and predicts the stage's answer: sideband parity, a wrong B tag or
 tag parity, A parity inside and outside the slice, B parity in the selected
-bank, partial and flags parity, and the failed bit coming in. Every cycle it
-compares the sideband, the A skew and the record of every step, and for every
-row the lane results, flags and failed bit with their parity. A fault class
-never injected fails the run. A bubble's flags are the stale lane flags and
+bank, partial and flags parity, and the failed bit coming in. In LP it also
+flips the parity of an A scale (the stage's own group or the other) and of a
+lane's B scale, which is an A (1) or B (2) parity error on ``mx`` rows and
+nothing on other rows, and the DP rows carry a random ``mx`` bit that the cells
+must ignore. Every cycle it compares the sideband, the A skew and the A scale
+skew, the scales at every LP cell's M0 ports and the record of every step, and
+for every row the lane results, flags and failed bit with their parity. A fault
+class never injected fails the run. A bubble's flags are the stale lane flags and
 are not compared, while the bound checker asserts them in every cycle.
 
 The flip sweep then lists the stage's registers with ``erm_flops.py`` and
 flips each kept bit on a live row, STEPS + 1 cycles into a burst of
 back-to-back rows, in three bursts. A flip that changes a row's result, flags,
-failed bit, sideband or a later A byte must be flagged by the check named for
-its register group. A flip that changes nothing is counted as flagged or as
+failed bit, sideband or a later A byte or A scale must be flagged by the check
+named for its register group. A flip that changes nothing is counted as flagged or as
 without effect. A register with no group, a group never flipped, an unparsed
 flop list line, or a flip flagged by another check fails the run, except that
 a control flip may show the lower type that the lane 0 cell raised in the same
@@ -973,6 +978,7 @@ step.
 Registers                                                           Check
 ==================================================================  =============================================================
 A skew and its parity                                               A parity (1) of the stage that owns the byte
+A scale skew and its parity (LP)                                    A parity (1) of the stage that reads the scale, on ``mx`` rows
 Sideband skew                                                       Sideband parity (5) of the next stage
 ``stg_ctl_q``, ``stg_ctlpar_q``                                     Control parity (10) in the P3 record, lane 0
 ``stg_fail_m_q``, ``stg_pfailed_q``, ``stg_pflags_q``,              Flags parity (11) of the next stage
@@ -1309,8 +1315,10 @@ Symmetry
 The symmetry proof (``dv/formal/sym``) runs two LP copies of ``erm_dpas`` side
 by side from reset with 2 lanes and 1 stage (tasks ``column_*`` and ``row_*``)
 or 2 stages (``column2_*`` and ``row2_*``). Copy 2 gets the command, handshake
-timing and A stream of copy 1, but with lanes 0 and 1 of every B beat and C row
-exchanged (column tasks) or rows 0 and 1 of A and C exchanged (row tasks).
+timing and A stream of copy 1, but with B lanes 0 and 1 and their scales and
+lanes 0 and 1 of every C row exchanged (column tasks), or rows 0 and 1 of A
+with their scales and of C exchanged (row tasks). The B lanes are exchanged in
+the layout that ``bt`` selects.
 ``sym_check.sv`` compares the result streams cycle by cycle. With two stages
 the proof also covers the A skew, sideband and partial sum between the stages.
 
@@ -1326,8 +1334,10 @@ TUSER flags                            Equal on beats before r1 and from r2 on (
 =====================================  =================================================================================================
 
 In both copies the lane cell is replaced by ``erm_cell_lp_abs.sv``, which
-computes ``C + (A ^ {B[15:0], B[31:16]}) + controls`` and its byte parity with
-the real cell's timing, flags from the sum and no check ever set. It has the
+computes ``C + (A ^ {B[15:0], B[31:16]}) + controls + scales`` and its byte
+parity with the real cell's timing, flags from the sum and no check ever set.
+The scale term places the A scale and its parity bit above the B scale and its
+parity bit, whether or not ``mx`` is set. It has the
 real cell's stage, lane, ``sr``, seed and row ports and mixes them in only when
 ``sr`` is set.
 
@@ -1336,9 +1346,11 @@ only) and S3 (operand packets framed by the beat counts and carrying the
 command's tag) are also asserted. S2 accepts one command whose word is free
 except ``rep``, which is at most 1, and ``sr``, which is clear. Stochastic
 rounding draws r from the row and lane, so neither symmetry holds for it, and
-with ``sr`` free ``column_prove`` fails. The seed stays free, and a cover
-reaches a legal INT4 instruction with a non-zero seed. S4 makes operand bits outside the two lanes
-and the stages zero and leaves only bit 0 of every byte free inside them. S5
+with ``sr`` free ``column_prove`` fails. The seed, ``bt`` and ``mx`` stay free.
+Covers reach a legal INT4 instruction with a non-zero seed and legal
+instructions with ``bt`` and with ``mx``. S4 makes operand bits outside the two
+lanes and the stages zero and leaves only bit 0 of every byte free inside them.
+The scale bytes of the two lanes and of every A row are free in full. S5
 puts rows 0 and 1 inside the instruction in the row tasks. S6 starts registers
 and RAM rows without reset at zero in both copies (``setundef -init -zero``).
 The APB inputs are free and the same in both copies, and the read data,
@@ -1352,12 +1364,15 @@ depths of 30 and 34. Because of S4 and S6 a leak of never-written contents into
 a result is not seen, and because the cell never raises a check, replay, poison
 and the drain wait are not exercised. A copy of the RTL with bit 0 of lane 0's
 partial into stage 1 XORed with bit 0 of lane 1's must fail ``column2_prove``,
-which is checked by hand outside ``make formal``.
+which is checked by hand outside ``make formal``. So must a copy whose cells all
+take the B scale of lane 0 (``column_prove``) and one whose cells take the A
+scale of the previous row (``row_prove``).
 
 ``unit-sym`` runs the same checker as concurrent assertions on three copies
 with their real cells (``LANES`` = 2, ``STAGES`` = 1 by default). Copy 2 has
 the two lanes exchanged and copy 3 a random row pair of every instruction, over
-300 random instructions of every LP format with random stalls.
+300 random instructions of every LP format with random stalls, ``bt`` and
+``mx``, and the scales move with their lanes and rows.
 
 Coverage
 --------
@@ -1441,6 +1456,13 @@ transposed B load and block scaling, which are the format and ``mx`` decode and
 and it still does by its own checks on a copy whose file list leaves out
 ``erm_seq_sva.sv``.
 The new decode replaced the lines of m59 and m60, so those rows were removed.
+The seed ``bt-mx-staging`` draw (m87 to m97) takes the changed lines that name
+``bt``, a write enable, a slot or beat hit or the ``mx`` step control, which
+gives the ``mx`` control of ``erm_stage.v`` (against ``unit-stage``) and eleven
+lines of ``erm_bhold.v`` (against ``unit-stage_buf``). Both tests kill all of
+them through their bound checkers. In ``erm_stage_buf.v`` the captured ``bt``
+rides in the voted slice address as a plain concatenation, which no operator
+applies to.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
