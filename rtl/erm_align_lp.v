@@ -145,8 +145,8 @@ module erm_align_lp (
   wire [PROD_W-1:0] aln_sum_mag_p0 = aln_sum_neg_p0 ? ~aln_sum_m1_p0 : aln_sum_p0;
 
   // A zero sum is found from the pair without the carry chain. s + c is zero
-  // modulo 2^24 exactly when every bit of s ^ c equals the OR of the bits
-  // below it, which is then the carry into that bit.
+  // modulo 2^24 exactly when every bit of s ^ c equals s | c one place below,
+  // which is then the carry into that bit.
   wire aln_sum_zero_p0 = ~|((aln_sum_s_p0 ^ aln_sum_c_p0)
       ^ {aln_sum_s_p0[PROD_W-2:0] | aln_sum_c_p0[PROD_W-2:0], 1'b0});
 

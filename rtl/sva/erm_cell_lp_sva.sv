@@ -33,7 +33,12 @@ module erm_cell_lp_sva (
     input logic [15:0] cell_seed_p1,
     input logic [ 2:0] cell_row_p1,
     input logic        cell_sr_en_p3,
-    input logic [15:0] cell_sr_rand_p3
+    input logic [15:0] cell_sr_rand_p3,
+
+    input logic [7:0] cell_ascale_m0,
+    input logic [7:0] cell_bscale_m0,
+    input logic [9:0] cell_scale_sum_m0,
+    input logic       cell_scale_nan_m0
 );
 
   `include "erm_dpas_defs.vh"
@@ -126,6 +131,16 @@ module erm_cell_lp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_p3 && cell_below_p3 |-> !cell_normal_p3);
 
+  // Scale sum, zero without mx
+  wire mx_m0 = cell_ctl_m0[ERM_CTL_MX];
+  wire [9:0] scale_sum_calc = 10'(cell_ascale_m0) + 10'(cell_bscale_m0) - 10'(2 * ERM_SCALE_BIAS);
+
+  a_scale_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_m0 |-> cell_scale_sum_m0 == (mx_m0 ? scale_sum_calc : 10'd0)
+      && cell_scale_nan_m0 == (mx_m0 && (cell_ascale_m0 == ERM_SCALE_NAN
+      || cell_bscale_m0 == ERM_SCALE_NAN)));
+
   // Random value of stochastic rounding, from the row's fields in P1
   function automatic logic [15:0] sr_hash(input logic [15:0] seed, input logic [2:0] row,
                                           input logic [2:0] stage, input logic [3:0] lane);
@@ -202,6 +217,12 @@ module erm_cell_lp_sva (
   cover property (@(posedge clk) valid_p3 && cell_below_p3);
   c_tiny_on_grid :
   cover property (@(posedge clk) valid_p3 && !cell_below_p3 && !cell_normal_p3);
+  c_scale_nan :
+  cover property (@(posedge clk) valid_m0 && cell_scale_nan_m0);
+  c_scale_low :
+  cover property (@(posedge clk) valid_m0 && mx_m0 && cell_scale_sum_m0 == 10'(-254));
+  c_scale_high :
+  cover property (@(posedge clk) valid_m0 && mx_m0 && cell_scale_sum_m0 == 10'd254);
   c_apar :
   cover property (@(posedge clk) cell_chk_m0[ERM_CHK_APAR]);
   c_bpar :
@@ -212,32 +233,36 @@ module erm_cell_lp_sva (
 endmodule
 
 bind erm_cell_lp erm_cell_lp_sva u_erm_cell_lp_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cell_ctl_m0    (cell_ctl_m0),
-    .cell_ctl_p3    (cell_ctl_p3),
-    .cell_mul_en_m0 (cell_mul_en_m0),
-    .cell_mul_en_m1 (cell_mul_en_m1),
-    .cell_normal_p3 (cell_normal_p3),
-    .cell_below_p3  (cell_below_p3),
-    .cell_r_out     (cell_r_out),
-    .cell_rpar_out  (cell_rpar_out),
-    .cell_flags_out (cell_flags_out),
-    .cell_chk_m0    (cell_chk_m0),
-    .cell_chk_m1    (cell_chk_m1),
-    .cell_chk_p0    (cell_chk_p0),
-    .cell_chk_p1    (cell_chk_p1),
-    .cell_chk_p2    (cell_chk_p2),
-    .cell_chk_p3    (cell_chk_p3),
-    .cell_ctl_m1    (cell_ctl_m1),
-    .cell_ctl_p0    (cell_ctl_p0),
-    .cell_ctl_p1    (cell_ctl_p1),
-    .cell_ctl_p2    (cell_ctl_p2),
-    .cell_stage     (cell_stage),
-    .cell_lane      (cell_lane),
-    .cell_sr_p1     (cell_sr_p1),
-    .cell_seed_p1   (cell_seed_p1),
-    .cell_row_p1    (cell_row_p1),
-    .cell_sr_en_p3  (cell_sr_en_p3),
-    .cell_sr_rand_p3(cell_sr_rand_p3)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cell_ctl_m0      (cell_ctl_m0),
+    .cell_ctl_p3      (cell_ctl_p3),
+    .cell_mul_en_m0   (cell_mul_en_m0),
+    .cell_mul_en_m1   (cell_mul_en_m1),
+    .cell_normal_p3   (cell_normal_p3),
+    .cell_below_p3    (cell_below_p3),
+    .cell_r_out       (cell_r_out),
+    .cell_rpar_out    (cell_rpar_out),
+    .cell_flags_out   (cell_flags_out),
+    .cell_chk_m0      (cell_chk_m0),
+    .cell_chk_m1      (cell_chk_m1),
+    .cell_chk_p0      (cell_chk_p0),
+    .cell_chk_p1      (cell_chk_p1),
+    .cell_chk_p2      (cell_chk_p2),
+    .cell_chk_p3      (cell_chk_p3),
+    .cell_ctl_m1      (cell_ctl_m1),
+    .cell_ctl_p0      (cell_ctl_p0),
+    .cell_ctl_p1      (cell_ctl_p1),
+    .cell_ctl_p2      (cell_ctl_p2),
+    .cell_stage       (cell_stage),
+    .cell_lane        (cell_lane),
+    .cell_sr_p1       (cell_sr_p1),
+    .cell_seed_p1     (cell_seed_p1),
+    .cell_row_p1      (cell_row_p1),
+    .cell_sr_en_p3    (cell_sr_en_p3),
+    .cell_sr_rand_p3  (cell_sr_rand_p3),
+    .cell_ascale_m0   (cell_ascale_m0),
+    .cell_bscale_m0   (cell_bscale_m0),
+    .cell_scale_sum_m0(cell_scale_sum_m0),
+    .cell_scale_nan_m0(cell_scale_nan_m0)
 );
