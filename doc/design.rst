@@ -580,10 +580,10 @@ The exact sums come out of P0 in product slot 0. For E2M1 the dot unit turns
 every code into 2v in M0 (-0.5 and 0.5 become 0 under input flush), and its
 pair stands in for slice 0 as for INT4. For MXINT8 the four slices run as for
 INT8 with signed elements, and P0 compresses the four pairs into one with four
-rows of 3:2 counters. In both cases P0 adds P and P - 1 side by side and takes
+levels of 3:2 counters. In both cases P0 adds P and P - 1 side by side and takes
 abs(P) as P or ~(P - 1), which with the sign of P becomes the addend. A zero P
-is found from the pair without the carry chain: s + c is zero modulo 2^24
-exactly when every bit of s XOR c equals the OR of the two bits one place
+is found from the pair without the carry chain, because s + c is zero modulo
+2^24 exactly when every bit of s XOR c equals the OR of the two bits one place
 below. A zero P gives the slot top 0, so the partial alone sets E. P1 places
 abs(P) at the window top (11 bits for E2M1, 17 for MXINT8) and shifts it like
 any product.
