@@ -151,8 +151,8 @@ endmodule
 module erm_cell_lp_cover (
     input wire clk,
 
-    input wire [8:0] cell_ctl_m0,
-    input wire [8:0] cell_ctl_p1,
+    input wire [9:0] cell_ctl_m0,
+    input wire [9:0] cell_ctl_p1,
     input wire       cell_sr_p1
 );
 
@@ -187,6 +187,31 @@ module erm_cell_lp_cover (
   c_sr_int4 :
   cover property (@(posedge clk) cov_sr_p1 && cov_fmt_p1 == ERM_FMT_INT4);
 
+  // Block scaling in each format that takes it
+  wire cov_mx_m0 = cell_ctl_m0[ERM_CTL_VALID] && cell_ctl_m0[ERM_CTL_MX];
+  wire [3:0] cov_fmt_m0 = cell_ctl_m0[ERM_CTL_FMT_LSB+:4];
+
+  c_mx_e4m3 :
+  cover property (@(posedge clk) cov_mx_m0 && cov_fmt_m0 == ERM_FMT_E4M3);
+  c_mx_e5m2 :
+  cover property (@(posedge clk) cov_mx_m0 && cov_fmt_m0 == ERM_FMT_E5M2);
+  c_mx_int8 :
+  cover property (@(posedge clk) cov_mx_m0 && cov_fmt_m0 == ERM_FMT_INT8);
+  c_mx_e2m1 :
+  cover property (@(posedge clk) cov_mx_m0 && cov_fmt_m0 == ERM_FMT_E2M1);
+  c_mx_e2m3 :
+  cover property (@(posedge clk) cov_mx_m0 && cov_fmt_m0 == ERM_FMT_E2M3);
+  c_mx_e3m2 :
+  cover property (@(posedge clk) cov_mx_m0 && cov_fmt_m0 == ERM_FMT_E3M2);
+
+  // The element formats without scales
+  c_plain_e2m1 :
+  cover property (@(posedge clk) cell_ctl_m0[ERM_CTL_VALID] && !cell_ctl_m0[ERM_CTL_MX] &&
+      cov_fmt_m0 == ERM_FMT_E2M1);
+  c_plain_e3m2 :
+  cover property (@(posedge clk) cell_ctl_m0[ERM_CTL_VALID] && !cell_ctl_m0[ERM_CTL_MX] &&
+      cov_fmt_m0 == ERM_FMT_E3M2);
+
 endmodule
 
 // Issued LP rows carrying INT4 and the stochastic rounding fields
@@ -196,7 +221,7 @@ module erm_seq_cover #(
     input wire clk,
     input wire rst_n,
 
-    input wire [50:0] seq_sb
+    input wire [51:0] seq_sb
 );
 
   `include "erm_dpas_defs.vh"
@@ -211,6 +236,8 @@ module erm_seq_cover #(
       c_seq_sr_seed :
       cover property (@(posedge clk) disable iff (!rst_n)
           cov_row && seq_sb[ERM_SB_SR] && seq_sb[ERM_SB_SEED_LSB+:ERM_SR_W] != 16'd0);
+      c_seq_mx :
+      cover property (@(posedge clk) disable iff (!rst_n) cov_row && seq_sb[ERM_SB_MX]);
     end
   endgenerate
 
