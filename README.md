@@ -47,8 +47,22 @@ tested at the top level, and the limits are under "Known issues".
   A and B elements signed or unsigned by `a_signed` and `b_signed`. A dot unit
   beside the multiplier slices adds the eight products of a stage exactly, and
   the INT32 result wraps modulo 2^32 as for INT8.
-- `CONFIG` bits 28 (`sr`) and 29 (`int4`) read 1 in the LP build and 0 in the
-  DP build.
+- Transposed B load in both builds, chosen by command bit 14 (`bt`). The B
+  packet may arrive lane-major, a row of the N x K weight matrix as it is
+  stored, and lands in the held B stores where the stage-major packet would
+  have put it, with the same beat count and no added cycle. The layout is
+  captured with each beat into the B write's voted address, so a change of
+  layout between back-to-back packets never reaches a beat of the other one.
+- Block-scaled formats in the LP build: E2M1, E2M3 and E3M2 elements (`fmt` 6,
+  7 and 10, as ml-dtypes defines them) and, with command bit 15 (`mx`), E8M0
+  block scales for E4M3, E5M2, INT8 (as MXINT8) and the three new formats. The
+  scales arrive on `s_a_tuser` (16 bits) and `s_b_tuser` (32 bits) under byte
+  parity and travel beside their data. E2M1 runs 1,024 multiply-accumulates per
+  cycle through the INT4 dot unit, and E2M1 and MXINT8 stages add their
+  products exactly as one integer before the partial. The DP build has the
+  TUSER ports and ignores them.
+- `CONFIG` bits 28 (`sr`), 29 (`int4`) and 31 (`mx`) read 1 in the LP build and
+  0 in the DP build, and bit 30 (`bt`) reads 1 in both.
 - DP build: 8 stages by 4 lanes of binary64 or binary32 fused multiply-add,
   bit for bit as SoftFloat, with a radix-8 Booth multiplier.
 - Denormal inputs and outputs honored or flushed per instruction, IEEE flags
