@@ -27,7 +27,10 @@ VFLAGS := --binary $(VFLAGS_MODEL) -CFLAGS -O1 -j $(JOBS) -MAKEFLAGS OPT_FAST=-O
 # of our own, so that the compiler jobs take their slots from this make's jobs.
 # The code that runs once (construction, initial blocks, coverage tables) is
 # compiled without optimization, because it is a third of the C++ and the
-# optimizer gains nothing there.
+# optimizer gains nothing there. The rest stays at -O1. On LP cell files -Os
+# and -O2 took 1.5 and 1.8 times as long to compile for code of about the same
+# size, and -O2 on the runtime library made an LP run slower (106 s against
+# 97 s, side by side).
 # Usage: $(call VBUILD,folder,binary,flags)
 VMAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATE = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o $(2) \

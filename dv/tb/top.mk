@@ -272,6 +272,12 @@ TOP_MODEL_DP := $(TOP_DIR_DP)/obj/Verm_tb_top.mk
 # from one thread
 TOP_VFLAGS := --verilate-jobs $(JOBS)
 
+# The models themselves stay on one thread. An LP model built with --threads 2
+# ran 20,000 cycles of review_retire in 52 s instead of 88 s when run alone,
+# but four such runs side by side took 590 s each instead of 130 s. A thread
+# that waits for the other one spins and yields, and while make test keeps
+# every core busy the other one is often not running.
+
 $(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
 		$(filter %.vlt,$(COV_VFLAGS_TOP_LP))
 	@mkdir -p $(TOP_DIR)
