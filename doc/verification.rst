@@ -1044,10 +1044,15 @@ which a row is in it, widened by one cycle on each side. Stage s starts at t0 +
 follows the arrival at t0 + 34 + M_LAT. Hold RAMs, held B stores, banks, port
 slices and the result FIFO are storage and have no window.
 
-A trial resets the block, plays the first six instructions of ``fault_mix_lp``
-(LP, with stochastic rounding and INT4 rows among its formats) or
-``dp_random`` (DP) with 10% operand stalls, and flips one bit, from the
-control population in 20% of the trials. Three trials in four draw the bit
+A trial resets the block, plays the eight instructions of ``fault_kinds_lp``
+or the six of ``fault_kinds_dp`` with 10% operand stalls, and flips one bit,
+from the control population in 20% of the trials. The LP set has a block-scaled
+row of every MX format (E4M3, E5M2, MXINT8, E2M1, E2M3 and E3M2, with random
+E8M0 scales near 2^0 and now and then the ends and the NaN code) beside BF16
+with stochastic rounding and INT4, and half of its instructions load B
+transposed. The DP set has the formats and row counts of the first six
+instructions of ``dp_random``, three of them with ``bt``. Both keep the row
+total of the sets used before, so a trial takes about as long. Three trials in four draw the bit
 uniformly over the population and are the only ones in the population figures,
 and every fourth draws a class first (``+classevery=4``). A register with a
 window is flipped while a row copy is in it, any other at a cycle drawn over

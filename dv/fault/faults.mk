@@ -13,8 +13,10 @@ FAULT_PARAMS_lp := VARIANT=0 LANES=16
 FAULT_PARAMS_dp := VARIANT=1 LANES=4
 FAULT_BIN_lp := $(TOP_BIN)
 FAULT_BIN_dp := $(TOP_BIN_DP)
-FAULT_VEC_lp := fault_mix_lp
-FAULT_VEC_dp := dp_random
+# Random campaigns run the first instructions of a set with bt rows in both
+# builds and block-scaled rows of every MX format in the LP build
+FAULT_VEC_lp := fault_kinds_lp
+FAULT_VEC_dp := fault_kinds_dp
 
 # Trials: the short runs are part of make test, the full ones are make faults
 FAULT_SHORT_TRIALS := 300
@@ -28,8 +30,10 @@ FAULT_STALL_EVERY := 4
 FAULT_CONTROL_PERCENT := 20
 FAULT_CLASS_EVERY := 4
 FAULT_RUN_ARGS := +mode=campaign +stall=10 +rstall=0 +idlecycles=1000000000 +maxcycles=1000000000000
-FAULT_ARGS := $(FAULT_RUN_ARGS) +workload=6 +controlpct=$(FAULT_CONTROL_PERCENT) \
+FAULT_ARGS := $(FAULT_RUN_ARGS) +controlpct=$(FAULT_CONTROL_PERCENT) \
 	+classevery=$(FAULT_CLASS_EVERY) +stallevery=$(FAULT_STALL_EVERY) +stallpct=50
+FAULT_ARGS_lp := $(FAULT_ARGS) +workload=8
+FAULT_ARGS_dp := $(FAULT_ARGS) +workload=6
 
 # Directed flips of the stochastic rounding registers, the sr and seed fields
 # of the sideband and the INT4 dot unit, each on a live row of its kind. The
@@ -109,10 +113,10 @@ TEST_NEEDS_top-run-faults_short_$(1) := $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targ
 	$(BUILD)/vectors/$(FAULT_VEC_$(1)).vec
 
 top-run-faults_short_$(1): $$(TEST_NEEDS_top-run-faults_short_$(1))
-	$(call FAULT_RUN,$(1),short,$(FAULT_SHORT_TRIALS),$(FAULT_SHORT_SEED))
+	$(call FAULT_RUN,$(1),short,$(FAULT_SHORT_TRIALS),$(FAULT_SHORT_SEED),,,$(FAULT_ARGS_$(1)))
 
 fault-full-$(1): $(FAULT_BIN_$(1)) $(FAULT_DIR)/$(1).targets $(BUILD)/vectors/$(FAULT_VEC_$(1)).vec
-	$(call FAULT_RUN,$(1),full,$(FAULT_FULL_TRIALS),$(FAULT_FULL_SEED),--target 99)
+	$(call FAULT_RUN,$(1),full,$(FAULT_FULL_TRIALS),$(FAULT_FULL_SEED),--target 99,,$(FAULT_ARGS_$(1)))
 endef
 
 $(foreach build,lp dp,$(eval $(call FAULT_RUN_RULES,$(build))))

@@ -1706,6 +1706,46 @@ def fault_mix_items(seed):
 MIX_FORMATS = FP_LP_FORMATS + INT_FORMATS
 
 
+# Fault campaign sets with bt and mx rows: format, mx, sr, bt, rows, C zero.
+# The row total matches the sets they replace, so that a trial takes about
+# as long as before.
+FAULT_KINDS_LP = (
+    (fp.FMT_BF16, 0, 1, 0, 3, 0),
+    (fp.FMT_INT4, 0, 0, 1, 2, 0),
+    (fp.FMT_E4M3, 1, 0, 1, 3, 0),
+    (fp.FMT_INT8, 1, 0, 0, 3, 0),
+    (fp.FMT_E2M1, 1, 0, 1, 2, 1),
+    (fp.FMT_E5M2, 1, 1, 0, 2, 0),
+    (fp.FMT_E3M2, 1, 0, 1, 2, 0),
+    (fp.FMT_E2M3, 1, 0, 0, 3, 0),
+)
+FAULT_KINDS_DP = (
+    (fp.FMT_FP64, 0, 0, 1, 1, 0),
+    (fp.FMT_FP64, 0, 0, 0, 1, 0),
+    (fp.FMT_FP64, 0, 0, 1, 8, 0),
+    (fp.FMT_FP64, 0, 0, 0, 2, 0),
+    (fp.FMT_FP32, 0, 0, 1, 2, 0),
+    (fp.FMT_FP32, 0, 0, 0, 3, 0),
+)
+FAULT_KIND_TESTS = ("fault_kinds_lp", "fault_kinds_dp")
+
+
+def fault_kind_items(seed, geometry):
+    rng = random.Random(seed + 26000 + (500 if is_dp(geometry) else 0))
+    tags = TagCounter(0x50)
+    items = []
+    for fmt, mx, sr, bt, rows, c_zero in FAULT_KINDS_DP if is_dp(geometry) else FAULT_KINDS_LP:
+        label = f"{fp.FMT_NAMES.get(fmt, fmt)}{' mx' if mx else ''}{' sr' if sr else ''}{' bt' if bt else ''}"
+        if is_dp(geometry):
+            item, _, _ = bt_item(rng, fmt, rows, tags.next(), geometry, bt, c_zero, comment=label)
+        else:
+            item = mx_random_item(rng, fmt, rows, tags.next(), mx, bt, c_zero, sr, comment=label)
+        if model.Command(item.word, geometry).illegal:
+            raise SystemExit(f"fault set: the model takes {label} ({item.word:016x}) as illegal")
+        items.append(item)
+    return items
+
+
 # Transposed B load sets
 TUSER_TAG_MASK = 0xFF00
 
@@ -1918,6 +1958,8 @@ def top_items(test, seed):
         return fault_mix_items(seed)
     if test in BT_LP_TESTS or test in BT_DP_TESTS:
         return bt_top_items(test, seed)
+    if test in FAULT_KIND_TESTS:
+        return fault_kind_items(seed, geometry_of(test))
     dp_formats = list(fp.DP_FORMATS)
     if test == "dp_directed":
         return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "dp_directed.txt"), seed)
@@ -1970,7 +2012,7 @@ def bt_top_set(test, seed):
 
 
 def geometry_of(test):
-    dp = test in DP_TESTS or test in BT_DP_TESTS or test in MX_DP_TESTS
+    dp = test in DP_TESTS or test in BT_DP_TESTS or test in MX_DP_TESTS or test == "fault_kinds_dp"
     return model.Geometry(model.VARIANT_DP if dp else model.VARIANT_LP)
 
 
@@ -1989,7 +2031,8 @@ def main(argv=None):
     cell.add_argument("--fmt", choices=["bf16", "fp16", "e4m3", "e5m2", "int8", "int4", "mixed"] + list(MX_CELL_NAMES) + ["mx"], default="mixed")
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
-    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS + BT_LP_TESTS + BT_DP_TESTS + MX_LP_TESTS + MX_DP_TESTS, required=True)
+    top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS + BT_LP_TESTS + BT_DP_TESTS + MX_LP_TESTS + MX_DP_TESTS
+                     + FAULT_KIND_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     review = sub.add_parser("review", help="block scaling review cases as a top-level vector file")
