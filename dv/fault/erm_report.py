@@ -18,8 +18,8 @@ FIELDS = ("number", "sampling", "port", "path", "bit", "cycle", "outcome", "late
 RESTART = re.compile(r"restart at row (\d+) tag (\w+)")
 AIM = re.compile(r"aimed at row (\d+) tag (\w+)")
 UNCORRECTED = re.compile(r"CNT_UNCORR (\d+)")
-KINDS = ("nearest FP", "stochastic FP", "INT8", "MXINT8", "INT4", "E2M1", "E2M3", "E3M2", "binary64",
-         "binary32")
+KINDS = ("nearest FP", "stochastic FP", "MXFP8 E4M3", "MXFP8 E5M2", "INT8", "MXINT8", "INT4", "E2M1", "E2M3",
+         "E3M2", "binary64", "binary32")
 FORMAT_KINDS = {4: "INT8", 5: "INT4", 6: "E2M1", 7: "E2M3", 8: "binary64", 9: "binary32", 10: "E3M2"}
 BT_BIT = 14
 MX_BIT = 15
@@ -56,6 +56,8 @@ def row_text(name, counts, note=""):
 
 def command_kind(command):
     fmt = command & 0xF
+    if fmt in (2, 3) and command >> MX_BIT & 1:
+        return ("MXFP8 E4M3", "MXFP8 E5M2")[fmt - 2]
     if fmt <= 3:
         return "stochastic FP" if command >> 13 & 1 else "nearest FP"
     if fmt == 4 and command >> MX_BIT & 1:
