@@ -1090,8 +1090,11 @@ trial ran with the wrong port setting, or a flip is refused.
 The report also sorts the trials by the kind of the row they were aimed at, with
 the detected share of each kind. The kind comes from the command word of the
 row's instruction in the vector file: nearest FP (formats 0 to 3 with ``sr``
-clear), stochastic FP (``sr`` set), INT8, INT4, binary64 or binary32. A register
-without a window is flipped at a drawn cycle and counts as no aimed row. The
+clear), stochastic FP (``sr`` set), MXFP8 E4M3 and MXFP8 E5M2 (formats 2 and 3
+with ``mx``, whatever ``sr``), INT8, MXINT8, INT4, E2M1, E2M3, E3M2, binary64 or
+binary32. A second table sorts the same trials into rows of ``bt`` and of
+``mx`` instructions and rows of neither, where a row with both counts on both
+lines. A register without a window is flipped at a drawn cycle and counts as no aimed row. The
 directed run names its aimed row and tag in the log. The random campaigns do
 not, so the report replays the campaign's draws from the seed, ``+controlpct``
 and ``+classevery`` (``FAULT_CONTROL_PERCENT`` and ``FAULT_CLASS_EVERY`` in
