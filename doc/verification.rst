@@ -589,7 +589,8 @@ unclear is skipped.
 ``dv/tb/erm_mx_targets.py`` picks the registers of the first phase and of the
 bt vote from the one-lane flop list by these names. Only the voted B slice
 address is named in the design document, so the scale patterns follow the port
-names, and a kind that matches nothing fails its test at run time.
+names, with any generate scope between the unit and the register, and a kind
+that matches nothing fails its test at run time.
 
 ==================  ====================================================================================
 Kind                Registers

@@ -7,10 +7,11 @@ import sys
 
 from erm_ctl_targets import read_flops
 
-# Kinds by path below erm_dpas, first matching pattern wins. The design
-# document names the voted B slice address (u_skid.u_vote) but none of the
-# scale registers, so those patterns follow the port names beside them. A
-# kind that matches nothing gets no target, and its test fails at run time.
+# Kinds by path below erm_dpas, first matching pattern wins, with generate
+# scopes allowed between the unit and the register. The design document names
+# the voted B slice address (u_skid.u_vote) but none of the scale registers,
+# so those patterns follow the port names beside them. A kind that matches
+# nothing gets no target, and its test fails at run time.
 KINDS = [
     (
         "bt_vote",
@@ -19,9 +20,9 @@ KINDS = [
             r"^u_ctl\.u_stage_buf\.[\w.]*bwr\w*bt\w*$",
         ],
     ),
-    ("a_scale_skew", [r"^g_stage\[\d+\]\.u_stage\.stg_as(cale|par)\w*$"]),
-    ("bank_scale", [r"^g_stage\[\d+\]\.u_bhold\.bh_bank[01]_s(cale|par)\w*$"]),
-    ("cell_scale", [r"^g_stage\[\d+\]\.u_stage\.g_lp\.g_lane\[\d+\]\.u_cell\.[\w.]*(scale|xsum|ssum)\w*$"]),
+    ("a_scale_skew", [r"^g_stage\[\d+\]\.u_stage\.([\w.\[\]]*\.)?stg_as(cale|par)\w*$"]),
+    ("bank_scale", [r"^g_stage\[\d+\]\.u_bhold\.([\w.\[\]]*\.)?bh_bank[01]_s(cale|par)\w*$"]),
+    ("cell_scale", [r"^g_stage\[\d+\]\.u_stage\.g_lp\.g_lane\[\d+\]\.u_cell\.[\w.\[\]]*(scale|xsum|ssum)\w*$"]),
 ]
 
 SLICE = re.compile(r"^(.*)\[(\d+):(\d+)\]$")
