@@ -531,8 +531,9 @@ Test                        Mode, vectors, stalls               Stimulus and che
                             times, port ready                   widened exponents
 ``review_bt_vote``,         ``review`` (``bt_vote``),           Every bit of every copy of the voted B slice address flipped
 ``dp_review_bt_vote``       ``bt_vote``, ``dp_bt_vote``, 10%    once with a stage-major and once with a lane-major beat in the
-                                                                slice. Each flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0,
-                                                                no log and no protocol error, and every beat must be exact
+                                                                slice, on traffic without ``mx`` (LP formats 0 to 5). Each
+                                                                flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0, no log and
+                                                                no protocol error, and every beat must be exact
 ==========================  ==================================  ==============================================================
 
 The directed file adds two modes (``mx`` and ``bt``) and two keywords to the

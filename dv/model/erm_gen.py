@@ -1353,8 +1353,9 @@ def mx_rate_items(seed):
 
 
 def mx_bt_vote_items(seed, dp):
-    """Short instructions of every format of the build, about half of them
-    with bt, for flips of the voted B write address."""
+    """Short instructions, about half of them with bt, for flips of the voted
+    B write address. The LP set keeps to the formats that were there before
+    block scaling and leaves mx out, so that it checks the vote alone."""
     rng = random.Random(seed)
     tags = TagCounter(0x70)
     items = []
@@ -1367,9 +1368,8 @@ def mx_bt_vote_items(seed, dp):
             items.append(mx_dp_item(rng, fmt, rows, tag, mx_word(fmt, rows, tag, 0, bt, int(rng.random() < 0.2)),
                                     "bt" if bt else ""))
         else:
-            fmt, mx_rate, _, _ = rng.choice(MX_TRAFFIC)
-            items.append(mx_random_item(rng, fmt, rows, tag, int(rng.random() < mx_rate), bt,
-                                        int(rng.random() < 0.2), comment="bt" if bt else ""))
+            fmt = rng.choice(RELEASE_LP_FORMATS + (fp.FMT_INT4,))
+            items.append(mx_random_item(rng, fmt, rows, tag, 0, bt, int(rng.random() < 0.2), comment="bt" if bt else ""))
     return items
 
 
