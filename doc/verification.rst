@@ -1161,7 +1161,10 @@ The seed ``bt-mx-staging`` draw (m87 to m97) takes the changed lines that name
 ``bt``, a write enable, a slot or beat hit or the ``mx`` step control, which
 gives the ``mx`` control of ``erm_stage.v`` (against ``unit-stage``) and eleven
 lines of ``erm_bhold.v`` (against ``unit-stage_buf``). Both tests kill all of
-them through their bound checkers. In ``erm_stage_buf.v`` the captured ``bt``
+them through their bound checkers, and ``unit-stage_buf`` also kills its rows
+by its own checks on a copy without the checkers. m87 is caught only by the
+stage checker, because the DP cell of ``unit-stage`` ignores ``mx``. In
+``erm_stage_buf.v`` the captured ``bt``
 rides in the voted slice address as a plain concatenation, which no operator
 applies to.
 ``erm_dpas.v``, ``erm_ctl.v``
