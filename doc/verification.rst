@@ -1164,9 +1164,8 @@ lines of ``erm_bhold.v`` (against ``unit-stage_buf``). Both tests kill all of
 them through their bound checkers, and ``unit-stage_buf`` also kills its rows
 by its own checks on a copy without the checkers. m87 is caught only by the
 stage checker, because the DP cell of ``unit-stage`` ignores ``mx``. In
-``erm_stage_buf.v`` the captured ``bt``
-rides in the voted slice address as a plain concatenation, which no operator
-applies to.
+``erm_stage_buf.v`` the captured ``bt`` rides in the voted slice address as a
+plain concatenation, which no operator applies to.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
