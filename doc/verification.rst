@@ -1465,6 +1465,8 @@ by its own checks on a copy without the checkers. m87 is caught only by the
 stage checker, because the DP cell of ``unit-stage`` ignores ``mx``. In
 ``erm_stage_buf.v`` the captured ``bt`` rides in the voted slice address as a
 plain concatenation, which no operator applies to.
+The block-scaled LP cell rewrote the lines of m20, m27 and m64, so those rows
+were removed, and no row is drawn yet on its new lines.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
