@@ -631,8 +631,8 @@ example x = -3 and y = 5 give -15, residue 0, and a pair summing to 2^24 - 15,
 residue 1). ``mul_res_p0`` holds slice k's residue in bits 2k+1:2k (a product
 of -1 gives 2). Bit k of ``mul_res_err_p0`` is asserted when slice k's pair
 disagrees or the register holds the unused code 3, and the cell masks these
-bits with the row's valid and the slices in use, keeping bit 0 for an INT4 row,
-where it carries the dot unit's check. The one carry the M1 counters
+bits with the row's valid and the slices in use, keeping bit 0 for an INT4 or
+E2M1 row, where it carries the dot unit's check. The one carry the M1 counters
 can drop, at bit 24, moves the sum by 2^24 - 2^25, which is 2 mod 3, so it is
 detected like any single flip of the rows or the pair.
 
