@@ -234,15 +234,16 @@ module erm_align_lp (
   assign aln_top_pick_p0[0] = {TOP_W{1'b0}};
 
   // Special values. A NaN scale is a quiet NaN operand of every product.
-  wire aln_any_nan_p0 = aln_nan_p0 | aln_part_nan_p0 | aln_scale_nan_p0;
+  wire aln_any_nan_p0 = aln_nan_p0 | aln_part_nan_p0;
+  wire aln_all_nan_p0 = aln_any_nan_p0 | aln_scale_nan_p0;
   wire aln_any_snan_p0 = aln_snan_p0 | aln_part_snan_p0;
   wire aln_any_inf_pos_p0 = aln_inf_pos_p0 | (aln_part_inf_p0 & ~aln_part_sign_p0);
   wire aln_any_inf_neg_p0 = aln_inf_neg_p0 | (aln_part_inf_p0 & aln_part_sign_p0);
   wire aln_any_inf_both_p0 = aln_any_inf_pos_p0 & aln_any_inf_neg_p0;
-  wire aln_res_nan_p0 = ~aln_int_p0 & (aln_any_nan_p0 | aln_inv_p0 | aln_any_inf_both_p0);
+  wire aln_res_nan_p0 = ~aln_int_p0 & (aln_all_nan_p0 | aln_inv_p0 | aln_any_inf_both_p0);
   wire aln_res_inf_p0 = ~aln_int_p0 & ~aln_res_nan_p0 & (aln_any_inf_pos_p0 | aln_any_inf_neg_p0);
   wire aln_res_nv_p0 = ~aln_int_p0
-      & (aln_any_snan_p0 | aln_inv_p0 | (~aln_any_nan_p0 & aln_any_inf_both_p0));
+      & (aln_any_snan_p0 | aln_inv_p0 | (~aln_all_nan_p0 & aln_any_inf_both_p0));
   wire aln_res_zero_neg_p0 = aln_zero_neg_p0 & aln_part_zero_p0 & aln_part_sign_p0;
 
   // Registered partial and residue

@@ -54,8 +54,10 @@ module erm_round_lp (
   localparam [7:0] EXP_MAX = 8'hFF;
 
   wire rnd_valid_p3 = rnd_ctl_p3[ERM_CTL_VALID];
-  wire rnd_int8_p3 = ((rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8) & ~rnd_ctl_p3[ERM_CTL_MX])
+  wire rnd_int8_p3 = (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8)
       | (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT4);
+  wire rnd_mxint8_p3 = rnd_ctl_p3[ERM_CTL_MX] & (rnd_ctl_p3[ERM_CTL_FMT_LSB+:4] == ERM_FMT_INT8);
+  wire rnd_int_p3 = rnd_int8_p3 & ~rnd_mxint8_p3;
   wire rnd_out_flush_p3 = rnd_ctl_p3[ERM_CTL_OUTFLUSH];
 
   // Normalize. The right shift is registered as one less than its amount, so
@@ -109,7 +111,7 @@ module erm_round_lp (
     rnd_flags_p3 = 4'd0;
     rnd_flags_p3[ERM_FLAG_NX] = rnd_inexact_p3;
     rnd_flags_p3[ERM_FLAG_UF] = ~rnd_normal_p3 & rnd_inexact_p3;
-    if (rnd_int8_p3) begin
+    if (rnd_int_p3) begin
       rnd_r_p3 = rnd_mag_p3[31:0];
       rnd_flags_p3 = 4'd0;
     end else if (rnd_nan_p3) begin
@@ -185,7 +187,7 @@ module erm_round_lp (
       erm_mod3_sub(rnd_mag_res_p3, rnd_out_right_res_p3), erm_mod3_pow2(rnd_rshift_p3[0])
   );
   wire [1:0] rnd_field_int_res_p3 = erm_mod3_sub(rnd_mag_res_p3, rnd_out_int_res_p3);
-  wire [1:0] rnd_field_res_p3 = rnd_int8_p3 ? rnd_field_int_res_p3
+  wire [1:0] rnd_field_res_p3 = rnd_int_p3 ? rnd_field_int_res_p3
       : rnd_below_p3 ? rnd_field_right_res_p3 : rnd_field_left_res_p3;
 
   wire [1:0] rnd_base_res_p3;
@@ -214,7 +216,7 @@ module erm_round_lp (
   reg [1:0] rnd_pred_res_p3;
 
   always @(*) begin
-    if (rnd_int8_p3) rnd_pred_res_p3 = rnd_field_res_p3;
+    if (rnd_int_p3) rnd_pred_res_p3 = rnd_field_res_p3;
     else if (rnd_nan_p3) rnd_pred_res_p3 = NAN_RES;
     else if (rnd_inf_p3 | rnd_zero_p3 | rnd_ovf_p3 | rnd_flush_p3) rnd_pred_res_p3 = 2'd0;
     else rnd_pred_res_p3 = rnd_packed_res_p3;
@@ -230,7 +232,7 @@ module erm_round_lp (
       .mod3_out(rnd_r_low_res_p3)
   );
 
-  wire [1:0] rnd_r_res_p3 = erm_mod3_add(rnd_r_low_res_p3, {rnd_int8_p3 & rnd_r_p3[31], 1'b0});
+  wire [1:0] rnd_r_res_p3 = erm_mod3_add(rnd_r_low_res_p3, {rnd_int_p3 & rnd_r_p3[31], 1'b0});
 
   assign rnd_chk_p3 = rnd_valid_p3 & (rnd_r_res_p3 != rnd_pred_res_p3);
 

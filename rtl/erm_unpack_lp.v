@@ -71,7 +71,8 @@ module erm_unpack_lp (
   wire fmt_e2m1 = (unp_fmt == ERM_FMT_E2M1);
   wire fmt_int8 = (unp_fmt == ERM_FMT_INT8);
   wire fmt_half = fmt_bf16 | fmt_fp16;
-  wire fmt_byte = fmt_e4m3 | fmt_e5m2 | fmt_e2m3 | fmt_e3m2;
+  wire fmt_byte = fmt_e4m3 | fmt_e5m2;
+  wire fmt_six = fmt_e2m3 | fmt_e3m2;
 
   wire [TOP_W-1:0] top_ofs = ({TOP_W{fmt_bf16}} & TOP_OFS_BF16)
       | ({TOP_W{fmt_fp16}} & TOP_OFS_FP16)
@@ -80,7 +81,9 @@ module erm_unpack_lp (
       | ({TOP_W{fmt_e2m3}} & TOP_OFS_E2M3)
       | ({TOP_W{fmt_e3m2}} & TOP_OFS_E3M2);
 
-  assign unp_slice_en = {{2{fmt_byte | fmt_int8}}, {2{fmt_half | fmt_byte | fmt_int8}}};
+  wire fmt_quad = fmt_byte | fmt_six | fmt_int8;
+
+  assign unp_slice_en = {{2{fmt_quad}}, {2{fmt_half | fmt_quad}}};
 
   // Scale sum
   assign unp_scale_sum = unp_mx ? {2'd0, unp_ascale} + {2'd0, unp_bscale} + SCALE_OFS
