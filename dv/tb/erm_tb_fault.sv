@@ -675,7 +675,7 @@ module erm_tb_fault
     logic   [ 7:0] tag;
     longint        issued;
     bit            valid;
-    logic   [33:0] sb;
+    logic   [ERM_SB_W-1:0] sb;
     valid = issued_row(ERM_RD_LAT + ERM_L * flip.stage + target_step(flip), slot, row, tag, issued);
     // The copy presented in a restart cycle is dropped on its way
     if (valid !== design_valid(flip)) begin
