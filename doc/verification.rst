@@ -815,8 +815,9 @@ Test                        Mode, vectors, stalls               Stimulus and che
                             times, port ready                   widened exponents
 ``review_bt_vote``,         ``review`` (``bt_vote``),           Every bit of every copy of the voted B slice address flipped
 ``dp_review_bt_vote``       ``bt_vote``, ``dp_bt_vote``, 10%    once with a stage-major and once with a lane-major beat in the
-                                                                slice. Each flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0,
-                                                                no log and no protocol error, and every beat must be exact
+                                                                slice, on traffic without ``mx`` (LP formats 0 to 5). Each
+                                                                flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0, no log and
+                                                                no protocol error, and every beat must be exact
 ==========================  ==================================  ==============================================================
 
 The directed file is read by the MX parser, with the ``scale`` and ``word``
@@ -871,7 +872,8 @@ unclear is skipped.
 ``dv/tb/erm_mx_targets.py`` picks the registers of the first phase and of the
 bt vote from the one-lane flop list by these names. Only the voted B slice
 address is named in the design document, so the scale patterns follow the port
-names, and a kind that matches nothing fails its test at run time.
+names, with any generate scope between the unit and the register, and a kind
+that matches nothing fails its test at run time.
 
 ==================  ====================================================================================
 Kind                Registers
@@ -1468,9 +1470,13 @@ The seed ``bt-mx-staging`` draw (m87 to m97) takes the changed lines that name
 ``bt``, a write enable, a slot or beat hit or the ``mx`` step control, which
 gives the ``mx`` control of ``erm_stage.v`` (against ``unit-stage``) and eleven
 lines of ``erm_bhold.v`` (against ``unit-stage_buf``). Both tests kill all of
-them through their bound checkers. In ``erm_stage_buf.v`` the captured ``bt``
-rides in the voted slice address as a plain concatenation, which no operator
-applies to.
+them through their bound checkers, and ``unit-stage_buf`` also kills its rows
+by its own checks on a copy without the checkers. m87 is caught only by the
+stage checker, because the DP cell of ``unit-stage`` ignores ``mx``. In
+``erm_stage_buf.v`` the captured ``bt`` rides in the voted slice address as a
+plain concatenation, which no operator applies to.
+The block-scaled LP cell rewrote the lines of m20, m27 and m64, so those rows
+were removed, and no row is drawn yet on its new lines.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
