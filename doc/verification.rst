@@ -1475,8 +1475,12 @@ by its own checks on a copy without the checkers. m87 is caught only by the
 stage checker, because the DP cell of ``unit-stage`` ignores ``mx``. In
 ``erm_stage_buf.v`` the captured ``bt`` rides in the voted slice address as a
 plain concatenation, which no operator applies to.
-The block-scaled LP cell rewrote the lines of m20, m27 and m64, so those rows
-were removed, and no row is drawn yet on its new lines.
+The seed ``mx-cell`` draw (m98 to m105) takes eight of the lines of
+``erm_unpack_lp.v``, ``erm_align_lp.v`` and ``erm_dot4_lp.v`` that the
+block-scaled formats added and whose text names a new format, ``mx``, a scale
+or the negative-zero sum. ``unit-cell_lp`` kills the six unpack and alignment
+rows and ``unit-mul_lp`` the two dot unit rows. The block-scaled cell kept the
+lines of m20, m27 and m64, so those rows stay.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
