@@ -213,7 +213,12 @@ the held B write ``sbuf_bwr_*`` to all stages one cycle after the beat is
 taken. The B layout is recorded the same way. ``bt`` is read from the slot
 record through the fill pointer when the beat is taken and kept in the slice's
 voted address beside the slot and beat, because by the time the last beat is
-written the pointer already names the next packet, whose layout may differ. A slot's first row issues no earlier than two cycles after its last done
+written the pointer already names the next packet, whose layout may differ.
+For example, when a lane-major packet for slot 3 is followed at once by a
+stage-major packet for slot 4, beat 7 of slot 3 is written with ``bt`` set in
+the cycle that beat 0 of slot 4 is taken with ``bt`` clear.
+
+A slot's first row issues no earlier than two cycles after its last done
 pulse, so the row is in the RAM before it is read (``a_a_issue_unwritten`` and
 its C twin).
 
@@ -270,7 +275,9 @@ sequencer issues a slot's first row no earlier than two cycles after its last
 B done pulse, and the preload mark runs ``ERM_B_LOAD`` cycles ahead of the row,
 so stage 0 reads the entry at least one cycle after the last write. The bound
 checker of the held B store asserts that no preload reads an entry in the cycle
-it is written or before the packet that fills it has ended.
+it is written, and that no later beat of the packet that fills the entry
+writes it after a preload has read it. A new packet for the slot starts at
+beat 0 again.
 
 Stage
 -----
@@ -298,9 +305,22 @@ P3    Normalize, round (nearest even or stochastic), flush,       Magnitude resi
 ====  ==========================================================  ================================
 
 The stage keeps one pipeline of the sideband's control fields for M0 to P3
-under parity and drives each step's control (valid, format, modes) to all lanes
-as ``cell_ctl_*``. Step registers load only when the step holds a valid row,
+under parity and drives each step's control (valid, format, modes and ``mx``
+from sideband bit 50, ten bits in all) to all lanes as ``cell_ctl_*``. The DP
+cell ignores ``mx``. Step registers load only when the step holds a valid row,
 and the idle multiplier slices of 16-bit formats are held.
+
+In the LP build the row's two A scale bytes travel beside the A beat in skew
+registers of their own (``stg_ascale_skew_q``, ``stg_aspar_skew_q``), each byte
+with its parity bit, and load under the same valid bits. A stage carries a byte
+only while a later stage reads it. Stages 3 to 6 pass byte 1 alone and stage 7
+passes neither, and a dropped byte leaves as zero with good parity. At M0 every
+cell of stage s gets A scale byte s / 4 (``cell_ascale_m0``, ``cell_aspar_m0``)
+and the B scale of its own lane from the bank that the row selects
+(``cell_bscale_m0``, ``cell_bspar_m0``). The stage checks no scale itself. The
+cells check both parity bits on ``mx`` rows and report them as A (1) and B (2)
+parity, so a scale flip on a row without ``mx`` has no effect. The DP build has
+no scale registers and its cells take no scales.
 
 Each cell returns a vector of check types per step. The stage ORs every check
 of a row into the row's ``failed`` bit, which travels with the partial, and
@@ -401,7 +421,8 @@ INT8 and INT4. Elements are sign or zero extended by ``a_signed`` and
 ``b_signed``, and the result is (c + sum of exact products) modulo 2^32 as an
 INT32 pattern. A dword holds four INT8 elements or eight INT4 elements (element
 i in bits ``4i+3:4i``), so an INT4 stage is a DP8.5. Both raise no flags and
-ignore the denormal modes and ``sr``.
+ignore the denormal modes and ``sr``. INT8 with ``mx`` is MXINT8, a floating
+format with an FP32 result (section "Block scaling").
 
 Stochastic rounding
 ~~~~~~~~~~~~~~~~~~~
@@ -461,14 +482,15 @@ INT4 dot unit
 ~~~~~~~~~~~~~
 
 ``erm_dot4_lp`` sits in ``erm_mul_lp`` beside the four slices. It extends the
-eight A and B elements to 5 bits by ``a_signed`` and ``b_signed``, forms the
+eight A and B elements to 5 bits by ``a_signed`` and ``b_signed`` (an E2M1
+element enters as 2v instead, section "Block scaling"), forms the
 eight exact products in M0 and reduces them with a compressor tree over M0 and
 M1 to one carry-save pair, registered for P0. The dot sum lies between -960
 and 1,800, so the tree adds a bias of 2^12 and works on 12 bits with no carry
 lost, and P0 turns the bias into 2^24 with constant bits. The tree is a Dadda
 column compressor, because the row tree of the slices came out at about 2,800
 cells against 2,036 for these short rows (``make synth-cell_lp``). For an INT4
-row the slices are held
+row (and an E2M1 row) the slices are held
 by their enables and slice 0's outputs to P0 (pair, residue and mismatch) come
 from the dot unit instead, with (s + c) mod 2^24 equal to the dot sum as a
 24-bit pattern, so the alignment step takes it as a single INT8-style product
@@ -552,6 +574,44 @@ and 2), and every later cell register that holds a scale, the scale sum, the
 NaN-scale bit or an exponent that includes them has parity or residue, checked
 in the step that reads it.
 
+In the cell
+^^^^^^^^^^^
+
+Field tops travel through the cell as T + 512 in 10 bits. That holds every
+scaled top (about -280 to +290) and leaves 0 free for a zero addend, which
+stays below every real top. The adder and the rounder work out the FP32
+exponent in 11-bit signed arithmetic from L = E - 384, so a top above the FP32
+range takes the overflow path to infinity and one far below it takes the right
+shift below the denormal grid, where every bit becomes sticky.
+
+Unpack forms the scale sum XA + XB - 254 at M0 as a 10-bit two's complement
+value (zero without ``mx``) and the NaN-scale bit. Both are registered to M1
+and P0 under one parity bit (``cell_scale_par_m1``, ``cell_scale_par_p0``),
+checked as type 7 in each of those steps. In P0 the sum is added to every
+non-zero product top before the largest top is picked, so P1 to P3 only ever
+see scaled tops and need nothing new. The NaN-scale bit joins the NaN summary
+of the elements and the partial in P0.
+
+E2M3 and E3M2 take the E4M3 and E5M2 paths through the slices and the window
+(their products are 8 and 6 bits wide) with their own top offsets, and bits
+7:6 of each byte are never read.
+
+The exact sums come out of P0 in product slot 0. For E2M1 the dot unit turns
+every code into 2v in M0 (-0.5 and 0.5 become 0 under input flush), and its
+pair stands in for slice 0 as for INT4. For MXINT8 the four slices run as for
+INT8 with signed elements, and P0 compresses the four pairs into one with four
+levels of 3:2 counters. In both cases P0 adds P and P - 1 side by side and takes
+abs(P) as P or ~(P - 1), which with the sign of P becomes the addend. A zero P
+is found from the pair without the carry chain, because s + c is zero modulo
+2^24 exactly when every bit of s XOR c equals the OR of the two bits one place
+below. A zero P gives the slot top 0, so the partial alone sets E. P1 places
+abs(P) at the window top (11 bits for E2M1, 17 for MXINT8) and shifts it like
+any product.
+
+For example, MXINT8 with A = 0x80808080 and B = 0x80808080 gives P = 65,536,
+which needs all 17 bits, and with XA = XB = 127 the addend is 2^16 * 2^-12 =
+16.
+
 LP multiplier
 ~~~~~~~~~~~~~
 
@@ -571,8 +631,8 @@ example x = -3 and y = 5 give -15, residue 0, and a pair summing to 2^24 - 15,
 residue 1). ``mul_res_p0`` holds slice k's residue in bits 2k+1:2k (a product
 of -1 gives 2). Bit k of ``mul_res_err_p0`` is asserted when slice k's pair
 disagrees or the register holds the unused code 3, and the cell masks these
-bits with the row's valid and the slices in use, keeping bit 0 for an INT4 row,
-where it carries the dot unit's check. The one carry the M1 counters
+bits with the row's valid and the slices in use, keeping bit 0 for an INT4 or
+E2M1 row, where it carries the dot unit's check. The one carry the M1 counters
 can drop, at bit 24, moves the sum by 2^24 - 2^25, which is 2 mod 3, so it is
 detected like any single flip of the rows or the pair.
 
@@ -585,9 +645,13 @@ it is written, against a small predicted residue or parity register, and the
 result goes combinationally into ``cell_chk_<step>``, so no step is added.
 
 * Products (P1). r(P) = r(product) + P[23] for the resolved 24-bit product P,
-  because the pattern's sign bit weighs 2^24 more than it should.
+  because the pattern's sign bit weighs 2^24 more than it should. Slot 0 of an
+  E2M1 or MXINT8 row holds abs(P) instead, and its residue is the dot residue
+  or the sum of the four slice residues, negated when P is negative.
 * Alignment (P2). The window w = kept * 2^s + dropped gives r(kept) = (r(w) -
-  r(dropped)) * 2^s, plus 1 when the sticky OR sets bit 0. A negative term is
+  r(dropped)) * 2^s, plus 1 when the sticky OR sets bit 0. The exact sums
+  sit 37 (E2M1) or 31 (MXINT8) places up in the window, an odd distance, so
+  their window residue is minus the residue of abs(P). A negative term is
   the one's complement over 52 bits, which negates the residue because 2^52 - 1
   is a multiple of 3.
 * Adder (P3). The sum of r(term) - term[51] + carry over the five terms

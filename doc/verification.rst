@@ -34,6 +34,81 @@ negative zero result and correct rounding, and for INT8 the extremes and the
 INT32 wrap. Overflow is not required of FP16, E4M3 and E5M2, nor infinity times
 zero of E4M3.
 
+Block scaling and bt
+~~~~~~~~~~~~~~~~~~~~
+
+Every code of E2M1, E2M3 and E3M2 is decoded with and without input flush and
+compared with ml_dtypes (``float4_e2m1fn``, ``float6_e2m3fn``,
+``float6_e3m2fn``), and every E8M0 code with ``float8_e8m0fnu``. The command
+bits, format codes, TUSER widths, CONFIG bits, scale constants and the field
+tops of the E2M1 and MXINT8 sums are read from ``rtl/erm_dpas_defs.vh`` and
+must equal the model's. The products of every operand pair of the three formats
+are compared as for E4M3, and every E2M1 pair once more through the doubled
+integer codes the dot unit multiplies (2a times 2b, over 4). The product sums
+of 20,000 random MXINT8 and E2M1 dwords, one in seven of them cancelling, must
+equal a NumPy int32 dot product before scaling and sit below the field top that
+a random scale moves.
+
+Every stage of a new format or with ``mx`` is checked in exact rational
+arithmetic. Each product is multiplied by 2^(XA + XB - 254), E2M1 and MXINT8
+products enter as one exact sum and the other formats' products one by one,
+and every addend is cut at the 48-bit window below the largest field top with
+a sticky bit. A scale of 255 acts as a quiet NaN operand. The result and flags
+must equal the rounded window sum bit for bit. The result must also lie within
+half an ulp (one ulp with ``sr``) of the exact sum plus one window unit per
+addend, and may overflow only when the exact sum is that close to the
+threshold. The rule checks 15,000 random stages of each ``mx`` format (E4M3,
+E5M2, MXINT8, E2M1, E2M3 and E3M2), most of them with ``mx`` and with scales
+near 2^0, at both ends and at 255, and the 20,000 rows of each block-scaled
+cell set: ``mx`` (the six formats mixed), ``e2m1``, ``e2m3``, ``e3m2`` and
+``mxint8``.
+
+Each of these cell sets must reach every corner below at least five times per
+format: a NaN scale, alone and beside an invalid operation, a scale of 255
+without ``mx``, overflow and underflow caused by the scales, a sticky-only
+addend, exact cancellation, a negative zero result, zero products beside a -0
+partial, a denormal result, a stochastic result other than the nearest one,
+and for E2M3 and E3M2 set bits 7:6 in an element byte. MXINT8 need not reach
+a scale of 255 without ``mx``, because INT8 without ``mx`` is the integer path
+that these sets leave out, nor a negative zero result, because its zero product
+sum is +0.
+
+The transposed B load is checked by a round trip. For both builds, every lane
+count and 1, 2, 4 and 8 stages, a random B matrix is packed stage-major and
+lane-major with NumPy reshapes, and the model's held B store of either packet
+must hold the matrix, with the fields of missing lanes and stages dropped. The
+packets that the model builds back from the full matrix must be the same two.
+The worked example of the interface document (section "Operand layouts") and
+the places of XA and XB in the TUSER words are checked on their own.
+
+Whole ``bt`` and ``mx`` instructions are rebuilt from the port data by a second
+implementation: the B matrix from a reshape of the beats (transposed for
+``bt``), XB from the B TUSER bytes, and every row stage by stage through the
+exact rule above, a plain integer sum (INT8 and INT4 without ``mx``) or
+SoftFloat (DP). It runs on random streams of every format of each build, 60
+LP instructions, 15 more with 5 lanes and 80 DP, with ``bt`` on half, ``mx``
+on most instructions whose format takes it, ``sr`` on some, junk in the
+ignored bits 7:6, and random TUSER on half of the instructions without ``mx``.
+Each ``bt`` instruction is also sent with its stage-major packet and must give
+the same beats. The case file lines of ``bt``, ``mx`` and the scales (section
+"Case files") are checked the same way on a small case file, and the place of
+a lane-major dword, the scales and the command bits are checked directly.
+
+The review cases MX-1, MX-2 and MX-4 (document "Design review") are one-row
+instructions whose results are worked out apart from the model: exact
+cancellation beside a tiny or a huge partial in E2M1 and MXINT8, the sign of a
+zero product sum in every flush mode, and a NaN scale beside a signaling NaN,
+infinity times zero or a quiet NaN, as well as a scale of 255 that must be
+ignored without ``mx``. Each case is sent in both B layouts, and every lane
+must hold the worked value and flags with poison clear. ``erm_gen.py review``
+writes them as a vector file.
+
+The command group checks that ``mx`` is legal only with formats 2, 3, 4, 6, 7
+and 10 of the LP build and ``bt`` with every format of both builds, and that
+CONFIG reads 0xFA081000 (LP) and 0x4A080401 (DP). The vector file writer and
+reader are checked by a round trip, with and without TUSER fields, and the
+stream read back must give the same R lines through the model.
+
 Running the tests
 -----------------
 
@@ -86,6 +161,11 @@ Plusarg                     Default              Meaning
 ``+review=<name>``          none                 Review test
 ``+passes=<n>``             1                    Replays of the vector file
 ``+gapmin``, ``+gapmax``    100, 300             Fewest and most cycles between two faults
+``+btearly``                off                  Check that B beats were taken back to back and that every
+                                                 instruction issued as early as its B TLAST allows (stream)
+``+needbt``                 off                  Require ``bt`` in the stimulus: both layouts (rate), short,
+                                                 long and stray B packets of ``bt`` instructions (proto), a
+                                                 ``bt`` B packet open at every reset (reset)
 ==========================  ===================  ============================================================
 
 Vector files
@@ -95,16 +175,26 @@ Vector files
 ``<build>/vectors/<name>.vec``, with white space between fields, hex without
 ``0x`` and ``#`` starting a comment line.
 
-============================  ==========================================================================
-Line                          Fields
-============================  ==========================================================================
-``T <name>``                  Test name, the first line
-``I <cmd>``                   16 hex digits, starts an instruction block
-``A <tlast> <tid> <data>``    One A beat, 64 (LP) or 128 (DP) hex digits
-``B <tlast> <tid> <data>``    One B beat, 128 hex digits
-``C <tlast> <tid> <data>``    One C beat, 128 (LP) or 64 (DP) hex digits
-``R <tlast> <tuser> <data>``  One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of data
-============================  ==========================================================================
+====================================  ====================================================================
+Line                                  Fields
+====================================  ====================================================================
+``T <name>``                          Test name, the first line
+``I <cmd>``                           16 hex digits, starts an instruction block
+``A <tlast> <tid> <data> [<tuser>]``  One A beat, 64 (LP) or 128 (DP) hex digits, TUSER in 4 hex digits
+``B <tlast> <tid> <data> [<tuser>]``  One B beat, 128 hex digits, TUSER in 8 hex digits
+``C <tlast> <tid> <data>``            One C beat, 128 (LP) or 64 (DP) hex digits
+``R <tlast> <tuser> <data>``          One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of
+                                      data
+====================================  ====================================================================
+
+The TUSER field of an A or B line is optional and reads as zero when it is
+left out. The generator writes it on every A and B line of a set that holds a
+legal ``mx`` command, and elsewhere only where TUSER is not zero, as on the
+random scales that a command without ``mx`` must ignore. The testbench takes
+exactly 4 (A) or 8 (B) hex digits and fails on a TUSER field on a C line or on
+a fifth field, and the model's reader refuses a value wider than its port. The
+B data of a ``bt`` instruction is written lane-major, in the order the beats
+are sent.
 
 A malformed packet is simply the beats listed, and a C packet sent with a
 ``c_zero`` command is listed in that command's block. A poisoned beat has zero
@@ -113,11 +203,55 @@ not accumulated. The testbench frames each operand stream itself (interface
 document, section "Operand flow and ordering") to work out the ``PROTO_STATUS``
 the block must end with.
 
+Case files
+~~~~~~~~~~
+
+The directed sets are written from case files in ``dv/tests/cases``. Two
+parsers read them. The general one reads ``bf16_directed.txt``,
+``int4_directed.txt`` and ``dp_directed.txt``, whose headers describe the
+``instr``, ``fill`` and ``set`` lines for elements, and it also takes the modes
+``bt`` and ``mx`` and the scale lines ``xa`` and ``xb``. None of these three
+files uses them yet, and only the model check's own case file does. The MX
+parser reads ``mx_directed.txt`` alone. It takes the same ``instr``, ``fill``
+and ``set`` lines for elements, and sets scales and raw dwords with its own
+``scale`` and ``word`` lines. It accepts ``xa`` and ``xb`` lines too but never
+sends those scales, so a scale in ``mx_directed.txt`` must be given by a
+``scale`` line.
+
+==================================================  =========  ====================================================
+Line                                                Parser     Meaning
+==================================================  =========  ====================================================
+``instr <label> fmt=<f> rows=<m> [bt] [mx] ...``    Both       ``bt`` sends the B packet lane-major, ``mx`` sets
+                                                               command bit 15
+``set xa [row=<r>] [block=<g>] <x>``                General    E8M0 scale of block g of A row r
+``set xb [lane=<l>] [block=<g>] <x>``               General    E8M0 scale of block g of lane l
+``fill xa <x>``, ``fill xb <x>``                    General    Every A or every B scale
+``scale a [row=<r>] [blk=<g>] <x>``                 MX         E8M0 scale of block g of A row r
+``scale b [lane=<l>] [blk=<g>] <x>``                MX         E8M0 scale of block g of lane l
+``word a [row=<r>] [stage=<s>] <hex>``              MX         Whole A dword of row r and stage s as raw bits
+``word b [stage=<s>] [lane=<l>] <hex>``             MX         Whole B dword of stage s and lane l as raw bits
+==================================================  =========  ====================================================
+
+An index is a number, a range (``3-6``) or ``*``, which is also the default. A
+scale is a byte in decimal or with ``0x``, and the general parser also takes
+``random``. Every scale is 127 until it is set. With the general parser an
+instruction with ``mx`` or with any scale line sends all its scales on the A
+and B TUSER, and any other instruction sends TUSER zero. The MX parser sends
+the scales with every instruction, with or without ``mx``. For
+example, these lines give lanes 3 to 6 of an E2M1 instruction a B scale of 2^-7
+in block 0, which holds stages 0 to 3::
+
+    instr e2m1_scaled fmt=e2m1 rows=2 mx bt
+    fill a random
+    fill b random
+    fill c random
+    set xb lane=3-6 block=0 120
+
 Top-level tests
 ---------------
 
-Every LP test except ``fmt_random`` and ``review_fifo`` has a DP twin on
-binary64 and binary32 vectors, named with ``dp_`` in front (``dp_apb``) or in
+Every LP test of the table down to ``review_*``, except ``fmt_random`` and
+``review_fifo``, has a DP twin on binary64 and binary32 vectors, named with ``dp_`` in front (``dp_apb``) or in
 place of ``bf16_`` (``dp_directed``). The DP fault tests replay their vectors
 six times (cell tests twelve), because ``dp_random`` has fewer rows.
 
@@ -326,6 +460,50 @@ acceptance because it failed) needs two upsets in one register or a checker
 fault, and is waived with that reason in ``cover_points.txt``, so a hit fails
 the report.
 
+The transposed B load and block scaling add these ``cover property``
+statements.
+
+=====================================================  ===============================================================
+Cover                                                  Reached when
+=====================================================  ===============================================================
+``erm_bhold_sva.c_write_bt``                           A lane-major B write enables lanes of the held B store
+``erm_bhold_sva.c_write_bt_after_stage_major``         A lane-major write follows a stage-major one in the next cycle
+``erm_bhold_sva.c_write_stage_major_after_bt``         The same the other way round
+``erm_bhold_sva.c_pre_bt_entry``                       A preload reads an entry last written lane-major
+``erm_stage_buf_sva.c_bwr_bt_pointer_moved``           A B write leaves with a layout other than the one the fill
+                                                       pointer names by then (design review, BT-1)
+``erm_seq_sva.c_bfill_bt``                             A B packet of a ``bt`` slot ends
+``erm_seq_sva.c_mx_row``                               A valid row leaves the sequencer with ``mx`` on its sideband
+``erm_seq_sva.c_mx_restart``                           The row issued right after a restart belongs to an ``mx`` slot
+``erm_stage_sva.c_mx_row``                             A valid row with ``mx`` enters a stage
+=====================================================  ===============================================================
+
+Some unit tests require their own count of the same event. ``unit-stage_buf``
+needs lane-major writes, stage-major writes and writes with the pointer already
+on the other layout, and ``unit-seq`` needs ``bt`` B packets, ``mx`` rows and
+``mx`` rows of a replayed instruction on the sideband. ``unit-stage`` gives its
+DP rows a random ``mx`` bit, which the DP cell must ignore. The layout changes
+between consecutive writes and the preload of a lane-major entry are left to
+the top-level ``bt`` tests, ``bt_b2b`` above all.
+
+The testbench prints these counts of its own:
+
+=====================================================  ===============================================================
+Counts                                                 Printed by
+=====================================================  ===============================================================
+Short, long and stray B packets of ``bt`` commands     Proto mode with ``+needbt`` (``bt_proto``, ``dp_bt_proto``)
+Layout changes each way between B packets              ``+btearly`` (``bt_b2b``, ``dp_bt_b2b``)
+Resets with a ``bt`` B packet open, and with every     Reset mode with ``+needbt`` (``bt_reset``, ``dp_bt_reset``)
+port stalled as well
+``bt`` vote flips, with each layout in the slice       ``review_bt_vote``, ``dp_review_bt_vote``
+Flips and replays of the A scale skew, bank scale      ``fault_mx``, first phase, one line per kind
+and cell scale kinds
+Stored flips of A and B scales, with and without       ``fault_mx``, second phase
+``mx``
+=====================================================  ===============================================================
+
+Each of these tests also fails by itself when one of its counts is zero.
+
 Fault tests
 -----------
 
@@ -420,6 +598,50 @@ Registers                                              Flipped by
                                                        ``faults_directed_lp`` group ``dot4_rows``, campaign class ``dot_product``
 ``u_mul.u_dot.dot_s_q``, ``dot_c_q``, ``dot_res_q``    As the row above, with group ``dot4_pair``
 =====================================================  ================================================================================
+
+Transposed B load and scale state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the tests that flip each register that the transposed B load
+and block scaling added, or that now carries ``bt`` or ``mx``. The outcome of
+each flip is the one in the interface document's table of protected state,
+and the names are those of the flop list of ``erm_flops.py``.
+
+=========================================================  ====================================================================================
+Registers                                                  Flipped by
+=========================================================  ====================================================================================
+``u_ctl.u_stage_buf.u_b_port.u_skid.u_vote.vote_a_q``      ``review_bt_vote`` and ``dp_review_bt_vote`` (every bit of every copy, with a beat of
+to ``vote_c_q`` (write bit, slot, beat and ``bt`` of       each layout in the slice), ``unit-stage_buf`` (every bit of every voted copy, at
+the B write)                                               least twice), campaign class ``staging_control``
+Per-lane data and scale write enables of the held B        None. The checker asserts that they follow the B write inputs in the same cycle
+store (``bh_wr_data_we``, ``bh_wr_scale_we``)              (``a_wr_data_lanes``, ``a_wr_scale_lanes``), so they hold no state of their own,
+                                                           and a fault reaches them through the voted address above
+Scale bytes and parity in the A hold RAM                   ``fault_mx`` second phase (A side), campaign class ``a_hold``. ``fault_hold`` flips
+(``u_ctl.u_stage_buf.u_a_ram.ram_mem``, 306 bits)          data and parity bits only
+Scale bytes and parity in the held B entries               ``fault_mx`` second phase (B side), campaign class ``held_b_store``. ``fault_hold``
+(``g_stage[s].u_bhold.g_half[h].g_slot[k].bh_entry_q``)    flips data and parity bits only
+A scale skew (``g_stage[s].u_stage.g_ascale.g_group[g]``   ``unit-stage_lp`` flip sweep (group "A scale skew", flagged by the scale parity at
+``.g_keep.stg_ascale_skew_q``, ``stg_aspar_skew_q``)       the stage output), ``fault_mx`` first phase (kind ``a_scale_skew``)
+Bank scales (``g_stage[s].u_bhold.g_scale``                ``fault_mx`` first phase (kind ``bank_scale``)
+``.bh_bank0_scale_q``, ``bh_bank0_spar_q``, bank 1
+twins)
+Preload read of the scales (``g_stage[s].u_bhold``         None
+``.g_scale.bh_rd_scale_q``, ``bh_rd_spar_q``)
+Scale sum, NaN-scale bit and widened exponents of the      ``fault_mx`` first phase (kind ``cell_scale``), ``fault_cell_mx``. The sweep of
+lane cells                                                 ``unit-cell_lp`` flips every cell register, but all its rows run without ``mx``
+                                                           and with scales of 127
+Scale bytes and parity in the A and B port slices          Campaign class ``port_skid`` only
+(``u_ctl.u_stage_buf.u_a_port.u_skid.skid_data_q``,
+B twin)
+``bt`` and ``mx`` in the slot records                      ``unit-seq`` phase ``recflip`` (every bit of every copy), ``review_slot_records``,
+(``u_ctl.u_seq.u_slots.slt_rec_a_q`` to ``slt_rec_c_q``)   campaign class ``seq_voted``
+``mx`` (bit 50) and parity (bit 51) of the row             Flip sweeps of ``unit-stage`` and ``unit-stage_lp`` (sampled), campaign classes
+sideband in the sequencer, the skew registers and          ``seq_sideband``, ``sideband_skew`` and ``drain_sideband``. ``fault_transient`` and
+the drain                                                  ``fault_sr_int4`` do not aim at them
+=========================================================  ====================================================================================
+
+``fault_mx``, ``fault_cell_mx``, ``review_bt_vote`` and ``dp_review_bt_vote``
+are listed in ``dv/known_failures.txt`` (section "Block-scaled formats").
 
 Review tests
 ------------
@@ -545,11 +767,73 @@ instruction that does not leave within 3,000 cycles. At the end ``STATUS`` must
 be idle, ``CNT_RETIRED`` must count every instruction, ``PROTO_STATUS`` must be
 zero and ``FLAGS`` may hold no flag beyond those of the vectors.
 
+Transposed B load
+-----------------
+
+The ``bt`` tests run in both binaries, each LP test with a DP twin named with
+``dp_`` in front. They use every format of their build, which is BF16, FP16,
+E4M3, E5M2, INT8, INT4, E2M1, E2M3 and E3M2 without ``mx`` in the LP build,
+and binary64 and binary32 in the DP build. The generator lays out every lane-major packet from the interface
+document's table itself (``transpose_b``), apart from the model, and every beat
+is compared with the model's expected beat as in the other traffic tests.
+Every test ends with the register checks of "Checks of the traffic tests".
+
+================  ==========================================  ======================================================================
+Test              Mode, vectors, stalls                       Stimulus and checks
+================  ==========================================  ======================================================================
+``bt_equiv``      ``stream``, ``bt_equiv``, 10%               Every format with M = 1 and 8, with and without C, each instruction
+                                                              sent twice with the same operands and modes, stage-major and
+                                                              lane-major in random order (DP: two pairs per case), ``sr`` on half
+                                                              of the LP floating pairs. The generator stops unless both
+                                                              instructions of a pair give the same beats but for the tag.
+``bt_b2b``        ``stream``, ``bt_b2b``, none, ``+btearly``  160 instructions of one or two rows in random formats, layouts
+                                                              starting 0, 0, 1, 1, 0, 1 and random after that, C = 0 on 30%. See
+                                                              below.
+``rate_bt``       ``rate``, ``rate_bt``, none, ``+needbt``    1,000 back-to-back repeat-8 BF16 (DP: binary64) instructions with C,
+                                                              ``bt`` changing with probability one half at each instruction. Rules
+                                                              of ``rate`` and ``dp_rate``, and both layouts must be present.
+``bt_proto``      ``proto``, ``bt_proto``, 10%, ``+needbt``   The protocol error stream of ``proto_errors`` with ``bt`` on every
+                                                              instruction of the B packet errors and on three in four of the
+                                                              others. A complete B packet is laid out again lane-major, and a
+                                                              malformed one is sent as it is, because its data is never used.
+                                                              Short, long and stray B packets of ``bt`` instructions are required.
+``bt_reset``      ``reset``, ``bt_reset_traffic``, 10%,       100 random instructions of 1 to 8 rows, ``bt`` on three in four,
+                  ``+needbt``                                 random operand TUSER on 30%. Every reset must find a ``bt`` B packet
+                                                              open and every port stalled.
+``bt_mix_stall``  ``stream``, ``bt_mix_stall``, 30%           150 random instructions of 1 to 8 rows, ``bt`` on half, ``sr`` on
+                                                              half of the LP floating instructions and a seed on every LP
+                                                              command, C = 0 on 20%, random operand TUSER on 30%
+================  ==========================================  ======================================================================
+
+``bt_b2b`` runs with no stall on any port, so every B packet follows the one
+before without a gap. With ``+btearly`` the test requires that the B beats were
+taken in consecutive cycles from the first to the last, that the stream holds
+one B packet per instruction and at least one change of layout each way
+between neighbours, and that the first result beat of every instruction came
+the same number of cycles after its B TLAST, whichever its layout. A slot that
+issued late, or a beat written with its neighbour's layout (design review,
+BT-1), shows as a different delay or a wrong beat. The run prints the number of
+layout changes each way and the range of delays per layout.
+
+In ``bt_proto`` the testbench walks the B stream against the commands in
+order and counts the short and long B packets of ``bt`` instructions, and the
+stray B packets with a wrong TID that arrive while a ``bt`` instruction waits
+for its packet. Each count must be at least one, and the generator already
+refuses a stream without them.
+
+In ``bt_reset`` the search for a reset point first waits for a ``bt`` B packet
+open beside the conditions of "Reset in traffic", and settles for less after
+200 cycles. With ``+needbt`` every reset must nevertheless have found a ``bt``
+B packet open with the command, the A and C packets and a result beat all
+stalled, so a reset taken at a weaker point fails the test.
+
 Block-scaled formats
 --------------------
 
 The block-scaled tests run in the LP binary, and the two ``dp_`` tests in the
-DP binary. Their vector sets come from ``erm_gen.py`` like every other set. We
+DP binary. Every test of this section is listed in ``dv/known_failures.txt``,
+because it needs the scale ports of the stage and the block scaling of the LP
+cell. Their vector sets come from ``erm_gen.py`` like every other set. We
 pack the A and B TUSER scales and the lane-major B layout in the generator
 itself from the interface document, so a packing error in the model or the RTL
 shows up as a mismatch instead of agreeing with itself. Every A and B line of
@@ -577,14 +861,13 @@ Test                        Mode, vectors, stalls               Stimulus and che
                             times, port ready                   widened exponents
 ``review_bt_vote``,         ``review`` (``bt_vote``),           Every bit of every copy of the voted B slice address flipped
 ``dp_review_bt_vote``       ``bt_vote``, ``dp_bt_vote``, 10%    once with a stage-major and once with a lane-major beat in the
-                                                                slice. Each flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0,
-                                                                no log and no protocol error, and every beat must be exact
+                                                                slice, on traffic without ``mx`` (LP formats 0 to 5). Each
+                                                                flip must read ``CNT_CORR`` 1, ``CNT_UNCORR`` 0, no log and
+                                                                no protocol error, and every beat must be exact
 ==========================  ==================================  ==============================================================
 
-The directed file adds two modes (``mx`` and ``bt``) and two keywords to the
-syntax of ``bf16_directed.txt``. ``word a|b [row=R] [stage=S] [lane=L] HEX``
-sets whole dwords as raw bits, and ``scale a|b [row=R|lane=L] [blk=G] X`` sets
-an E8M0 scale, which is 127 unless set. Elements of E2M1, E2M3 and E3M2 are
+The directed file is read by the MX parser, with the ``scale`` and ``word``
+lines of section "Case files". Elements of E2M1, E2M3 and E3M2 are
 given as raw codes or as values the format holds exactly. The cases are:
 
 * the three review cases of block scaling (MX-1, MX-2 and MX-4): products of
@@ -635,7 +918,8 @@ unclear is skipped.
 ``dv/tb/erm_mx_targets.py`` picks the registers of the first phase and of the
 bt vote from the one-lane flop list by these names. Only the voted B slice
 address is named in the design document, so the scale patterns follow the port
-names, and a kind that matches nothing fails its test at run time.
+names, with any generate scope between the unit and the register, and a kind
+that matches nothing fails its test at run time.
 
 ==================  ====================================================================================
 Kind                Registers
@@ -660,13 +944,14 @@ Unit            Stimulus and checks
 ``apb_regs``    Every register, counter, the error log and the interrupt of ``erm_apb_regs``.
 ``seq``         ``erm_seq`` and ``erm_chk`` together, with records injected at chosen history taps. Phases ``random``, ``rate``,
                 ``credits``, ``illegal``, ``cmdparity``, ``recflip``, ``disable``, ``histidle``, ``pendidle``, ``restart``,
-                ``replayfail``, ``oldest``, ``pair``, ``allpoison``, ``backtoback``, ``lost``, ``histpar``, ``histpoison``, ``ctlflip``,
-                ``chkflip``, ``histsweep``, ``randfault``, ``cmdflip``, ``wraprestart`` and ``realloc``. ``cmdflip`` flips each of the 64
-                command bits and the parity bit once in a queued command, and ``histsweep`` flips random history taps and bits in traffic
-                with gaps and holds the replay to the limit. ``pendidle`` flips a history bit in the cycle in which the drain accepts the
-                last issued row, while the next instruction waits for its A operand, so that the checker only clears the history at the
-                pending restart (``c_pend_idle``). Each run writes its flop lists into the folder it was started in.
-                ``make unit-seq-seeds`` runs the bench at every seed in ``SEQ_SEEDS``, each in a folder of its own.
+                ``replayfail``, ``oldest``, ``pair``, ``allpoison``, ``backtoback``, ``btmx``, ``lost``, ``histpar``, ``histpoison``,
+                ``ctlflip``, ``chkflip``, ``histsweep``, ``randfault``, ``cmdflip``, ``wraprestart`` and ``realloc``. ``cmdflip`` flips
+                each of the 64 command bits and the parity bit once in a queued command, and ``histsweep`` flips random history taps and
+                bits in traffic with gaps and holds the replay to the limit. ``pendidle`` flips a history bit in the cycle in which the
+                drain accepts the last issued row, while the next instruction waits for its A operand, so that the checker only clears the
+                history at the pending restart (``c_pend_idle``). Each run writes its flop lists into the folder it was started in.
+                ``btmx`` sends ``bt`` and ``mx`` commands of every block-scaled format through restarts and needs a replayed ``mx``
+                row. ``make unit-seq-seeds`` runs the bench at every seed in ``SEQ_SEEDS``, each in a folder of its own.
 ``stage_buf``   ``erm_stage_buf`` and ``erm_bhold``. A beat is only taken while its own fill pointer is current. Every bit of every voted
                 copy and of the reset chains flipped in traffic at least twice, with no change to any write, read or packet end and one
                 ``sbuf_vote_fix`` pulse per voted-copy flip.
@@ -704,7 +989,8 @@ Unit            Stimulus and checks
                 design document fails.
 ``stage``       One DP ``erm_stage`` of 3 lanes at stage 5 driven from its ports, then a flip sweep of its registers, see below.
 ``stage_lp``    The same bench on one LP ``erm_stage`` of 2 lanes at stage 2, with rows of every LP format from the reference model,
-                INT4 and stochastic rows among them, and ``sr``, ``seed`` and the row index in the 51-bit sideband. The generator
+                INT4, stochastic and block-scaled rows among them, ``sr``, ``seed``, ``mx`` and the row index in the 52-bit
+                sideband, and the row's A scales and every lane's B scale on their ports. The generator
                 requires stochastic rows whose result changes with the stage, lane or row, and rows with equal lanes that differ only
                 through r.
 ``sym``         Lane and row symmetry of the LP block with INT4 among the formats and ``sr`` clear, see "Symmetry".
@@ -716,17 +1002,21 @@ first. ``gen_stage.py`` gives lane 0 the corners and SoftFloat reference of
 directed corners and 3,000 random rows (``+count``). The testbench puts faults
 on the ports and predicts the stage's answer: sideband parity, a wrong B tag or
 tag parity, A parity inside and outside the slice, B parity in the selected
-bank, partial and flags parity, and the failed bit coming in. Every cycle it
-compares the sideband, the A skew and the record of every step, and for every
-row the lane results, flags and failed bit with their parity. A fault class
-never injected fails the run. A bubble's flags are the stale lane flags and
+bank, partial and flags parity, and the failed bit coming in. In LP it also
+flips the parity of an A scale (the stage's own group or the other) and of a
+lane's B scale, which is an A (1) or B (2) parity error on ``mx`` rows and
+nothing on other rows, and the DP rows carry a random ``mx`` bit that the cells
+must ignore. Every cycle it compares the sideband, the A skew and the A scale
+skew, the scales at every LP cell's M0 ports and the record of every step, and
+for every row the lane results, flags and failed bit with their parity. A fault
+class never injected fails the run. A bubble's flags are the stale lane flags and
 are not compared, while the bound checker asserts them in every cycle.
 
 The flip sweep then lists the stage's registers with ``erm_flops.py`` and
 flips each kept bit on a live row, STEPS + 1 cycles into a burst of
 back-to-back rows, in three bursts. A flip that changes a row's result, flags,
-failed bit, sideband or a later A byte must be flagged by the check named for
-its register group. A flip that changes nothing is counted as flagged or as
+failed bit, sideband or a later A byte or A scale must be flagged by the check
+named for its register group. A flip that changes nothing is counted as flagged or as
 without effect. A register with no group, a group never flipped, an unparsed
 flop list line, or a flip flagged by another check fails the run, except that
 a control flip may show the lower type that the lane 0 cell raised in the same
@@ -736,6 +1026,7 @@ step.
 Registers                                                           Check
 ==================================================================  =============================================================
 A skew and its parity                                               A parity (1) of the stage that owns the byte
+A scale skew and its parity (LP)                                    A parity (1) of the stage that reads the scale, on ``mx`` rows
 Sideband skew                                                       Sideband parity (5) of the next stage
 ``stg_ctl_q``, ``stg_ctlpar_q``                                     Control parity (10) in the P3 record, lane 0
 ``stg_fail_m_q``, ``stg_pfailed_q``, ``stg_pflags_q``,              Flags parity (11) of the next stage
@@ -744,6 +1035,7 @@ Records                                                             None, a reco
 Lane result and flags registers                                     Partial parity (4) of the next stage in the same lane
 Random value registers (``u_sr``)                                   Type 7 in the P2 or type 9 in the P3 record, same lane
 Dot unit (``u_mul.u_dot``)                                          Multiplier residue (6) in the P0 record, same lane
+A scale skew (LP, ``g_ascale``)                                     A parity (1) of the stage that reads the scale
 ==================================================================  =============================================================
 
 Sampled sweeps
@@ -800,10 +1092,15 @@ which a row is in it, widened by one cycle on each side. Stage s starts at t0 +
 follows the arrival at t0 + 34 + M_LAT. Hold RAMs, held B stores, banks, port
 slices and the result FIFO are storage and have no window.
 
-A trial resets the block, plays the first six instructions of ``fault_mix_lp``
-(LP, with stochastic rounding and INT4 rows among its formats) or
-``dp_random`` (DP) with 10% operand stalls, and flips one bit, from the
-control population in 20% of the trials. Three trials in four draw the bit
+A trial resets the block, plays the eight instructions of ``fault_kinds_lp``
+or the six of ``fault_kinds_dp`` with 10% operand stalls, and flips one bit,
+from the control population in 20% of the trials. The LP set has a block-scaled
+row of every MX format (E4M3, E5M2, MXINT8, E2M1, E2M3 and E3M2, with random
+E8M0 scales near 2^0 and now and then the ends and the NaN code) beside BF16
+with stochastic rounding and INT4, and half of its instructions load B
+transposed. The DP set has the formats and row counts of the first six
+instructions of ``dp_random``, three of them with ``bt``. Both keep the row
+total of the sets used before, so a trial takes about as long. Three trials in four draw the bit
 uniformly over the population and are the only ones in the population figures,
 and every fourth draws a class first (``+classevery=4``). A register with a
 window is flipped while a row copy is in it, any other at a cycle drawn over
@@ -841,8 +1138,11 @@ trial ran with the wrong port setting, or a flip is refused.
 The report also sorts the trials by the kind of the row they were aimed at, with
 the detected share of each kind. The kind comes from the command word of the
 row's instruction in the vector file: nearest FP (formats 0 to 3 with ``sr``
-clear), stochastic FP (``sr`` set), INT8, INT4, binary64 or binary32. A register
-without a window is flipped at a drawn cycle and counts as no aimed row. The
+clear), stochastic FP (``sr`` set), MXFP8 E4M3 and MXFP8 E5M2 (formats 2 and 3
+with ``mx``, whatever ``sr``), INT8, MXINT8, INT4, E2M1, E2M3, E3M2, binary64 or
+binary32. A second table sorts the same trials into rows of ``bt`` and of
+``mx`` instructions and rows of neither, where a row with both counts on both
+lines. A register without a window is flipped at a drawn cycle and counts as no aimed row. The
 directed run names its aimed row and tag in the log. The random campaigns do
 not, so the report replays the campaign's draws from the seed, ``+controlpct``
 and ``+classevery`` (``FAULT_CONTROL_PERCENT`` and ``FAULT_CLASS_EVERY`` in
@@ -1071,8 +1371,10 @@ Symmetry
 The symmetry proof (``dv/formal/sym``) runs two LP copies of ``erm_dpas`` side
 by side from reset with 2 lanes and 1 stage (tasks ``column_*`` and ``row_*``)
 or 2 stages (``column2_*`` and ``row2_*``). Copy 2 gets the command, handshake
-timing and A stream of copy 1, but with lanes 0 and 1 of every B beat and C row
-exchanged (column tasks) or rows 0 and 1 of A and C exchanged (row tasks).
+timing and A stream of copy 1, but with B lanes 0 and 1 and their scales and
+lanes 0 and 1 of every C row exchanged (column tasks), or rows 0 and 1 of A
+with their scales and of C exchanged (row tasks). The B lanes are exchanged in
+the layout that ``bt`` selects.
 ``sym_check.sv`` compares the result streams cycle by cycle. With two stages
 the proof also covers the A skew, sideband and partial sum between the stages.
 
@@ -1088,8 +1390,10 @@ TUSER flags                            Equal on beats before r1 and from r2 on (
 =====================================  =================================================================================================
 
 In both copies the lane cell is replaced by ``erm_cell_lp_abs.sv``, which
-computes ``C + (A ^ {B[15:0], B[31:16]}) + controls`` and its byte parity with
-the real cell's timing, flags from the sum and no check ever set. It has the
+computes ``C + (A ^ {B[15:0], B[31:16]}) + controls + scales`` and its byte
+parity with the real cell's timing, flags from the sum and no check ever set.
+The scale term places the A scale and its parity bit above the B scale and its
+parity bit, whether or not ``mx`` is set. It has the
 real cell's stage, lane, ``sr``, seed and row ports and mixes them in only when
 ``sr`` is set.
 
@@ -1098,9 +1402,11 @@ only) and S3 (operand packets framed by the beat counts and carrying the
 command's tag) are also asserted. S2 accepts one command whose word is free
 except ``rep``, which is at most 1, and ``sr``, which is clear. Stochastic
 rounding draws r from the row and lane, so neither symmetry holds for it, and
-with ``sr`` free ``column_prove`` fails. The seed stays free, and a cover
-reaches a legal INT4 instruction with a non-zero seed. S4 makes operand bits outside the two lanes
-and the stages zero and leaves only bit 0 of every byte free inside them. S5
+with ``sr`` free ``column_prove`` fails. The seed, ``bt`` and ``mx`` stay free.
+Covers reach a legal INT4 instruction with a non-zero seed and legal
+instructions with ``bt`` and with ``mx``. S4 makes operand bits outside the two
+lanes and the stages zero and leaves only bit 0 of every byte free inside them.
+The scale bytes of the two lanes and of every A row are free in full. S5
 puts rows 0 and 1 inside the instruction in the row tasks. S6 starts registers
 and RAM rows without reset at zero in both copies (``setundef -init -zero``).
 The APB inputs are free and the same in both copies, and the read data,
@@ -1114,12 +1420,15 @@ depths of 30 and 34. Because of S4 and S6 a leak of never-written contents into
 a result is not seen, and because the cell never raises a check, replay, poison
 and the drain wait are not exercised. A copy of the RTL with bit 0 of lane 0's
 partial into stage 1 XORed with bit 0 of lane 1's must fail ``column2_prove``,
-which is checked by hand outside ``make formal``.
+which is checked by hand outside ``make formal``. So must a copy whose cells all
+take the B scale of lane 0 (``column_prove``) and one whose cells take the A
+scale of the previous row (``row_prove``).
 
 ``unit-sym`` runs the same checker as concurrent assertions on three copies
 with their real cells (``LANES`` = 2, ``STAGES`` = 1 by default). Copy 2 has
 the two lanes exchanged and copy 3 a random row pair of every instruction, over
-300 random instructions of every LP format with random stalls.
+300 random instructions of every LP format with random stalls, ``bt`` and
+``mx``, and the scales move with their lanes and rows.
 
 Coverage
 --------
@@ -1203,6 +1512,21 @@ transposed B load and block scaling, which are the format and ``mx`` decode and
 and it still does by its own checks on a copy whose file list leaves out
 ``erm_seq_sva.sv``.
 The new decode replaced the lines of m59 and m60, so those rows were removed.
+The seed ``bt-mx-staging`` draw (m87 to m97) takes the changed lines that name
+``bt``, a write enable, a slot or beat hit or the ``mx`` step control, which
+gives the ``mx`` control of ``erm_stage.v`` (against ``unit-stage``) and eleven
+lines of ``erm_bhold.v`` (against ``unit-stage_buf``). Both tests kill all of
+them through their bound checkers, and ``unit-stage_buf`` also kills its rows
+by its own checks on a copy without the checkers. m87 is caught only by the
+stage checker, because the DP cell of ``unit-stage`` ignores ``mx``. In
+``erm_stage_buf.v`` the captured ``bt`` rides in the voted slice address as a
+plain concatenation, which no operator applies to.
+The seed ``mx-cell`` draw (m98 to m105) takes eight of the lines of
+``erm_unpack_lp.v``, ``erm_align_lp.v`` and ``erm_dot4_lp.v`` that the
+block-scaled formats added and whose text names a new format, ``mx``, a scale
+or the negative-zero sum. ``unit-cell_lp`` kills the six unpack and alignment
+rows and ``unit-mul_lp`` the two dot unit rows. The block-scaled cell kept the
+lines of m20, m27 and m64, so those rows stay.
 ``erm_dpas.v``, ``erm_ctl.v``
 (wiring and instances only) and the RAM and reset wrappers are not drawn. The
 ``erm_stage.v`` rows run against ``unit-stage``, which drives one DP stage from
@@ -1378,8 +1702,9 @@ Scope limits
 
 No test or proof covers these cases.
 
-* LP formats other than BF16 in the protocol-error, reset, register and review
-  tests and in ``fault_double`` and ``fault_hold``, which run BF16 vectors only.
+* LP formats other than BF16 in the protocol-error, register and review tests
+  and in ``fault_double`` and ``fault_hold``, which run BF16 vectors only. Of
+  the reset tests, ``bt_reset`` runs every LP format.
 * Reset while ``irq`` is high.
 * The drain's bounded wait and its type 16 log at the top level, because no
   single flip at the top can lose a row copy (``unit-drain_wait`` only).
