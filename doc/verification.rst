@@ -161,7 +161,8 @@ Plusarg                     Default              Meaning
 ``+review=<name>``          none                 Review test
 ``+passes=<n>``             1                    Replays of the vector file
 ``+gapmin``, ``+gapmax``    100, 300             Fewest and most cycles between two faults
-``+btearly``                off                  Check that B beats were taken back to back and that every
+``+btearly``                off                  Check that B packets followed each other across a change of
+                                                 layout and that every
                                                  instruction issued as early as its B TLAST allows (stream)
 ``+needbt``                 off                  Require ``bt`` in the stimulus: both layouts (rate), short,
                                                  long and stray B packets of ``bt`` instructions (proto), a
@@ -391,52 +392,6 @@ and the rate is the result beats over the span, because a BF16 row is the 256
 MACs of peak. It prints ``MAC rate: X% of peak (256 MACs/cycle)`` and fails
 below 97.0%. ``dp_rate`` runs 1,000 binary64 instructions of M = 8 and prints
 ``FMA rate: X% of peak (32 FMAs/cycle)``, with the same limit.
-
-Transposed B load
-~~~~~~~~~~~~~~~~~
-
-The ``bt`` tests send B packets lane-major and stage-major side by side. The
-generator builds a lane-major packet from its stage-major twin with a
-transposition of its own, written from the layout tables of the interface
-document, and the model then reads it through its own ``bt`` path, so a wrong
-layout in either shows up as a mismatch. Every test has a DP twin
-(``dp_bt_equiv`` and so on) on binary64 and binary32.
-
-================  =====================================  =============================================================================
-Test (LP)         Mode, vectors, stalls                  Stimulus
-================  =====================================  =============================================================================
-``bt_equiv``      ``stream``, ``bt_equiv``, 10%          Each instruction twice with the same operands and modes, once in each layout,
-                                                         over every format of the build with M = 1 and 8, with and without C
-``bt_b2b``        ``stream``, ``bt_b2b``, none           160 instructions of one or two rows whose B packets run back to back, with both
-                                                         changes of layout (``+btearly``)
-``rate_bt``       ``rate``, ``rate_bt``, none            1,000 repeat-8 instructions of BF16 (DP: binary64), runs of each layout of
-                                                         random length (``+needbt``)
-``bt_proto``      ``proto``, ``bt_proto``, 10%           The ``proto_errors`` stream with ``bt`` on most commands and on every command
-                                                         whose B packet is short, long or preceded by a stray (``+needbt``)
-``bt_reset``      ``reset``, ``bt_reset_traffic``, 10%   100 random instructions, three in four with ``bt`` (``+needbt``)
-``bt_mix_stall``  ``stream``, ``bt_mix_stall``, 30%      150 random instructions, half with ``bt``, every format, stochastic rounding
-                                                         and INT4 among them, and random operand TUSER on a third
-================  =====================================  =============================================================================
-
-The generator stops when a ``bt_equiv`` pair differs in any result beat (data,
-TUSER other than the tag, and TLAST) or is poisoned, so the test compares the
-block against two equal expectations. It also stops when ``bt_mix_stall`` lacks
-a format of the build with or without ``bt``, or (LP) a stochastic instruction
-with ``bt``.
-
-With ``+btearly`` both stalls must be zero. At least one B packet of each
-layout must start in the cycle after the TLAST of a packet of the other, and
-the cycles from each instruction's B TLAST to its first result beat must be
-the same for every instruction of both layouts. B is the last operand of every
-instruction in this stream, so each instruction issues as soon as its B packet
-allows, and a lane-major packet must not delay its instruction. The B stream
-is not gapless in the DP build, because ten slots do not cover a 4-beat packet
-per instruction and the 42 cycles from B TLAST to the first result.
-
-With ``+needbt`` the ``proto`` test requires a short, a long and a stray B
-packet of a ``bt`` command, the ``rate`` test a mix of both layouts, and the
-``reset`` test a half-written ``bt`` B packet with every port stalled at every
-reset.
 
 Cover points
 ~~~~~~~~~~~~
@@ -805,15 +760,16 @@ Test              Mode, vectors, stalls                       Stimulus and check
                                                               command, C = 0 on 20%, random operand TUSER on 30%
 ================  ==========================================  ======================================================================
 
-``bt_b2b`` runs with no stall on any port, so every B packet follows the one
-before without a gap. With ``+btearly`` the test requires that the B beats were
-taken in consecutive cycles from the first to the last, that the stream holds
-one B packet per instruction and at least one change of layout each way
-between neighbours, and that the first result beat of every instruction came
+``bt_b2b`` runs with no stall on any port. With ``+btearly`` the test
+requires one B packet per instruction, at least one packet of each layout that
+starts in the cycle after the TLAST of a packet of the other layout, and that the first result beat of every instruction came
 the same number of cycles after its B TLAST, whichever its layout. A slot that
 issued late, or a beat written with its neighbour's layout (design review,
 BT-1), shows as a different delay or a wrong beat. The run prints the number of
-layout changes each way and the range of delays per layout.
+such back-to-back changes each way and the range of delays per layout. The B
+stream is gapless in the LP build but not in the DP build, where ten slots do
+not cover a 4-beat packet per instruction and the 42 cycles from B TLAST to the
+first result.
 
 In ``bt_proto`` the testbench walks the B stream against the commands in
 order and counts the short and long B packets of ``bt`` instructions, and the
