@@ -115,17 +115,13 @@ module erm_tb_top
       .s_a_tdata  (s_a_tdata),
       .s_a_tlast  (s_a_tlast),
       .s_a_tid    (s_a_tid),
-`ifndef ERM_TB_NO_TUSER
       .s_a_tuser  (s_a_tuser),
-`endif
       .s_b_tvalid (s_b_tvalid),
       .s_b_tready (s_b_tready),
       .s_b_tdata  (s_b_tdata),
       .s_b_tlast  (s_b_tlast),
       .s_b_tid    (s_b_tid),
-`ifndef ERM_TB_NO_TUSER
       .s_b_tuser  (s_b_tuser),
-`endif
       .s_c_tvalid (s_c_tvalid),
       .s_c_tready (s_c_tready),
       .s_c_tdata  (s_c_tdata),
