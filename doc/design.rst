@@ -270,14 +270,34 @@ every stage, with one parity bit each, so an LP entry holds 8 scale bits and a
 parity bit per lane (a half-lane array grows to 3,600 bits). The preload copies
 the scales into the bank beside the data under the same tag.
 
-A lane-major packet writes stage 0 last, and stage 0 preloads first. The
-sequencer issues a slot's first row no earlier than two cycles after its last
-B done pulse, and the preload mark runs ``ERM_B_LOAD`` cycles ahead of the row,
-so stage 0 reads the entry at least one cycle after the last write. The bound
-checker of the held B store asserts that no preload reads an entry in the cycle
-it is written, and that no later beat of the packet that fills the entry
-writes it after a preload has read it. A new packet for the slot starts at
-beat 0 again.
+The scales sit above the data and its parity in an A row and in each half-lane
+entry of the LP build. Lane i of a half-lane entry is lane i of the lower half
+or lane 8 + i of the upper one.
+
+================  =========  ======================================================
+Storage (LP)      Bits       Contents
+================  =========  ======================================================
+A row             255:0      A data, the dword of stage s at bits ``32s+31:32s``
+A row             271:256    A scales, group g at bits ``256+8g+7:256+8g``
+A row             303:272    Byte parity of the data
+A row             305:304    Parity of the scales, bit 304 + g for group g
+Half-lane entry   255:0      Dword of lane i at bits ``32i+31:32i``
+Half-lane entry   287:256    Byte parity, lane i at bits ``256+4i+3:256+4i``
+Half-lane entry   351:288    Scale of lane i for the stage's block at ``288+8i+7:288+8i``
+Half-lane entry   359:352    Scale parity, lane i at bit 352 + i
+================  =========  ======================================================
+
+In the DP build an A row is the 512 data bits and their 64 parity bits, and a
+half-lane entry of two lanes is 128 data bits and their 16 parity bits.
+
+A lane-major packet fills the entry of every stage only with its last beat, and
+stage 0 preloads first. The sequencer issues a slot's first row no earlier than
+two cycles after its last B done pulse, and the preload mark runs
+``ERM_B_LOAD`` cycles ahead of the row, so stage 0 reads the entry at least one
+cycle after the last write. The bound checker of the held B store asserts that
+no preload reads an entry in the cycle it is written, and that no later beat of
+the packet that fills the entry writes it after a preload has read it. A new
+packet for the slot starts at beat 0 again.
 
 Stage
 -----
