@@ -208,6 +208,13 @@ module erm_bhold #(
     end
   endgenerate
 
+  generate
+    if (SCALES == 0) begin : g_rd_no_scale
+      assign bh_rd_scale = {S_W{1'b0}};
+      assign bh_rd_spar  = {LANES{1'b0}};
+    end
+  endgenerate
+
   // Preload read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
