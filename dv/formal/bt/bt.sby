@@ -1,6 +1,7 @@
-# Unbounded at four LP lanes and two DP lanes, all eight stages and ten slots.
-# The cover tasks reach a packet of each layout whose last beat is written
-# while the pointer names the other layout.
+# Unbounded at four LP lanes and two DP lanes, all eight stages and ten slots,
+# with no preload mark, so the banks are not part of the proof. The cover
+# tasks reach a packet of each layout whose last beat is written while the
+# pointer names the other layout. LP takes about 10 minutes, DP about 5.
 [tasks]
 lp_prove lp prove
 dp_prove dp prove
