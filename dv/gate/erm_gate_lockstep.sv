@@ -19,11 +19,13 @@ module erm_gate_lockstep #(
     input wire [           A_W-1:0] s_a_tdata,
     input wire                      s_a_tlast,
     input wire [               7:0] s_a_tid,
+    input wire [              15:0] s_a_tuser,
     input wire                      s_b_tvalid,
     input wire                      s_b_tready,
     input wire [             511:0] s_b_tdata,
     input wire                      s_b_tlast,
     input wire [               7:0] s_b_tid,
+    input wire [              31:0] s_b_tuser,
     input wire                      s_c_tvalid,
     input wire                      s_c_tready,
     input wire [           C_W-1:0] s_c_tdata,
@@ -48,14 +50,19 @@ module erm_gate_lockstep #(
     input wire                      sbuf_bwr_valid,
     input wire [               3:0] sbuf_bwr_slot,
     input wire [               2:0] sbuf_bwr_beat,
+    input wire                      sbuf_bwr_bt,
     input wire [             511:0] sbuf_bwr_data,
     input wire [              63:0] sbuf_bwr_par,
-    input wire [              50:0] seq_sb,
+    input wire [              31:0] sbuf_bwr_scale,
+    input wire [               3:0] sbuf_bwr_spar,
+    input wire [              51:0] seq_sb,
     input wire [           A_W-1:0] sbuf_a_row,
     input wire [         A_W/8-1:0] sbuf_apar_row,
+    input wire [              15:0] sbuf_ascale_row,
+    input wire [               1:0] sbuf_aspar_row,
     input wire [  LANES*LANE_W-1:0] sbuf_c_row,
     input wire [LANES*LANE_W/8-1:0] sbuf_cpar_row,
-    input wire [              50:0] drn_sb_in,
+    input wire [              51:0] drn_sb_in,
     input wire [  LANES*LANE_W-1:0] drn_p_in,
     input wire [LANES*LANE_W/8-1:0] drn_ppar_in,
     input wire [               3:0] drn_flags_in,
@@ -96,70 +103,82 @@ module erm_gate_lockstep #(
   wire                      gate_bwr_valid;
   wire [               3:0] gate_bwr_slot;
   wire [               2:0] gate_bwr_beat;
+  wire                      gate_bwr_bt;
   wire [             511:0] gate_bwr_data;
   wire [              63:0] gate_bwr_par;
-  wire [              50:0] gate_seq_sb;
+  wire [              31:0] gate_bwr_scale;
+  wire [               3:0] gate_bwr_spar;
+  wire [              51:0] gate_seq_sb;
   wire [           A_W-1:0] gate_a_row;
   wire [         A_W/8-1:0] gate_apar_row;
+  wire [              15:0] gate_ascale_row;
+  wire [               1:0] gate_aspar_row;
   wire [  LANES*LANE_W-1:0] gate_c_row;
   wire [LANES*LANE_W/8-1:0] gate_cpar_row;
 
   erm_ctl_netlist u_netlist (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_cmd_valid   (s_cmd_valid),
-      .s_cmd_ready   (gate_s_cmd_ready),
-      .s_cmd_data    (s_cmd_data),
-      .s_a_tvalid    (s_a_tvalid),
-      .s_a_tready    (gate_s_a_tready),
-      .s_a_tdata     (s_a_tdata),
-      .s_a_tlast     (s_a_tlast),
-      .s_a_tid       (s_a_tid),
-      .s_b_tvalid    (s_b_tvalid),
-      .s_b_tready    (gate_s_b_tready),
-      .s_b_tdata     (s_b_tdata),
-      .s_b_tlast     (s_b_tlast),
-      .s_b_tid       (s_b_tid),
-      .s_c_tvalid    (s_c_tvalid),
-      .s_c_tready    (gate_s_c_tready),
-      .s_c_tdata     (s_c_tdata),
-      .s_c_tlast     (s_c_tlast),
-      .s_c_tid       (s_c_tid),
-      .m_r_tvalid    (gate_m_r_tvalid),
-      .m_r_tready    (m_r_tready),
-      .m_r_tdata     (gate_m_r_tdata),
-      .m_r_tuser     (gate_m_r_tuser),
-      .m_r_tlast     (gate_m_r_tlast),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .prdata        (gate_prdata),
-      .pready        (gate_pready),
-      .pslverr       (gate_pslverr),
-      .irq           (gate_irq),
-      .rst_n_sync    (gate_rst_n_sync),
-      .sbuf_bwr_valid(gate_bwr_valid),
-      .sbuf_bwr_slot (gate_bwr_slot),
-      .sbuf_bwr_beat (gate_bwr_beat),
-      .sbuf_bwr_data (gate_bwr_data),
-      .sbuf_bwr_par  (gate_bwr_par),
-      .seq_sb        (gate_seq_sb),
-      .sbuf_a_row    (gate_a_row),
-      .sbuf_apar_row (gate_apar_row),
-      .sbuf_c_row    (gate_c_row),
-      .sbuf_cpar_row (gate_cpar_row),
-      .drn_sb_in     (drn_sb_in),
-      .drn_p_in      (drn_p_in),
-      .drn_ppar_in   (drn_ppar_in),
-      .drn_flags_in  (drn_flags_in),
-      .drn_failed_in (drn_failed_in),
-      .drn_fpar_in   (drn_fpar_in),
-      .stg_rec_det   (stg_rec_det),
-      .stg_rec_lane  (stg_rec_lane),
-      .stg_rec_type  (stg_rec_type)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_cmd_valid    (s_cmd_valid),
+      .s_cmd_ready    (gate_s_cmd_ready),
+      .s_cmd_data     (s_cmd_data),
+      .s_a_tvalid     (s_a_tvalid),
+      .s_a_tready     (gate_s_a_tready),
+      .s_a_tdata      (s_a_tdata),
+      .s_a_tlast      (s_a_tlast),
+      .s_a_tid        (s_a_tid),
+      .s_a_tuser      (s_a_tuser),
+      .s_b_tvalid     (s_b_tvalid),
+      .s_b_tready     (gate_s_b_tready),
+      .s_b_tdata      (s_b_tdata),
+      .s_b_tlast      (s_b_tlast),
+      .s_b_tid        (s_b_tid),
+      .s_b_tuser      (s_b_tuser),
+      .s_c_tvalid     (s_c_tvalid),
+      .s_c_tready     (gate_s_c_tready),
+      .s_c_tdata      (s_c_tdata),
+      .s_c_tlast      (s_c_tlast),
+      .s_c_tid        (s_c_tid),
+      .m_r_tvalid     (gate_m_r_tvalid),
+      .m_r_tready     (m_r_tready),
+      .m_r_tdata      (gate_m_r_tdata),
+      .m_r_tuser      (gate_m_r_tuser),
+      .m_r_tlast      (gate_m_r_tlast),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .prdata         (gate_prdata),
+      .pready         (gate_pready),
+      .pslverr        (gate_pslverr),
+      .irq            (gate_irq),
+      .rst_n_sync     (gate_rst_n_sync),
+      .sbuf_bwr_valid (gate_bwr_valid),
+      .sbuf_bwr_slot  (gate_bwr_slot),
+      .sbuf_bwr_beat  (gate_bwr_beat),
+      .sbuf_bwr_bt    (gate_bwr_bt),
+      .sbuf_bwr_data  (gate_bwr_data),
+      .sbuf_bwr_par   (gate_bwr_par),
+      .sbuf_bwr_scale (gate_bwr_scale),
+      .sbuf_bwr_spar  (gate_bwr_spar),
+      .seq_sb         (gate_seq_sb),
+      .sbuf_a_row     (gate_a_row),
+      .sbuf_apar_row  (gate_apar_row),
+      .sbuf_ascale_row(gate_ascale_row),
+      .sbuf_aspar_row (gate_aspar_row),
+      .sbuf_c_row     (gate_c_row),
+      .sbuf_cpar_row  (gate_cpar_row),
+      .drn_sb_in      (drn_sb_in),
+      .drn_p_in       (drn_p_in),
+      .drn_ppar_in    (drn_ppar_in),
+      .drn_flags_in   (drn_flags_in),
+      .drn_failed_in  (drn_failed_in),
+      .drn_fpar_in    (drn_fpar_in),
+      .stg_rec_det    (stg_rec_det),
+      .stg_rec_lane   (stg_rec_lane),
+      .stg_rec_type   (stg_rec_type)
   );
 
   longint cycle;
@@ -181,7 +200,7 @@ module erm_gate_lockstep #(
   // Control outputs match in every cycle. A data word is compared only with
   // its valid, because registers without reset start from different random
   // values in the two copies.
-  wire [60:0] gate_control = {
+  wire [61:0] gate_control = {
     gate_s_cmd_ready,
     gate_s_a_tready,
     gate_s_b_tready,
@@ -194,7 +213,7 @@ module erm_gate_lockstep #(
     gate_bwr_valid,
     gate_seq_sb
   };
-  wire [60:0] rtl_control = {
+  wire [61:0] rtl_control = {
     s_cmd_ready,
     s_a_tready,
     s_b_tready,
@@ -215,10 +234,10 @@ module erm_gate_lockstep #(
         $error(
             "gate: control output differs from the RTL in cycle %0d, readies cmd a b c %b, RTL %b, tvalid pready pslverr irq rst_n_sync bwr_valid %b, RTL %b, seq_sb %h, RTL %h",
             cycle,
-            gate_control[60:57],
-            rtl_control[60:57],
-            gate_control[56:51],
-            rtl_control[56:51],
+            gate_control[61:58],
+            rtl_control[61:58],
+            gate_control[57:52],
+            rtl_control[57:52],
             gate_seq_sb,
             seq_sb
         );
@@ -243,16 +262,24 @@ module erm_gate_lockstep #(
               m_r_tlast
           );
       if (sbuf_bwr_valid)
-        assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_data, gate_bwr_par} ==
-                {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_data, sbuf_bwr_par})
+        assert ({gate_bwr_slot, gate_bwr_beat, gate_bwr_bt, gate_bwr_data, gate_bwr_par,
+                 gate_bwr_scale, gate_bwr_spar} ==
+                {sbuf_bwr_slot, sbuf_bwr_beat, sbuf_bwr_bt, sbuf_bwr_data, sbuf_bwr_par,
+                 sbuf_bwr_scale, sbuf_bwr_spar})
         else
           $error(
-              "gate: held B write differs from the RTL in cycle %0d, slot %0d beat %0d, RTL slot %0d beat %0d, bytes differing:%s, parity bits differing:%s",
+              "gate: held B write differs from the RTL in cycle %0d, slot %0d beat %0d bt %b scale %h parity %h, RTL slot %0d beat %0d bt %b scale %h parity %h, bytes differing:%s, parity bits differing:%s",
               cycle,
               gate_bwr_slot,
               gate_bwr_beat,
+              gate_bwr_bt,
+              gate_bwr_scale,
+              gate_bwr_spar,
               sbuf_bwr_slot,
               sbuf_bwr_beat,
+              sbuf_bwr_bt,
+              sbuf_bwr_scale,
+              sbuf_bwr_spar,
               byte_list(
                   1024'(gate_bwr_data), 1024'(sbuf_bwr_data), 64
               ),
@@ -301,7 +328,8 @@ module erm_gate_lockstep #(
   longint c_load_cycle;
   wire [ERM_HOLD_AW-1:0] issue_addr = {seq_iss_slot, seq_iss_row};
 
-  assign a_differs = {gate_a_row, gate_apar_row} != {sbuf_a_row, sbuf_apar_row};
+  assign a_differs = {gate_a_row, gate_apar_row, gate_ascale_row, gate_aspar_row} !=
+      {sbuf_a_row, sbuf_apar_row, sbuf_ascale_row, sbuf_aspar_row};
   assign c_differs = {gate_c_row, gate_cpar_row} != {sbuf_c_row, sbuf_cpar_row};
 
   always @(posedge clk or negedge rst_n) begin
@@ -476,6 +504,8 @@ module erm_gate_lockstep #(
              1024'(gate_a_row), 1024'(sbuf_a_row), A_W / 8));
     $display("gate:   A parity bits differing:%s", bit_list(128'(gate_apar_row),
                                                             128'(sbuf_apar_row), A_W / 8));
+    $display("gate:   A scale %h parity %b, RTL %h parity %b", gate_ascale_row, gate_aspar_row,
+             sbuf_ascale_row, sbuf_aspar_row);
     $display("gate:   C row %s", c_text);
     $display("gate:   C bytes differing:%s", byte_list(1024'(gate_c_row), 1024'(sbuf_c_row),
                                                        C_ROW_W / 8));

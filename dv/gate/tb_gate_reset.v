@@ -33,71 +33,83 @@ module tb_gate_reset;
   wire             sbuf_bwr_valid;
   wire [      3:0] sbuf_bwr_slot;
   wire [      2:0] sbuf_bwr_beat;
+  wire             sbuf_bwr_bt;
   wire [    511:0] sbuf_bwr_data;
   wire [     63:0] sbuf_bwr_par;
-  wire [     50:0] seq_sb;
+  wire [     31:0] sbuf_bwr_scale;
+  wire [      3:0] sbuf_bwr_spar;
+  wire [     51:0] seq_sb;
   wire [  A_W-1:0] sbuf_a_row;
   wire [A_W/8-1:0] sbuf_apar_row;
+  wire [     15:0] sbuf_ascale_row;
+  wire [      1:0] sbuf_aspar_row;
   wire [  P_W-1:0] sbuf_c_row;
   wire [P_W/8-1:0] sbuf_cpar_row;
 
   // Every input idle and known, the state is left unknown
   erm_ctl u_ctl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_cmd_valid   (1'b0),
-      .s_cmd_ready   (s_cmd_ready),
-      .s_cmd_data    (64'd0),
-      .s_a_tvalid    (1'b0),
-      .s_a_tready    (s_a_tready),
-      .s_a_tdata     ({A_W{1'b0}}),
-      .s_a_tlast     (1'b0),
-      .s_a_tid       (8'd0),
-      .s_b_tvalid    (1'b0),
-      .s_b_tready    (s_b_tready),
-      .s_b_tdata     (512'd0),
-      .s_b_tlast     (1'b0),
-      .s_b_tid       (8'd0),
-      .s_c_tvalid    (1'b0),
-      .s_c_tready    (s_c_tready),
-      .s_c_tdata     ({C_W{1'b0}}),
-      .s_c_tlast     (1'b0),
-      .s_c_tid       (8'd0),
-      .m_r_tvalid    (m_r_tvalid),
-      .m_r_tready    (1'b1),
-      .m_r_tdata     (m_r_tdata),
-      .m_r_tuser     (m_r_tuser),
-      .m_r_tlast     (m_r_tlast),
-      .psel          (1'b0),
-      .penable       (1'b0),
-      .pwrite        (1'b0),
-      .paddr         (12'd0),
-      .pwdata        (32'd0),
-      .pstrb         (4'd0),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq),
-      .rst_n_sync    (rst_n_sync),
-      .sbuf_bwr_valid(sbuf_bwr_valid),
-      .sbuf_bwr_slot (sbuf_bwr_slot),
-      .sbuf_bwr_beat (sbuf_bwr_beat),
-      .sbuf_bwr_data (sbuf_bwr_data),
-      .sbuf_bwr_par  (sbuf_bwr_par),
-      .seq_sb        (seq_sb),
-      .sbuf_a_row    (sbuf_a_row),
-      .sbuf_apar_row (sbuf_apar_row),
-      .sbuf_c_row    (sbuf_c_row),
-      .sbuf_cpar_row (sbuf_cpar_row),
-      .drn_sb_in     (51'd0),
-      .drn_p_in      ({P_W{1'b0}}),
-      .drn_ppar_in   ({P_W / 8{1'b0}}),
-      .drn_flags_in  (4'd0),
-      .drn_failed_in (1'b0),
-      .drn_fpar_in   (1'b0),
-      .stg_rec_det   ({STAGES * STEPS{1'b0}}),
-      .stg_rec_lane  ({STAGES * STEPS * 4{1'b0}}),
-      .stg_rec_type  ({STAGES * STEPS * 4{1'b0}})
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_cmd_valid    (1'b0),
+      .s_cmd_ready    (s_cmd_ready),
+      .s_cmd_data     (64'd0),
+      .s_a_tvalid     (1'b0),
+      .s_a_tready     (s_a_tready),
+      .s_a_tdata      ({A_W{1'b0}}),
+      .s_a_tlast      (1'b0),
+      .s_a_tid        (8'd0),
+      .s_a_tuser      (16'd0),
+      .s_b_tvalid     (1'b0),
+      .s_b_tready     (s_b_tready),
+      .s_b_tdata      (512'd0),
+      .s_b_tlast      (1'b0),
+      .s_b_tid        (8'd0),
+      .s_b_tuser      (32'd0),
+      .s_c_tvalid     (1'b0),
+      .s_c_tready     (s_c_tready),
+      .s_c_tdata      ({C_W{1'b0}}),
+      .s_c_tlast      (1'b0),
+      .s_c_tid        (8'd0),
+      .m_r_tvalid     (m_r_tvalid),
+      .m_r_tready     (1'b1),
+      .m_r_tdata      (m_r_tdata),
+      .m_r_tuser      (m_r_tuser),
+      .m_r_tlast      (m_r_tlast),
+      .psel           (1'b0),
+      .penable        (1'b0),
+      .pwrite         (1'b0),
+      .paddr          (12'd0),
+      .pwdata         (32'd0),
+      .pstrb          (4'd0),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .rst_n_sync     (rst_n_sync),
+      .sbuf_bwr_valid (sbuf_bwr_valid),
+      .sbuf_bwr_slot  (sbuf_bwr_slot),
+      .sbuf_bwr_beat  (sbuf_bwr_beat),
+      .sbuf_bwr_bt    (sbuf_bwr_bt),
+      .sbuf_bwr_data  (sbuf_bwr_data),
+      .sbuf_bwr_par   (sbuf_bwr_par),
+      .sbuf_bwr_scale (sbuf_bwr_scale),
+      .sbuf_bwr_spar  (sbuf_bwr_spar),
+      .seq_sb         (seq_sb),
+      .sbuf_a_row     (sbuf_a_row),
+      .sbuf_apar_row  (sbuf_apar_row),
+      .sbuf_ascale_row(sbuf_ascale_row),
+      .sbuf_aspar_row (sbuf_aspar_row),
+      .sbuf_c_row     (sbuf_c_row),
+      .sbuf_cpar_row  (sbuf_cpar_row),
+      .drn_sb_in      (52'd0),
+      .drn_p_in       ({P_W{1'b0}}),
+      .drn_ppar_in    ({P_W / 8{1'b0}}),
+      .drn_flags_in   (4'd0),
+      .drn_failed_in  (1'b0),
+      .drn_fpar_in    (1'b0),
+      .stg_rec_det    ({STAGES * STEPS{1'b0}}),
+      .stg_rec_lane   ({STAGES * STEPS * 4{1'b0}}),
+      .stg_rec_type   ({STAGES * STEPS * 4{1'b0}})
   );
 
   // 400 MHz
@@ -167,14 +179,19 @@ module tb_gate_reset;
       check_control("sbuf_bwr_valid", count_x(sbuf_bwr_valid));
       check_control("sbuf_bwr_slot", count_x(sbuf_bwr_slot));
       check_control("sbuf_bwr_beat", count_x(sbuf_bwr_beat));
+      check_control("sbuf_bwr_bt", count_x(sbuf_bwr_bt));
       check_control("seq_sb", count_x(seq_sb));
 
       // Data
       check_data("m_r_tdata", m_r_tvalid, count_x(m_r_tdata));
       check_data("sbuf_bwr_data", sbuf_bwr_valid, count_x(sbuf_bwr_data));
       check_data("sbuf_bwr_par", sbuf_bwr_valid, count_x(sbuf_bwr_par));
+      check_data("sbuf_bwr_scale", sbuf_bwr_valid, count_x(sbuf_bwr_scale));
+      check_data("sbuf_bwr_spar", sbuf_bwr_valid, count_x(sbuf_bwr_spar));
       check_data("sbuf_a_row", seq_sb[0], count_x(sbuf_a_row));
       check_data("sbuf_apar_row", seq_sb[0], count_x(sbuf_apar_row));
+      check_data("sbuf_ascale_row", seq_sb[0], count_x(sbuf_ascale_row));
+      check_data("sbuf_aspar_row", seq_sb[0], count_x(sbuf_aspar_row));
       check_data("sbuf_c_row", seq_sb[0], count_x(sbuf_c_row));
       check_data("sbuf_cpar_row", seq_sb[0], count_x(sbuf_cpar_row));
     end
