@@ -23,10 +23,13 @@ instruction from its held operands.
 
 ## Release
 
-This is release 1.1. It adds stochastic rounding and INT4 to the LP build,
-and `VERSION` reads 0x00010001 in both builds. The DP build takes the same
-commands as in release 1.0. Every feature below is in the RTL of its build and
-tested at the top level, and the limits are under "Known issues".
+This is release 1.1 (stochastic rounding and INT4 in the LP build) with two
+features added since: the transposed B load in both builds and the
+block-scaled formats in the LP build. `VERSION` still reads 0x00010001 in both
+builds, because release 1.2 also needs its sign-off runs on this RTL, which
+are listed under "Known issues" with the figures they replace. Every feature
+below is in the RTL of its build and tested at the top level, and the limits
+are under "Known issues".
 
 ## Features
 
@@ -218,6 +221,29 @@ data corruption or hang within the fault model of the interface document
   `dp_random`, because every row of its third instruction raises the same
   flag (inexact), so a lost row adds nothing.
 
+- The sign-off runs were not repeated on the RTL with the transposed B load
+  and the block-scaled formats: `make synth` of every part but the LP lane
+  cell, `make pnr`, the gate-level targets, `make fault-full-lp` and `make
+  probes`. Their rows under "Measured results" give the release 1.1 figures
+  and say so. The DP stage layout was started on the release 1.1 RTL and its
+  detailed route was killed for memory beside the builds of this work (`make
+  pnr-dp_stage`), and no check point of the new scale and `bt` registers has
+  a probe yet.
+- The LP top-level simulation was not made cheaper. A profile of `make
+  top-build-lp` and of `review_retire` found the Verilator step at 630 s and
+  10.1 GB, the C++ compile at about 2,900 s of CPU, and a run at 4.4 to 4.9 ms
+  per cycle, 81% of it in the code of the 128 separately generated LP cells.
+  Two threads per model halve one run alone but made four runs side by side
+  four times slower, and other optimization levels compiled slower for no
+  gain, so no build setting was changed.
+- The scale registers of the A skew, the banks and the cell are found by the
+  block-scaled fault test through name patterns over the flop list, and the
+  stored scale bits of the A hold RAM and the held B store by their values.
+  The bt copies in the B write's voted address are flipped by `review_bt_vote`
+  and `dp_review_bt_vote` the same way.
+- No reduced-lane top-level build runs `bt`. The three-copy LP block of
+  `unit-sym` (2 lanes, 1 stage) draws `bt` and `mx` at random, and the held B
+  store's unit test and the proof `bt` run reduced sizes of both builds.
 - The layout is run at reduced sizes, as the requirements allow for a block
   past 40,000 cells: the control part at 4 lanes and both stages at 1 lane.
   The control part at its full 16 lanes (33,988 cells and 24 macros in `make
@@ -232,8 +258,8 @@ data corruption or hang within the fault model of the interface document
   pnr-dp_stage`), because its 2 hours at up to 17.8 GB could not share the
   machine with the top-level builds of this release. Its row gives the
   release 1.0 figures.
-- An LP lane cell is 27,400 cells (`make synth-cell_lp`, 24,350 before
-  stochastic rounding and INT4) against the architecture's 8,000, and a DP
+- An LP lane cell is 28,972 cells (`make synth-cell_lp`, 27,400 before the
+  block-scaled formats and 24,350 before stochastic rounding and INT4) against the architecture's 8,000, and a DP
   cell 38,171 (`make synth-cell_dp`) against 15,000, after two area passes. The byte-format multiplier slices are still
   12 bits wide.
 - The INT4 dot unit's pair is proved with two element positions free at a
