@@ -242,8 +242,8 @@ data corruption or hang within the fault model of the interface document
   The bt copies in the B write's voted address are flipped by `review_bt_vote`
   and `dp_review_bt_vote` the same way.
 - No reduced-lane top-level build runs `bt`. The three-copy LP block of
-  `unit-sym` (2 lanes, 1 stage) draws `bt` and `mx` at random, and the held B
-  store's unit test and the proof `bt` run reduced sizes of both builds.
+  `unit-sym` (2 lanes, 1 stage) draws `bt` and `mx` at random, and the proof
+  `bt` runs the B port and held B stores at 4 LP lanes and 2 DP lanes.
 - The layout is run at reduced sizes, as the requirements allow for a block
   past 40,000 cells: the control part at 4 lanes and both stages at 1 lane.
   The control part at its full 16 lanes (33,988 cells and 24 macros in `make
