@@ -196,8 +196,9 @@ scale of the lane for the stage's block g = s / 4. A scale is an E8M0 byte
 INT8 is MXINT8: each element is its signed value times 2^-6, ``a_signed`` and
 ``b_signed`` are ignored, and the result is FP32 with flags like every ``mx``
 format. MXINT8 rounds as ``sr`` selects and takes both denormal modes, and
-since its elements are integers, input flush acts on the partial alone. The arithmetic, the NaN scale and the flags are in the design document,
-section "Block scaling".
+since its elements are integers, input flush acts on the partial alone. The
+arithmetic, the NaN scale and the flags are in the design document, section
+"Block scaling".
 
 ==========  ===============================  ======================================
 Port        Bits                             Scale
