@@ -38,7 +38,7 @@ module erm_bhold_sva #(
     // Internal state
     input logic [         LANES-1:0] bh_wr_data_we,
     input logic [         LANES-1:0] bh_wr_scale_we,
-    input logic [     ERM_SLOTS-1:0] bh_wr_slot_hit,
+    input logic [                 9:0] bh_wr_slot_hit,
     input logic [  LANES*LANE_W-1:0] bh_rd_data,
     input logic [LANES*LANE_W/8-1:0] bh_rd_par,
     input logic [       LANES*8-1:0] bh_rd_scale,
