@@ -197,10 +197,10 @@ with other builds and layouts, so run times are upper bounds.
 | `make pnr-ctl` | On the release 1.1 RTL, not repeated since. Control part at 4 lanes routed: 36,410 cells and 11 register-file macros at 27% utilization (die 30,587 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 682 ps (WC) and 1,212 ps (BC), hold 30 ps and 5 ps, reset recovery 1,422 ps and 1,971 ps, removal 245 ps and 114 ps. 58 minutes, peak 17.3 GB (detailed route) |
 | `make pnr-lp_stage` | On the release 1.1 RTL, not repeated since. LP stage at 1 lane routed: 33,626 cells at 35% utilization (die 13,556 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 100 ps (WC) and 1,300 ps (BC), hold 32 ps and 20 ps, reset recovery 1,692 ps and 1,853 ps, removal 47 ps and 43 ps. 1.3 hours, peak 11.2 GB |
 | `make pnr-dp_stage` | Not repeated on the current RTL. It was started on the release 1.1 RTL beside the builds of the transposed B load and the block-scaled formats, placed, clock-tree built and globally routed, and its detailed route was killed for memory at 16.6 GB with 80% of its first pass done, 45 minutes after the start (`make pnr-dp_stage`). Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
-| `make gate-reset` | On the current RTL: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 23 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs while their valid is high. The synchronized reset was released 3 cycles after `rst_n`. 9 s and 0.5 GB |
-| `make gate-ctl` | On the current RTL, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 22 minutes and 3.2 GB |
-| `make gate-ctl-lp` | On the current RTL, built with width and port connection warnings as errors. The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs, 1,480 s of it in the Verilator step and C++ compile. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
-| `make gate-rows`, `make gate-rows-lp` | `make gate-rows` on the current RTL: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0, every stage 0 row equal and known in the cycle the stage reads it. `make gate-rows-lp` on the current RTL: the same check of the LP control netlist (16 lanes), 5 A rows and 5 C rows (two of them with C = 0) equal and known, 10 s and 0.5 GB |
+| `make gate-reset` | On the current RTL: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
+| `make gate-ctl` | On the release 1.1 RTL, not repeated since (the lockstep bench now takes the new ports of `erm_ctl` and was elaborated by slang but not built or run), built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 22 minutes and 3.2 GB |
+| `make gate-ctl-lp` | On the release 1.1 RTL, not repeated since (the lockstep bench now takes the new ports of `erm_ctl` and was elaborated by slang but not built or run), built with width and port connection warnings as errors. The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs, 1,480 s of it in the Verilator step and C++ compile. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
+| `make gate-rows`, `make gate-rows-lp` | On the current RTL. `make gate-rows`: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0 and `bt`, every stage 0 row with its A scales equal and known in the cycle the stage reads it, and 8 of 8 held B writes (4 with `bt`, scales and their parity included) equal. `make gate-rows-lp`: the same check of the LP control netlist (16 lanes), with 16 of 16 held B writes equal, 8 of them with `bt` |
 
 ## Known issues
 
