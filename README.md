@@ -223,8 +223,8 @@ data corruption or hang within the fault model of the interface document
 
 - The sign-off runs were not repeated on the RTL with the transposed B load
   and the block-scaled formats: `make synth` of every part but the LP lane
-  cell, `make pnr`, the gate-level targets, `make fault-full-lp` and `make
-  probes`. Their rows under "Measured results" give the release 1.1 figures
+  cell, `make pnr`, `make gate-ctl` and `make gate-ctl-lp`, `make
+  fault-full-lp` and `make probes`. Their rows under "Measured results" give the release 1.1 figures
   and say so. The DP stage layout was started on the release 1.1 RTL and its
   detailed route was killed for memory beside the builds of this work (`make
   pnr-dp_stage`), and no check point of the new scale and `bt` registers has
