@@ -168,6 +168,10 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` | 86 tests, all passed in the run above: the model's self-checks, 12 unit testbenches with sampled sweeps, 39 LP and 31 DP top-level tests, the two short campaigns and the directed LP campaign. No test of `make test` is on `dv/known_failures.txt`. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
+| `make test` (`top-run-rate_bt`, `top-run-dp_rate_bt`, `top-run-rate_mx`) | 1,000 back-to-back repeat-8 instructions with no output stall, B packets of both layouts alternating at random: 99.37% of peak in the LP build (8,000 rows in 8,051 cycles, 508 with `bt`) and 99.35% in the DP build (8,052 cycles, 505 with `bt`). Over 1,000 block-scaled instructions of every MX format, MXFP4 at 1,024 MACs per cycle: 1,017.5 MACs per cycle, 99.37% of peak. Target 97% |
+| `make test` (`top-run-bt_equiv`, `top-run-bt_b2b`, `top-run-bt_proto`, `top-run-bt_reset`, `top-run-bt_mix_stall` and their DP twins) | Every instruction sent with and without `bt`, its B packet laid out for each, gives the same beats, over every format, repeat counts 1 and 8 and C = 0. B packets of the two layouts back to back (43 changes to `bt` and 42 back in the LP run), each instruction issued at the earliest cycle after its B TLAST. Short, long and stray `bt` packets, resets with a `bt` packet half written and every port stalled, and every format with and without `bt`, `sr` and INT4 under 30% stall on every port. Every beat bit for bit with the model |
+| `make test` (`top-run-mx_directed`, `top-run-mx_illegal`, `top-run-dp_mx_illegal`, `top-run-mx_stall`) | The design review's block-scaling cases, scales 0, 127, 254 and 255 in each operand and block, scale sums that overflow and that leave every product below the window, the E2M1 and MXINT8 extremes, denormal elements of every new format in both flush modes, the new formats without `mx` and `mx` with `bt`, each beat bit for bit with the model. Illegal `mx` and format combinations refused in both builds. Every format with and without `mx`, `sr` and INT4 under 30% stall on every port |
+| `make test` (`top-run-fault_mx`, `top-run-fault_cell_mx`, `top-run-review_bt_vote`, `top-run-dp_review_bt_vote`) | Scale flips in the A scale skew, the banks and the cells on `mx` rows replayed with the beat of the first issue, and stored scale flips in the A hold RAM and held B store poisoned and logged with type 1 or 2. Every register of the lane cell flipped on block-scaled traffic. 54 flips of the voted `bt` copies of the B write in each build, 27 on stage-major and 27 on lane-major beats, each outvoted with no change to any beat |
 | `make test` (`top-run-sr_directed`, `top-run-int4_directed`, `top-run-mix_stall`) | 83 stochastic corner cases at random positions (r and D at 0 and 0xFFFF, the sticky carry, round-up into the exponent and to infinity, the denormal grid, output flush), the INT4 corners and wrap, and every LP format with stochastic and nearest-even instructions mixed under 30% stall on every port, each beat bit for bit with the model |
 | `make test` (`top-run-fault_sr_int4`, `top-run-fault_cell_sr_int4`) | Flips of live stochastic and INT4 rows in the sideband (`sr` and seed included) and every cell class, each corrected with the beat its first issue would have given, worst replay 42 cycles against 48 |
 | `make test` (`top-run-faults_directed_lp`) | 54 flips at seed 303, six in each of the nine groups of the random value, hash, `sr` bits, stage and sequencer sideband fields and the dot unit, each on a live row of its kind: 54 corrected on the aimed row, worst replay 42 cycles. 51 s in the run above |
