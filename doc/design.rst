@@ -537,13 +537,13 @@ Block scaling
 Three element formats join the LP build, each as ml-dtypes defines it. None
 has an infinity or a NaN.
 
-==========  ======  ====  ====  ========  =================================
+==========  =======  ====  ====  ========  =================================
 Format      ``fmt``  F     Bias  Max       Denormals
-==========  ======  ====  ====  ========  =================================
-E2M1        6       1     1     6         0.5
-E2M3        7       3     1     7.5       multiples of 2^-3
-E3M2        10      2     3     28        multiples of 2^-4
-==========  ======  ====  ====  ========  =================================
+==========  =======  ====  ====  ========  =================================
+E2M1        6        1     1     6         0.5
+E2M3        7        3     1     7.5       multiples of 2^-3
+E3M2        10       2     3     28        multiples of 2^-4
+==========  =======  ====  ====  ========  =================================
 
 E2M3 and E3M2 use the FP8 product path with the addend rules of section "LP
 arithmetic" (significand, e, and T = ea + eb - 2*bias + 2), four products per
@@ -1084,7 +1084,7 @@ views, and ``make synth-ram-sim`` runs the staging unit testbench on them.
 =============  ==============  ==============  ===========================
 Array          LP rows x bits  DP rows x bits  Macro
 =============  ==============  ==============  ===========================
-A hold RAM     80 x 288        80 x 576        ``fakeregfile_128x64``
+A hold RAM     80 x 306        80 x 576        ``fakeregfile_128x64``
 C hold RAM     80 x 576        80 x 288        ``fakeregfile_128x64``
 Result FIFO    64 x 598        64 x 310        ``fakeregfile_64x64``
 =============  ==============  ==============  ===========================

@@ -283,9 +283,9 @@ MX-2  The integer sum loses the sign of zero.   Serious   Unpack forms "every pr
       of 0 gives +0.
 MX-3  A scale flip in the A hold RAM or the     Serious   No change to the design. Hold RAM and       ``fault_mx`` (RAM and store scale
       held B store cannot be replayed away,               store scale flips end poisoned, logged and  flips poisoned and logged, skew, bank
-      because the replay rereads the same word,           counted, as the interface document states   and cell flips replayed with the row of
-      and the plan expected a correct replay.             for those stores, and skew, bank and cell   the first issue).
-                                                          flips end replayed.
+      because the replay rereads the same                 counted, as the interface document states   and cell flips replayed with the row of
+      word, and the plan expected a correct               for those stores, and skew, bank and cell   the first issue).
+      replay.                                             flips end replayed.
 MX-4  The NaN-scale rule cleared invalid        Minor     A scale of 255 acts as a quiet NaN operand  ``mx_directed`` (scale 255 beside a
       where the LP rules set it. E5M2 with                of every product of the stage, and invalid  signaling NaN partial and beside
       ``mx``, XA = 255 and a signaling NaN C,             follows the LP rules unchanged.             infinity times zero).
