@@ -262,14 +262,14 @@ gave them.
 ====  ========================================  ========  ==========================================  =======================================
 Row   Case                                      Severity  Design                                      Closed by
 ====  ========================================  ========  ==========================================  =======================================
-BT-1  The layout changes under a packet's last  Serious   ``bt`` is captured with each beat into     ``bt_b2b`` and ``dp_bt_b2b`` (lane-
+BT-1  The layout changes under a packet's last  Serious   ``bt`` is captured with each beat into      ``bt_b2b`` and ``dp_bt_b2b`` (lane-
       beat. Slot 3 with ``bt`` and slot 4                 the B write's voted address beside the      major and stage-major packets back to
       without it, B packets back to back: the             slot and beat, and drives the per-lane      back with no gap, each instruction
       fill pointer moves to slot 4 at TLAST,              write enables and selects. A lane-major     issued at the earliest cycle after its
       and the write slice writes slot 3's beat            packet writes every stage at its last       B TLAST, bit for bit with the model).
       7 a cycle later with slot 4's layout,               beat, and the bound checker of the held     The held B store's margin assertion in
       as stage 7 of every lane. Parity and the            B store asserts that no preload reads an    every top-level test. The staging unit
-      bank tag still match.                               entry before its last write.                 test and proof ``bt``.
+      bank tag still match.                               entry before its last write.                test and proof ``bt``.
 MX-1  The integer sum of an E2M1 or MXINT8      Serious   Such a stage has two addends, the exact     ``mx_directed`` (both cases in both
       stage breaks the per-addend window and              product sum with a fixed field top per      formats, bit for bit with the model).
       sticky rule. E2M1, A = 0x00000077, B =              format plus the scale sum, and the          The model's self-check of the review
