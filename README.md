@@ -226,13 +226,13 @@ data corruption or hang within the fault model of the interface document
   flag (inexact), so a lost row adds nothing.
 
 - The sign-off runs were not repeated on the RTL with the transposed B load
-  and the block-scaled formats: `make synth` of the DP cell, the DP stage and the two
-  full-size tops, `make pnr`, `make gate-ctl` and `make gate-ctl-lp`, `make
-  fault-full-lp` and `make probes`. Their rows under "Measured results" give the release 1.1 figures
-  and say so. The DP stage layout was started on the release 1.1 RTL and its
-  detailed route was killed for memory beside the builds of this work (`make
-  pnr-dp_stage`), and no check point of the new scale and `bt` registers has
-  a probe yet.
+  and the block-scaled formats: `make synth` of the DP cell, the DP stage
+  and the two full-size tops, `make pnr`, `make gate-ctl` and `make
+  gate-ctl-lp`, `make fault-full-lp` and `make probes`. Their rows under
+  "Measured results" give the release 1.1 figures and say so. The DP stage
+  layout was started on the release 1.1 RTL and its detailed route was
+  killed for memory beside the builds of this work (`make pnr-dp_stage`),
+  and no check point of the new scale and `bt` registers has a probe yet.
 - The LP top-level simulation was not made cheaper. A profile of `make
   top-build-lp` and of `review_retire` found the Verilator step at 630 s and
   10.1 GB, the C++ compile at about 2,900 s of CPU, and a run at 4.4 to 4.9 ms
