@@ -1152,7 +1152,8 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal`` (targets
 ``formal-mul-<proof>``, ``formal-mul8-<proof>``, ``formal-port``,
-``formal-drain``, ``formal-seq``, ``formal-sym`` and ``formal-dot4``), and the ``status`` file
+``formal-drain``, ``formal-seq``, ``formal-sym``, ``formal-bt`` and ``formal-dot4``), and the
+``status`` file
 of every task must read PASS. An undecided prove task fails, and a cover task
 fails on any unreached cover, which also catches a vacuous set of assumptions.
 Depth is in cycles, and a bounded proof holds from reset up to its depth only.
@@ -1173,9 +1174,12 @@ Proof           Module and size                                         Depth   
                 bits                                                                    out, glue repeated
 ``mul_dp``      ``erm_mul_dp``, 53 bits                                 2, cover 5      The rows' product                   None
 ``dot4``        ``erm_dot4_lp``, 8 elements of 4 bits, both signedness  4, cover 5      Two element positions free per      None
-                modes, from a free register state                                       pair task, the others zero
+                modes and E2M1, from a free register state                              pair task, the others zero
 ``port``        ``erm_stage_buf_port`` with framing, slice and votes,   Unbounded,      Sequencer and source                A4 to A6
                 16-bit beats                                            cover 12
+``bt``          B port (``erm_stage_buf_port``) into the held B stores  Unbounded,      Sequencer, no preload mark          Fill pointer
+                (``erm_bhold``) of all 8 stages, 10 slots, 4 LP lanes   cover 24 (LP)                                       held for its
+                or 2 DP lanes                                           and 16 (DP)                                         packet
 ``drain``       ``erm_drain``, 1 lane of 8 bits, 3 slots and 4 FIFO     9 to 12         Sequencer and checker, ISN 0,       A4, A7 to A11
                 rows (small) or 10 and 64 (full)                                        parity from data
 ``seq``         ``erm_seq`` with ``erm_seq_slots``, 3 slots (small) or  10 to 24        Drain, staging, checker, no         A4, A12, A13
@@ -1194,7 +1198,9 @@ positions a pair task takes over three minutes, and with all eight it was still
 undecided after 55 minutes, so a fault that needs three or more non-zero
 elements is left to the twins in ``erm_mul_lp_sva`` and the unit tests. Depth 4
 adds a held step or a bubble to the two cycles from M0 to P0. A copy with a
-dropped carry fails ``pair_01`` and ``pair_67``.
+dropped carry fails ``pair_01`` and ``pair_67``. The tasks ``e2m1_res``,
+``e2m1_pair_*`` and ``e2m1_cover`` repeat them on E2M1 rows, where each element
+enters as its doubled value 2v, against a table of 2v written in the proof.
 
 The multiplier proofs run smtbmc with bitwuzla, the port proof abc pdr, and the
 drain, sequencer and symmetry proofs abc bmc3, with covers in smtbmc (bitwuzla,
@@ -1206,6 +1212,17 @@ checks must stay silent. The M1 tree does not finish in useful time from 4 bits
 up, but it routes whole rows, so a dropped or doubled row shows at 2 bits
 already. The pair residue against the 212-bit ``erm_mod3`` is left to the bound
 checker (``a_pair_res``).
+
+The proof ``bt`` (abc pdr, covers in smtbmc) shows that every kept beat of a
+B packet writes exactly the lanes and sources that its layout names, with the
+``bt`` the fill pointer had when the beat was taken, into its own slot and no
+other, and that after the packet's last beat every (stage, lane) entry of that
+slot, and in the LP build its scale, has been written exactly once. The covers
+reach a packet of each layout whose last beat is written while the pointer
+already names the other layout. No preload mark is sent, so the banks are not
+part of the proof, and their hold is left to the bound assertions
+``a_bank0_hold`` and ``a_bank1_hold``. A copy that reads ``bt`` from the pointer
+at write time fails the DP proof at step 2.
 
 The drain and sequencer proofs check order and content with a watched item, a
 beat or command the solver picks freely, which must leave with the recorded
