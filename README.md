@@ -112,9 +112,9 @@ The specification is in `doc/interface.rst` (ports and registers) and
 | `dv/model/` | Python reference model, vector generator and its self-checks |
 | `dv/tb/` | Top-level testbench for both builds |
 | `dv/unit/` | Unit testbenches of the sequencer, drain, staging, registers, multipliers, both cells, the DP and LP stages, and the symmetry testbench |
-| `dv/formal/` | SymbiYosys proofs of the multipliers, the INT4 dot unit, an operand port, the drain, the sequencer, and row and column symmetry |
+| `dv/formal/` | SymbiYosys proofs of the multipliers, the INT4 dot unit, an operand port, the B port into the held B stores, the drain, the sequencer, and row and column symmetry |
 | `dv/fault/` | Fault campaign and the flip library of the fault tests |
-| `dv/coverage/` | Line and branch coverage rules, exclusions, report and the bound cover points of stochastic rounding and INT4 |
+| `dv/coverage/` | Line and branch coverage rules, exclusions, report and the bound cover points of stochastic rounding, INT4 and block scaling |
 | `dv/mutants/` | Mutation campaign (deliberate test bugs applied to copies) |
 | `dv/probes/` | Tie-off probes of every check point of both lane cells (deliberate test bugs applied to copies) |
 | `dv/gate/` | Gate-level reset check and lockstep test of the control part |
