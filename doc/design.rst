@@ -632,6 +632,34 @@ For example, MXINT8 with A = 0x80808080 and B = 0x80808080 gives P = 65,536,
 which needs all 17 bits, and with XA = XB = 127 the addend is 2^16 * 2^-12 =
 16.
 
+Scale registers
+^^^^^^^^^^^^^^^
+
+The table names every register that holds a scale or the ``bt`` bit, with
+its protection and what a single flip ends as. Paths are below ``erm_dpas``,
+with stage s, block g, half h and slot k.
+
+==============================================================  ===================  ====================================
+Registers                                                       Protection           Single flip
+==============================================================  ===================  ====================================
+A hold RAM row, bits 305:288 (``u_ctl``)                        Parity per byte      Poisoned, type 1, replay rereads it
+``g_stage[s].u_bhold.g_half[h].g_slot[k].bh_entry_q``, scale    Parity per byte      Poisoned, type 2, replay rereads it
+bytes and their parity bits
+``g_stage[s].u_bhold.g_scale.bh_rd_scale_q``, ``bh_rd_spar_q``  Parity per byte      Replayed, type 2
+and ``bh_bank0_scale_q``, ``bh_bank1_scale_q`` with their
+``_spar_q``
+``g_stage[s].u_stage.g_ascale.g_group[g].g_keep.``              Parity per byte      Replayed, type 1
+``stg_ascale_skew_q`` and ``stg_aspar_skew_q``
+``cell_scale_sum_m1``, ``cell_scale_nan_m1`` and their P0       One parity bit       Replayed, type 7
+copies, in every LP cell
+The ``bt`` bit of the B slice address in ``vote_a_q``,           Three voted copies   Outvoted, no change
+``vote_b_q`` and ``vote_c_q`` of
+``u_ctl.u_stage_buf.u_b_port.u_skid.u_vote``
+==============================================================  ===================  ====================================
+
+Scale parity is checked on ``mx`` rows only, because a row without ``mx``
+never reads its scales, so a flip there changes nothing.
+
 LP multiplier
 ~~~~~~~~~~~~~
 
