@@ -520,11 +520,12 @@ module erm_tb_fault
     end
   endgenerate
 
-  // Hold RAMs, address slot * 8 + row, data then byte parity
+  // Hold RAMs, address slot * 8 + row, data then byte parity. An LP A row has
+  // its two scale bytes between the data and the parity.
   always @(access_ev) begin
     int index;
     if (req.kind == K_HOLD_A) begin
-      index = req.parity ? A_W + req.slice * A_SLICE_W / 8 + req.bit_index :
+      index = req.parity ? A_W + (DP ? 0 : ERM_A_USER_W) + req.slice * A_SLICE_W / 8 + req.bit_index :
           req.slice * A_SLICE_W + req.bit_index;
       if (req_op == OP_FLIP)
         erm_tb_top.u_dpas.u_ctl.u_stage_buf.u_a_ram.ram_mem[req.pos][index] =
