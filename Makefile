@@ -226,8 +226,9 @@ test: venv
 # Multiplier proofs in steps at reduced widths
 FORMAL_MUL := booth_enc booth_pp csa_tree mul_slice
 
-formal: $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain formal-seq \
-	formal-bt
+# The bt proof comes first because its LP task is the longest
+formal: formal-bt $(addprefix formal-mul-,$(FORMAL_MUL)) formal-mul8 formal-port formal-drain \
+	formal-seq
 
 # Every task of the run must end in PASS, a cover task fails on an unreached cover
 FORMAL_PASS = for status in $(1)/status; do \

@@ -20,7 +20,9 @@ rows() { awk -F'\t' '!/^#/ && $1 != "id" && $8 != "no-build"' "$table"; }
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
-  mapfile -t ids < <(rows | cut -f1)
+  # The cell tests run longest, so their rows start first and do not trail
+  mapfile -t ids < <(rows | awk -F'\t' '{ print ($4 ~ /^cell_/ ? 0 : 1) "\t" $1 }' |
+    sort -s -t$'\t' -k1,1n | cut -f2)
 fi
 field() { rows | awk -F'\t' -v id="$1" -v col="$2" '$1 == id { print $col }'; }
 tests=$(for id in "${ids[@]}"; do field "$id" 4; done | sort -u)
