@@ -275,15 +275,16 @@ data corruption or hang within the fault model of the interface document
   combinational and no check sees a wrong decision. The fault model has
   register upsets only, and every register that feeds the decision has
   parity or residue.
-- `make ci` took 2,209 s (37 min) in the clean-clone run of
-  the measured results, over the aim of 30 minutes, and the run that landed
-  the tree before it took 3,798 s, over the limit of 45. The LP top-level
-  simulation costs about 5 ms per cycle against 1.2 ms in the DP build, about
-  the same per lane cell. Verilator generates the code of each of the 128 LP
-  cells separately instead of once for the module, so the cost grows with
-  the cell, and stochastic rounding and INT4 made the cell larger. The
-  bound checkers take about a quarter of the time. Computing the checkers'
-  expected values only on a load saved 11 to 15%.
+- `make ci` took 2,814 s (47 min) in the clean-clone run of the measured
+  results, over the limit of 45 minutes and the aim of 30, against 2,209 s
+  for release 1.1. The tests ended after 39 minutes, and the proofs and the
+  mutants, which run at a lower priority, filled the rest. Their share grew
+  with the proof `bt` and the block-scaled lane cell, whose unit test is run
+  once for each of its 34 mutant rows. The proof `bt` and the cell mutants now
+  start first and the cell mutants are built at -O1, which was not yet
+  measured in a whole run. The LP top-level simulation still costs about 5 ms
+  per cycle, because Verilator generates the code of each of the 128 LP cells
+  separately.
 - `make test` runs `unit-seq` at seed 13 only. Seeds 1 to 20 pass in
   `make unit-seq-seeds`, run one at a time and with `-j3`. The bench writes
   its flop lists into the folder it is started in, so two runs started in one
