@@ -279,8 +279,9 @@ data corruption or hang within the fault model of the interface document
   results, over the limit of 45 minutes and the aim of 30, against 2,209 s
   for release 1.1. The tests ended after 39 minutes, and the proofs and the
   mutants, which run at a lower priority, filled the rest. Their share grew
-  with the proof `bt` and the block-scaled lane cell, whose unit test is run
-  once for each of its 34 mutant rows. The proof `bt` and the cell mutants now
+  with the proof `bt` and the longer LP cell test of the block-scaled
+  formats, and the two lane cell tests run once for each of their 34 mutant
+  rows. The proof `bt` and the cell mutants now
   start first and the cell mutants are built at -O1, which was not yet
   measured in a whole run. The LP top-level simulation still costs about 5 ms
   per cycle, because Verilator generates the code of each of the 128 LP cells
