@@ -197,7 +197,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make mutants` | 91 planted faults (deliberate test bugs on copies) in the run above: 88 killed, m18 and m69 proved equivalent by eqy, m47 waived. The rows m76 to m86 are on the `bt` and `mx` decode lines of the sequencer, m87 to m97 on the write enable and `bt` lines of the held B store and the `mx` control of the stage, and m98 to m105 on the new unpack, alignment and dot unit lines of the block-scaled LP cell. m59 and m60 were removed because the new decode rewrote their lines, and m42 earlier for INT4 |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | On the data of the run above, after the two coverage entries named in the `.ci/run` row were fixed: 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) |
-| `make synth` | On the current RTL, each at 2.5 ns with no failing endpoint: `synth-cell_lp` LP lane cell 28,972 cells, 1,292 flops, worst slack 375 ps, the worst path in the rounding residue check. `synth-ctl` control part at 16 lanes 37,049 cells, 8,106 flops and 24 macros, 1,085 ps. `synth-lp_stage` LP stage at 4 lanes, 494 ps. `synth-dp_stage` DP stage at 1 lane 51,207 cells, 5,372 flops, 656 ps. The other parts were not synthesized again on the current RTL, and their figures are those of release 1.1, where every part met 2.5 ns at the slow corner with no failing endpoint: `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_stage` LP stage at 4 lanes 124,876 cells, 8,396 flops, 395 ps. `synth-dp_stage` DP stage at 1 lane 51,567 cells, 5,366 flops, 563 ps. `synth-ctl` control part at 16 lanes 36,480 cells, 7,966 flops and 24 macros, 1,098 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout. 25 minutes with 2 cores per part, and the largest process was the Yosys read of the LP top at 4.0 GB |
+| `make synth` | On the current RTL, each at 2.5 ns at the slow corner with no failing endpoint: `synth-cell_lp` LP lane cell 28,972 cells, 1,292 flops, worst slack 375 ps, the worst path in the rounding residue check. `synth-ctl` control part at 16 lanes 37,049 cells, 8,106 flops and 24 macros, 1,085 ps. `synth-lp_stage` LP stage at 4 lanes, 494 ps. `synth-dp_stage` DP stage at 1 lane 51,207 cells, 5,372 flops, 656 ps. The DP cell and the full-size tops were not synthesized again on the current RTL, and their figures are those of release 1.1, where they met 2.5 ns with no failing endpoint: `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout |
 | `make pnr-ctl` | On the release 1.1 RTL, not repeated since. Control part at 4 lanes routed: 36,410 cells and 11 register-file macros at 27% utilization (die 30,587 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 682 ps (WC) and 1,212 ps (BC), hold 30 ps and 5 ps, reset recovery 1,422 ps and 1,971 ps, removal 245 ps and 114 ps. 58 minutes, peak 17.3 GB (detailed route) |
 | `make pnr-lp_stage` | On the release 1.1 RTL, not repeated since. LP stage at 1 lane routed: 33,626 cells at 35% utilization (die 13,556 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 100 ps (WC) and 1,300 ps (BC), hold 32 ps and 20 ps, reset recovery 1,692 ps and 1,853 ps, removal 47 ps and 43 ps. 1.3 hours, peak 11.2 GB |
 | `make pnr-dp_stage` | Not repeated on the current RTL. It was started on the release 1.1 RTL beside the builds of the transposed B load and the block-scaled formats, placed, clock-tree built and globally routed, and its detailed route was killed for memory at 16.6 GB with 80% of its first pass done, 45 minutes after the start (`make pnr-dp_stage`). Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
