@@ -59,12 +59,8 @@ if [ $status -eq 0 ] && [ "$id" != "base_$test" ] && [ -d "$base" ] && [ -n "$sa
   done
 fi
 if [ $status -eq 0 ]; then
-  flags=$MUT_MAKEFLAGS
-  case $test in
-    cell_lp | cell_dp) flags=${MUT_MAKEFLAGS_CELL:-$MUT_MAKEFLAGS} ;;
-  esac
   # shellcheck disable=SC2086
-  timeout "$MUT_BUILD_TIMEOUT" make -C obj -f "Vtb_$test.mk" $flags >> build.log 2>&1
+  timeout "$MUT_BUILD_TIMEOUT" make -C obj -f "Vtb_$test.mk" $MUT_MAKEFLAGS >> build.log 2>&1
   status=$?
 fi
 case $status in

@@ -9,10 +9,6 @@ MUT_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -O1,-O0,$(subst -j $(JOB
 	$(filter-out -MAKEFLAGS OPT_FAST=%,$(VFLAGS)))))
 MUT_MAKEFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-# The lane cell benches run long enough that their evaluation code pays for
-# -O1, and a mutant recompiles only the few files its line changes
-MUT_MAKEFLAGS_CELL = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-
 # The campaign runs its own builds beside make's jobs, so it leaves make's
 # jobserver alone: its inner makes would take every token that comes free.
 # Wall-clock guards against a hung build or run on a loaded machine, never a kill
@@ -20,7 +16,7 @@ MUT_BUILD_TIMEOUT ?= 3600
 MUT_RUN_TIMEOUT ?= 1800
 
 MUT_ENV = MUT_BUILD='$(MUT_BUILD)' MUT_JOBS=$(MUT_JOBS) MUT_VFLAGS='$(MUT_VFLAGS)' \
-	MUT_MAKEFLAGS='$(MUT_MAKEFLAGS)' MUT_MAKEFLAGS_CELL='$(MUT_MAKEFLAGS_CELL)' MUT_BUILD_TIMEOUT=$(MUT_BUILD_TIMEOUT) \
+	MUT_MAKEFLAGS='$(MUT_MAKEFLAGS)' MUT_BUILD_TIMEOUT=$(MUT_BUILD_TIMEOUT) \
 	MUT_RUN_TIMEOUT=$(MUT_RUN_TIMEOUT) MUT_RUN_FLAGS='$(RUN_FLAGS)' PY='$(PY)' \
 	$(foreach t,$(UNIT_TESTS),UNIT_ARGS_$(t)='$(UNIT_ARGS_$(t))')
 

@@ -282,8 +282,7 @@ data corruption or hang within the fault model of the interface document
   with the proof `bt` and the longer LP cell test of the block-scaled
   formats, and the two lane cell tests run once for each of their 34 mutant
   rows. The proof `bt` and the cell mutants now
-  start first and the cell mutants are built at -O1, which was not yet
-  measured in a whole run. The LP top-level simulation still costs about 5 ms
+  start first, which was not yet measured in a whole run. The LP top-level simulation still costs about 5 ms
   per cycle, because Verilator generates the code of each of the 128 LP cells
   separately.
 - `make test` runs `unit-seq` at seed 13 only. Seeds 1 to 20 pass in
