@@ -179,8 +179,8 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`top-run-fault_transient`, `top-run-fault_cell` and their DP twins) | Single-bit flips of live rows in the A skew, sideband, B bank, cell result, flags path and every cell step, each corrected with no wrong beat. Worst replay latency 42 cycles (LP) and 43 cycles (DP) against a limit of 48 |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
-| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101 on `fault_kinds_dp` (six instructions, three with `bt`), 75 with the result port stalled half the time: 63 of 63 result-altering datapath flips and 2 of 2 control flips detected, the one output register flip caught by the receiver, 16 result FIFO trials all without effect, worst replay 43 cycles with the port ready (47 stalled), no silent flip. 81 trials were aimed at `bt` rows (61 of 61 result-altering flips detected) and 48 at rows without it (36 of 36). 44 s, run alone from the integration binary |
-| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_kinds_lp` (eight instructions, a block-scaled one of each MX format and half of them with `bt`), 75 stalled: 65 of 65 result-altering datapath flips and 2 of 2 control flips detected, 1 of 3 output register flips caught by the receiver and 2 without effect, 16 result FIFO trials all without effect, worst replay 42 cycles with the port ready (47 stalled), no silent flip. 67 trials were aimed at `bt` rows (35 of 35 result-altering flips detected), 107 at `mx` rows (65 of 65) and 29 at rows with neither (16 of 16). 260 s, run alone from the integration binary, against 234 s for the six instructions of `fault_mix_lp` run beside it |
+| `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101 on `fault_kinds_dp` (six instructions, three with `bt`), 75 with the result port stalled half the time: 63 of 63 result-altering datapath flips and 2 of 2 control flips detected, the one output register flip caught by the receiver, 16 result FIFO trials all without effect, worst replay 43 cycles with the port ready (47 stalled), no silent flip. 81 trials were aimed at `bt` rows (61 of 61 result-altering flips detected) and 48 at rows without it (36 of 36). 48 s in the run above |
+| `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_kinds_lp` (eight instructions, a block-scaled one of each MX format and half of them with `bt`), 75 stalled: 65 of 65 result-altering datapath flips and 2 of 2 control flips detected, 1 of 3 output register flips caught by the receiver and 2 without effect, 16 result FIFO trials all without effect, worst replay 42 cycles with the port ready (47 stalled), no silent flip. 67 trials were aimed at `bt` rows (35 of 35 result-altering flips detected), 107 at `mx` rows (65 of 65) and 29 at rows with neither (16 of 16). 268 s in the run above. Run alone beside the six instructions of `fault_mix_lp`, the same campaign took 260 s against 234 s |
 | `make fault-full-lp` | Not run on `fault_kinds_lp`, the set the target now uses. Earlier figures, 3,000 trials at seed 202 on the first six instructions of `fault_mix_lp` (20 rows), 750 stalled: 611 of 611 result-altering datapath flips detected (one-sided 95% lower bound 99.51%, target 99%), 27 of 27 control flips, 16 of 25 output register flips caught by the receiver and 9 without effect, 187 result FIFO trials of which 186 were without effect and one (a stalled trial) poisoned a beat and counted it in `CNT_UNCORR`, worst replay 42 cycles with the port ready (49 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 569 trials were aimed at stochastic FP rows (361 of 361 result-altering flips detected), 525 at INT4 rows (262 of 262), 235 at INT8 rows (149 of 149) and 139 at nearest FP rows (67 of 67). The other 1,532 flipped storage or control registers at a drawn cycle (91 of 91 detected). 2,249 s |
 | `make fault-full-dp` | Fails. 3,000 trials at seed 202 on `fault_kinds_dp` (17 rows), 750 stalled: 539 of 540 result-altering datapath flips detected (one-sided 95% lower bound 99.12%, target 99%), 23 of 23 control flips, 17 of 20 output register flips caught by the receiver and 3 without effect, 199 result FIFO trials of which one poisoned a beat, worst replay 45 cycles with the port ready (58 stalled). Three flips are silent (see "Known issues"). 767 trials were aimed at `bt` rows (559 of 561 result-altering flips detected) and 414 at rows without it (258 of 258). The same data with `bt` clear gives the same three silent flips, and the first six instructions of `dp_random` give none (540 of 540). 520 s |
 | `make test` (`top-run-review_retire`, `top-run-faults_short_lp`) | LP top-level simulation speed, each run started on the binary directly with the target's arguments, at the same time as the same run on the binary before the LP multiplier and cell checkers computed their expected values only on a load: the 87,200 cycles of `review_retire` took 501 s of CPU time before and 445 s after (5.7 and 5.1 ms per cycle), and the 49,800 cycles of the LP campaign 298 s and 261 s. The machine was shared, so the two runs of a pair are compared with each other only |
