@@ -164,8 +164,8 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | 2,814 s (47 min) on a clean clone with an empty HOME on this 8-core machine, against a limit of 45 minutes and an aim of 30. In that run `top-run-fault_hold` failed, because its A hold RAM parity flips landed on the scale bytes that an LP row now holds below its parity, and coverage failed on a moved exclusion line and a renamed cover line. The three were fixed after the run, and the proof `bt` and the lane cell mutants, which ran last, now start first. Every target below marked "in the run above" passed in it |
-| `make test` | 107 tests in the run above: the model's self-checks, 12 unit testbenches with sampled sweeps, 52 LP and 39 DP top-level tests, the two short campaigns and the directed LP campaign. 106 passed, and `top-run-fault_hold` failed for the testbench fault named in the row above. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
+| `.ci/run` (`make ci`) | 2,814 s (47 min) on a clean clone with an empty HOME on this 8-core machine, against a limit of 45 minutes and an aim of 30. In that run `top-run-fault_hold` failed, because its A hold RAM parity flips landed on the scale bytes that an LP row now holds below its parity, and coverage failed on a moved exclusion line and a renamed cover line. The three were fixed after the run (`top-run-fault_hold` then passed on a new LP build, and the coverage report passed on the run's data), and the proof `bt` and the lane cell mutants, which ran last, now start first. Every target below marked "in the run above" passed in it |
+| `make test` | 107 tests in the run above: the model's self-checks, 12 unit testbenches with sampled sweeps, 52 LP and 39 DP top-level tests, the two short campaigns and the directed LP campaign. 106 passed, and `top-run-fault_hold` failed for the testbench fault named in the row above, fixed since. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
 | `make test` (`top-run-rate_bt`, `top-run-dp_rate_bt`, `top-run-rate_mx`) | 1,000 back-to-back repeat-8 instructions with no output stall, B packets of both layouts alternating at random: 99.37% of peak in the LP build (8,000 rows in 8,051 cycles, 508 with `bt`) and 99.35% in the DP build (8,052 cycles, 505 with `bt`). Over 1,000 block-scaled instructions of every MX format, MXFP4 at 1,024 MACs per cycle: 1,017.5 MACs per cycle, 99.37% of peak. Target 97% |
