@@ -1121,26 +1121,46 @@ Constraints
 ~~~~~~~~~~~
 
 ``syn/erm_syn.sdc`` is shared by all parts. The interface gives no port timing,
-so the port delays below are our budget, for the block ports and the cuts
-between parts alike.
+so the port delays below are our budget. A block port faces the host's flops,
+while a cut port faces another part of the block that is laid out apart.
 
-==========================  ==========  ==================================================
-Constraint                  Value (ps)  Reason
-==========================  ==========  ==================================================
-Clock ``clk``               2,500       400 MHz
-Input delay, max and min    500 and 50  Clock to output of the driving flop and the wire
-Output delay, max and min   500 and 0   Wire and setup of the receiving flop
-False path from ``rst_n``               Only in ``ctl`` and the tops, where ``rst_n`` only
-                                        clears the synchronizer chains
-==========================  ==========  ==================================================
+==============================  ============  ==============================================
+Constraint                      Value (ps)    Reason
+==============================  ============  ==============================================
+Clock ``clk``                   2,500         400 MHz
+Block input delay, max and min  500 and 50    Clock to output of the host's flop and the wire
+Block output delay, max, min    500 and 0     Wire and setup of the host's flop
+Cut output delay, max and min   1,700, -30    The driving part delivers by 800 and holds 30
+Cut input delay, max and min    1,000 and 10  The receiving part has 1,500 and credits 10
+False path from ``rst_n``                     Only in ``ctl`` and the tops, where ``rst_n``
+                                              only clears the synchronizer chains
+==============================  ============  ==============================================
 
-Every other port has both delays, counted from the clock pin of a register of
+The cut ports are every data port of a stage part and, in ``ctl``, the ports
+that face the stage array (``sbuf_*``, ``seq_sb``, ``rst_n_sync``, ``drn_*`` and
+``stg_rec_*``). The two sides of a cut share one budget. The driver's output
+maximum and the receiver's input maximum add up to the period plus 200 ps,
+which pays for the wire between the parts and their clock skew, and the
+driver holds its output 20 ps longer than the receiver credits. So a part
+that meets its own constraints also meets the paths it shares with its
+neighbours, as far as the wire between them fits in those margins. Every cut
+leaves its driver from flops or through a few gates after them (the flag merge
+of a stage, the votes of the B write address and of the reset synchronizer),
+so the driver gets the smaller share.
+For example the stage-to-stage cut runs from the skew flops of ``stg_sb_out``
+in one stage to the first skew flops behind ``stg_sb_in`` in the next, and
+``stg_rec_*`` leave the stage from flops and meet the checker's logic in
+``ctl``, which gets the 1,500 ps.
+
+Every port has both delays, counted from the clock pin of a register of
 the part (``-reference_pin``) so that they move with the clock tree, and the
 report fails on an unconstrained endpoint. In the stage and cell parts
-``rst_n`` stands for ``rst_n_sync``, with the input delays and real recovery
-and removal paths. Reset nets are unbuffered before placement, so synthesis
-prints recovery and the path to the ``rst_n_sync`` port without counting them,
-and the layout checks recovery and removal at both corners after routing.
+``rst_n`` stands for ``rst_n_sync`` and has real recovery and removal paths (a
+stage part gives it the cut's input delays). Reset nets are unbuffered before placement, so
+synthesis prints recovery and the path to the ``rst_n_sync`` port without
+counting them, and the layout checks recovery and removal at both corners
+after routing. No run times the assembled array, so the paths between parts
+are signed off through these budgets alone.
 
 An operand port input reaches the sequencer's voted state in one cycle, because
 its done and bad pulses set the slot record and move the fill pointer at the
