@@ -32,7 +32,7 @@ set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 if { $::env(DESIGN_NAME) eq "erm_syn_stage" } {
   set cut_pattern {.}
 } elseif { $::env(DESIGN_NAME) eq "erm_ctl" } {
-  set cut_pattern {^(drn_|stg_rec_|sbuf_|seq_sb$|rst_n_sync$)}
+  set cut_pattern {^(drn_.*|stg_rec_.*|sbuf_.*|seq_sb|rst_n_sync)(\[[0-9]+\])?$}
 } else {
   set cut_pattern {^$}
 }
