@@ -38,8 +38,8 @@ counters and the registers. While ``rst_n`` is low, and until the first cycle
 out of reset, every ready output (``s_cmd_ready``, ``s_a_tready``,
 ``s_b_tready``, ``s_c_tready``, ``pready``), ``m_r_tvalid`` and ``irq`` are
 low. In the first cycle out of reset ``s_cmd_ready`` and ``pready`` are high,
-an operand port's ``TREADY`` is high as soon as a command needs it, and a
-command, operand beat or APB access presented in that cycle is accepted. The
+and a command or APB access presented in that cycle is accepted. An operand
+port's ``TREADY`` rises as in normal operation once a command needs it. The
 execution unit must resend every instruction whose last result beat it had not
 received before the reset.
 
@@ -175,7 +175,7 @@ no new packet.
 For row r and lane l the result is the chain of eight stage operations in
 stage order::
 
-    p(-1) = C[r][l]            (0 when c_zero)
+    p(-1) = C[r][l]            (+0 when c_zero)
     p(s)  = stage_s(p(s-1), A[r].slice(s), B.slice(s)[l])
     R[r][l] = p(7)
 
@@ -250,9 +250,11 @@ Operand flow and ordering
 
 The block accepts up to four commands ahead of the ten instruction slots, so up
 to fourteen commands may be accepted before any result leaves. A command owns a
-slot from its allocation until its last result beat is taken. Each operand port
-fills the oldest slot that still lacks that operand, in command order, and holds
-``TREADY`` low while no slot needs it. The ports are independent, so A, B and C
+slot from its allocation until its last result beat is taken. Commands leave
+the queue in order, one per clock edge, each at the first edge after its
+acceptance at which a slot is free. Each operand port fills the oldest slot
+that still lacks that operand, in command order, and holds ``TREADY`` low while
+no slot needs it. The ports are independent, so A, B and C
 for one instruction may arrive in any order relative to each other, and the
 operands of a later instruction may arrive before a result of an earlier one
 leaves. Results leave in command order.
@@ -268,16 +270,19 @@ Each packet is checked against the slot it fills:
   and every row of the instruction leaves poisoned.
 * A packet with more beats than the count is long. The extra beats are
   discarded up to and including TLAST, and every row of the instruction leaves
-  poisoned.
+  poisoned. The slot lacks the operand until that TLAST, so ``TREADY`` stays
+  high for the extra beats.
 
-Stray, short and long packets set the port's bit in ``PROTO_STATUS``. Later
-instructions are not affected, because each port realigns on TLAST.
+Stray, short and long packets set the port's bit in ``PROTO_STATUS``. A stray
+bit is set one clock edge after the edge that takes the packet's first beat. A
+short or long bit is set one edge after the edge that takes the packet's TLAST
+beat. Later instructions are not affected, because each port realigns on TLAST.
 
 An illegal command is allocated a slot and consumes its operands by the beat
 counts above (C only when ``c_zero`` is clear). Every row of it leaves poisoned,
-and ``PROTO_STATUS.illegal`` is set. A C packet sent for a ``c_zero`` command is
-taken by the next command that needs C, or discarded as a stray when the tags
-differ.
+and ``PROTO_STATUS.illegal`` is set one edge after the command is allocated its
+slot. A C packet sent for a ``c_zero`` command is taken by the next command that
+needs C, or discarded as a stray when the tags differ.
 
 Errors, replay and poison
 -------------------------
@@ -457,7 +462,8 @@ Registers
 
 The APB completer has zero wait states. An access to an unmapped address
 completes with ``PSLVERR`` high, a read returns zero, and a write has no effect.
-Writes ignore ``PSTRB`` and ``PPROT``, and reserved bits read as zero.
+An address that is not a multiple of 4 is unmapped. Writes ignore ``PSTRB`` and
+``PPROT``, and reserved bits read as zero.
 
 ======  ================  ==========  ==========  ==========================================================
 Offset  Name              Access      Reset       Fields
@@ -491,8 +497,12 @@ Offset  Name              Access      Reset       Fields
                           clears
 ======  ================  ==========  ==========  ==========================================================
 
-``INT_STATUS.proto`` is set whenever a bit of ``PROTO_STATUS`` is set, and
-``INT_STATUS.corr`` whenever ``CNT_CORR`` counts. ``irq`` is high while
+An instruction retires at the clock edge that takes its TLAST beat, and
+``FLAGS`` and ``CNT_RETIRED`` take it at that edge.
+
+``INT_STATUS.proto`` is set by each event that sets a bit of ``PROTO_STATUS``,
+and ``INT_STATUS.corr`` whenever ``CNT_CORR`` counts. A bit cleared by software
+stays clear until the next such event. ``irq`` is high while
 ``INT_STATUS & INT_ENABLE`` is non-zero.
 
 The error log holds the first uncorrected event. While ``valid`` is set a later
