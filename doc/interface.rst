@@ -501,7 +501,8 @@ An instruction retires at the clock edge that takes its TLAST beat, and
 ``FLAGS`` and ``CNT_RETIRED`` take it at that edge.
 
 ``INT_STATUS.proto`` is set by each event that sets a bit of ``PROTO_STATUS``,
-and ``INT_STATUS.corr`` whenever ``CNT_CORR`` counts. A bit cleared by software
+and ``INT_STATUS.corr`` by each event that ``CNT_CORR`` counts, also once the
+counter has saturated. A bit cleared by software
 stays clear until the next such event. ``irq`` is high while
 ``INT_STATUS & INT_ENABLE`` is non-zero.
 
