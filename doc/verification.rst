@@ -1443,7 +1443,10 @@ at exactly 2^16 and at 2^16 - 1, a tiny sum rounded up into 2^-126, a sum on the
 rounding step's right-shift path rounded up and kept, the INT4 decode at the
 sequencer, an INT4 row through the dot unit, the ends of the
 dot sum (1,800 and -960) and a dot pair held behind a bubble. They count like
-the checkers' covers.
+the checkers' covers. The rounding step and the dot unit have no reset of their
+own, so their covers are bound to the cell and the multiplier, whose reset
+clears the covers' one-cycle history and their count of edges since reset. A
+dot unit sequence counts only when its first edge came after the reset.
 
 Mutation campaign
 -----------------

@@ -1,13 +1,21 @@
 // Cover points of stochastic rounding and INT4, bound into the unit builds
 
+// The covers sample rst_n for disable iff and reset their own history
+// asynchronously with it.
+// verilator lint_off SYNCASYNCNET
+
 // Stochastic rounding at the rounding step. D is taken from the magnitude
 // port by our own leading-one search, so only rows whose result stays normal
 // (exponent field 2 to 253) are counted, because a tiny row rounds on the
 // denormal grid instead. The output register is compared one cycle later.
+// The cell's registers take no reset, so the cover is bound to the cell for
+// its reset input, which clears the one-cycle history. A row from before a
+// reset is then never paired with an output after it.
 module erm_round_lp_cover (
     input wire clk,
+    input wire rst_n,
 
-    input wire [ 8:0] rnd_ctl_p3,
+    input wire [ 9:0] rnd_ctl_p3,
     input wire [50:0] rnd_mag_p3,
     input wire        rnd_zero_p3,
     input wire        rnd_nan_p3,
@@ -58,11 +66,18 @@ module erm_round_lp_cover (
   reg [15:0] cov_rand_out;
   reg [FRAC_W-1:0] cov_frac_out;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_sr_row_out <= 1'b0;
+    end else begin
+      cov_sr_row_out <= cov_sr_row_p3;
+    end
+  end
+
   always @(posedge clk) begin
-    cov_sr_row_out <= cov_sr_row_p3;
-    cov_below_out  <= cov_below_p3;
-    cov_rand_out   <= rnd_rand_p3;
-    cov_frac_out   <= cov_kept_p3[FRAC_W-1:0];
+    cov_below_out <= cov_below_p3;
+    cov_rand_out  <= rnd_rand_p3;
+    cov_frac_out  <= cov_kept_p3[FRAC_W-1:0];
   end
 
   wire [7:0] cov_exp_out = rnd_r_out[30:23];
@@ -72,47 +87,55 @@ module erm_round_lp_cover (
 
   // The four corners of D and r
   c_sr_d0_r0_keep :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) disable iff (!rst_n)
       cov_sr_row_out && cov_below_out == 16'h0000 && cov_rand_out == 16'h0000 && cov_keep_out);
   c_sr_d0_rmax_keep :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) disable iff (!rst_n)
       cov_sr_row_out && cov_below_out == 16'h0000 && cov_rand_out == 16'hFFFF && cov_keep_out);
   c_sr_dmax_r0_keep :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) disable iff (!rst_n)
       cov_sr_row_out && cov_below_out == 16'hFFFF && cov_rand_out == 16'h0000 && cov_keep_out);
   c_sr_dmax_rmax_up :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) disable iff (!rst_n)
       cov_sr_row_out && cov_below_out == 16'hFFFF && cov_rand_out == 16'hFFFF && cov_up_out);
 
   // Round-up out of an all-ones fraction, and a denormal result
   c_sr_up_exponent :
-  cover property (@(posedge clk) cov_sr_row_out && &cov_frac_out && cov_up_out);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_sr_row_out && &cov_frac_out && cov_up_out);
   c_sr_denormal :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) disable iff (!rst_n)
       cov_sr_row_out && cov_exp_out == 8'd0 && rnd_r_out[FRAC_W-1:0] != 23'd0 &&
       rnd_flags_out[ERM_FLAG_NX]);
 
   // D + r exactly at 2^16 and one below it, at the rounding step
   c_sr_sum_at_carry :
-  cover property (@(posedge clk) cov_sr_row_p3 && rnd_sr_sum_p3 == 17'h10000);
+  cover property (@(posedge clk) disable iff (!rst_n) cov_sr_row_p3 && rnd_sr_sum_p3 == 17'h10000);
   c_sr_sum_below_carry :
-  cover property (@(posedge clk) cov_sr_row_p3 && rnd_sr_sum_p3 == 17'h0FFFF && rnd_tail_p3 != 16'd0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_sr_row_p3 && rnd_sr_sum_p3 == 17'h0FFFF && rnd_tail_p3 != 16'd0);
 
   // A tiny sum rounded up into 2^-126, and tiny sums on the right-shift path
   // rounded both ways
   c_sr_denormal_carry :
-  cover property (@(posedge clk) cov_sr_row_p3 && !rnd_normal_p3 && rnd_carry_p3);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_sr_row_p3 && !rnd_normal_p3 && rnd_carry_p3);
   c_sr_right_up :
-  cover property (@(posedge clk) cov_sr_row_p3 && rnd_below_p3 && rnd_sr_sum_p3[16]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_sr_row_p3 && rnd_below_p3 && rnd_sr_sum_p3[16]);
   c_sr_right_keep :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) disable iff (!rst_n)
       cov_sr_row_p3 && rnd_below_p3 && !rnd_sr_sum_p3[16] && rnd_tail_p3 != 16'd0);
 
 endmodule
 
-// INT4 dot unit at its ports, with the pair two cycles after the operands
+// INT4 dot unit at its ports, with the pair two cycles after the operands.
+// The unit's registers take no reset, so the cover is bound to the multiplier
+// for its reset input. A sequence counts only when its first edge came after
+// the reset.
 module erm_dot4_lp_cover (
     input wire clk,
+    input wire rst_n,
 
     input wire        dot_en_m0,
     input wire        dot_en_m1,
@@ -125,25 +148,41 @@ module erm_dot4_lp_cover (
   wire [23:0] cov_pair_p0 = dot_s_p0 + dot_c_p0;
   wire [ 1:0] cov_mode_m0 = {dot_a_signed_m0, dot_b_signed_m0};
 
+  // Edges since reset, saturating at 2
+  reg  [ 1:0] cov_edges;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_edges <= 2'd0;
+    end else if (cov_edges != 2'd2) begin
+      cov_edges <= cov_edges + 2'd1;
+    end
+  end
+
+  wire cov_settled = cov_edges == 2'd2;
+
   // Signedness modes
   c_dot_unsigned :
-  cover property (@(posedge clk) dot_en_m0 && cov_mode_m0 == 2'b00);
+  cover property (@(posedge clk) disable iff (!rst_n) dot_en_m0 && cov_mode_m0 == 2'b00);
   c_dot_a_signed :
-  cover property (@(posedge clk) dot_en_m0 && cov_mode_m0 == 2'b10);
+  cover property (@(posedge clk) disable iff (!rst_n) dot_en_m0 && cov_mode_m0 == 2'b10);
   c_dot_b_signed :
-  cover property (@(posedge clk) dot_en_m0 && cov_mode_m0 == 2'b01);
+  cover property (@(posedge clk) disable iff (!rst_n) dot_en_m0 && cov_mode_m0 == 2'b01);
   c_dot_signed :
-  cover property (@(posedge clk) dot_en_m0 && cov_mode_m0 == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) dot_en_m0 && cov_mode_m0 == 2'b11);
 
   // Ends of the sum, 1,800 and -960
   c_dot_max :
-  cover property (@(posedge clk) dot_en_m0 ##1 dot_en_m1 ##1 cov_pair_p0 == 24'd1800);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dot_en_m0 ##1 dot_en_m1 ##1 cov_settled && cov_pair_p0 == 24'd1800);
   c_dot_min :
-  cover property (@(posedge clk) dot_en_m0 ##1 dot_en_m1 ##1 cov_pair_p0 == 24'hFFFC40);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dot_en_m0 ##1 dot_en_m1 ##1 cov_settled && cov_pair_p0 == 24'hFFFC40);
 
   // Pair held behind a bubble
   c_dot_held :
-  cover property (@(posedge clk) dot_en_m0 ##1 dot_en_m1 && !dot_en_m0 ##1 !dot_en_m1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dot_en_m0 ##1 dot_en_m1 && !dot_en_m0 ##1 cov_settled && !dot_en_m1);
 
 endmodule
 
@@ -243,32 +282,34 @@ module erm_seq_cover #(
 
 endmodule
 
-bind erm_round_lp erm_round_lp_cover u_round_lp_cover (
+bind erm_cell_lp erm_round_lp_cover u_round_lp_cover (
     .clk          (clk),
-    .rnd_ctl_p3   (rnd_ctl_p3),
-    .rnd_mag_p3   (rnd_mag_p3),
-    .rnd_zero_p3  (rnd_zero_p3),
-    .rnd_nan_p3   (rnd_nan_p3),
-    .rnd_inf_p3   (rnd_inf_p3),
-    .rnd_sr_p3    (rnd_sr_p3),
-    .rnd_rand_p3  (rnd_rand_p3),
-    .rnd_r_out    (rnd_r_out),
-    .rnd_flags_out(rnd_flags_out),
-    .rnd_normal_p3(rnd_normal_p3),
-    .rnd_below_p3 (rnd_below_p3),
-    .rnd_tail_p3  (rnd_tail_p3),
-    .rnd_sr_sum_p3(rnd_sr_sum_p3),
-    .rnd_carry_p3 (rnd_carry_p3)
+    .rst_n        (rst_n),
+    .rnd_ctl_p3   (u_round.rnd_ctl_p3),
+    .rnd_mag_p3   (u_round.rnd_mag_p3),
+    .rnd_zero_p3  (u_round.rnd_zero_p3),
+    .rnd_nan_p3   (u_round.rnd_nan_p3),
+    .rnd_inf_p3   (u_round.rnd_inf_p3),
+    .rnd_sr_p3    (u_round.rnd_sr_p3),
+    .rnd_rand_p3  (u_round.rnd_rand_p3),
+    .rnd_r_out    (u_round.rnd_r_out),
+    .rnd_flags_out(u_round.rnd_flags_out),
+    .rnd_normal_p3(u_round.rnd_normal_p3),
+    .rnd_below_p3 (u_round.rnd_below_p3),
+    .rnd_tail_p3  (u_round.rnd_tail_p3),
+    .rnd_sr_sum_p3(u_round.rnd_sr_sum_p3),
+    .rnd_carry_p3 (u_round.rnd_carry_p3)
 );
 
-bind erm_dot4_lp erm_dot4_lp_cover u_dot4_lp_cover (
+bind erm_mul_lp erm_dot4_lp_cover u_dot4_lp_cover (
     .clk            (clk),
-    .dot_en_m0      (dot_en_m0),
-    .dot_en_m1      (dot_en_m1),
-    .dot_a_signed_m0(dot_a_signed_m0),
-    .dot_b_signed_m0(dot_b_signed_m0),
-    .dot_s_p0       (dot_s_p0),
-    .dot_c_p0       (dot_c_p0)
+    .rst_n          (rst_n),
+    .dot_en_m0      (mul_dot_en_m0),
+    .dot_en_m1      (mul_dot_en_m1),
+    .dot_a_signed_m0(mul_a_signed_m0),
+    .dot_b_signed_m0(mul_b_signed_m0),
+    .dot_s_p0       (mul_dot_s_p0),
+    .dot_c_p0       (mul_dot_c_p0)
 );
 
 bind erm_cell_lp erm_cell_lp_cover u_cell_lp_cover (
