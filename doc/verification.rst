@@ -1333,7 +1333,11 @@ top-level run that never pulled the pin low would be caught only when the vote
 of the three chains starts high.
 
 Some scope limits of the proofs have no assertion. The proofs keep reset high
-after the first cycle. The drain proof holds the ISN at zero and builds the
+after the first cycle. Even so, in every harness with a reset, a register that
+a property reads as history is cleared by reset, read only under a valid bit
+that reset clears, or read only when reset was high in the cycle before. A
+reset later in a trace would then never pair history from before it with a
+state after it. The drain proof holds the ISN at zero and builds the
 arrival parity from the data with single flip inputs. The sequencer proof
 builds commands with their reserved bits clear, ties ``reg_enable`` high and
 never restarts. The unit and top-level tests cover these cases.

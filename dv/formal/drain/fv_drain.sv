@@ -444,8 +444,8 @@ module fv_drain #(
       cover (fv_stored == FIFO_ROWS);
       cover (u_dut.drn_byp && fv_out_count != {COUNT_W{1'b0}});
       cover (drn_retire_valid && drn_retire_slot == SLOT_LAST);
-      cover (fv_take && fv_watched && fv_out_count == fv_watch_count && fv_past_held &&
-             u_dut.drn_rd_valid);
+      cover (fv_take && fv_watched && fv_out_count == fv_watch_count && fv_past_valid &&
+             fv_past_held && u_dut.drn_rd_valid);
       cover (fv_take && fv_watched && fv_out_count == fv_watch_count && fv_watch_poison);
     end
   end
