@@ -1,5 +1,6 @@
 # Routed figures of one layout part, run through the flow's run target
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] cut_ports.tcl]
 load_design 6_final.odb 6_final.sdc
 
 # The run target pipes through tee and loses the exit status, so every figure
@@ -74,6 +75,27 @@ foreach scene {WC BC} {
     }
     set channel [open $report a]
     puts $channel "erm_pnr slack $check $scene end"
+    close $channel
+  }
+}
+
+# Worst setup at WC and hold at both corners from a cut input and to a cut output
+lassign [erm_cut_ports [file join $::env(REPORTS_DIR) erm_pnr_constraints.sdc]] \
+  cut_inputs cut_outputs
+set channel [open $report a]
+puts $channel "erm_pnr cut ports [llength $cut_inputs] inputs [llength $cut_outputs] outputs"
+close $channel
+foreach {check delay scene} {setup max WC hold min WC hold min BC} {
+  foreach {side ports} [list from $cut_inputs to $cut_outputs] {
+    set channel [open $report a]
+    puts $channel "erm_pnr cut $check $scene $side begin"
+    close $channel
+    if { [llength $ports] > 0 } {
+      report_checks -path_delay $delay -scenes [get_scenes $scene] -$side $ports -digits 1 \
+        >> $report
+    }
+    set channel [open $report a]
+    puts $channel "erm_pnr cut $check $scene $side end"
     close $channel
   }
 }

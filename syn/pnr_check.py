@@ -7,6 +7,8 @@ from pathlib import Path
 
 SLACKS = [(check, corner) for corner in ("WC", "BC")
           for check in ("setup", "hold", "recovery", "removal")]
+CUT_SLACKS = [("setup", "WC"), ("hold", "WC"), ("hold", "BC")]
+SIDES = {"from": "from cut inputs", "to": "to cut outputs"}
 
 
 def read(path):
@@ -33,6 +35,20 @@ def worst(text, check, corner):
     return min(need(slacks, f"{check} {corner}: no path group"))
 
 
+def cut_paths(text, check, corner, side, count):
+    # Full path reports, one per path group, of the paths through the cut ports
+    body = need(re.search(rf"^erm_pnr cut {check} {corner} {side} begin\n(.*?)^erm_pnr cut {check} {corner} {side} end$",
+                          text, re.M | re.S), f"no cut {check} {corner} {side} section").group(1)
+    paths = []
+    for block in re.split(r"^Startpoint: ", body, flags=re.M)[1:]:
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        slack = re.search(r"^\s+(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)$", block, re.M)
+        need(end and slack, f"cut {check} {corner} {side}: path not understood")
+        paths.append((float(slack.group(1)), block.split()[0], end.group(1)))
+    need(paths or not count, f"cut {check} {corner} {side}: {count} ports and no path")
+    return min(paths) if paths else None
+
+
 def main():
     if len(sys.argv) != 4:
         sys.exit("usage: pnr_check.py WORK_HOME PART TOP")
@@ -50,6 +66,13 @@ def main():
     unchecked = need(re.search(r"^erm_pnr check_setup begin\n(.*?)^erm_pnr check_setup end$",
                                text, re.M | re.S), "no check_setup section").group(1).split("\n")
     unchecked = [line for line in unchecked if line.strip()]
+
+    # Paths from the cut inputs and to the cut outputs
+    inputs, outputs = map(int, need(re.search(r"^erm_pnr cut ports (\d+) inputs (\d+) outputs$", text, re.M),
+                                    "no cut port count").groups())
+    need(inputs and outputs, f"{inputs} cut inputs and {outputs} cut outputs found by their port delays")
+    cut = {(check, corner, side): cut_paths(text, check, corner, side, count)
+           for check, corner in CUT_SLACKS for side, count in (("from", inputs), ("to", outputs))}
 
     # Router DRC, last count of the detailed router and the listed violations
     drc = int(need(re.findall(r"Number of violations = (\d+)\.", read(logs / "5_2_route.log")),
@@ -84,11 +107,16 @@ def main():
     for corner in ("WC", "BC"):
         print(f"{part}: {corner} " + ", ".join(f"{check} {slack[(check, corner)]:.1f} ps"
                                               for check, _ in SLACKS[:4]))
+    print(f"{part}: {inputs} cut inputs, {outputs} cut outputs")
+    for (check, corner, side), (value, start, end) in cut.items():
+        print(f"{part}: {check} {corner} {SIDES[side]} {value:.1f} ps, {start} -> {end}")
     print(f"{part}: {drc} router DRC violations, {figure['unrouted']:.0f} unrouted nets")
     print(f"{part}: flow time {hours:.2f} h, peak memory {peak:.1f} GB")
 
     errors = [f"negative {check} slack at {corner}" for (check, corner), value in slack.items()
               if value < 0]
+    errors += [f"negative {check} slack at {corner} {SIDES[side]}"
+               for (check, corner, side), (value, *_) in cut.items() if value < 0]
     errors += [f"{drc} router DRC violations"] if drc else []
     errors += [f"{figure['unrouted']:.0f} unrouted nets"] if figure["unrouted"] else []
     errors += [f"check_setup: {unchecked[0]}"] if unchecked else []

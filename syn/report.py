@@ -11,6 +11,7 @@ PLAN_CELLS = {"lp": 8000, "dp": 15000}
 LANES = {"cell_lp": 1, "cell_dp": 1, "lp_stage": 4, "dp_stage": 1}
 MODEL_CELLS = {"lp_top": ("cell_lp", "erm_cell_lp"), "dp_top": ("cell_dp", "erm_cell_dp")}
 VOTED_PARTS = {"ctl", "lp_top", "dp_top"}
+CUT_PARTS = {"ctl", "lp_stage", "dp_stage"}
 WORST_PATHS = 10
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO = re.compile(r"^fake(regfile|ram)")
@@ -86,7 +87,7 @@ def parse_paths(path, text):
             fail(f"{path}: cannot parse the path from {start}")
         kinds = re.findall(r"^[ \t]+\d+[ \t].*/\S+ \((\S+)\)$", block, re.M)
         paths.append({"start": start, "end": end.group(1), "arrival": float(arrival.group(1)),
-                      "slack": float(slack.group(1)),
+                      "slack": float(slack.group(1)), "text": "Startpoint: " + block.rstrip(),
                       "levels": sum(not (FLOP.match(kind) or MACRO.match(kind)) for kind in kinds)})
     if not paths:
         fail(f"{path}: no timing paths")
@@ -118,6 +119,8 @@ def parse_sta(path):
     if (not recovery and "No paths found." not in reset.group(3)) or (port is None) != (reset.group(2) == "0"):
         fail(f"{path}: reset section not understood")
     internal = take(r"^reg2reg begin$(.*?)^reg2reg end$").group(1)
+    cuts = {side: take(rf"^cut {side} begin, (\d+) ports$(.*?)^cut {side} end$").groups()
+            for side in ("from", "to")}
     ports = [(*match.group(1, 2, 3), parse_paths(path, match.group(4))[0]) for match in
              take(r"^port (max|min) (\S+) (\S+) begin$(.*?)^port \1 \2 \3 end$", False)]
     through = {match.group(1): (int(match.group(2)), parse_paths(path, match.group(3))[0]) for match in
@@ -125,6 +128,8 @@ def parse_sta(path):
     return {"worst": float(figures[0].group(1)), "tns": float(figures[1].group(1)),
             "failing": int(figures[2].group(1)), "paths": parse_paths(path, text),
             "reg2reg": parse_paths(path, internal), "ports": ports, "through": through,
+            "cuts": {side: (int(count), body.strip() and parse_paths(path, body))
+                     for side, (count, body) in cuts.items()},
             "reset": (int(reset.group(1)), recovery and float(recovery.group(1)),
                       int(reset.group(2)), port and float(port.group(1)))}
 
@@ -295,13 +300,30 @@ def report_part(synth_dir, part):
     if len(sta["paths"]) < WORST_PATHS:
         fail(f"{part}: {len(sta['paths'])} paths reported, expected {WORST_PATHS}")
 
+    # Cut paths between layout parts
+    cut_failing = 0
+    for side, kind in (("from", "input"), ("to", "output")):
+        count, paths = sta["cuts"][side]
+        if count and not paths:
+            fail(f"{part}: {count} cut {kind}s and no path {side} them")
+        if part in CUT_PARTS and not count:
+            fail(f"{part}: no cut {kind} found by its port delay")
+        if not count:
+            print(f"cut {kind}s: none")
+            continue
+        entry = min(paths, key=lambda entry: entry["slack"])
+        print(f"cut {kind}s: {count}, worst setup {side} them: {describe(entry, 60)}")
+        if entry["slack"] < 0:
+            cut_failing += 1
+            print(entry["text"])
+
     check_copies(part, rtl_registers(synth_dir / part / "rtl_flops.json"), bits)
     hold_failing = [f"{names} through {net}" for delay, names, net, entry in sta["ports"]
                     if delay == "min" and entry["slack"] < 0]
     if hold_failing:
         fail(f"{part}: hold fails from " + ", ".join(hold_failing))
     print()
-    return sta["failing"]
+    return max(sta["failing"], cut_failing)
 
 
 if len(sys.argv) < 3:

@@ -15,6 +15,8 @@ if { [info exists ::env(ERM_STA_NETLIST)] } {
   set report [file join $::env(REPORTS_DIR) erm_sta.rpt]
 }
 
+source [file join [file dirname [file normalize [info script]]] cut_ports.tcl]
+
 proc erm_mark { file text } {
   set channel [open $file a]
   puts $channel $text
@@ -57,6 +59,19 @@ report_checks -path_delay max -scenes [get_scenes WC] -from [all_registers] \
   -to [all_registers] -group_path_count 3 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 >> $report
 erm_mark $report "reg2reg end"
+
+# Worst setup path from a cut input and to a cut output. Hold of the cuts is
+# left to the layout, where the clock tree is built.
+lassign [erm_cut_ports [file join [file dirname $report] erm_sta_constraints.sdc]] \
+  cut_inputs cut_outputs
+foreach {side ports} [list from $cut_inputs to $cut_outputs] {
+  erm_mark $report "cut $side begin, [llength $ports] ports"
+  if { [llength $ports] > 0 } {
+    report_checks -path_delay max -scenes [get_scenes WC] -$side $ports -fields {fanout} \
+      -digits 1 >> $report
+  }
+  erm_mark $report "cut $side end"
+}
 
 # Worst path through each instance named in ERM_STA_THROUGH
 if { [info exists ::env(ERM_STA_THROUGH)] } {
