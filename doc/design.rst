@@ -1162,6 +1162,15 @@ counting them, and the layout checks recovery and removal at both corners
 after routing. No run times the assembled array, so the paths between parts
 are signed off through these budgets alone.
 
+Both the synthesis report and the routed report list the worst path from a cut
+input and to a cut output on their own (setup, and after routing hold at both
+corners), so a cut that fails is never hidden behind an internal path.
+``syn/cut_ports.tcl`` finds the cut ports by their maximum delay in the loaded
+constraints, because the flow keeps only a flattened copy of the SDC, so the
+cut budgets must differ from the block budget. Both checks fail a part with cut
+ports when the section is missing, when no cut port is found, or when a cut
+slack is negative.
+
 An operand port input reaches the sequencer's voted state in one cycle, because
 its done and bad pulses set the slot record and move the fill pointer at the
 same edge. For ``ctl`` the worst setup and hold paths through ``sbuf_Xdone``
