@@ -197,14 +197,14 @@ with other builds and layouts, so run times are upper bounds.
 | `make mutants` | 91 planted faults (deliberate test bugs on copies) in the run above: 88 killed, m18 and m69 proved equivalent by eqy, m47 waived. The rows m76 to m86 are on the `bt` and `mx` decode lines of the sequencer, m87 to m97 on the write enable and `bt` lines of the held B store and the `mx` control of the stage, and m98 to m105 on the new unpack, alignment and dot unit lines of the block-scaled LP cell. m59 and m60 were removed because the new decode rewrote their lines, and m42 earlier for INT4 |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | On the data of the run above, after the two coverage entries named in the `.ci/run` row were fixed: 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) |
-| `make synth` | On the current RTL, each at 2.5 ns at the slow corner with no failing endpoint: `synth-cell_lp` LP lane cell 28,972 cells, 1,292 flops, worst slack 375 ps, the worst path in the rounding residue check. `synth-ctl` control part at 16 lanes 37,049 cells, 8,106 flops and 24 macros, 1,085 ps. `synth-lp_stage` LP stage at 4 lanes, 494 ps. `synth-dp_stage` DP stage at 1 lane 51,207 cells, 5,372 flops, 656 ps. The DP cell and the full-size tops were not synthesized again on the current RTL, and their figures are those of release 1.1, where they met 2.5 ns with no failing endpoint: `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout |
-| `make pnr-ctl` | On the release 1.1 RTL, not repeated since. Control part at 4 lanes routed: 36,410 cells and 11 register-file macros at 27% utilization (die 30,587 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 682 ps (WC) and 1,212 ps (BC), hold 30 ps and 5 ps, reset recovery 1,422 ps and 1,971 ps, removal 245 ps and 114 ps. 58 minutes, peak 17.3 GB (detailed route) |
-| `make pnr-lp_stage` | On the release 1.1 RTL, not repeated since. LP stage at 1 lane routed: 33,626 cells at 35% utilization (die 13,556 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 100 ps (WC) and 1,300 ps (BC), hold 32 ps and 20 ps, reset recovery 1,692 ps and 1,853 ps, removal 47 ps and 43 ps. 1.3 hours, peak 11.2 GB |
-| `make pnr-dp_stage` | Not repeated on the current RTL. It was started on the release 1.1 RTL beside the builds of the transposed B load and the block-scaled formats, placed, clock-tree built and globally routed, and its detailed route was killed for memory at 16.6 GB with 80% of its first pass done, 45 minutes after the start (`make pnr-dp_stage`). Release 1.0 figures: DP stage at 1 lane routed: 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB. Run before the lane flags lost their valid gate |
-| `make gate-reset` | On the current RTL: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
-| `make gate-ctl` | On the release 1.1 RTL, not repeated since (the lockstep bench now takes the new ports of `erm_ctl` and was elaborated by slang but not built or run), built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 22 minutes and 3.2 GB |
-| `make gate-ctl-lp` | On the release 1.1 RTL, not repeated since (the lockstep bench now takes the new ports of `erm_ctl` and was elaborated by slang but not built or run), built with width and port connection warnings as errors. The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs, 1,480 s of it in the Verilator step and C++ compile. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
-| `make gate-rows`, `make gate-rows-lp` | On the current RTL. `make gate-rows`: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0 and `bt`, every stage 0 row with its A scales equal and known in the cycle the stage reads it, and 8 of 8 held B writes (4 with `bt`, scales and their parity included) equal. `make gate-rows-lp`: the same check of the LP control netlist (16 lanes), with 16 of 16 held B writes equal, 8 of them with `bt` |
+| `make synth` | Each part at 2.5 ns at the slow corner with no failing endpoint, and no cut path between layout parts with negative slack. On the current RTL and constraints: `synth-ctl` control part at 16 lanes 37,049 cells, 8,106 flops and 24 macros, 644 ps, the worst path ending at a cut output (`sbuf_bwr_beat`), and 660 ps from a cut input (`stg_rec_det` into the checker). `synth-lp_stage` LP stage at 4 lanes 133,505 cells, 9,041 flops, 194 ps from the cut input `stg_sb_in` into a multiplier slice, 471 ps to a cut output. `synth-dp_stage` DP stage at 1 lane 51,207 cells, 5,372 flops, 230 ps from `stg_sb_in` into the multiplier, 521 ps to a cut output. `synth-cell_lp` LP lane cell 28,972 cells, 1,292 flops, 375 ps, the worst path in the rounding residue check. The DP cell and the full-size tops have no cut ports, so their constraints did not change, but they were not synthesized again on the current RTL, and their figures are those of release 1.1, where they met 2.5 ns with no failing endpoint: `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout |
+| `make pnr-ctl` | On the current RTL and constraints. Control part at 4 lanes routed: 37,064 cells and 11 register-file macros at 27% utilization (die 30,961 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 287 ps (WC) and 643 ps (BC), hold 25.7 ps and 2.5 ps, reset recovery 1,534 ps and 2,041 ps, removal 130 ps and 55 ps. Cut paths (634 inputs, 1,124 outputs): setup 287 ps from `stg_rec_det` into the checker and 504 ps to `rst_n_sync`, hold 25.7 ps (WC) and 11.5 ps (BC) from `drn_sb_in`, and 80.9 ps and 22.4 ps to `sbuf_bwr_data`. 47 minutes, peak 16.9 GB |
+| `make pnr-lp_stage` | On the current RTL and constraints. LP stage at 1 lane routed: 36,647 cells at 35% utilization (die 14,831 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 61 ps (WC) and 652 ps (BC), hold 0.8 ps and 5.0 ps, reset recovery 1,089 ps and 1,300 ps, removal 0.8 ps and 6.0 ps. Cut paths (1,022 inputs, 454 outputs): setup 61 ps from `stg_sb_in` into a multiplier slice and 481 ps to `stg_fpar_out`, hold 0.8 ps (WC, the removal of `rst_n`) and 5.0 ps (BC, `stg_sb_in` into its skew flop) from cut inputs, and 72.5 ps and 15.1 ps to `stg_a_out`. 48 minutes, peak 11.8 GB |
+| `make pnr-dp_stage` | Not laid out on the current RTL or on the cut budgets of the current SDC (see "Known issues"). Release 1.0 figures, on that RTL and on the earlier port budget of 500 ps at every port: DP stage at 1 lane routed, 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB |
+| `make gate-reset` | On the current RTL and constraints: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
+| `make gate-ctl` | On the current RTL and constraints, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 13 minutes and 3.3 GB |
+| `make gate-ctl-lp` | Not run on the current RTL. Beside the layouts of the current constraints it found no 19 GB free: one attempt was killed for memory in its Verilator step, and the other never started. Release 1.1 figures: the LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`, 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
+| `make gate-rows`, `make gate-rows-lp` | On the current RTL and constraints. `make gate-rows`: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0 and `bt`, every stage 0 row with its A scales equal and known in the cycle the stage reads it, and 8 of 8 held B writes (4 with `bt`, scales and their parity included) equal. `make gate-rows-lp`: the same check of the LP control netlist (16 lanes), with 16 of 16 held B writes equal, 8 of them with `bt` |
 
 ## Known issues
 
@@ -225,14 +225,26 @@ data corruption or hang within the fault model of the interface document
   `dp_random`, because every row of its third instruction raises the same
   flag (inexact), so a lost row adds nothing.
 
-- The sign-off runs were not repeated on the RTL with the transposed B load
+- Some sign-off runs were not repeated on the RTL with the transposed B load
   and the block-scaled formats: `make synth` of the DP cell and the two
-  full-size tops, `make pnr`, `make gate-ctl` and `make
-  gate-ctl-lp`, `make fault-full-lp` and `make probes`. Their rows under
-  "Measured results" give the release 1.1 figures and say so. The DP stage
-  layout was started on the release 1.1 RTL and its detailed route was
-  killed for memory beside the builds of this work (`make pnr-dp_stage`),
-  and no check point of the new scale and `bt` registers has a probe yet.
+  full-size tops, `make gate-ctl-lp`, `make fault-full-lp` and `make
+  probes`. Their rows under "Measured results" give the release 1.1 figures
+  and say so, and no check point of the new scale and `bt` registers has a
+  probe yet. `make gate-ctl-lp` needs about 19 GB and found no room beside
+  the layouts.
+- The DP stage has not been laid out on the current RTL or on the cut
+  budgets of the current SDC (`make pnr-dp_stage`). It takes about 2 hours
+  at up to 17.8 GB, so it could not share the machine with the other two
+  layouts and the closing `make ci`, and its row gives the release 1.0
+  figures on the earlier budget. `make synth-dp_stage` meets the cut budgets
+  before placement (230 ps from `stg_sb_in`).
+- No run times the assembled array. The paths between layout parts are
+  signed off through the cut budgets of the SDC, whose 200 ps for the wire
+  and clock skew between two parts is an allowance that no layout of two
+  neighbouring parts has checked. The routed hold margins are small: in the
+  LP stage 0.8 ps at WC (the removal of `rst_n`) and 5.0 ps at BC (from
+  `stg_sb_in`), both at cut inputs, and in the control part 2.5 ps at BC
+  inside the part.
 - The LP top-level simulation was not made cheaper. A profile of `make
   top-build-lp` and of `review_retire` found the Verilator step at 630 s and
   10.1 GB, the C++ compile at about 2,900 s of CPU, and a run at 4.4 to 4.9 ms
@@ -258,10 +270,6 @@ data corruption or hang within the fault model of the interface document
   not finish. The LP stage at 4 lanes is 124,876 cells on the current RTL
   (`make synth-lp_stage`), past the about 60,000 cells that fit, and 2 lanes
   was not tried.
-- The DP stage was not laid out again on the current RTL (`make
-  pnr-dp_stage`), because its 2 hours at up to 17.8 GB could not share the
-  machine with the top-level builds of this release. Its row gives the
-  release 1.0 figures.
 - An LP lane cell is 28,972 cells (`make synth-cell_lp`, 27,400 before the
   block-scaled formats and 24,350 before stochastic rounding and INT4) against the architecture's 8,000, and a DP
   cell 38,171 (`make synth-cell_dp`) against 15,000, after two area passes. The byte-format multiplier slices are still
