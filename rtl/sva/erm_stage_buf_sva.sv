@@ -134,6 +134,19 @@ module erm_stage_buf_sva #(
 
   default disable iff (!rst_n);
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Read side
   a_iss_slot :
   assert property (seq_iss_valid |-> seq_iss_slot < SVA_SLOTS);
@@ -154,7 +167,7 @@ module erm_stage_buf_sva #(
   end
 
   a_czero_row :
-  assert property ($past(
+  assert property (warm >= 2 + M_LAT && $past(
       seq_iss_valid && seq_iss_czero, 2 + M_LAT
   ) |-> sbuf_c_row == '0 && sbuf_cpar_row == '0);
 
@@ -210,27 +223,27 @@ module erm_stage_buf_sva #(
   cover property (seq_iss_valid && seq_iss_czero);
 
   c_read_every_cycle :
-  cover property (seq_iss_valid ##1 seq_iss_valid ##1 seq_iss_valid);
+  cover property (seq_iss_valid ##1 seq_iss_valid ##1 seq_iss_valid && warm >= 2);
 
   // Repair pulses
   a_vote_fix_exact :
-  assert property (sbuf_vote_fix == $past(sbuf_vote_any));
+  assert property (warm >= 1 |-> sbuf_vote_fix == $past(sbuf_vote_any));
 
   c_vote_fix :
   cover property (sbuf_vote_fix);
 
   // A port source rules
   a_a_valid_hold :
-  assert property (s_a_tvalid && !s_a_tready |=> s_a_tvalid);
+  assert property (s_a_tvalid && !s_a_tready |=> (warm >= 1 |-> s_a_tvalid));
 
   a_a_data_stable :
-  assert property (s_a_tvalid && !s_a_tready |=> $stable(
+  assert property (s_a_tvalid && !s_a_tready |=> (warm >= 1 |-> $stable(
       s_a_tdata
   ) && $stable(
       s_a_tlast
   ) && $stable(
       s_a_tid
-  ));
+  )));
 
   // A fill pointer
   a_a_fill_legal :
@@ -238,13 +251,13 @@ module erm_stage_buf_sva #(
       seq_afill_beats <= SVA_ROWS);
 
   a_a_fill_held :
-  assert property (seq_afill_valid && !sbuf_adone |=> seq_afill_valid && $stable(
+  assert property (seq_afill_valid && !sbuf_adone |=> (warm >= 1 |-> seq_afill_valid && $stable(
       seq_afill_slot
   ) && $stable(
       seq_afill_tag
   ) && $stable(
       seq_afill_beats
-  ));
+  )));
 
   // A ready
   a_a_ready_run :
@@ -271,7 +284,7 @@ module erm_stage_buf_sva #(
 
   // A slice
   a_a_slice :
-  assert property (sbuf_a_write == $past(
+  assert property (warm >= 1 |-> sbuf_a_write == $past(
       sbuf_a_frm_write
   ) && (!sbuf_a_write || (sbuf_a_slot == $past(
       seq_afill_slot
@@ -283,7 +296,7 @@ module erm_stage_buf_sva #(
   assert property (sbuf_a_write |-> sbuf_a_slot < SVA_SLOTS);
 
   a_a_pe :
-  assert property (sbuf_pe_evt[ERM_PE_A_SHORT] == $past(
+  assert property (warm >= 1 |-> sbuf_pe_evt[ERM_PE_A_SHORT] == $past(
       sbuf_a_short
   ) && sbuf_pe_evt[ERM_PE_A_LONG] == $past(
       sbuf_a_long
@@ -304,39 +317,39 @@ module erm_stage_buf_sva #(
   cover property (sbuf_a_stray);
 
   c_a_done_back_to_back :
-  cover property (sbuf_adone ##1 sbuf_a_frm_write);
+  cover property (sbuf_adone ##1 sbuf_a_frm_write && warm >= 1);
 
   c_a_stray_then_frame :
-  cover property (sbuf_a_stray && s_a_tlast ##1 sbuf_a_frm_write);
+  cover property (sbuf_a_stray && s_a_tlast ##1 sbuf_a_frm_write && warm >= 1);
 
   c_a_wait_after_done :
-  cover property (sbuf_adone ##1 s_a_tvalid && !s_a_tready);
+  cover property (sbuf_adone ##1 s_a_tvalid && !s_a_tready && warm >= 1);
 
   // B port source rules
   a_b_valid_hold :
-  assert property (s_b_tvalid && !s_b_tready |=> s_b_tvalid);
+  assert property (s_b_tvalid && !s_b_tready |=> (warm >= 1 |-> s_b_tvalid));
 
   a_b_data_stable :
-  assert property (s_b_tvalid && !s_b_tready |=> $stable(
+  assert property (s_b_tvalid && !s_b_tready |=> (warm >= 1 |-> $stable(
       s_b_tdata
   ) && $stable(
       s_b_tlast
   ) && $stable(
       s_b_tid
-  ));
+  )));
 
   // B fill pointer
   a_b_fill_legal :
   assert property (seq_bfill_valid |-> seq_bfill_slot < SVA_SLOTS && seq_bfill_beats == SVA_B_BEATS);
 
   a_b_fill_held :
-  assert property (seq_bfill_valid && !sbuf_bdone |=> seq_bfill_valid && $stable(
+  assert property (seq_bfill_valid && !sbuf_bdone |=> (warm >= 1 |-> seq_bfill_valid && $stable(
       seq_bfill_slot
   ) && $stable(
       seq_bfill_tag
   ) && $stable(
       seq_bfill_beats
-  ));
+  )));
 
   // B ready
   a_b_ready_run :
@@ -363,7 +376,7 @@ module erm_stage_buf_sva #(
 
   // B slice
   a_b_slice :
-  assert property (sbuf_b_write == $past(
+  assert property (warm >= 1 |-> sbuf_b_write == $past(
       sbuf_b_frm_write
   ) && (!sbuf_b_write || (sbuf_b_slot == $past(
       seq_bfill_slot
@@ -377,7 +390,7 @@ module erm_stage_buf_sva #(
   assert property (sbuf_b_write |-> sbuf_b_slot < SVA_SLOTS);
 
   a_b_pe :
-  assert property (sbuf_pe_evt[ERM_PE_B_SHORT] == $past(
+  assert property (warm >= 1 |-> sbuf_pe_evt[ERM_PE_B_SHORT] == $past(
       sbuf_b_short
   ) && sbuf_pe_evt[ERM_PE_B_LONG] == $past(
       sbuf_b_long
@@ -398,26 +411,26 @@ module erm_stage_buf_sva #(
   cover property (sbuf_b_stray);
 
   c_b_done_back_to_back :
-  cover property (sbuf_bdone ##1 sbuf_b_frm_write);
+  cover property (sbuf_bdone ##1 sbuf_b_frm_write && warm >= 1);
 
   c_b_stray_then_frame :
-  cover property (sbuf_b_stray && s_b_tlast ##1 sbuf_b_frm_write);
+  cover property (sbuf_b_stray && s_b_tlast ##1 sbuf_b_frm_write && warm >= 1);
 
   c_b_wait_after_done :
-  cover property (sbuf_bdone ##1 s_b_tvalid && !s_b_tready);
+  cover property (sbuf_bdone ##1 s_b_tvalid && !s_b_tready && warm >= 1);
 
   // C port source rules
   a_c_valid_hold :
-  assert property (s_c_tvalid && !s_c_tready |=> s_c_tvalid);
+  assert property (s_c_tvalid && !s_c_tready |=> (warm >= 1 |-> s_c_tvalid));
 
   a_c_data_stable :
-  assert property (s_c_tvalid && !s_c_tready |=> $stable(
+  assert property (s_c_tvalid && !s_c_tready |=> (warm >= 1 |-> $stable(
       s_c_tdata
   ) && $stable(
       s_c_tlast
   ) && $stable(
       s_c_tid
-  ));
+  )));
 
   // C fill pointer
   a_c_fill_legal :
@@ -425,13 +438,13 @@ module erm_stage_buf_sva #(
       seq_cfill_beats <= SVA_ROWS);
 
   a_c_fill_held :
-  assert property (seq_cfill_valid && !sbuf_cdone |=> seq_cfill_valid && $stable(
+  assert property (seq_cfill_valid && !sbuf_cdone |=> (warm >= 1 |-> seq_cfill_valid && $stable(
       seq_cfill_slot
   ) && $stable(
       seq_cfill_tag
   ) && $stable(
       seq_cfill_beats
-  ));
+  )));
 
   // C ready
   a_c_ready_run :
@@ -458,7 +471,7 @@ module erm_stage_buf_sva #(
 
   // C slice
   a_c_slice :
-  assert property (sbuf_c_write == $past(
+  assert property (warm >= 1 |-> sbuf_c_write == $past(
       sbuf_c_frm_write
   ) && (!sbuf_c_write || (sbuf_c_slot == $past(
       seq_cfill_slot
@@ -470,7 +483,7 @@ module erm_stage_buf_sva #(
   assert property (sbuf_c_write |-> sbuf_c_slot < SVA_SLOTS);
 
   a_c_pe :
-  assert property (sbuf_pe_evt[ERM_PE_C_SHORT] == $past(
+  assert property (warm >= 1 |-> sbuf_pe_evt[ERM_PE_C_SHORT] == $past(
       sbuf_c_short
   ) && sbuf_pe_evt[ERM_PE_C_LONG] == $past(
       sbuf_c_long
@@ -491,13 +504,13 @@ module erm_stage_buf_sva #(
   cover property (sbuf_c_stray);
 
   c_c_done_back_to_back :
-  cover property (sbuf_cdone ##1 sbuf_c_frm_write);
+  cover property (sbuf_cdone ##1 sbuf_c_frm_write && warm >= 1);
 
   c_c_stray_then_frame :
-  cover property (sbuf_c_stray && s_c_tlast ##1 sbuf_c_frm_write);
+  cover property (sbuf_c_stray && s_c_tlast ##1 sbuf_c_frm_write && warm >= 1);
 
   c_c_wait_after_done :
-  cover property (sbuf_cdone ##1 s_c_tvalid && !s_c_tready);
+  cover property (sbuf_cdone ##1 s_c_tvalid && !s_c_tready && warm >= 1);
 
   // Operand port proof twins
 
