@@ -43,6 +43,19 @@ module erm_apb_regs_sva #(
 
   localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Flops start from random values in simulation and an asynchronous reset
   // that is low from time zero has no edge, so the in-reset checks start at
   // the second clock edge seen in reset.
@@ -61,20 +74,21 @@ module erm_apb_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> apb_access);
+  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> (warm >= 1 |-> apb_access));
 
   a_access_after_setup_or_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 && apb_access |-> $past(
       apb_setup
   ) || $past(
       apb_access && !pready
   ));
 
   a_wait_holds_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !pready |=> apb_access);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access && !pready |=> (warm >= 1 |-> apb_access));
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 && apb_access |-> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -115,43 +129,48 @@ module erm_apb_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(reg_int_status_q & reg_int_enable_q));
 
   a_int_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_int_set != 3'd0 |=> (reg_int_status_q & $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_int_set != 3'd0 |=> (warm >= 1 |-> (reg_int_status_q & $past(
       reg_int_set
   )) == $past(
       reg_int_set
-  ));
+  )));
 
   a_int_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_int_clear & reg_int_status_q) == 3'd0 |=> (reg_int_status_q & $past(
+      (reg_int_clear & reg_int_status_q) == 3'd0 |=> (warm >= 1 |-> (reg_int_status_q & $past(
       reg_int_status_q
   )) == $past(
       reg_int_status_q
-  ));
+  )));
 
   a_overflow_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) reg_log_overflow_q |-> reg_log_valid_q);
 
   a_log_event_sets_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid |=> reg_log_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_log_valid |=> (warm >= 1 |-> reg_log_valid_q));
 
   a_log_clear_then_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_log_clear && chk_log_valid |=> reg_log_valid_q && reg_log_overflow_q == $past(
+      reg_log_clear && chk_log_valid |=> (warm >= 1 |->
+          reg_log_valid_q && reg_log_overflow_q == $past(
       chk_log_multi
-  ));
+  )));
 
   a_cnt_corr_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_cnt_corr_q == CNT_MAX && !reg_wr_cnt_corr |=> reg_cnt_corr_q == CNT_MAX);
+      reg_cnt_corr_q == CNT_MAX && !reg_wr_cnt_corr |=> (warm >= 1 |-> reg_cnt_corr_q == CNT_MAX));
 
   a_cnt_uncorr_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_cnt_uncorr_q == CNT_MAX && !reg_wr_cnt_uncorr |=> reg_cnt_uncorr_q == CNT_MAX);
+      reg_cnt_uncorr_q == CNT_MAX && !reg_wr_cnt_uncorr |=> (warm >= 1 |->
+          reg_cnt_uncorr_q == CNT_MAX));
 
   a_cnt_retired_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_cnt_retired_q == CNT_MAX && !reg_wr_cnt_retired |=> reg_cnt_retired_q == CNT_MAX);
+      reg_cnt_retired_q == CNT_MAX && !reg_wr_cnt_retired |=> (warm >= 1 |->
+          reg_cnt_retired_q == CNT_MAX));
 
   // Corrected counter
   wire [32:0] cnt_corr_sum = {1'b0, reg_cnt_corr_q} + {31'd0, reg_corr_count};
@@ -162,27 +181,29 @@ module erm_apb_regs_sva #(
       reg_corr_count == 2'({1'b0, ctl_vote_fix} + {1'b0, reg_replay_corr}));
 
   a_cnt_corr_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !reg_wr_cnt_corr |=> reg_cnt_corr_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reg_wr_cnt_corr |=> (warm >= 1 |-> reg_cnt_corr_q == $past(
       cnt_corr_next
-  ));
+  )));
 
   a_cnt_corr_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_wr_cnt_corr |=> reg_cnt_corr_q == 32'($past(
+      reg_wr_cnt_corr |=> (warm >= 1 |-> reg_cnt_corr_q == 32'($past(
       reg_corr_count
-  )));
+  ))));
 
   a_vote_fix_sets_corr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_vote_fix |=> reg_int_status_q[ERM_INT_CORR]);
+      ctl_vote_fix |=> (warm >= 1 |-> reg_int_status_q[ERM_INT_CORR]));
 
   // Error log stability
   a_log_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_log_valid && !reg_log_clear |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_log_valid && !reg_log_clear |=> (warm >= 1 |-> $stable(
       reg_log_valid_q
   ) && $stable(
       reg_log_overflow_q
-  ));
+  )));
 
   // Covers
   c_write :
@@ -194,11 +215,11 @@ module erm_apb_regs_sva #(
   c_waited_access :
   cover property (@(posedge clk) disable iff (!rst_n) apb_access && !pready);
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_done ##1 apb_setup);
+  cover property (@(posedge clk) disable iff (!rst_n) apb_done ##1 apb_setup && warm >= 1);
   c_set_and_clear :
   cover property (@(posedge clk) disable iff (!rst_n) (reg_int_set & reg_int_clear) != 3'd0);
   c_log_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(reg_log_overflow_q));
+  cover property (@(posedge clk) disable iff (!rst_n) warm >= 1 && $rose(reg_log_overflow_q));
   c_log_clear_capture :
   cover property (@(posedge clk) disable iff (!rst_n) reg_log_clear && chk_log_valid);
   c_vote_fix :
@@ -208,7 +229,7 @@ module erm_apb_regs_sva #(
   c_cnt_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) reg_cnt_retired_q == CNT_MAX);
   c_irq :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  cover property (@(posedge clk) disable iff (!rst_n) warm >= 1 && $rose(irq));
 
   // Reset in the first cycle
   bit run_started;

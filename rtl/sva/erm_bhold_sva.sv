@@ -74,6 +74,19 @@ module erm_bhold_sva #(
 
   default disable iff (!rst_n);
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Inputs
   a_wr_slot :
   assert property (bh_wr_valid |-> bh_wr_slot < SVA_SLOTS);
@@ -83,7 +96,7 @@ module erm_bhold_sva #(
 
   // A preload lands two cycles after its mark
   a_bank0_load :
-  assert property (sva_load0 |-> ##2 bh_bank0_tag == $past(
+  assert property (sva_load0 ##2 warm >= 2 |-> bh_bank0_tag == $past(
       sva_pre_slot, 2
   ) && bh_bank0_tagpar == ^$past(
       sva_pre_slot, 2
@@ -98,7 +111,7 @@ module erm_bhold_sva #(
   )));
 
   a_bank1_load :
-  assert property (sva_load1 |-> ##2 bh_bank1_tag == $past(
+  assert property (sva_load1 ##2 warm >= 2 |-> bh_bank1_tag == $past(
       sva_pre_slot, 2
   ) && bh_bank1_tagpar == ^$past(
       sva_pre_slot, 2
@@ -114,7 +127,7 @@ module erm_bhold_sva #(
 
   // Banks change only by preload
   a_bank0_hold :
-  assert property (!sva_load0 |-> ##2 $stable(
+  assert property (!sva_load0 ##2 warm >= 2 |-> $stable(
       bh_bank0_data
   ) && $stable(
       bh_bank0_par
@@ -129,7 +142,7 @@ module erm_bhold_sva #(
   ));
 
   a_bank1_hold :
-  assert property (!sva_load1 |-> ##2 $stable(
+  assert property (!sva_load1 ##2 warm >= 2 |-> $stable(
       bh_bank1_data
   ) && $stable(
       bh_bank1_par
@@ -273,8 +286,9 @@ module erm_bhold_sva #(
 
   logic [ERM_SLOTS-1:0] sva_last_bt;
 
-  always_ff @(posedge clk) begin
-    if (bh_wr_valid && bh_wr_slot < SVA_SLOTS) sva_last_bt[bh_wr_slot] <= bh_wr_bt;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_last_bt <= '0;
+    else if (bh_wr_valid && bh_wr_slot < SVA_SLOTS) sva_last_bt[bh_wr_slot] <= bh_wr_bt;
   end
 
   c_pre_bt_entry :
@@ -287,10 +301,10 @@ module erm_bhold_sva #(
   cover property (sva_load1);
 
   c_load_back_to_back :
-  cover property (sva_load0 ##1 sva_load1);
+  cover property (sva_load0 ##1 sva_load1 && warm >= 1);
 
   c_load_same_bank :
-  cover property (sva_load1 ##1 sva_load1);
+  cover property (sva_load1 ##1 sva_load1 && warm >= 1);
 
   c_load_during_write :
   cover property (sva_pre_valid && bh_wr_hit);
@@ -299,10 +313,10 @@ module erm_bhold_sva #(
   cover property (bh_wr_valid && bh_wr_bt && bh_wr_data_we != '0);
 
   c_write_bt_after_stage_major :
-  cover property (bh_wr_valid && !bh_wr_bt ##1 bh_wr_valid && bh_wr_bt);
+  cover property (bh_wr_valid && !bh_wr_bt ##1 bh_wr_valid && bh_wr_bt && warm >= 1);
 
   c_write_stage_major_after_bt :
-  cover property (bh_wr_valid && bh_wr_bt ##1 bh_wr_valid && !bh_wr_bt);
+  cover property (bh_wr_valid && bh_wr_bt ##1 bh_wr_valid && !bh_wr_bt && warm >= 1);
 
 endmodule
 

@@ -57,6 +57,19 @@ module erm_chk_sva #(
   `include "erm_dpas_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // The history, with the issue outputs as tap 0, fits the budgeted depth
   initial begin
     a_hist_depth : assert (TAP_ACC < ERM_HIST_DEPTH);
@@ -64,18 +77,19 @@ module erm_chk_sva #(
 
   // Restart
   a_restart_replayed :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 && chk_restart_valid && !$past(
       seq_alloc_valid && seq_alloc_slot == chk_restart_slot
   ) |-> chk_replayed[chk_restart_slot]);
   a_restart_poison_valid :
   assert property (@(posedge clk) disable iff (!rst_n) chk_restart_poison |-> chk_restart_valid);
   a_restart_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_restart_go |=> chk_restart_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_go |=> (warm >= 1 |-> chk_restart_valid));
 
   // The row presented with a registered restart enters dead
   a_restart_kills_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && seq_iss_valid |=> !hist1_live);
+      chk_restart_valid && seq_iss_valid |=> (warm >= 1 |-> !hist1_live));
 
   // Selection: nothing restartable is poisoned, nothing younger than the
   // candidate is poisoned, and the candidate is the oldest restartable row
@@ -87,51 +101,56 @@ module erm_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_pois_any == |chk_pois_mask);
   a_hist_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_hist_err && !chk_hist_idle && !chk_hist_pend_q ##1 !chk_pend_idle |-> ##1 chk_restart_valid);
+      chk_hist_err && !chk_hist_idle && !chk_hist_pend_q ##1 !chk_pend_idle ##1 warm >= 2 |->
+          chk_restart_valid);
   a_hist_idle_no_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_hist_err && chk_hist_idle |-> ##1 !chk_restart_valid ##1 !chk_restart_valid);
+      chk_hist_err && chk_hist_idle |->
+          ##1 (warm >= 1 -> !chk_restart_valid) ##1 (warm >= 2 -> !chk_restart_valid));
   a_hist_pend_kills_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_hist_pend_q && seq_iss_valid |=> !hist1_live);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_hist_pend_q && seq_iss_valid |=> (warm >= 1 |-> !hist1_live));
   a_history_error_wins :
   assert property (@(posedge clk) disable iff (!rst_n) chk_hist_err |-> !chk_rec_restart && !chk_rec_poison);
 
   // A drain timeout flushes the history like a history error
   a_timeout_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drn_hol_err && !chk_hist_idle && !chk_hist_pend_q ##1 !chk_pend_idle |-> ##1 chk_restart_valid);
+      drn_hol_err && !chk_hist_idle && !chk_hist_pend_q ##1 !chk_pend_idle ##1 warm >= 2 |->
+          chk_restart_valid);
   a_timeout_wins :
   assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |-> !chk_rec_restart && !chk_rec_poison);
   a_timeout_kills_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |=> !hist1_live);
+  assert property (@(posedge clk) disable iff (!rst_n) drn_hol_err |=> (warm >= 1 |-> !hist1_live));
 
   // Events
   a_log_with_event :
   assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid == chk_uncorr_evt);
   a_fifo_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_fifo_err |=> chk_log_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_fifo_err |=> (warm >= 1 |-> chk_log_valid));
 
   // Repaired control state upsets do not reach the checker, so every log
   // entry has one of its own sources behind it
   a_log_has_source :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_log_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 && chk_log_valid |-> $past(
       drn_fifo_err || ctl_state_err || drn_hol_err || chk_hist_pend_q || chk_rec_poison
   ));
 
   a_ctl_state_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_state_err && !drn_fifo_err |=> chk_log_valid &&
-          chk_log_type == 5'(ERM_CHK_STATEPAR) && chk_log_stage == ERM_LOG_STAGE_CTRL);
+      ctl_state_err && !drn_fifo_err |=> (warm >= 1 |-> chk_log_valid &&
+          chk_log_type == 5'(ERM_CHK_STATEPAR) && chk_log_stage == ERM_LOG_STAGE_CTRL));
 
   a_timeout_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drn_hol_err && !drn_fifo_err && !ctl_state_err |=> chk_log_valid &&
-          chk_log_type == 5'(ERM_CHK_TIMEOUT) && chk_log_stage == ERM_LOG_STAGE_DRAIN);
+      drn_hol_err && !drn_fifo_err && !ctl_state_err |=> (warm >= 1 |-> chk_log_valid &&
+          chk_log_type == 5'(ERM_CHK_TIMEOUT) && chk_log_stage == ERM_LOG_STAGE_DRAIN));
 
   // One repair pulse for each cycle with disagreeing copies or an idle
   // history error, and nothing else
   a_state_fix_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_state_fix == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 |-> chk_state_fix == $past(
       chk_ctl_err || (chk_hist_err && chk_hist_idle) || (chk_pend_idle && !chk_pend_hol_q)
   ));
 

@@ -114,6 +114,19 @@ module erm_drain_sva #(
 
   default disable iff (!rst_n);
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Last beat taken
   logic [3:0] sva_flags_prev;
   logic [2:0] sva_row_prev;
@@ -187,16 +200,16 @@ module erm_drain_sva #(
 
   // Result port handshake
   a_r_hold :
-  assert property (m_r_tvalid && !m_r_tready |=> m_r_tvalid);
+  assert property (m_r_tvalid && !m_r_tready |=> (warm >= 1 |-> m_r_tvalid));
 
   a_r_stable :
-  assert property (m_r_tvalid && !m_r_tready |=> $stable(
+  assert property (m_r_tvalid && !m_r_tready |=> (warm >= 1 |-> $stable(
       m_r_tdata
   ) && $stable(
       m_r_tuser
   ) && $stable(
       m_r_tlast
-  ));
+  )));
 
   a_r_reset_low :
   assert property (disable iff (1'b0) !rst_n |=> !m_r_tvalid);
@@ -251,7 +264,7 @@ module erm_drain_sva #(
   assert property (drn_byp |-> drn_ram_cnt == 0 && !drn_rd_valid);
 
   a_fifo_rd_order :
-  assert property (drn_rd_valid && !drn_rd_take |=> drn_rd_valid);
+  assert property (drn_rd_valid && !drn_rd_take |=> (warm >= 1 |-> drn_rd_valid));
 
   // Credits
   a_cred_bound :
@@ -276,7 +289,7 @@ module erm_drain_sva #(
   assert property (drn_acc_a2 && drn_fail_a2 |-> chk_hacc_poison);
 
   a_acc_no_record :
-  assert property (drn_acc_a2 && !chk_hacc_poison |-> !$past(drn_rec_det));
+  assert property (warm >= 1 && drn_acc_a2 && !chk_hacc_poison |-> !$past(drn_rec_det));
 
   // A timeout never meets an acceptance, and only a row already issued
   // can time out
@@ -287,7 +300,7 @@ module erm_drain_sva #(
   assert property (drn_take_a2 == (drn_acc_a2 || drn_hol_fire));
 
   a_hol_reported :
-  assert property (drn_hol_fire |=> drn_hol_err);
+  assert property (drn_hol_fire |=> (warm >= 1 |-> drn_hol_err));
 
   // Every instruction the drain finishes was started by a credit take, and
   // every started one holds a slot until it retires
@@ -301,12 +314,12 @@ module erm_drain_sva #(
   assert property (drn_ins_done_a2 && !seq_cred_take |-> drn_open_cnt != 0);
 
   a_hol_exp_moves :
-  assert property (drn_hol_fire |=> !$stable({drn_exp_slot, drn_exp_row}));
+  assert property (drn_hol_fire |=> (warm >= 1 |-> !$stable({drn_exp_slot, drn_exp_row})));
 
   // Orphan rows get a record
   a_orphan_record :
   assert property (chk_harr_valid && chk_harr_live && chk_harr_ok && !chk_harr_poison &&
-      drn_failed_in |=> drn_rec_det);
+      drn_failed_in |=> (warm >= 1 |-> drn_rec_det));
 
   a_exp_slot_range :
   assert property (drn_exp_slot < SLOTS);
@@ -355,7 +368,8 @@ module erm_drain_sva #(
 
   // Retire copies report repairs
   a_ret_copies_fix :
-  assert property (drn_ret_a != drn_ret_b || drn_ret_a != drn_ret_c |=> drn_vote_fix);
+  assert property (drn_ret_a != drn_ret_b || drn_ret_a != drn_ret_c |=> (warm >= 1 |->
+      drn_vote_fix));
 
   a_retire_poison :
   assert property (drn_retire_valid && m_r_tuser[ERM_RU_POISON_BIT] |-> drn_retire_poison);
@@ -371,14 +385,14 @@ module erm_drain_sva #(
 
   // Vote-fix pulses
   a_vote_fix_exact :
-  assert property (drn_vote_fix == $past(drn_ctl_err));
+  assert property (warm >= 1 |-> drn_vote_fix == $past(drn_ctl_err));
 
   a_fifo_err_beat :
   assert property (drn_fifo_err |-> m_r_tvalid && m_r_tuser[ERM_RU_POISON_BIT]);
 
   // A slot table parity error is reported once for every row it poisoned
   a_state_err_accept :
-  assert property (drn_state_err |-> $past(drn_acc_a2));
+  assert property (warm >= 1 && drn_state_err |-> $past(drn_acc_a2));
 
   // Covers
   c_bypass :
@@ -394,7 +408,8 @@ module erm_drain_sva #(
   cover property (m_r_tvalid && !m_r_tready);
 
   c_back_to_back :
-  cover property (m_r_tvalid && m_r_tready ##1 m_r_tvalid && m_r_tready ##1 m_r_tvalid && m_r_tready);
+  cover property (m_r_tvalid && m_r_tready ##1 m_r_tvalid && m_r_tready ##1 m_r_tvalid && m_r_tready
+      && warm >= 2);
 
   c_poisoned_beat :
   cover property (m_r_tvalid && m_r_tready && m_r_tuser[ERM_RU_POISON_BIT]);

@@ -93,6 +93,19 @@ module erm_seq_sva #(
 
   localparam int NSLOT = ERM_SLOTS;
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Shadow state: rows per slot, credits taken, last preload bank
   logic [3:0] sva_rows[NSLOT];
   logic [NSLOT-1:0] sva_taken;
@@ -197,9 +210,9 @@ module erm_seq_sva #(
   // Command handshake
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cmd_valid && !seq_cmd_ready |=> seq_cmd_valid && $stable(
+      seq_cmd_valid && !seq_cmd_ready |=> (warm >= 1 |-> seq_cmd_valid && $stable(
       seq_cmd_data
-  ));
+  )));
 
   // Queue bounds
   a_queue_no_overflow :
@@ -246,13 +259,13 @@ module erm_seq_sva #(
 
   c_cred_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      drn_cred_avail == 7'(ERM_FIFO_ROWS) ##1 seq_cred_take);
+      drn_cred_avail == 7'(ERM_FIFO_ROWS) ##1 seq_cred_take && warm >= 1);
 
   // A retire from a full table, and the freed slot allocated in the next
   // cycle. The allocation notice is one cycle later again.
   c_retire_realloc :
   cover property (@(posedge clk) disable iff (!rst_n)
-      drn_retire_valid && seq_slots_used == 4'(NSLOT) ##1 seq_alloc_fire);
+      drn_retire_valid && seq_slots_used == 4'(NSLOT) ##1 seq_alloc_fire && warm >= 1);
 
   // Fill pointers hold until done
   logic [3:0] afill_last;
@@ -271,13 +284,13 @@ module erm_seq_sva #(
 
   a_afill_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_afill_valid && !sbuf_adone |=> afill_kept);
+      seq_afill_valid && !sbuf_adone |=> (warm >= 1 |-> afill_kept));
   a_bfill_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_bfill_valid && !sbuf_bdone |=> bfill_kept);
+      seq_bfill_valid && !sbuf_bdone |=> (warm >= 1 |-> bfill_kept));
   a_cfill_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cfill_valid && !sbuf_cdone |=> cfill_kept);
+      seq_cfill_valid && !sbuf_cdone |=> (warm >= 1 |-> cfill_kept));
   a_adone_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sbuf_adone |-> seq_afill_valid);
   a_bdone_valid :
@@ -321,16 +334,17 @@ module erm_seq_sva #(
   // command issues poisoned.
   a_decode_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_alloc_fire && !seq_dec_par_err && sva_head_rsvd |=> seq_illegal_evt);
+      seq_alloc_fire && !seq_dec_par_err && sva_head_rsvd |=> (warm >= 1 |-> seq_illegal_evt));
   a_decode_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_alloc_fire && !seq_dec_par_err && sva_head_fmt_bad |=> seq_illegal_evt);
+      seq_alloc_fire && !seq_dec_par_err && sva_head_fmt_bad |=> (warm >= 1 |-> seq_illegal_evt));
   a_decode_mx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_alloc_fire && !seq_dec_par_err && sva_head_mx_bad |=> seq_illegal_evt);
+      seq_alloc_fire && !seq_dec_par_err && sva_head_mx_bad |=> (warm >= 1 |-> seq_illegal_evt));
   a_decode_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(seq_alloc_fire && !seq_dec_par_err && sva_head_illegal) |=> !seq_illegal_evt);
+      !(seq_alloc_fire && !seq_dec_par_err && sva_head_illegal) |=> (warm >= 1 |->
+          !seq_illegal_evt));
   a_illegal_poison :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_iss_valid && sva_illegal[seq_iss_slot] |-> seq_iss_poison);
@@ -338,7 +352,7 @@ module erm_seq_sva #(
   // A queue entry that fails parity is reported once and every row of its
   // instruction issues poisoned
   a_parity_event :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_state_err == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 |-> seq_state_err == $past(
       seq_alloc_fire && seq_dec_par_err
   ));
   a_parity_poison :
@@ -369,27 +383,27 @@ module erm_seq_sva #(
   // Consecutive rows in a segment
   a_issue_next_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid && !seq_iss_last_t0 && !chk_restart_valid |=>
+      seq_iss_valid && !seq_iss_last_t0 && !chk_restart_valid |=> (warm >= 1 |->
           seq_iss_valid && seq_iss_slot == $past(
       seq_iss_slot
   ) && seq_iss_row == $past(
       seq_iss_row
-  ) + 3'd1);
+  ) + 3'd1));
   a_issue_isn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid ##1 seq_iss_valid |-> seq_iss_isn == $past(
+      seq_iss_valid ##1 seq_iss_valid && warm >= 1 |-> seq_iss_isn == $past(
       seq_iss_isn
   ) + 8'd1);
 
   // Restart target and timing
   a_restart_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && seq_cur_ready |=>
+      chk_restart_valid && seq_cur_ready |=> (warm >= 1 |->
           seq_iss_valid && seq_iss_slot == $past(
       chk_restart_slot
   ) && seq_iss_row == $past(
       chk_restart_row
-  ) && seq_sb[ERM_SB_PRE_VALID]);
+  ) && seq_sb[ERM_SB_PRE_VALID]));
   a_restart_target :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_restart_valid && !(seq_slots_used == 4'(NSLOT) && seq_is_slot_q == seq_sl_head_q &&
@@ -401,14 +415,14 @@ module erm_seq_sva #(
   ));
   a_restart_poison_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid && chk_restart_poison && seq_cur_ready |=> seq_iss_poison);
+      chk_restart_valid && chk_restart_poison && seq_cur_ready |=> (warm >= 1 |-> seq_iss_poison));
 
   // Sideband fields and parity
   a_sb_parity :
   assert property (@(posedge clk) disable iff (!rst_n) ^seq_sb == 1'b0);
   a_sb_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid |-> ##2 seq_sb[ERM_SB_VALID] &&
+      seq_iss_valid ##2 warm >= 2 |-> seq_sb[ERM_SB_VALID] &&
           seq_sb[ERM_SB_SLOT_LSB+:4] == $past(
       seq_iss_slot, 2
   ) && seq_sb[ERM_SB_ROW_LSB+:3] == $past(
@@ -424,7 +438,7 @@ module erm_seq_sva #(
   ));
   a_sb_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_iss_valid |-> ##2 !seq_sb[ERM_SB_VALID]);
+      !seq_iss_valid ##2 warm >= 2 |-> !seq_sb[ERM_SB_VALID]);
 
   // sr, seed and mx of the command as accepted, zero without a row and in DP
   wire [ERM_CMD_SEED_W+1:0] sva_iss_round =
@@ -437,13 +451,13 @@ module erm_seq_sva #(
 
   a_sb_mx_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid |-> ##2 seq_sb[ERM_SB_MX] == $past(
+      seq_iss_valid ##2 warm >= 2 |-> seq_sb[ERM_SB_MX] == $past(
       sva_iss_rec_mx, 2
   ));
 
   a_sb_round :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(seq_iss_valid && sva_par_bad[seq_iss_slot]) |-> ##2 sva_sb_round == $past(
+      !(seq_iss_valid && sva_par_bad[seq_iss_slot]) ##2 warm >= 2 |-> sva_sb_round == $past(
       sva_iss_round, 2
   ));
   a_sb_round_dp :
@@ -462,7 +476,8 @@ module erm_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sb[ERM_SB_PRE_VALID] && sva_bank_seen |-> seq_sb[ERM_SB_PRE_BANK] != sva_bank);
   a_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_sb[ERM_SB_PRE_VALID] |-> !($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm >= 1 && seq_sb[ERM_SB_PRE_VALID] |-> !($past(
       seq_iss_valid
   ) && $past(
       seq_iss_bsel_t0
@@ -470,7 +485,7 @@ module erm_seq_sva #(
 
   // Vote-fix pulses
   a_vote_fix_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_vote_fix == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 1 |-> seq_vote_fix == $past(
       seq_ctl_err || seq_rec_vote_err
   ));
 
@@ -478,7 +493,7 @@ module erm_seq_sva #(
   // restart comes first
   a_next_row_issues :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_next_valid && !chk_restart_valid ##1 seq_iss_valid |->
+      seq_next_valid && !chk_restart_valid ##1 seq_iss_valid && warm >= 1 |->
           seq_iss_slot == $past(
       seq_next_slot
   ) && seq_iss_row == $past(
@@ -493,7 +508,8 @@ module erm_seq_sva #(
   c_restart :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid);
   c_restart_b2b :
-  cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid ##1 chk_restart_valid);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_restart_valid ##1 chk_restart_valid && warm >= 1);
   c_restart_poison :
   cover property (@(posedge clk) disable iff (!rst_n) chk_restart_valid && chk_restart_poison);
   c_restart_unissued :
@@ -507,7 +523,8 @@ module erm_seq_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) seq_sb[ERM_SB_VALID] && seq_sb[ERM_SB_MX]);
   c_mx_restart :
   cover property (@(posedge clk) disable iff (!rst_n)
-      chk_restart_valid ##1 seq_iss_valid && sva_round[seq_iss_slot][ERM_CMD_SEED_W+1]);
+      chk_restart_valid ##1 seq_iss_valid && sva_round[seq_iss_slot][ERM_CMD_SEED_W+1]
+      && warm >= 1);
   c_bfill_bt :
   cover property (@(posedge clk) disable iff (!rst_n) seq_bfill_valid && seq_bfill_bt && sbuf_bdone);
   c_parity_poison :
@@ -518,7 +535,7 @@ module erm_seq_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) seq_slots_used == 4'(NSLOT));
   c_segment_b2b :
   cover property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_valid && seq_iss_last_t0 ##1 seq_iss_valid && seq_iss_first_t0);
+      seq_iss_valid && seq_iss_last_t0 ##1 seq_iss_valid && seq_iss_first_t0 && warm >= 1);
 
   // Twins of the sequencer proof
 

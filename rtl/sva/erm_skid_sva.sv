@@ -25,23 +25,36 @@ module erm_skid_sva #(
 
   default disable iff (!rst_n);
 
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // and sequence history from before it. It also starts at zero, for a reset
+  // released before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Writes only with a load
   a_write_load :
   assert property (skid_in_write |-> skid_in_load);
 
   // One cycle through the slice
   a_out_write :
-  assert property (skid_out_write == $past(skid_in_write));
+  assert property (warm >= 1 |-> skid_out_write == $past(skid_in_write));
 
   a_out_entry :
-  assert property (skid_out_write |-> skid_out_addr == $past(
+  assert property (warm >= 1 && skid_out_write |-> skid_out_addr == $past(
       skid_in_addr
   ) && skid_out_data == $past(
       skid_in_data
   ));
 
   c_write_every_cycle :
-  cover property (skid_out_write ##1 skid_out_write);
+  cover property (skid_out_write ##1 skid_out_write && warm >= 1);
 
   c_load_without_write :
   cover property (skid_in_load && !skid_in_write);
