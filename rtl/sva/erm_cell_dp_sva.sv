@@ -46,6 +46,19 @@ module erm_cell_dp_sva (
       | (16'd1 << ERM_CHK_PPAR) | (16'd1 << ERM_CHK_MULRES) | (16'd1 << ERM_CHK_ALNRES)
       | (16'd1 << ERM_CHK_ADDRES) | (16'd1 << ERM_CHK_RNDRES);
 
+  // Edges since reset, saturating. A property or cover that looks N edges back
+  // waits until warm reaches N, because a reset shorter than that leaves the
+  // history from before it. It also starts at zero, for a reset released
+  // before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   wire valid_m0 = cell_ctl_m0[ERM_CTL_VALID];
   wire valid_m1 = cell_ctl_m1[ERM_CTL_VALID];
   wire valid_m2 = cell_ctl_m2[ERM_CTL_VALID];
@@ -113,7 +126,7 @@ module erm_cell_dp_sva (
   // Multiplier
   a_product :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p0 |-> pair_sum[105:0] == prod_p0 && pair_sum[106] == cell_mul_wrap_p0);
+      warm >= 3 && valid_p0 |-> pair_sum[105:0] == prod_p0 && pair_sum[106] == cell_mul_wrap_p0);
 
   // Check vectors
   a_chk_idle_m0 :
@@ -143,33 +156,35 @@ module erm_cell_dp_sva (
 
   // Result register
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !valid_p3 |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_p3 |=> (warm >= 1 |-> $stable(
       cell_r_out
   ) && $stable(
       cell_rpar_out
   ) && $stable(
       cell_flags_out
-  ));
+  )));
   a_rpar :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |=> cell_rpar_out == rpar_calc);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 |=> (warm >= 1 |-> cell_rpar_out == rpar_calc));
   a_fp32_high_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && fp32_p3 |=> cell_r_out[63:32] == 32'd0);
+      valid_p3 && fp32_p3 |=> (warm >= 1 |-> cell_r_out[63:32] == 32'd0));
   a_nan_canonical :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 |=> !r_nan || cell_r_out == (fp32_q ? {32'd0, ERM_FP32_QNAN} : ERM_FP64_QNAN));
+      valid_p3 |=> (warm >= 1 |->
+          !r_nan || cell_r_out == (fp32_q ? {32'd0, ERM_FP32_QNAN} : ERM_FP64_QNAN)));
   a_nv_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 |=> !cell_flags_out[ERM_FLAG_NV] || r_nan);
+      valid_p3 |=> (warm >= 1 |-> !cell_flags_out[ERM_FLAG_NV] || r_nan));
   a_of_nx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 |=> !cell_flags_out[ERM_FLAG_OF] || cell_flags_out[ERM_FLAG_NX]);
+      valid_p3 |=> (warm >= 1 |-> !cell_flags_out[ERM_FLAG_OF] || cell_flags_out[ERM_FLAG_NX]));
   a_uf_nx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 |=> !cell_flags_out[ERM_FLAG_UF] || cell_flags_out[ERM_FLAG_NX]);
+      valid_p3 |=> (warm >= 1 |-> !cell_flags_out[ERM_FLAG_UF] || cell_flags_out[ERM_FLAG_NX]));
   a_flush_no_denorm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && cell_ctl_p3[ERM_CTL_OUTFLUSH] |=> !r_denorm);
+      valid_p3 && cell_ctl_p3[ERM_CTL_OUTFLUSH] |=> (warm >= 1 |-> !r_denorm));
 
   // Coverage
   c_fp64 :
@@ -177,26 +192,27 @@ module erm_cell_dp_sva (
   c_fp32 :
   cover property (@(posedge clk) valid_p3 && fp32_p3);
   c_back_to_back :
-  cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3);
+  cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3 && warm >= 2);
   c_bubble :
-  cover property (@(posedge clk) valid_p3 ##1 !valid_p3 ##1 valid_p3);
+  cover property (@(posedge clk) valid_p3 ##1 !valid_p3 ##1 valid_p3 && warm >= 2);
   c_wrap :
   cover property (@(posedge clk) valid_p0 && cell_mul_wrap_p0);
   c_below_grid :
   cover property (@(posedge clk) valid_p3 && cell_lost_p3);
   c_nan :
-  cover property (@(posedge clk) valid_p3 ##1 r_nan);
+  cover property (@(posedge clk) valid_p3 ##1 r_nan && warm >= 1);
   c_of :
-  cover property (@(posedge clk) valid_p3 ##1 cell_flags_out[ERM_FLAG_OF]);
+  cover property (@(posedge clk) valid_p3 ##1 cell_flags_out[ERM_FLAG_OF] && warm >= 1);
   c_uf :
-  cover property (@(posedge clk) valid_p3 ##1 cell_flags_out[ERM_FLAG_UF]);
+  cover property (@(posedge clk) valid_p3 ##1 cell_flags_out[ERM_FLAG_UF] && warm >= 1);
   c_denorm :
-  cover property (@(posedge clk) valid_p3 ##1 r_denorm);
+  cover property (@(posedge clk) valid_p3 ##1 r_denorm && warm >= 1);
   c_flushed :
   cover property (@(posedge clk) valid_p3 ##1 flush_q && cell_flags_out[ERM_FLAG_UF]
-      && cell_r_out[62:0] == 63'd0);
+      && cell_r_out[62:0] == 63'd0 && warm >= 1);
   c_neg_zero :
-  cover property (@(posedge clk) valid_p3 ##1 fp64_q && cell_r_out == 64'h8000_0000_0000_0000);
+  cover property (@(posedge clk) valid_p3 ##1 fp64_q && cell_r_out == 64'h8000_0000_0000_0000
+      && warm >= 1);
   c_apar :
   cover property (@(posedge clk) cell_chk_m0[ERM_CHK_APAR]);
   c_bpar :

@@ -58,6 +58,19 @@ module erm_cell_lp_sva (
   wire int_p3 = (fmt_p3 == ERM_FMT_INT8 && !mx_p3) || (fmt_p3 == ERM_FMT_INT4);
   wire float_p3 = !int_p3;
 
+  // Edges since reset, saturating. A property or cover that looks N edges back
+  // waits until warm reaches N, because a reset shorter than that leaves the
+  // history from before it. It also starts at zero, for a reset released
+  // before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   wire [3:0] rpar_calc = {
     ^cell_r_out[31:24], ^cell_r_out[23:16], ^cell_r_out[15:8], ^cell_r_out[7:0]
   };
@@ -99,34 +112,36 @@ module erm_cell_lp_sva (
 
   // Result register
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !valid_p3 |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_p3 |=> (warm >= 1 |-> $stable(
       cell_r_out
   ) && $stable(
       cell_rpar_out
   ) && $stable(
       cell_flags_out
-  ));
+  )));
   a_rpar :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_p3 |=> cell_rpar_out == rpar_calc);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p3 |=> (warm >= 1 |-> cell_rpar_out == rpar_calc));
   a_int_no_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && int_p3 |=> cell_flags_out == 4'd0);
+      valid_p3 && int_p3 |=> (warm >= 1 |-> cell_flags_out == 4'd0));
   a_nan_canonical :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && float_p3 |=> !r_nan || cell_r_out == ERM_FP32_QNAN);
+      valid_p3 && float_p3 |=> (warm >= 1 |-> !r_nan || cell_r_out == ERM_FP32_QNAN));
   a_nv_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && float_p3 |=> !cell_flags_out[ERM_FLAG_NV] || r_nan);
+      valid_p3 && float_p3 |=> (warm >= 1 |-> !cell_flags_out[ERM_FLAG_NV] || r_nan));
   a_of_inf :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && float_p3 |=> !cell_flags_out[ERM_FLAG_OF]
-      || (r_inf && cell_flags_out[ERM_FLAG_NX]));
+      valid_p3 && float_p3 |=> (warm >= 1 |-> !cell_flags_out[ERM_FLAG_OF]
+      || (r_inf && cell_flags_out[ERM_FLAG_NX])));
   a_uf_nx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && float_p3 |=> !cell_flags_out[ERM_FLAG_UF] || cell_flags_out[ERM_FLAG_NX]);
+      valid_p3 && float_p3 |=> (warm >= 1 |->
+          !cell_flags_out[ERM_FLAG_UF] || cell_flags_out[ERM_FLAG_NX]));
   a_flush_no_denorm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p3 && float_p3 && cell_ctl_p3[ERM_CTL_OUTFLUSH] |=> !r_denorm);
+      valid_p3 && float_p3 && cell_ctl_p3[ERM_CTL_OUTFLUSH] |=> (warm >= 1 |-> !r_denorm));
   a_below_tiny :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_p3 && cell_below_p3 |-> !cell_normal_p3);
@@ -168,7 +183,7 @@ module erm_cell_lp_sva (
   end
 
   a_sr_rand :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_p3 && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) warm >= 2 && valid_p3 && $past(
       cell_ctl_p1[ERM_CTL_VALID], 2
   ) |-> cell_sr_en_p3 == $past(
       cell_sr_p1, 2
@@ -198,21 +213,21 @@ module erm_cell_lp_sva (
   c_mxint8 :
   cover property (@(posedge clk) valid_p3 && fmt_p3 == ERM_FMT_INT8 && mx_p3);
   c_back_to_back :
-  cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3);
+  cover property (@(posedge clk) valid_p3 ##1 valid_p3 ##1 valid_p3 && warm >= 2);
   c_bubble :
-  cover property (@(posedge clk) valid_p3 ##1 !valid_p3 ##1 valid_p3);
+  cover property (@(posedge clk) valid_p3 ##1 !valid_p3 ##1 valid_p3 && warm >= 2);
   c_nan :
-  cover property (@(posedge clk) valid_p3 && float_p3 ##1 r_nan);
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 r_nan && warm >= 1);
   c_nv :
-  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_NV]);
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_NV] && warm >= 1);
   c_of :
-  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_OF]);
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_OF] && warm >= 1);
   c_uf :
-  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_UF]);
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_flags_out[ERM_FLAG_UF] && warm >= 1);
   c_denorm :
-  cover property (@(posedge clk) valid_p3 && float_p3 ##1 r_denorm);
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 r_denorm && warm >= 1);
   c_neg_zero :
-  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_r_out == 32'h8000_0000);
+  cover property (@(posedge clk) valid_p3 && float_p3 ##1 cell_r_out == 32'h8000_0000 && warm >= 1);
   c_below_grid :
   cover property (@(posedge clk) valid_p3 && cell_below_p3);
   c_tiny_on_grid :

@@ -1,4 +1,8 @@
 // Bound checker of the DP multiplier
+
+// The checker samples rst_n for disable iff and resets its own load flags
+// asynchronously with it.
+// verilator lint_off SYNCASYNCNET
 module erm_mul_dp_sva (
     input wire clk,
     input wire rst_n,
@@ -138,6 +142,19 @@ module erm_mul_dp_sva (
   wire [WIDE_W-1:0] sva_rows_expect_m1 = sva_x_m1 * {{(WIDE_W - WIDTH) {1'b0}}, mul_y_m1};
   wire [PROD_W:0] sva_total_p0 = {1'b0, mul_s_p0} + {1'b0, mul_c_p0};
 
+  // Edges since reset, saturating. A property or cover that looks N edges back
+  // waits until warm reaches N, because a reset shorter than that leaves the
+  // history from before it. It also starts at zero, for a reset released
+  // before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Expected product through the steps
   reg [WIDE_W-1:0] sva_prod_m1;
   reg [WIDE_W-1:0] sva_prod_m2;
@@ -151,8 +168,9 @@ module erm_mul_dp_sva (
   reg              sva_wrap_last;
   reg [       1:0] sva_res_last;
 
-  // Synchronous reset, because rst_n also disables the properties
-  always @(posedge clk) begin
+  // Steps loaded since reset. The reset is asynchronous, because a pulse
+  // between two clock edges must clear them too.
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sva_valid_m1  <= 1'b0;
       sva_valid_m2  <= 1'b0;
@@ -248,8 +266,8 @@ module erm_mul_dp_sva (
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !mul_en_m2 |=> mul_s_p0 == sva_s_last && mul_c_p0 == sva_c_last
-          && mul_wrap_p0 == sva_wrap_last && mul_res_p0 == sva_res_last);
+      !mul_en_m2 |=> (warm >= 1 |-> mul_s_p0 == sva_s_last && mul_c_p0 == sva_c_last
+          && mul_wrap_p0 == sva_wrap_last && mul_res_p0 == sva_res_last));
 
   // Interesting cases. A 3y row and a negative zero digit show that the
   // select and triple rules leave the rows their full range.
@@ -263,11 +281,11 @@ module erm_mul_dp_sva (
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
-      mul_en_m0 ##1 mul_en_m0 && mul_en_m1 ##1 mul_en_m1 && mul_en_m2 ##1 mul_en_m2);
+      mul_en_m0 ##1 mul_en_m0 && mul_en_m1 ##1 mul_en_m1 && mul_en_m2 ##1 mul_en_m2 && warm >= 3);
 
   c_held_m1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      mul_en_m0 ##1 !mul_en_m1 && !mul_en_m0 ##1 mul_en_m1);
+      mul_en_m0 ##1 !mul_en_m1 && !mul_en_m0 ##1 mul_en_m1 && warm >= 2);
 
   c_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) sva_valid_p0 && mul_wrap_p0);

@@ -192,6 +192,19 @@ module erm_mul_lp_sva (
   c_half_rate :
   cover property (@(posedge clk) disable iff (!rst_n) mul_en_m1 == 4'b0011);
 
+  // Edges since reset, saturating. A property or cover that looks N edges back
+  // waits until warm reaches N, because a reset shorter than that leaves the
+  // history from before it. It also starts at zero, for a reset released
+  // before the first clock edge.
+  int warm;
+
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < 15) warm <= warm + 1;
+  end
+
   // Expected products and previous outputs. Explicit registers stand in for
   // $past and $stable, which Verilator 5.052 samples wrongly inside a
   // generate loop.
@@ -299,7 +312,8 @@ module erm_mul_lp_sva (
 
       a_pair_offset :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sva_en_m0_q[slice] && mul_en_m1[slice] |=> sva_pair_sum_p0 == sva_pair_expect_p0);
+          sva_en_m0_q[slice] && mul_en_m1[slice] |=> (warm >= 1 |->
+              sva_pair_sum_p0 == sva_pair_expect_p0));
 
       c_negative_zero :
       cover property (@(posedge clk) disable iff (!rst_n) mul_en_m0[slice] && (sva_neg_m0 & ~(
@@ -309,30 +323,30 @@ module erm_mul_lp_sva (
       a_product :
       assert property (@(posedge clk) disable iff (!rst_n)
           sva_en_m0_q[slice] && mul_en_m1[slice]
-          |=> sva_sum_p0 == sva_prod_p0[slice*PROD_W+:PROD_W]);
+          |=> (warm >= 1 |-> sva_sum_p0 == sva_prod_p0[slice*PROD_W+:PROD_W]));
 
       a_known :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sva_en_m0_q[slice] && mul_en_m1[slice] |=> !$isunknown(
+          sva_en_m0_q[slice] && mul_en_m1[slice] |=> (warm >= 1 |-> !$isunknown(
           sva_pair_p0
-      ));
+      )));
 
       a_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           !mul_en_m1[slice]
-          |=> sva_s_p0 == sva_s_last[slice*PROD_W+:PROD_W]
-              && sva_c_p0 == sva_c_last[slice*PROD_W+:PROD_W]);
+          |=> (warm >= 1 |-> sva_s_p0 == sva_s_last[slice*PROD_W+:PROD_W]
+              && sva_c_p0 == sva_c_last[slice*PROD_W+:PROD_W]));
 
       // Product residue check
       a_residue :
       assert property (@(posedge clk) disable iff (!rst_n)
           sva_en_m0_q[slice] && mul_en_m1[slice]
-          |=> sva_res_p0 == sva_res_expect_p0[slice*RES_W+:RES_W]
-              && !mul_slice_res_err_p0[slice]);
+          |=> (warm >= 1 |-> sva_res_p0 == sva_res_expect_p0[slice*RES_W+:RES_W]
+              && !mul_slice_res_err_p0[slice]));
 
       a_residue_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !mul_en_m1[slice] |=> sva_res_p0 == sva_res_last[slice*RES_W+:RES_W]);
+          !mul_en_m1[slice] |=> (warm >= 1 |-> sva_res_p0 == sva_res_last[slice*RES_W+:RES_W]));
 
       a_residue_known :
       assert property (@(posedge clk) disable iff (!rst_n) sva_loaded_p0[slice] |-> !$isunknown(
@@ -342,11 +356,13 @@ module erm_mul_lp_sva (
       // Interesting cases
       c_back_to_back :
       cover property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 mul_en_m0[slice] && mul_en_m1[slice] ##1 mul_en_m1[slice]);
+          mul_en_m0[slice] ##1 mul_en_m0[slice] && mul_en_m1[slice] ##1 mul_en_m1[slice]
+          && warm >= 2);
 
       c_bubble :
       cover property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 mul_en_m1[slice] && !mul_en_m0[slice] ##1 !mul_en_m1[slice]);
+          mul_en_m0[slice] ##1 mul_en_m1[slice] && !mul_en_m0[slice] ##1 !mul_en_m1[slice]
+          && warm >= 2);
 
       c_most_negative :
       cover property (@(posedge clk) disable iff (!rst_n)
@@ -354,7 +370,7 @@ module erm_mul_lp_sva (
 
       c_held_load :
       cover property (@(posedge clk) disable iff (!rst_n)
-          mul_en_m0[slice] ##1 !mul_en_m1[slice] ##1 mul_en_m1[slice]);
+          mul_en_m0[slice] ##1 !mul_en_m1[slice] ##1 mul_en_m1[slice] && warm >= 2);
     end
   endgenerate
 
@@ -418,7 +434,7 @@ module erm_mul_lp_sva (
 
   a_dot_pair_m1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mul_dot_en_m0 |=> sva_dot_pair_m1 == sva_dot_biased_m1);
+      mul_dot_en_m0 |=> (warm >= 1 |-> sva_dot_pair_m1 == sva_dot_biased_m1));
 
   // The pair sums to the dot product plus 2^24 with no carry lost, so its
   // low 24 bits are the product's pattern
@@ -428,18 +444,18 @@ module erm_mul_lp_sva (
 
   a_dot_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sva_dot_en_m0_q && mul_dot_en_m1 |=> sva_dot_pair_p0 == sva_dot_expect_p0);
+      sva_dot_en_m0_q && mul_dot_en_m1 |=> (warm >= 1 |-> sva_dot_pair_p0 == sva_dot_expect_p0));
 
   a_dot_residue :
   assert property (@(posedge clk) disable iff (!rst_n)
       sva_dot_en_m0_q && mul_dot_en_m1
-      |=> mul_dot_res_p0 == sva_dot_res_expect_p0 && !mul_dot_res_err_p0);
+      |=> (warm >= 1 |-> mul_dot_res_p0 == sva_dot_res_expect_p0 && !mul_dot_res_err_p0));
 
   a_dot_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       !mul_dot_en_m1
-      |=> mul_dot_s_p0 == sva_dot_s_last && mul_dot_c_p0 == sva_dot_c_last
-          && mul_dot_res_p0 == sva_dot_res_last);
+      |=> (warm >= 1 |-> mul_dot_s_p0 == sva_dot_s_last && mul_dot_c_p0 == sva_dot_c_last
+          && mul_dot_res_p0 == sva_dot_res_last));
 
   a_dot_known :
   assert property (@(posedge clk) disable iff (!rst_n) sva_dot_loaded_p0 |-> !$isunknown(
@@ -448,7 +464,7 @@ module erm_mul_lp_sva (
 
   c_dot_row :
   cover property (@(posedge clk) disable iff (!rst_n)
-      mul_dot_en_m0 ##1 mul_dot_en_m1 ##1 mul_dot_sel_p0);
+      mul_dot_en_m0 ##1 mul_dot_en_m1 ##1 mul_dot_sel_p0 && warm >= 2);
 
   c_dot_lowest :
   cover property (@(posedge clk) disable iff (!rst_n) mul_dot_en_m0 && sva_dot_m0 == PROD_W'(-960));

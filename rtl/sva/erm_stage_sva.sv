@@ -64,10 +64,15 @@ module erm_stage_sva #(
     end
   end
 
-  // Cycles since reset, saturating
+  // Edges since reset, saturating. A property that looks N edges back waits
+  // until warm reaches N, because a reset shorter than that leaves the $past
+  // history and the delay lines from before it. It also starts at zero, for a
+  // reset released before the first clock edge.
   int warm;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  initial warm = 0;
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) warm <= 0;
     else if (warm < 15) warm <= warm + 1;
   end
@@ -269,19 +274,19 @@ module erm_stage_sva #(
   c_btag :
   cover property (@(posedge clk) disable iff (!rst_n) ref_btag_err);
   c_flgpar :
-  cover property (@(posedge clk) disable iff (!rst_n) ref_flgpar);
+  cover property (@(posedge clk) disable iff (!rst_n) ref_flgpar && warm >= STEP_P0);
   c_preload_bubble :
   cover property (@(posedge clk) disable iff (!rst_n)
       stg_sb_in[ERM_SB_PRE_VALID] && !stg_sb_in[ERM_SB_VALID]);
   c_failed_row :
   cover property (@(posedge clk) disable iff (!rst_n)
-      stg_failed_out && sb_d[STEPS][ERM_SB_VALID] && !failed_in_d[STEPS-M_LAT]);
+      stg_failed_out && sb_d[STEPS][ERM_SB_VALID] && !failed_in_d[STEPS-M_LAT] && warm >= STEPS);
   c_mx_row :
   cover property (@(posedge clk) disable iff (!rst_n)
       stg_sb_in[ERM_SB_VALID] && stg_sb_in[ERM_SB_MX]);
   c_row_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
-      stg_sb_in[ERM_SB_VALID] ##1 stg_sb_in[ERM_SB_VALID]);
+      stg_sb_in[ERM_SB_VALID] ##1 stg_sb_in[ERM_SB_VALID] && warm >= 1);
 
 endmodule
 
