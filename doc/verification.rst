@@ -6,6 +6,21 @@ from an independent implementation, never from the design. The bound checkers
 of ``rtl/sva`` are compiled into every simulation, so a failing assertion ends
 the run. Measured figures and open items are kept in the README.
 
+A checker is disabled while the reset of its unit is low, but a reset can be
+shorter than the history a property reads, and a pulse between two clock edges
+is never sampled. Each checker therefore counts the clock edges since its reset
+ended (``warm``, saturating at 15 and zero at the start of a run). A property
+or cover that looks back N edges through ``$past``, ``$stable``, ``$rose``,
+``|=>`` or ``##N`` is judged only at an edge where ``warm`` is at least N. The
+checkers' own history registers are cleared by the reset, read only under a
+flag or pointer that the reset clears, or read under the same rule. No check
+reads a value from before a reset of any length, and a check that looks back N
+edges is idle for the first N edges after each reset. Only the checks of the
+reset itself (``a_reset_first``, ``c_reset_idle``,
+``erm_seq_sva.a_ready_after_reset``, ``erm_drain_sva.a_r_reset_low`` and
+``a_r_reset_zero`` and the in-reset checks of ``erm_apb_regs_sva``) look at
+edges in reset.
+
 The replay limit is 48 cycles with the result port ready, from the cycle the
 first check record fires (for an issue history error, the cycle before the
 restart) to the cycle the replayed beat is taken.
