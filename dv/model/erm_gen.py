@@ -1944,6 +1944,8 @@ def top_items(test, seed):
         return random_stream(seed + 4000, 100, [fp.FMT_BF16])
     if test == "rate":
         return random_stream(seed + 5000, 1000, [fp.FMT_BF16], c_zero_rate=0.0, rows=8)
+    if test == "reset_short":
+        return random_stream(seed + 30000, 150, formats_lp, c_zero_rate=0.5)
     if test == "sr_directed":
         return sr_directed_items(seed + 13000)
     if test == "int4_directed":
@@ -1973,6 +1975,8 @@ def top_items(test, seed):
         return random_stream(seed + 9000, 100, dp_formats)
     if test == "dp_rate":
         return random_stream(seed + 10000, 1000, [fp.FMT_FP64], c_zero_rate=0.0, rows=8)
+    if test == "dp_reset_short":
+        return random_stream(seed + 30500, 150, dp_formats, c_zero_rate=0.5)
     raise SystemExit(f"unknown test {test}")
 
 
@@ -1981,6 +1985,8 @@ SR_INT4_TESTS = ("sr_directed", "int4_directed", "mix_stall", "rate_sr_int4", "f
 DP_TESTS = ("dp_directed", "dp_random", "dp_stall", "dp_proto_errors", "dp_reset_traffic", "dp_rate")
 BT_LP_TESTS = ("bt_equiv", "bt_b2b", "rate_bt", "bt_proto", "bt_reset_traffic", "bt_mix_stall")
 BT_DP_TESTS = tuple("dp_" + test for test in BT_LP_TESTS)
+# Half the commands with c_zero, for the short reset tests
+RESET_SHORT_TESTS = ("reset_short", "dp_reset_short")
 
 
 def bt_top_items(test, seed):
@@ -2030,7 +2036,7 @@ def check_mix(name, items, geometry):
 
 
 def geometry_of(test):
-    dp = test in DP_TESTS or test in BT_DP_TESTS or test in MX_DP_TESTS or test == "fault_kinds_dp"
+    dp = test in DP_TESTS or test in BT_DP_TESTS or test in MX_DP_TESTS or test in ("fault_kinds_dp", "dp_reset_short")
     return model.Geometry(model.VARIANT_DP if dp else model.VARIANT_LP)
 
 
@@ -2050,7 +2056,7 @@ def main(argv=None):
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
     top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS + BT_LP_TESTS + BT_DP_TESTS + MX_LP_TESTS + MX_DP_TESTS
-                     + FAULT_KIND_TESTS, required=True)
+                     + FAULT_KIND_TESTS + RESET_SHORT_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     review = sub.add_parser("review", help="block scaling review cases as a top-level vector file")

@@ -4,8 +4,9 @@
 MODEL_DIR := dv/model
 MODEL_SRC := $(addprefix $(MODEL_DIR)/,erm_fp.py erm_model.py erm_gen.py)
 MODEL_CASES := $(wildcard dv/tests/cases/*.txt)
-MODEL_TESTS := bf16_directed bf16_random bf16_stall fmt_random proto_errors reset_traffic rate \
-	dp_directed dp_random dp_stall dp_proto_errors dp_reset_traffic dp_rate
+MODEL_TESTS := bf16_directed bf16_random bf16_stall fmt_random proto_errors reset_traffic \
+	reset_short rate dp_directed dp_random dp_stall dp_proto_errors dp_reset_traffic \
+	dp_reset_short dp_rate
 CELL_COUNT ?= 20000
 CELL_SEED ?= 1
 

@@ -15,6 +15,11 @@ module erm_tb_sink
 
   int unsigned         stall_percent;
   bit                  hold;
+
+  // Set for a power-up pulse given before the clock starts. The block's
+  // outputs then hold their random initial values up to the first rising
+  // edge, so the checks skip that edge.
+  bit                  skip_edge;
   logic        [ 31:0] rng_state;
 
   int                  errors;
@@ -42,6 +47,7 @@ module erm_tb_sink
   initial begin
     stall_percent = 0;
     hold = 1'b1;
+    skip_edge = 1'b0;
     rng_state = 32'h5EED_0001;
     errors = 0;
     stall_cycles = 0;
@@ -88,6 +94,8 @@ module erm_tb_sink
       ready <= 1'b0;
       held_valid = 1'b0;
       quiet_since_reset = 1'b1;
+    end else if (skip_edge) begin
+      skip_edge = 1'b0;
     end else begin
       ready <= !hold && (next_random() % 100) >= stall_percent;
       if (valid && !ready) stall_cycles++;

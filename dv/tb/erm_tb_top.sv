@@ -38,10 +38,14 @@ module erm_tb_top
   logic   clk;
   logic   rst_n;
   longint cycle;
+  bit     clock_on = 1'b0;
 
+  // With +powerup the clock stays low until the power-up reset has been
+  // pulsed
   initial begin
     clk   = 1'b0;
     cycle = 0;
+    if ($test$plusargs("powerup=")) wait (clock_on);
     forever begin
       #5 clk = 1'b1;
       #5 clk = 1'b0;
@@ -671,15 +675,12 @@ module erm_tb_top
   // Traffic cut by a reset, then resent from the oldest unfinished instruction
   task automatic reset_during_traffic(int threshold, inout int resend_from);
     int          restart_at;
-    logic [31:0] id;
-    bit          cmd_taken;
     int          waited;
     bit          result_open;
     bit          any_open;
     bit          all_open;
     bit          cmd_waiting;
     bit          apb_write_first;
-    int          beats_before    [3];
     bit          need_bt;
     bit          bt_open;
     int          b_instr;
@@ -752,9 +753,16 @@ module erm_tb_top
     queue_instrs(restart_at, vectors.instr.size() - restart_at);
 
     release_reset();
+    check_first_cycle(apb_write_first, restart_at);
+  endtask
 
-    // First cycle out of reset: a command, the first beat on every operand
-    // port it needs, and an APB read of ID or a write of INT_ENABLE
+  // First cycle out of reset: a command, the first beat on every operand
+  // port it needs, and an APB read of ID or a write of INT_ENABLE
+  task automatic check_first_cycle(bit apb_write_first, int restart_at);
+    logic [31:0] id;
+    bit          cmd_taken;
+    int          beats_before[3];
+
     beats_before = '{u_feed_a.sent, u_feed_b.sent, u_feed_c.sent};
     u_feed_cmd.no_gap_next = 1'b1;
     u_feed_a.no_gap_next = 1'b1;
@@ -784,7 +792,7 @@ module erm_tb_top
       u_apb.write(ERM_REG_INT_ENABLE, 32'h0);
     end else begin
       if (id !== ID_VALUE) fail($sformatf("ID read %h right after reset", id));
-      expect_reg(ERM_REG_INT_ENABLE, 32'h0, "INT_ENABLE after a write cut by reset");
+      expect_reg(ERM_REG_INT_ENABLE, 32'h0, "INT_ENABLE after reset");
     end
     repeat (16) @(posedge clk);
     if (restart_at < vectors.instr.size()) begin
@@ -1102,6 +1110,7 @@ module erm_tb_top
   endtask
 
   `include "erm_tb_review.svh"
+  `include "erm_tb_reset_short.svh"
 `ifdef ERM_FAULT_CAMPAIGN
   `include "erm_campaign.svh"
 `endif
@@ -1117,6 +1126,7 @@ module erm_tb_top
   localparam int RUN_APB = 5;
   localparam int RUN_FAULT = 6;
   localparam int RUN_REVIEW = 7;
+  localparam int RUN_RESET_SHORT = 8;
 
   int run_code = RUN_NONE;
   bit run_done = 1'b0;
@@ -1136,6 +1146,12 @@ module erm_tb_top
   initial begin
     wait (run_code == RUN_RESET);
     run_reset();
+    run_done = 1'b1;
+  end
+
+  initial begin
+    wait (run_code == RUN_RESET_SHORT);
+    run_reset_short();
     run_done = 1'b1;
   end
 
@@ -1198,6 +1214,8 @@ module erm_tb_top
     void'($value$plusargs("passes=%d", fault_passes));
     void'($value$plusargs("gapmin=%d", fault_gap_min));
     void'($value$plusargs("gapmax=%d", fault_gap_max));
+    power_edges = -1;
+    void'($value$plusargs("powerup=%d", power_edges));
     if (mode == "rate") begin
       stall  = 0;
       rstall = 0;
@@ -1229,10 +1247,14 @@ module erm_tb_top
     hold_all(1'b1);
 
     // Reset at the start, checked like any other
-    repeat (3) @(negedge clk);
-    assert_reset(RESET_CYCLES);
-    release_reset();
-    @(negedge clk);
+    if (power_edges >= 0) begin
+      power_up(power_edges);
+    end else begin
+      repeat (3) @(negedge clk);
+      assert_reset(RESET_CYCLES);
+      release_reset();
+      @(negedge clk);
+    end
 
     if (status != 0) begin
       fail("vector file unusable");
@@ -1242,6 +1264,7 @@ module erm_tb_top
         "proto": run_code = RUN_PROTO;
         "rate": run_code = RUN_RATE;
         "reset": run_code = RUN_RESET;
+        "reset_short": run_code = RUN_RESET_SHORT;
         "apb": run_code = RUN_APB;
         "fault": run_code = RUN_FAULT;
         "review": run_code = RUN_REVIEW;

@@ -219,6 +219,16 @@ TOP_ARGS_dp_bt_proto := +mode=proto +seed=73 +stall=10 +rstall=10 +needbt
 TOP_ARGS_dp_bt_reset := +mode=reset +seed=74 +stall=10 +rstall=10 +needbt
 TOP_ARGS_dp_bt_mix_stall := +mode=stream +seed=75 +stall=30 +rstall=30
 
+# Short reset pulses with c_zero and C-carrying instructions in flight, after a
+# power-up pulse given before the clock starts
+TOP_TESTS_LP += reset_short
+TOP_TESTS_DP += dp_reset_short
+TOP_TESTS += reset_short dp_reset_short
+TOP_VEC_reset_short := reset_short
+TOP_VEC_dp_reset_short := dp_reset_short
+TOP_ARGS_reset_short := +mode=reset_short +seed=90 +stall=30 +rstall=30 +powerup=0
+TOP_ARGS_dp_reset_short := +mode=reset_short +seed=91 +stall=30 +rstall=30 +powerup=0
+
 TOP_CELL_SOURCES := $(wildcard rtl/*.v rtl/*.vh) dv/fault/erm_flops.py dv/fault/erm_cell_targets.py
 TOP_CELL := $(TOP_DIR)/cell/erm_tb_cell_targets.svh
 TOP_CELL_DP := $(TOP_DIR_DP)/cell/erm_tb_cell_targets.svh
