@@ -43,18 +43,14 @@ module erm_apb_regs_sva #(
 
   localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
 
-  // Edges since reset, saturating. A property that looks N edges back waits
-  // until warm reaches N, because a reset shorter than that leaves the $past
-  // and sequence history from before it. It also starts at zero, for a reset
-  // released before the first clock edge.
+  // Edges since reset
   int warm;
 
-  initial warm = 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < 15) warm <= warm + 1;
-  end
+  erm_sva_warm u_warm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .warm (warm)
+  );
 
   // Flops start from random values in simulation and an asynchronous reset
   // that is low from time zero has no edge, so the in-reset checks start at

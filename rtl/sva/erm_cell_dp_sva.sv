@@ -46,18 +46,14 @@ module erm_cell_dp_sva (
       | (16'd1 << ERM_CHK_PPAR) | (16'd1 << ERM_CHK_MULRES) | (16'd1 << ERM_CHK_ALNRES)
       | (16'd1 << ERM_CHK_ADDRES) | (16'd1 << ERM_CHK_RNDRES);
 
-  // Edges since reset, saturating. A property or cover that looks N edges back
-  // waits until warm reaches N, because a reset shorter than that leaves the
-  // history from before it. It also starts at zero, for a reset released
-  // before the first clock edge.
+  // Edges since reset
   int warm;
 
-  initial warm = 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < 15) warm <= warm + 1;
-  end
+  erm_sva_warm u_warm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .warm (warm)
+  );
 
   wire valid_m0 = cell_ctl_m0[ERM_CTL_VALID];
   wire valid_m1 = cell_ctl_m1[ERM_CTL_VALID];

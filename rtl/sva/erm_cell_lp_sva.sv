@@ -58,18 +58,14 @@ module erm_cell_lp_sva (
   wire int_p3 = (fmt_p3 == ERM_FMT_INT8 && !mx_p3) || (fmt_p3 == ERM_FMT_INT4);
   wire float_p3 = !int_p3;
 
-  // Edges since reset, saturating. A property or cover that looks N edges back
-  // waits until warm reaches N, because a reset shorter than that leaves the
-  // history from before it. It also starts at zero, for a reset released
-  // before the first clock edge.
+  // Edges since reset
   int warm;
 
-  initial warm = 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < 15) warm <= warm + 1;
-  end
+  erm_sva_warm u_warm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .warm (warm)
+  );
 
   wire [3:0] rpar_calc = {
     ^cell_r_out[31:24], ^cell_r_out[23:16], ^cell_r_out[15:8], ^cell_r_out[7:0]

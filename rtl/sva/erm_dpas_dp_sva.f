@@ -1,3 +1,4 @@
+rtl/sva/erm_sva_warm.sv
 rtl/sva/erm_apb_regs_sva.sv
 rtl/sva/erm_bhold_sva.sv
 rtl/sva/erm_cell_dp_sva.sv

@@ -142,18 +142,14 @@ module erm_mul_dp_sva (
   wire [WIDE_W-1:0] sva_rows_expect_m1 = sva_x_m1 * {{(WIDE_W - WIDTH) {1'b0}}, mul_y_m1};
   wire [PROD_W:0] sva_total_p0 = {1'b0, mul_s_p0} + {1'b0, mul_c_p0};
 
-  // Edges since reset, saturating. A property or cover that looks N edges back
-  // waits until warm reaches N, because a reset shorter than that leaves the
-  // history from before it. It also starts at zero, for a reset released
-  // before the first clock edge.
+  // Edges since reset
   int warm;
 
-  initial warm = 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < 15) warm <= warm + 1;
-  end
+  erm_sva_warm u_warm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .warm (warm)
+  );
 
   // Expected product through the steps
   reg [WIDE_W-1:0] sva_prod_m1;

@@ -192,18 +192,14 @@ module erm_mul_lp_sva (
   c_half_rate :
   cover property (@(posedge clk) disable iff (!rst_n) mul_en_m1 == 4'b0011);
 
-  // Edges since reset, saturating. A property or cover that looks N edges back
-  // waits until warm reaches N, because a reset shorter than that leaves the
-  // history from before it. It also starts at zero, for a reset released
-  // before the first clock edge.
+  // Edges since reset
   int warm;
 
-  initial warm = 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < 15) warm <= warm + 1;
-  end
+  erm_sva_warm u_warm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .warm (warm)
+  );
 
   // Expected products and previous outputs. Explicit registers stand in for
   // $past and $stable, which Verilator 5.052 samples wrongly inside a

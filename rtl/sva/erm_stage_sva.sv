@@ -64,18 +64,14 @@ module erm_stage_sva #(
     end
   end
 
-  // Edges since reset, saturating. A property that looks N edges back waits
-  // until warm reaches N, because a reset shorter than that leaves the $past
-  // history and the delay lines from before it. It also starts at zero, for a
-  // reset released before the first clock edge.
+  // Edges since reset
   int warm;
 
-  initial warm = 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) warm <= 0;
-    else if (warm < 15) warm <= warm + 1;
-  end
+  erm_sva_warm u_warm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .warm (warm)
+  );
 
   // Delay lines of the inputs
   logic [ERM_SB_W-1:0] sb_d[0:DEPTH];

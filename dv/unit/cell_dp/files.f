@@ -15,6 +15,7 @@ rtl/erm_fma_dp_add.v
 rtl/erm_fma_dp_norm.v
 rtl/erm_fma_dp_round.v
 rtl/erm_cell_dp.v
+rtl/sva/erm_sva_warm.sv
 rtl/sva/erm_cell_dp_sva.sv
 dv/unit/cell_dp/tb_cell_dp.sv
 --vpi

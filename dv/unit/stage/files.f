@@ -17,6 +17,7 @@ rtl/erm_fma_dp_norm.v
 rtl/erm_fma_dp_round.v
 rtl/erm_cell_dp.v
 rtl/erm_stage.v
+rtl/sva/erm_sva_warm.sv
 rtl/sva/erm_cell_dp_sva.sv
 rtl/sva/erm_stage_sva.sv
 dv/unit/stage/stage_bench.sv

@@ -1,6 +1,7 @@
 -f dv/unit/stage_buf/rtl.f
 -f dv/unit/stage_buf/rst.f
 rtl/erm_bhold.v
+rtl/sva/erm_sva_warm.sv
 rtl/sva/erm_skid_sva.sv
 rtl/sva/erm_stage_buf_sva.sv
 rtl/sva/erm_bhold_sva.sv
