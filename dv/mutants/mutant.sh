@@ -69,12 +69,30 @@ case $status in
   *) finish no-build "build failed" ;;
 esac
 
+# A mutant run stops at the first failure its test prints, so only a mutant
+# that survives runs the whole test. The unit benches print these lines only
+# beside a count that fails the test. The output is line-buffered so that a
+# failure is seen while the bench still runs.
+FIRST_FAILURE='^(ERROR|MISMATCH |CHK MISMATCH |RPAR MISMATCH |MISS |UNFLAGGED )'
+
 args=UNIT_ARGS_$test
 cd run || finish crash "no run folder"
 # shellcheck disable=SC2086
-PY=$PY ROOT=$work timeout "$MUT_RUN_TIMEOUT" "../obj/tb_$test" $MUT_RUN_FLAGS "+root=$work" "+build=$work/run" \
-  ${!args:-} > run.log 2>&1
+PY=$PY ROOT=$work timeout "$MUT_RUN_TIMEOUT" stdbuf -oL "../obj/tb_$test" $MUT_RUN_FLAGS "+root=$work" \
+  "+build=$work/run" ${!args:-} > run.log 2>&1 &
+pid=$!
+stopped=
+while kill -0 "$pid" 2> /dev/null; do
+  if grep -qE "$FIRST_FAILURE" run.log; then
+    stopped=$(grep -m1 -E "$FIRST_FAILURE" run.log | cut -c1-120)
+    kill "$pid" 2> /dev/null
+    break
+  fi
+  sleep 1
+done
+wait "$pid"
 status=$?
+[ -n "$stopped" ] && finish killed "stopped at: $stopped"
 [ $status -eq 124 ] && finish timeout "no verdict in $MUT_RUN_TIMEOUT s"
 
 # A failed check, the watchdog or a failed assertion kills. A pass needs the

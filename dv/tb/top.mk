@@ -302,7 +302,8 @@ TOP_MODEL_DP := $(TOP_DIR_DP)/obj/Verm_tb_top.mk
 
 # Verilator writes the C++ files in threads, and they are the same files as
 # from one thread
-TOP_VFLAGS := --verilate-jobs $(JOBS)
+TOP_VLT := dv/tb/erm_tb_top.vlt
+TOP_VFLAGS := --verilate-jobs $(JOBS) $(TOP_VLT)
 
 # The models themselves stay on one thread. An LP model built with --threads 2
 # ran 20,000 cycles of review_retire in 52 s instead of 88 s when run alone,
@@ -311,7 +312,7 @@ TOP_VFLAGS := --verilate-jobs $(JOBS)
 # every core busy the other one is often not running.
 
 $(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_campaign.svh \
-		$(filter %.vlt,$(COV_VFLAGS_TOP_LP))
+		$(TOP_VLT) $(filter %.vlt,$(COV_VFLAGS_TOP_LP))
 	@mkdir -p $(TOP_DIR)
 	start=$$(date +%s); \
 	$(call VERILATE,$(TOP_DIR),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_LP) $(TOP_CELL_FLAGS) \
@@ -321,7 +322,7 @@ $(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_cam
 
 # The testbench top takes the build parameters and passes them down
 $(TOP_MODEL_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) \
-		dv/fault/erm_campaign.svh $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
+		dv/fault/erm_campaign.svh $(TOP_VLT) $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
 	@mkdir -p $(TOP_DIR_DP)
 	start=$$(date +%s); \
 	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
