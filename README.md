@@ -318,6 +318,20 @@ data corruption or hang within the fault model of the interface document
 - Inside `erm_dpas` the reset assertion `a_reset_first` sees the synchronized
   reset, whose flops start at random values in Verilator, so a top-level run
   that never pulled `rst_n` low would be caught only about half the time.
+- In the Verilator model the flops on the synchronized reset start at
+  random values, and when that reset is already low at time zero they never
+  see it fall, so they take it only at the first rising edge of `clk`. The
+  power-up pulse of `reset_short` and `dp_reset_short`, given before the
+  clock starts, therefore checks the outputs from the first edge on, not
+  while the clock is still. `make gate-reset` starts the control part's
+  netlist from X in Icarus and checks every output from the first cycle.
+  The two tests give the power-up pulse without a clock edge only
+  (`+powerup=0`); one and two edges are taken by `+powerup=1` and `2` but
+  are not in `make test`.
+- The proofs keep `rst_n` high after their first cycle. A copy of the
+  sequencer, drain, operand port and B port harnesses with `rst_n` free after
+  the first cycle passed every task at the same depths, but it is not a
+  make target, so `make formal` does not check a reset in mid-trace.
 - The vote twins (no repair without an upset) are off in `unit-seq`,
   `unit-drain` and `unit-drain_wait` (`+erm_upsets`), because those tests
   upset voted copies with their checkers on. They run in every other test.
