@@ -164,7 +164,7 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | Not measured on the current tree. A clean-clone run with an empty HOME was started on it, beside other builds of this machine, and did not finish before it had to be stopped: the model's self-checks and the 12 unit testbenches passed in it (19 of 19 results), and the top-level tests, proofs, mutants and coverage had not reached a verdict. The last complete run, on the tree before the short reset tests, the shared edge count of the checkers, the split lane trees and the early mutant stop, took 2,814 s (47 min) against a limit of 45 minutes and an aim of 30. Rows below marked "in the run above" refer to that run |
+| `.ci/run` (`make ci`) | Not measured on the current tree. A clean-clone run with an empty HOME was started on it, beside other builds of this machine, and did not finish before it had to be stopped: 31 results had passed in it (the model's self-checks, the 12 unit testbenches and the first top-level tests) with none failed, and the other top-level tests, the proofs, mutants and coverage had not reached a verdict. The last complete run, on the tree before the short reset tests, the shared edge count of the checkers, the split lane trees and the early mutant stop, took 2,814 s (47 min) against a limit of 45 minutes and an aim of 30. Rows below marked "in the run above" refer to that run |
 | `make test` | 107 tests in the run above: the model's self-checks, 12 unit testbenches with sampled sweeps, 52 LP and 39 DP top-level tests, the two short campaigns and the directed LP campaign. 106 passed, and `top-run-fault_hold` failed for the testbench fault named in the row above, fixed since. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
