@@ -162,8 +162,8 @@ unknown mode and the watchdog fail the test.
 Plusarg                     Default              Meaning
 ==========================  ===================  ============================================================
 ``+vec=<path>``             none                 Vector file
-``+mode=<name>``            ``stream``           ``stream``, ``proto``, ``reset``, ``apb``, ``rate``,
-                                                 ``fault``, ``review`` or ``campaign``
+``+mode=<name>``            ``stream``           ``stream``, ``proto``, ``reset``, ``reset_short``, ``apb``,
+                                                 ``rate``, ``fault``, ``review`` or ``campaign``
 ``+seed=<n>``               1                    Seed of the stall generators
 ``+stall``, ``+rstall``     0, 0                 Percent of gap cycles on each input port and of TREADY low
                                                  on the result port
@@ -171,6 +171,8 @@ Plusarg                     Default              Meaning
 ``+maxcycles``              2,000,000            Watchdog, cycles of the run
 ``+reset1``, ``+reset2``    a third, two thirds  Reset points of the reset test, in completed instructions
 ``+instrs=<n>``             6                    Instructions of the register test
+``+powerup=<n>``            off                  Hold ``clk`` still until ``rst_n`` has been pulsed low at power-up,
+                                                 with n rising edges of ``clk`` while it is low (0, 1 or 2)
 ``+fault=<name>``           ``transient``        ``transient``, ``double``, ``hold``, ``cell`` or
                                                  ``cell_double``
 ``+review=<name>``          none                 Review test
@@ -282,6 +284,9 @@ Test (LP)          Mode, vectors, stalls                     Stimulus
 ``proto_errors``   ``proto``, ``proto_errors``, 10%          Illegal commands, short and long packets on every port, strays with a wrong
                                                              TID, C packets sent with ``c_zero`` commands
 ``reset_mid``      ``reset``, ``reset_traffic``, 10%         Two resets in traffic, then the resend
+``reset_short``    ``reset_short``, ``reset_short``, 30%     A power-up pulse before the clock starts, then 24 pulses of ``rst_n``
+                                                             with no, one or two clock edges while low, C = 0 on half the
+                                                             commands. See "Short resets"
 ``apb``            ``apb``, ``bf16_directed`` (6)            Registers, unmapped accesses, interrupt, counters, ``CTRL.enable``
 ``rate``           ``rate``, ``rate``, none                  1,000 back-to-back repeat-8 BF16 instructions
 ``fault_*``        ``fault``, ``bf16_random`` four times     See "Fault tests"
@@ -379,6 +384,62 @@ the other resets a first-cycle write of 0x5 to ``INT_ENABLE`` must read back.
 The A and B beats, and C when the command has it, must be taken within 16
 cycles. Every instruction whose TLAST beat was not taken is then resent.
 
+Short resets
+~~~~~~~~~~~~
+
+The interface document sets no least length for ``rst_n``, so ``reset_short``
+and ``dp_reset_short`` pulse it for less than a cycle up to about three
+cycles. Their vector sets hold 150 random instructions of 1 to 8 rows in every
+format of the build, half of them with C = 0, and every port stalls 30% of the
+time.
+
+The run starts with ``+powerup=0``. ``clk`` is held low, ``rst_n`` falls at
+time 1 and rises at time 3, and the clock starts at time 4, so its first
+rising edge is at time 9 (the clock period is 10). The first cycle out of
+reset is then checked as in "Reset in traffic", with an APB read of ``ID``.
+With ``+powerup=1`` or ``+powerup=2`` the clock starts at time 2 while
+``rst_n`` is low instead, and ``rst_n`` rises 2 units after the first or
+second rising edge.
+
+The outputs are not checked before the first rising edge at power-up, and the
+sink skips that edge. The block's flops on its synchronized reset start at
+random values in simulation, and when that reset happens to start low they
+never see it fall, so they keep their random values up to the first edge. This
+is a limit of the simulation. In traffic, where that reset starts high, the
+outputs are low one unit after ``rst_n`` falls in every pulse, with no clock
+edge in between.
+
+Twenty-four pulses follow, spread over the traffic by completed instructions,
+eight with no rising edge of ``clk`` while ``rst_n`` is low, eight with one
+and eight with two, in an order set by the seed. Each pulse is aimed at a
+C-carrying instruction followed by a ``c_zero`` one, as seen from the ports.
+The test waits for the edge at which the command and B packet of the second,
+the C packet of the first, the A packet of the first and one A row of the
+second have all been taken, while a result of the first is still to come.
+Every port takes its packets in order, so the instructions before the pair
+then have their beats too, and the rows of the pair are the next to issue. The
+C port can run ahead of the others, so the pair is looked for below the newest
+instruction with its command, first A row and B packet taken. The test settles
+for any ``c_zero`` and C-carrying instructions in flight after 150 cycles, and
+for any result still to come after 300.
+
+``rst_n`` falls 1 to 34 units after the falling edge of ``clk`` that follows
+the reset point, never in the 3 units before a rising edge. A pulse with no
+edge lasts 2 to 8 units, and one over edges rises 2 to 8 units after the last
+of them. The feeders and the sink stop when ``rst_n`` falls, so the ports are
+not stalled on purpose at the reset.
+
+Each pulse is checked like the resets of "Reset in traffic", from the fall to
+the first cycle out of reset, with an APB write and an APB read in the first
+cycle taking turns, and every instruction whose TLAST beat was not taken is
+resent. A monitor counts the rising edges of ``clk`` at which ``rst_n`` is
+low, and a pulse that saw another number of edges than it was meant to fails
+the test. The run prints a line per pulse, and for an aimed pulse the pair,
+the ports whose beats completed it and the time from that edge to the fall. At
+the end it prints the pulses of each kind and how many of them were aimed. It
+fails if a kind has no pulse or no aimed pulse, or if the power-up pulse saw
+another number of edges than ``+powerup`` asks for.
+
 Registers and rate
 ~~~~~~~~~~~~~~~~~~
 
@@ -465,6 +526,8 @@ Short, long and stray B packets of ``bt`` commands     Proto mode with ``+needbt
 Layout changes each way between B packets              ``+btearly`` (``bt_b2b``, ``dp_bt_b2b``)
 Resets with a ``bt`` B packet open, and with every     Reset mode with ``+needbt`` (``bt_reset``, ``dp_bt_reset``)
 port stalled as well
+Short reset pulses with no, one and two edges, and     ``reset_short``, ``dp_reset_short``
+those aimed at ``c_zero`` rows due after C rows
 ``bt`` vote flips, with each layout in the slice       ``review_bt_vote``, ``dp_review_bt_vote``
 Flips and replays of the A scale skew, bank scale      ``fault_mx``, first phase, one line per kind
 and cell scale kinds
