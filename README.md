@@ -164,8 +164,8 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | Not measured on the current tree. A clean-clone run with an empty HOME was started on it, beside other builds of this machine, and did not finish before it had to be stopped: 31 results had passed in it (the model's self-checks, the 12 unit testbenches and the first top-level tests) with none failed, and the other top-level tests, the proofs, mutants and coverage had not reached a verdict. The last complete run, on the tree before the short reset tests, the shared edge count of the checkers, the split lane trees and the early mutant stop, took 2,814 s (47 min) against a limit of 45 minutes and an aim of 30. Rows below marked "in the run above" refer to that run |
-| `make test` | 107 tests in the run above: the model's self-checks, 12 unit testbenches with sampled sweeps, 52 LP and 39 DP top-level tests, the two short campaigns and the directed LP campaign. 106 passed, and `top-run-fault_hold` failed for the testbench fault named in the row above, fixed since. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
+| `.ci/run` (`make ci`) | 4,196 s (70 min) on a clean clone of this tree with an empty HOME on this 8-core machine, exit status 0, against a limit of 45 minutes and an aim of 30. The run shared the machine with other builds and simulations for most of its first hour (its LP top's C++ compile took 823 s and the DP top's 2,056 s, and the proof `bt_lp_prove` 2,781 s of wall time for 774 s of process time), so the time is an upper bound and the run's time alone is not known. 20,009 s of user CPU time. In it: `test: 109 passed, 0 failed`, coverage passed, 88 mutants killed and the 3 known survivors (two proved equivalent, one waived), every proof passed |
+| `make test` | 107 tests in the run of release 1.1 plus the two features: the model's self-checks, 12 unit testbenches with sampled sweeps, 52 LP and 39 DP top-level tests, the two short campaigns and the directed LP campaign. 106 passed, and `top-run-fault_hold` failed for the testbench fault named in the row above, fixed since. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
 | `make test` (`top-run-rate_bt`, `top-run-dp_rate_bt`, `top-run-rate_mx`) | 1,000 back-to-back repeat-8 instructions with no output stall, B packets of both layouts alternating at random: 99.37% of peak in the LP build (8,000 rows in 8,051 cycles, 508 with `bt`) and 99.35% in the DP build (8,052 cycles, 505 with `bt`). Over 1,000 block-scaled instructions of every MX format, MXFP4 at 1,024 MACs per cycle: 1,017.5 MACs per cycle, 99.37% of peak. Target 97% |
@@ -175,7 +175,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`top-run-sr_directed`, `top-run-int4_directed`, `top-run-mix_stall`) | 83 stochastic corner cases at random positions (r and D at 0 and 0xFFFF, the sticky carry, round-up into the exponent and to infinity, the denormal grid, output flush), the INT4 corners and wrap, and every LP format with stochastic and nearest-even instructions mixed under 30% stall on every port, each beat bit for bit with the model |
 | `make test` (`top-run-fault_sr_int4`, `top-run-fault_cell_sr_int4`) | Flips of live stochastic and INT4 rows in the sideband (`sr` and seed included) and every cell class, each corrected with the beat its first issue would have given, worst replay 42 cycles against 48 |
 | `make test` (`top-run-faults_directed_lp`) | 54 flips at seed 303, six in each of the nine groups of the random value, hash, `sr` bits, stage and sequencer sideband fields and the dot unit, each on a live row of its kind: 54 corrected on the aimed row, worst replay 42 cycles. 51 s in the run above |
-| `make test` (`top-run-reset_short`, `top-run-dp_reset_short`) | A power-up pulse of `rst_n` given before the clock starts, then 24 pulses in traffic under 30% stall on every port with half the commands `c_zero`, 8 each with no, one and two rising edges of `clk` while `rst_n` is low, each aimed at a `c_zero` instruction issued behind a C-carrying one, then the first-cycle checks and the resend, every beat compared with the model. On the checkers before their edge count since reset, `dp_reset_short` failed with `a_czero_row` after the first short pulse. With the edge count, `dp_reset_short` passed (24 of 24 pulses aimed). `reset_short` has not yet run to a verdict on the current tree |
+| `make test` (`top-run-reset_short`, `top-run-dp_reset_short`) | A power-up pulse of `rst_n` given before the clock starts, then 24 pulses in traffic under 30% stall on every port with half the commands `c_zero`, 8 each with no, one and two rising edges of `clk` while `rst_n` is low, then the first-cycle checks and the resend, every beat compared with the model. Both passed in the run above. The DP run aimed 24 of 24 pulses at a `c_zero` instruction issued behind a C-carrying one, the LP run 11 of 24 (3, 4 and 4 by kind). On the checkers before their edge count since reset, `dp_reset_short` failed with `a_czero_row` after the power-up pulse |
 | `make test` (`top-run-bf16_stall`, `top-run-dp_stall`) | Every result correct with 30% random stall on every port at once |
 | `make test` (`top-run-fault_transient`, `top-run-fault_cell` and their DP twins) | Single-bit flips of live rows in the A skew, sideband, B bank, cell result, flags path and every cell step, each corrected with no wrong beat. Worst replay latency 42 cycles (LP) and 43 cycles (DP) against a limit of 48 |
 | `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
@@ -284,13 +284,20 @@ data corruption or hang within the fault model of the interface document
   combinational and no check sees a wrong decision. The fault model has
   register upsets only, and every register that feeds the decision has
   parity or residue.
-- `make ci` has no measured time on the current tree, and the last complete
-  clean-clone run took 2,814 s (47 min), over the limit of 45 minutes and the
-  aim of 30. Since then the lane trees of `erm_stage` are one variable per
-  node for Verilator, which took the LP top's C++ compile from 2,508 to 1,851
-  CPU-seconds and `bf16_random` from 10.6 to 9.5 s, and a mutant run stops at
-  the first failure its bench prints. Two top-level tests were added. The LP
-  top-level simulation still costs about 5 ms per cycle.
+- `make ci` took 4,196 s (70 min) in the clean-clone run of the measured
+  results, over the limit of 45 minutes and the aim of 30. That run shared
+  the machine with other builds for most of its first hour, so its time alone
+  is not known. Since the last run alone (2,814 s) the lane trees of
+  `erm_stage` are one variable per node for Verilator, which took the LP
+  top's C++ compile from 2,508 to 1,851 CPU-seconds and `bf16_random` from
+  10.6 to 9.5 s, a mutant run stops at the first failure its bench prints,
+  and two top-level tests were added. The LP top-level simulation still costs
+  about 5 ms per cycle, and `bt_lp_prove` runs about 13 minutes of process
+  time.
+- In the LP run of `reset_short` 11 of the 24 pulses land on a `c_zero`
+  instruction issued behind a C-carrying one (every kind at least three
+  times), because the C port runs ahead of the B port and the test looks for
+  the pair at the last C beat.
 - `make test` runs `unit-seq` at seed 13 only. Seeds 1 to 20 pass in
   `make unit-seq-seeds`, run one at a time and with `-j3`. The bench writes
   its flop lists into the folder it is started in, so two runs started in one
