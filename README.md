@@ -165,7 +165,7 @@ with other builds and layouts, so run times are upper bounds.
 | Target | Result |
 |---|---|
 | `.ci/run` (`make ci`) | 4,196 s (70 min) on a clean clone of this tree with an empty HOME on this 8-core machine, exit status 0, against a limit of 45 minutes and an aim of 30. The run shared the machine with other builds and simulations for most of its first hour (its LP top's C++ compile took 823 s and the DP top's 2,056 s, and the proof `bt_lp_prove` 2,781 s of wall time for 774 s of process time), so the time is an upper bound and the run's time alone is not known. 20,009 s of user CPU time. In it: `test: 109 passed, 0 failed`, coverage passed, 88 mutants killed and the 3 known survivors (two proved equivalent, one waived), every proof passed |
-| `make test` | 107 tests in the run of release 1.1 plus the two features: the model's self-checks, 12 unit testbenches with sampled sweeps, 52 LP and 39 DP top-level tests, the two short campaigns and the directed LP campaign. 106 passed, and `top-run-fault_hold` failed for the testbench fault named in the row above, fixed since. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat |
+| `make test` | 109 tests in the run above, all passed: the model's self-checks, 12 unit testbenches with sampled sweeps, 53 LP and 40 DP top-level tests, the two short campaigns and the directed LP campaign. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat. Run times given in the rows below are from the earlier run alone of 2,814 s |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
 | `make test` (`top-run-rate_bt`, `top-run-dp_rate_bt`, `top-run-rate_mx`) | 1,000 back-to-back repeat-8 instructions with no output stall, B packets of both layouts alternating at random: 99.37% of peak in the LP build (8,000 rows in 8,051 cycles, 508 with `bt`) and 99.35% in the DP build (8,052 cycles, 505 with `bt`). Over 1,000 block-scaled instructions of every MX format, MXFP4 at 1,024 MACs per cycle: 1,017.5 MACs per cycle, 99.37% of peak. Target 97% |
