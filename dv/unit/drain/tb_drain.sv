@@ -363,6 +363,10 @@ module tb_drain #(
   int tuser_ins;
   int tuser_row;
   bit tuser_checked;
+  int flip_ins;
+  int flip_row;
+  int lone_ins;
+  bit lone_checked;
   bit ctl_flip_on;
   int ctl_flip_pos;
   int ctl_flip_wait;
@@ -635,6 +639,11 @@ module tb_drain #(
         fail($sformatf(
              "flags %h of a beat poisoned in the FIFO reached TLAST", m_r_tuser[ERM_RU_FLAGS_LSB+:4]
              ));
+    end
+    if (b.ins == lone_ins && b.last) begin
+      lone_checked = 1'b1;
+      if (!ins_any_poison[b.ins]) fail("row with the lone invalid flag left unpoisoned");
+      if (m_r_tuser[ERM_RU_FLAGS_LSB]) fail("invalid flag of a poisoned row reached TLAST");
     end
     if (m_r_tdata !== want_data) fail($sformatf("beat %0d data mismatch", b.idx));
     if (m_r_tuser[ERM_RU_META_W-1:0] !== want_user)
@@ -1007,13 +1016,16 @@ module tb_drain #(
   // Flip of an arrival register in the middle of the acceptance cycle
   // verilator lint_off BLKSEQ
   always @(negedge clk) begin
+    // An aimed flip waits for its row and takes the row's own path
     if (rst_n && (flip_req == FLIP_A2_DATA || flip_req == FLIP_A2_FLAGS) &&
-        u_dut.drn_acc_a2 && !u_dut.drn_poison_a2) begin
+        u_dut.drn_acc_a2 && !u_dut.drn_poison_a2 && (flip_ins < 0 ||
+        (32'(u_dut.drn_exp_slot_q) == 32'(ins_slot[flip_ins]) &&
+         32'(u_dut.drn_exp_row_q) == 32'(flip_row)))) begin
       if (flip_req == FLIP_A2_DATA && u_dut.drn_byp) begin
         u_dut.drn_p_a2[37] = ~u_dut.drn_p_a2[37];
         flip_now = FLIP_A2_DATA;
         flip_req = FLIP_NONE;
-      end else if (flip_req == FLIP_A2_FLAGS && !u_dut.drn_byp) begin
+      end else if (flip_req == FLIP_A2_FLAGS && (!u_dut.drn_byp || flip_ins >= 0)) begin
         u_dut.drn_flags_a2[2] = ~u_dut.drn_flags_a2[2];
         flip_now = FLIP_A2_FLAGS;
         flip_req = FLIP_NONE;
@@ -1302,6 +1314,10 @@ module tb_drain #(
     tuser_ins = -1;
     tuser_row = -1;
     tuser_checked = 1'b0;
+    flip_ins = -1;
+    flip_row = -1;
+    lone_ins = -1;
+    lone_checked = 1'b0;
     ctl_flip_on = 1'b0;
     ctl_flip_pos = 0;
     ctl_flip_wait = 0;
@@ -1473,6 +1489,34 @@ module tb_drain #(
     wait_drained("tuser");
     if (!tuser_checked) fail("TUSER case never reached TLAST");
 
+    // Lone invalid flag on row 1 of 8, with every other row inexact. Row 1 is
+    // poisoned by a flags flip and by a data flip at the bypass, then by a
+    // failed replay, and each time the later beats must leave nv out.
+    ready_pct = 100;
+    for (int lone_case = 0; lone_case < 3; lone_case++) begin
+      idx = new_ins(8, 1'b0);
+      for (int r = 0; r < 8; r++) ins_flags[idx][r] = 4'b1000;
+      ins_flags[idx][1] = 4'b1001;
+      lone_ins = idx;
+      lone_checked = 1'b0;
+      flip_ins = idx;
+      flip_row = 1;
+      case (lone_case)
+        0: flip_req = FLIP_A2_FLAGS;
+        1: flip_req = FLIP_A2_DATA;
+        default: begin
+          plan(idx, 1, 0, F_STAGE);
+          plan(idx, 1, 1, F_STAGE);
+        end
+      endcase
+      wait_drained("lone flag");
+      if (flip_req != FLIP_NONE) fail("lone flag flip could not be placed");
+      if (!lone_checked) fail("lone flag case never reached TLAST");
+      flip_req = FLIP_NONE;
+      flip_ins = -1;
+    end
+    lone_ins = -1;
+
     // One beat per cycle with the port always ready
     ready_pct  = 100;
     issue_pct  = 100;
@@ -1636,7 +1680,7 @@ module tb_drain #(
         n_flips[FLIP_RAM_MPAR] == 0 || n_flips[FLIP_A2_DATA] == 0 ||
         n_flips[FLIP_A2_FLAGS] == 0)
       fail("a storage flip was never placed");
-    if (n_fifo_err != 6) fail($sformatf("%0d FIFO error pulses, expected 6", n_fifo_err));
+    if (n_fifo_err != 8) fail($sformatf("%0d FIFO error pulses, expected 8", n_fifo_err));
     if (n_state_err != n_state_exp)
       fail($sformatf(
            "%0d state error pulses, expected %0d from the slot table", n_state_err, n_state_exp));
