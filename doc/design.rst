@@ -945,8 +945,11 @@ an instruction short, retire it twice or free another slot.
 
 The FIFO holds the flags of each row alone (zero for a row poisoned at
 acceptance). The instruction's flags are accumulated as beats enter the output
-register, after the read check, so a beat poisoned at the read adds nothing to
-later beats.
+register, after the read or bypass check, so a beat poisoned there adds nothing
+to later beats either. A poisoned row therefore changes the flags of a later
+beat when no other row up to that beat raised the same flag. For example, when
+row 1 of an eight-row instruction alone raises ``nv`` and leaves poisoned, beats
+2 to 7, the retire and ``FLAGS`` carry no ``nv``.
 
 The slot table (``drn_slot_tab``) holds every entry (last row and tag) three
 times, each copy with a parity bit. A parity error in any copy, or any
