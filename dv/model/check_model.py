@@ -2158,8 +2158,8 @@ def vector_user_failures(seed):
     for variant in (model.VARIANT_LP, model.VARIANT_DP):
         geometry = model.Geometry(variant)
         items = gen.scaled_stream(seed + variant, 12, geometry)
-        for scales in (None, False):
-            lines = gen.vec_lines("vector_user", items, geometry, scales)
+        for scales, row_flags in ((None, False), (False, False), (None, True)):
+            lines = gen.vec_lines("vector_user", items, geometry, scales, row_flags)
             name, instrs = gen.read_vec(lines)
             checks += 1
             if name != "vector_user" or len(instrs) != len(items):
@@ -2181,6 +2181,8 @@ def vector_user_failures(seed):
                 checks += 1
                 if [(b.tlast, b.tuser, b.data) for b in outcome.beats] != [(b.tlast, b.tuser, b.data) for b in results]:
                     failures.append(f"variant {variant} {outcome.cmd.word:016x}: R lines differ on replay")
+                if [b.flags if row_flags else 0 for b in outcome.beats] != [b.flags for b in results]:
+                    failures.append(f"variant {variant} {outcome.cmd.word:016x}: row flags read back differently")
 
     # A line without the field reads as TUSER zero, and a wide one is refused
     lines = ["T short", "I 0000000000000006", "A 1 00 " + "0" * 64, "A 1 00 " + "0" * 64 + " 7f7f",
@@ -2190,7 +2192,7 @@ def vector_user_failures(seed):
     users = [beat.user for beat in instrs[0][1]["a"] + instrs[0][1]["b"]]
     if users != [0, 0x7F7F, 0x0102037F]:
         failures.append(f"TUSER read as {users}")
-    for bad in ("A 1 00 00 1ffff", "C 1 00 00 1", "B 1 00 00 1 2"):
+    for bad in ("A 1 00 00 1ffff", "C 1 00 00 1", "B 1 00 00 1 2", "R 1 0000 00 10"):
         checks += 1
         try:
             gen.read_vec(["T bad", "I 0", bad])

@@ -1606,10 +1606,11 @@ def mx_top_items(test, seed):
 
 
 # Vector files
-def vec_lines(name, items, geometry=None, scales=None):
+def vec_lines(name, items, geometry=None, scales=None, row_flags=False):
     """Lines of a vector file. A and B lines carry their TUSER as a trailing
     field when it is non-zero, or on every line when scales is set, which by
-    default it is for a set with a legal mx command."""
+    default it is for a set with a legal mx command. With row_flags every R
+    line ends with the row's own flags."""
     geometry = geometry or model.Geometry()
     if scales is None:
         commands = [model.Command(item.word, geometry) for item in items]
@@ -1636,7 +1637,7 @@ def vec_lines(name, items, geometry=None, scales=None):
                         line += f" {beat.user:0{user_digits[port]}x}"
                     lines.append(line)
         for beat in outcome.beats:
-            lines.append(f"R {beat.tlast} {beat.tuser:04x} {beat.data:0128x}")
+            lines.append(f"R {beat.tlast} {beat.tuser:04x} {beat.data:0128x}" + (f" {beat.flags:x}" if row_flags else ""))
     return lines
 
 
@@ -1645,7 +1646,8 @@ def read_vec(lines):
 
     Each instruction is (word, beats, results) with beats[port] the port's
     model.Beat list in file order and results the R lines as ResultBeat. An
-    A or B line without its trailing TUSER field has TUSER zero.
+    A or B line without its trailing TUSER field has TUSER zero, and an R line
+    without its row flags has flags zero.
     """
     name = None
     instrs = []
@@ -1667,8 +1669,10 @@ def read_vec(lines):
                 if user >> user_ports.get(key, 0):
                     raise ValueError(f"TUSER {fields[4]} too wide")
                 instrs[-1][1][key.lower()].append(model.Beat(values[0], values[1], values[2], user))
-            elif key == "R" and len(values) == 3:
-                instrs[-1][2].append(model.ResultBeat(values[0], values[1], values[2]))
+            elif key == "R" and len(values) in (3, 4):
+                if len(values) == 4 and values[3] >> 4:
+                    raise ValueError(f"row flags {fields[4]} too wide")
+                instrs[-1][2].append(model.ResultBeat(*values))
             else:
                 raise ValueError(f"unparsed line {raw.strip()!r}")
         except (ValueError, IndexError) as error:
@@ -1742,6 +1746,75 @@ def fault_kind_items(seed, geometry):
             item = mx_random_item(rng, fmt, rows, tags.next(), mx, bt, c_zero, sr, comment=label)
         if model.Command(item.word, geometry).illegal:
             raise SystemExit(f"fault set: the model takes {label} ({item.word:016x}) as illegal")
+        items.append(item)
+    return items
+
+
+# Fault set for the flags of each beat: format, bt, C zero and the kind of
+# each row. Every instruction has rows whose own flags differ, so a row's
+# flags lost or added on the way out change a beat. A nx row has random
+# operands near 1, a nv row infinity times the zero B of stage 0, an of row
+# the largest value times the 2^10 B of stage 1, and a none row zero A.
+FAULT_FLAGS_DP = (
+    (fp.FMT_FP64, 1, 0, ("nx", "nv", "none", "nx", "of", "nx", "nx", "nx")),
+    (fp.FMT_FP64, 0, 0, ("none", "nx", "nv", "nx")),
+    (fp.FMT_FP32, 0, 0, ("nx", "of", "none")),
+    (fp.FMT_FP64, 1, 0, ("nv", "nx")),
+)
+ROW_KIND_FLAGS = {"nx": fp.FLAG_NX, "nv": fp.FLAG_NV, "of": fp.FLAG_OF | fp.FLAG_NX, "none": 0}
+FAULT_FLAG_TESTS = ("fault_flags_dp",)
+
+
+def flag_row_operands(rng, fmt, kinds, c_zero):
+    form = DP_FORMS[fmt]
+
+    def near_one(spread=4):
+        return dp_word(fmt, rng, finite(form, rng, rng.getrandbits(1), form.bias + rng.randint(-spread, spread)))
+
+    # B stage 0 is zero where a row needs infinity times zero, stage 1 is
+    # 2^10 where a row needs an overflow
+    stages = [[near_one() for _ in range(4)] for _ in range(8)]
+    if "nv" in kinds:
+        stages[0] = [dp_word(fmt, rng, pack(form, rng.getrandbits(1), 0, 0)) for _ in range(4)]
+    if "of" in kinds:
+        stages[1] = [dp_word(fmt, rng, pack(form, 0, form.bias + 10, 0)) for _ in range(4)]
+    b_beats = [pack_words(stages[2 * beat] + stages[2 * beat + 1], 64) for beat in range(4)]
+
+    a_rows = []
+    for kind in kinds:
+        values = [near_one() for _ in range(8)]
+        if kind == "none":
+            values = [dp_word(fmt, rng, 0) for _ in range(8)]
+        elif kind == "nv":
+            values[0] = dp_word(fmt, rng, infinity(form, rng.getrandbits(1)))
+        elif kind == "of":
+            values[1] = dp_word(fmt, rng, largest(form, 0))
+        a_rows.append(pack_words(values, 64))
+    c_rows = [pack_words([near_one() for _ in range(4)], 64) for _ in kinds]
+    return a_rows, b_beats, None if c_zero else c_rows
+
+
+def fault_flag_items(seed):
+    """Instructions of FAULT_FLAGS_DP, drawn again until every row raises the
+    flags of its kind in the model."""
+    rng = random.Random(seed + 27000)
+    geometry = model.Geometry(model.VARIANT_DP)
+    tags = TagCounter(0x70)
+    modes = {"in_flush": 0, "out_flush": 0, "a_signed": 0, "b_signed": 0}
+    items = []
+    for fmt, bt, c_zero, kinds in FAULT_FLAGS_DP:
+        tag = tags.next()
+        label = f"{fmt_label(fmt)}{' bt' if bt else ''}{' C 0' if c_zero else ''}, rows {' '.join(kinds)}"
+        for _ in range(100):
+            operands = flag_row_operands(rng, fmt, kinds, c_zero)
+            item, _, _ = bt_item(rng, fmt, len(kinds), tag, geometry, bt, c_zero, operands=operands, modes=modes,
+                                 comment=label)
+            streams = {port: [beat for packet in item.packets[port] for beat in packet] for port in "abc"}
+            outcomes, _, _ = model.run([item.word], streams["a"], streams["b"], streams["c"], geometry)
+            if [beat.flags for beat in outcomes[0].beats] == [ROW_KIND_FLAGS[kind] for kind in kinds]:
+                break
+        else:
+            raise SystemExit(f"fault_flags_dp: no operands give the row flags of {label}")
         items.append(item)
     return items
 
@@ -1962,6 +2035,8 @@ def top_items(test, seed):
         return bt_top_items(test, seed)
     if test in FAULT_KIND_TESTS:
         return fault_kind_items(seed, geometry_of(test))
+    if test in FAULT_FLAG_TESTS:
+        return fault_flag_items(seed)
     dp_formats = list(fp.DP_FORMATS)
     if test == "dp_directed":
         return directed_items(os.path.join(repo_root(), "dv", "tests", "cases", "dp_directed.txt"), seed)
@@ -2036,7 +2111,8 @@ def check_mix(name, items, geometry):
 
 
 def geometry_of(test):
-    dp = test in DP_TESTS or test in BT_DP_TESTS or test in MX_DP_TESTS or test in ("fault_kinds_dp", "dp_reset_short")
+    dp = (test in DP_TESTS or test in BT_DP_TESTS or test in MX_DP_TESTS or test in FAULT_FLAG_TESTS
+          or test in ("fault_kinds_dp", "dp_reset_short"))
     return model.Geometry(model.VARIANT_DP if dp else model.VARIANT_LP)
 
 
@@ -2056,7 +2132,7 @@ def main(argv=None):
     cell.add_argument("--out", required=True)
     top = sub.add_parser("top", help="top-level vector file")
     top.add_argument("--test", choices=TOP_TESTS + SR_INT4_TESTS + DP_TESTS + BT_LP_TESTS + BT_DP_TESTS + MX_LP_TESTS + MX_DP_TESTS
-                     + FAULT_KIND_TESTS + RESET_SHORT_TESTS, required=True)
+                     + FAULT_KIND_TESTS + FAULT_FLAG_TESTS + RESET_SHORT_TESTS, required=True)
     top.add_argument("--seed", type=int, default=1)
     top.add_argument("--out", required=True)
     review = sub.add_parser("review", help="block scaling review cases as a top-level vector file")
@@ -2070,7 +2146,8 @@ def main(argv=None):
     elif args.command == "review":
         write_lines(args.out, vec_lines(args.name, review_items(args.cases)))
     else:
-        write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed), geometry_of(args.test)))
+        write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed), geometry_of(args.test),
+                                        row_flags=args.test in FAULT_FLAG_TESTS))
     return 0
 
 

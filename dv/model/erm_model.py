@@ -313,12 +313,16 @@ def dp_row(cmd, geometry, a_row, b_beats, c_row, row=0, a_user=0, b_users=None):
 
 
 class ResultBeat:
-    __slots__ = ("tlast", "tuser", "data")
+    """One result beat. flags are the row's own flags, before the OR over the
+    rows of the instruction, and zero for a poisoned row."""
 
-    def __init__(self, tlast, tuser, data):
+    __slots__ = ("tlast", "tuser", "data", "flags")
+
+    def __init__(self, tlast, tuser, data, flags=0):
         self.tlast = tlast
         self.tuser = tuser
         self.data = data
+        self.flags = flags
 
 
 class Outcome:
@@ -378,6 +382,7 @@ def run(words, a_beats, b_beats, c_beats, geometry=None):
         # Rows
         flags = 0
         for row in range(cmd.rows):
+            row_flags = 0
             if poison:
                 data = 0
                 row_poison = 1
@@ -394,7 +399,7 @@ def run(words, a_beats, b_beats, c_beats, geometry=None):
             tuser |= flags << RU_FLAGS_LSB
             tuser |= row << RU_ROW_LSB
             tuser |= cmd.tag << RU_TAG_LSB
-            outcome.beats.append(ResultBeat(int(row == cmd.rows - 1), tuser, data))
+            outcome.beats.append(ResultBeat(int(row == cmd.rows - 1), tuser, data, row_flags))
         outcome.poisoned = poison
         outcomes.append(outcome)
 

@@ -101,6 +101,10 @@ package erm_tb_pkg;
     tb_result_t r_beats [$];
     int         errors;
 
+    // Own flags of each result row, from sets that give them on every R line
+    logic [ERM_FLAG_W-1:0] r_flags [$];
+    int         r_flag_lines;
+
     function new(int variant_value);
       variant = variant_value;
     endfunction
@@ -130,6 +134,8 @@ package erm_tb_pkg;
       int    last;
       logic [7:0] tid;
       logic [15:0] ruser;
+      string flags_text;
+      logic [ERM_FLAG_W-1:0] flags;
       logic [TB_USER_W-1:0] user;
       string user_text;
       int    user_digits;
@@ -138,6 +144,7 @@ package erm_tb_pkg;
       tb_instr_t blk;
 
       errors = 0;
+      r_flag_lines = 0;
       name = "";
       fd = $fopen(path, "r");
       if (fd == 0) begin
@@ -210,11 +217,24 @@ package erm_tb_pkg;
             end
           end
           "R": begin
+            // Row flags may follow, one hex digit
+            flags_text = "";
+            flags = '0;
             fields = $sscanf(line, "%s %d %h %h", kind, last, ruser, data);
+            if (fields == 4 && $sscanf(line, "%s %d %h %h %s %s", kind, last, ruser, data, flags_text,
+                                       word) == 6) begin
+              fields = 0;
+            end else if (fields == 4 &&
+                         $sscanf(line, "%s %d %h %h %s", kind, last, ruser, data, flags_text) == 5) begin
+              if (flags_text.len() != 1 || !is_hex(flags_text)) fields = 0;
+              else void'($sscanf(flags_text, "%h", flags));
+              r_flag_lines++;
+            end
             if (fields != 4 || instr.size() == 0) begin
               complain(path, line_no, "bad R line");
             end else begin
               r_beats.push_back({last[0], ruser, data});
+              r_flags.push_back(flags);
               instr[$].r_count++;
             end
           end
@@ -225,6 +245,8 @@ package erm_tb_pkg;
 
       if (name == "") complain(path, line_no, "no T line");
       if (instr.size() == 0) complain(path, line_no, "no instruction");
+      if (r_flag_lines != 0 && r_flag_lines != r_beats.size())
+        complain(path, line_no, "row flags on some R lines only");
       return errors;
     endfunction
 
