@@ -201,8 +201,8 @@ Line                                  Fields
 ``A <tlast> <tid> <data> [<tuser>]``  One A beat, 64 (LP) or 128 (DP) hex digits, TUSER in 4 hex digits
 ``B <tlast> <tid> <data> [<tuser>]``  One B beat, 128 hex digits, TUSER in 8 hex digits
 ``C <tlast> <tid> <data>``            One C beat, 128 (LP) or 64 (DP) hex digits
-``R <tlast> <tuser> <data>``          One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of
-                                      data
+``R <tlast> <tuser> <data> [<f>]``    One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of
+                                      data, and in ``fault_flags_dp`` the row's own flags in one hex digit
 ====================================  ====================================================================
 
 The TUSER field of an A or B line is optional and reads as zero when it is
@@ -1196,6 +1196,8 @@ Target                   Trials                       Fails when
                          design, by task and by VPI   seen, or a wrong target is accepted
 ``top-run-faults_``      54, seed 303, port ready     A flip is not corrected by a restart at the aimed row and tag, or poisoned and
 ``directed_lp``                                       counted in ``CNT_UNCORR``, within the replay limit
+``top-run-faults_``      64, seed 404, port ready     As above, on ``fault_flags_dp``, or a beat's flags differ from the OR of the
+``flags_dp``                                          model's row flags over its unpoisoned rows
 =======================  ===========================  ================================================================================
 
 Random draws reach the registers of stochastic rounding and INT4 too rarely to
@@ -1224,6 +1226,19 @@ Group                Registers and bits                                         
 ``dot4_rows``        ``u_mul.u_dot.dot_cut_m1``, ``dot_res_m1``                                M1           INT4
 ``dot4_pair``        ``u_mul.u_dot.dot_s_q``, ``dot_c_q``, ``dot_res_q``                       P0           INT4
 ===================  ========================================================================  ===========  =======
+
+The random campaigns rarely see a row's flags go missing, because most of
+their instructions raise the same flag on every row.
+``top-run-faults_flags_dp`` runs the same directed mechanism in the DP build
+on ``fault_flags_dp``, four instructions of 2 to 8 rows that mix rows raising
+invalid or overflow with inexact rows, three of them with a row that raises
+nothing. Any row of the set can be the aimed row (row kind ``flags``).
+``dv/fault/erm_directed_dp.txt`` lists the drain's arrival and accepted-beat
+registers (``drn_*_a1`` at T38, ``drn_*_a2`` at T39), the A and C hold RAM
+words of the aimed row at T0, and the flags and lane results of stage 7. The
+R lines of the set carry each row's own flags from the model, so the campaign
+can work out the beats after a poisoned row, which add no flags of that row
+(interface document, section "Result TUSER").
 
 Formal proofs
 -------------

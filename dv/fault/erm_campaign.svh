@@ -29,16 +29,19 @@
 
   // Directed groups from erm_directed.py. Trial n takes group (n - 1) mod the
   // group count, then a register line, a bit and a row copy of the group's
-  // row kind at random.
+  // row kind at random. A line on a hold RAM names the RAM with [row], and
+  // the flip goes to the word of the aimed copy, slot * 8 + row.
   localparam int CAMP_ROWS_ANY = 0;
   localparam int CAMP_ROWS_SR = 1;
   localparam int CAMP_ROWS_INT4 = 2;
+  localparam int CAMP_ROWS_FLAGS = 3;
 
   typedef struct {
-    int target_index;
-    int low;
-    int high;
-    int flip_at;
+    int    target_index;
+    string row_word;
+    int    low;
+    int    high;
+    int    flip_at;
   } camp_directed_t;
 
   camp_directed_t      camp_directed      [$];
@@ -46,12 +49,15 @@
   int                  camp_group_rows    [$];
   int                  camp_group_first   [$];
   int                  camp_group_count   [$];
-  int                  camp_kind_copies   [3]      [$];
+  int                  camp_kind_copies   [4]      [$];
   int                  camp_copy_row      [$];
   logic         [ 7:0] camp_copy_tag      [$];
+  int                  camp_copy_slot     [$];
+  int                  camp_issue_rows_golden[$];
 
   // Expected beats of the workload and what the port delivered
   tb_result_t          camp_expected      [$];
+  logic [ERM_FLAG_W-1:0] camp_expected_flags[$];
   int                  camp_expected_instr[$];
   bit                  camp_active;
   int                  camp_next;
@@ -72,9 +78,17 @@
   int                  camp_restart_row;
   logic         [ 7:0] camp_restart_tag;
 
-  // Issue cycles of the running trial, for flips aimed at a live row
+  // Issue cycles, slots and rows of the running trial, for flips aimed at a
+  // live row
   longint              camp_issue_ticks   [$];
+  int                  camp_issue_slots   [$];
+  int                  camp_issue_rows    [$];
   int                  camp_golden_issues;
+
+  // With the row flags of the vector file, a poisoned row adds no flags to
+  // the later beats of its instruction
+  bit                  camp_row_flags;
+  logic [ERM_FLAG_W-1:0] camp_flags_seen;
 
   // Trials with random result backpressure, so that rows wait in the result
   // FIFO and on the port while the flip lands
@@ -124,12 +138,15 @@
         camp_extra++;
       end else begin
         tb_result_t beat;
+        bit         poisoned;
         beat = camp_expected[camp_next];
+        poisoned = 1'b0;
+        if (camp_row_flags) camp_flags_beat(beat, poisoned);
         if (!u_sink.parity_ok(m_r_tdata, m_r_tuser, m_r_tlast)) begin
           camp_received_bad++;
         end else if (m_r_tdata !== beat.data || m_r_tuser[ERM_RU_META_W-1:0] !== beat.user ||
                      m_r_tlast !== beat.last) begin
-          if (m_r_tuser[CAMP_POISON_BIT] === 1'b1) begin
+          if (m_r_tuser[CAMP_POISON_BIT] === 1'b1 && !camp_row_flags) begin
             camp_poisoned++;
           end else begin
             if (camp_wrong == 0) begin
@@ -138,6 +155,8 @@
             end
             camp_wrong++;
           end
+        end else if (poisoned) begin
+          camp_poisoned++;
         end
         camp_next++;
       end
@@ -149,7 +168,11 @@
   // The issue outputs are registered, so they are stable at the falling edge
   always begin
     @(negedge clk);
-    if (camp_active && rst_n && u_dpas.u_ctl.seq_iss_valid) camp_issue_ticks.push_back(camp_tick);
+    if (camp_active && rst_n && u_dpas.u_ctl.seq_iss_valid) begin
+      camp_issue_ticks.push_back(camp_tick);
+      camp_issue_slots.push_back(int'(u_dpas.u_ctl.seq_iss_slot));
+      camp_issue_rows.push_back(int'(u_dpas.u_ctl.seq_iss_row));
+    end
   end
 
   // Same cycle numbering as the fault tests: the check fired one cycle
@@ -171,6 +194,21 @@
         camp_replay_tick = camp_tick;
     end
   end
+
+  // The model's beat as the interface gives it after the poisoned rows seen
+  // so far: a poisoned beat has zero data and the flags of the unpoisoned
+  // rows before it, and every later beat leaves the poisoned rows' flags out
+  function automatic void camp_flags_beat(inout tb_result_t beat, output bit poisoned);
+    if (beat.user[ERM_RU_ROW_LSB+:ERM_ROW_W] == '0) camp_flags_seen = '0;
+    poisoned = m_r_tuser[CAMP_POISON_BIT] === 1'b1 && !beat.user[ERM_RU_POISON_BIT];
+    if (poisoned) begin
+      beat.data = '0;
+      beat.user[ERM_RU_POISON_BIT] = 1'b1;
+    end else if (!beat.user[ERM_RU_POISON_BIT]) begin
+      camp_flags_seen |= camp_expected_flags[camp_next];
+    end
+    beat.user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] = camp_flags_seen;
+  endfunction
 
   function automatic string camp_describe(tb_result_t beat, int instr_index);
     string text;
@@ -364,12 +402,19 @@
         "any": rows_code = CAMP_ROWS_ANY;
         "sr": rows_code = CAMP_ROWS_SR;
         "int4": rows_code = CAMP_ROWS_INT4;
+        "flags": rows_code = CAMP_ROWS_FLAGS;
         default: begin
           fail({"unknown row kind in directed line: ", line});
           problems++;
           continue;
         end
       endcase
+      entry.row_word = "";
+      if (target_path.len() > 5 && target_path.substr(target_path.len() - 5, target_path.len() - 1) ==
+          "[row]") begin
+        entry.row_word = target_path.substr(0, target_path.len() - 6);
+        target_path = {entry.row_word, "[0]"};
+      end
       if (!camp_target_by_path.exists(target_path)) begin
         fail({"directed line names no flip target: ", line});
         problems++;
@@ -424,12 +469,26 @@
     int                copy;
     int                rows;
     bit                clean;
+    bit                mixed;
 
     copy = 0;
     for (int i = 0; i < instrs; i++) begin
       cmd  = vectors.instr[i].cmd;
       fmt  = cmd_fmt(cmd);
       rows = cmd_rows(cmd);
+
+      // Flags rows belong to clean instructions whose last beat has flags
+      // that row 0 did not raise
+      mixed = 1'b0;
+      if (rows > 1 && vectors.instr[i].r_count == rows) begin
+        mixed = 1'b1;
+        for (int row = 0; row < rows; row++)
+          if (vectors.r_beats[vectors.instr[i].r_first+row].user[ERM_RU_POISON_BIT]) mixed = 1'b0;
+        if (vectors.r_beats[vectors.instr[i].r_first].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] ==
+            vectors.r_beats[vectors.instr[i].r_first+rows-1].user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W])
+          mixed = 1'b0;
+      end
+
       for (int row = 0; row < rows; row++) begin
         clean = vectors.instr[i].r_count == rows;
         if (clean) begin
@@ -440,14 +499,38 @@
         if (clean && cmd[ERM_CMD_SR_BIT] && fmt <= ERM_FMT_E5M2)
           camp_kind_copies[CAMP_ROWS_SR].push_back(copy);
         if (clean && fmt == ERM_FMT_INT4) camp_kind_copies[CAMP_ROWS_INT4].push_back(copy);
+        if (mixed) camp_kind_copies[CAMP_ROWS_FLAGS].push_back(copy);
         camp_copy_row.push_back(row);
         camp_copy_tag.push_back(cmd_tag(cmd));
         copy++;
       end
     end
-    $display("CAMPAIGN row copies %0d, stochastic %0d, INT4 %0d", copy,
-             camp_kind_copies[CAMP_ROWS_SR].size(), camp_kind_copies[CAMP_ROWS_INT4].size());
+    $display("CAMPAIGN row copies %0d, stochastic %0d, INT4 %0d, mixed flags %0d", copy,
+             camp_kind_copies[CAMP_ROWS_SR].size(), camp_kind_copies[CAMP_ROWS_INT4].size(),
+             camp_kind_copies[CAMP_ROWS_FLAGS].size());
     return copy;
+  endfunction
+
+  // Row flags of the vector file against its beats: the flags of beat r are
+  // the OR of the own flags of the unpoisoned rows 0 to r
+  function automatic int camp_check_row_flags(int instrs);
+    logic [ERM_FLAG_W-1:0] flags;
+    tb_result_t            beat;
+    int                    index;
+    for (int i = 0; i < instrs; i++) begin
+      flags = '0;
+      for (int k = 0; k < vectors.instr[i].r_count; k++) begin
+        index = vectors.instr[i].r_first + k;
+        beat  = vectors.r_beats[index];
+        if (!beat.user[ERM_RU_POISON_BIT]) flags |= vectors.r_flags[index];
+        if (beat.user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W] != flags) begin
+          fail($sformatf("instruction %0d row %0d: beat flags %h, row flags give %h", i, k,
+                         beat.user[ERM_RU_FLAGS_LSB+:ERM_FLAG_W], flags));
+          return 1;
+        end
+      end
+    end
+    return 0;
   endfunction
 
   task automatic camp_reset();
@@ -489,10 +572,12 @@
 
     camp_reset();
     camp_expected.delete();
+    camp_expected_flags.delete();
     camp_expected_instr.delete();
     for (int i = 0; i < instrs; i++) begin
       for (int k = 0; k < vectors.instr[i].r_count; k++) begin
         camp_expected.push_back(vectors.r_beats[vectors.instr[i].r_first+k]);
+        camp_expected_flags.push_back(vectors.r_flags[vectors.instr[i].r_first+k]);
         camp_expected_instr.push_back(i);
       end
     end
@@ -508,6 +593,9 @@
     camp_restart_tick = -1;
     camp_replay_tick = -1;
     camp_issue_ticks.delete();
+    camp_issue_slots.delete();
+    camp_issue_rows.delete();
+    camp_flags_seen = '0;
     sink_errors = u_sink.errors;
     changed_beats = u_sink.changed_beats;
     parity_errors = u_sink.parity_errors;
@@ -658,6 +746,7 @@
     int     pool;
     string  sampling;
     string  directed_path;
+    string  word_path;
     string  aim;
     int     group;
     int     line_index;
@@ -689,6 +778,8 @@
       fail("+stallevery below 0 or +stallpct outside 1 to 90");
     if (camp_load(target_path) != 0) return;
     if (directed_path != "" && camp_load_directed(directed_path) != 0) return;
+    camp_row_flags = vectors.r_flag_lines != 0;
+    if (camp_row_flags && camp_check_row_flags(instrs) != 0) return;
 
     // Checkers assert the fault-free behaviour of every register. Their
     // assertions stay off for the campaign, their covers stay on.
@@ -698,6 +789,8 @@
 
     camp_trial(0, "-", 1'b0, instrs, -1, 0, -1, 0, "", golden_span);
     camp_golden_issues = camp_issue_ticks.size();
+    camp_copy_slot = camp_issue_slots;
+    camp_issue_rows_golden = camp_issue_rows;
     $display("CAMPAIGN workload %0d instructions, %0d beats, %0d row copies, %0d cycles", instrs,
              camp_expected.size(), camp_golden_issues, golden_span);
     stalled_span = golden_span;
@@ -718,6 +811,13 @@
         fail($sformatf("the workload has %0d rows, the fault-free trial issued %0d",
                        camp_kind_copies[CAMP_ROWS_ANY].size(), camp_golden_issues));
         return;
+      end
+      foreach (camp_copy_row[copy]) begin
+        if (camp_issue_rows_golden[copy] != camp_copy_row[copy]) begin
+          fail($sformatf("row copy %0d issued as row %0d, the workload has row %0d", copy,
+                         camp_issue_rows_golden[copy], camp_copy_row[copy]));
+          return;
+        end
       end
       foreach (camp_group_name[index]) begin
         if (camp_kind_copies[camp_group_rows[index]].size() == 0) begin
@@ -744,6 +844,15 @@
         bit_index = entry.low + int'(camp_random() % unsigned'(entry.high - entry.low + 1));
         copy_index = int'(camp_random() % unsigned'(camp_kind_copies[camp_group_rows[group]].size()));
         issue_index = camp_kind_copies[camp_group_rows[group]][copy_index];
+        if (entry.row_word != "") begin
+          word_path = $sformatf("%s[%0d]", entry.row_word,
+                                camp_copy_slot[issue_index] * ERM_ROWS_MAX + camp_copy_row[issue_index]);
+          if (!camp_target_by_path.exists(word_path)) begin
+            fail({"no hold RAM word ", word_path});
+            return;
+          end
+          target_index = camp_target_by_path[word_path];
+        end
         flip_at = entry.flip_at;
         sampling = {"directed:", camp_group_name[group]};
         aim = $sformatf("aimed at row %0d tag %02h", camp_copy_row[issue_index],

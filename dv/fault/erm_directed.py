@@ -6,7 +6,7 @@ import re
 import sys
 
 
-ROWS = ("any", "sr", "int4")
+ROWS = ("any", "sr", "int4", "flags")
 
 
 def fail(text):
@@ -50,7 +50,8 @@ def main():
     targets = read_targets(args.targets)
 
     # A pattern matches the whole path or the path without its last index,
-    # and every pattern must match a register
+    # and every pattern must match a register. A hold RAM named with [row]
+    # stays one line, and the campaign flips the word of the aimed row.
     lines, groups = [], {}
     for number, line in enumerate(open(args.groups), 1):
         line, where = line.strip(), f"{args.groups}:{number}"
@@ -69,13 +70,16 @@ def main():
         field = re.match(r"^(all|(\d+)(?::(\d+))?)$", bits)
         if not field:
             fail(f"{where}: bits {bits} are neither all nor high:low")
+        row_word = pattern.endswith("[row]")
+        if row_word and (f"{pattern[:-5]}[0]" not in targets or "*" in pattern):
+            fail(f"{where}: {pattern} names no memory of the targets")
         regex = re.compile("^" + "[^.]*".join(map(re.escape, pattern.split("*"))) + "$")
-        matched = [path for path in targets
-                   if regex.match(path) or regex.match(re.sub(r"\[\d+\]$", "", path))]
+        matched = [pattern] if row_word else [path for path in targets
+                                              if regex.match(path) or regex.match(re.sub(r"\[\d+\]$", "", path))]
         if not matched:
             fail(f"{where}: pattern {pattern} matches no flip target")
         for path in matched:
-            width = targets[path]
+            width = targets[f"{pattern[:-5]}[0]" if row_word else path]
             if field.group(1) == "all":
                 high, low = width - 1, 0
             else:

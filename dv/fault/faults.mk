@@ -45,8 +45,19 @@ FAULT_DIRECTED_SEED := 303
 FAULT_DIRECTED_ARGS := $(FAULT_RUN_ARGS) +workload=6 +stallevery=0 \
 	+directed=$(abspath $(FAULT_DIR)/lp.directed)
 
+# Directed flips of the DP drain, hold RAMs and last stage on rows whose
+# instruction raises different flags row by row, so that a row's flags lost
+# or added on the way out change a beat
+FAULT_FLAGS_GROUPS := dv/fault/erm_directed_dp.txt
+FAULT_FLAGS_VEC := fault_flags_dp
+FAULT_FLAGS_TRIALS := 64
+FAULT_FLAGS_SEED := 404
+FAULT_FLAGS_ARGS := $(FAULT_RUN_ARGS) +workload=4 +stallevery=0 \
+	+directed=$(abspath $(FAULT_DIR)/dp.directed)
+
 .PHONY: fault-selftest faults faults-short fault-full-lp fault-full-dp \
-	top-run-faults_short_lp top-run-faults_short_dp top-run-faults_directed_lp
+	top-run-faults_short_lp top-run-faults_short_dp top-run-faults_directed_lp \
+	top-run-faults_flags_dp
 
 # Both flip mechanisms on a small design of their own: the generated flip task
 # of the campaign and the VPI library of the unit testbenches
@@ -91,6 +102,10 @@ $(FAULT_DIR)/lp.directed: $(FAULT_DIR)/lp.targets $(FAULT_DIRECTED_GROUPS) dv/fa
 	$(PYTHON) dv/fault/erm_directed.py --targets $< --groups $(FAULT_DIRECTED_GROUPS) --build lp \
 		--out $@
 
+$(FAULT_DIR)/dp.directed: $(FAULT_DIR)/dp.targets $(FAULT_FLAGS_GROUPS) dv/fault/erm_directed.py
+	$(PYTHON) dv/fault/erm_directed.py --targets $< --groups $(FAULT_FLAGS_GROUPS) --build dp \
+		--out $@
+
 # Campaign run: build, run name, trials, seed, report options, and for other
 # than the random campaigns the vector set, the plusargs and the stall period
 define FAULT_RUN
@@ -133,6 +148,18 @@ endef
 
 $(eval $(FAULT_DIRECTED_RULES))
 TOP_TESTS += faults_directed_lp
+
+define FAULT_FLAGS_RULES
+TEST_NEEDS_top-run-faults_flags_dp := $(FAULT_BIN_dp) $(FAULT_DIR)/dp.targets \
+	$(FAULT_DIR)/dp.directed $(BUILD)/vectors/$(FAULT_FLAGS_VEC).vec
+
+top-run-faults_flags_dp: $$(TEST_NEEDS_top-run-faults_flags_dp)
+	$(call FAULT_RUN,dp,flags,$(FAULT_FLAGS_TRIALS),$(FAULT_FLAGS_SEED),--directed \
+		$(FAULT_DIR)/dp.directed,$(FAULT_FLAGS_VEC),$(FAULT_FLAGS_ARGS),0)
+endef
+
+$(eval $(FAULT_FLAGS_RULES))
+TOP_TESTS += faults_flags_dp
 
 # Both builds, the second runs even when the first fails
 faults-short:
