@@ -98,7 +98,7 @@ for id in "${ids[@]}"; do
   mkdir -p "$proof"
   cp -r "$build/snapshot/rtl" "$proof/gold"
   cp -r "$build/$id/rtl" "$proof/gate"
-  if (cd "$proof" && timeout 600 eqy -f -d eqy "$root/$script" > eqy.log 2>&1) &&
+  if (cd "$proof" && timeout 3600 eqy -f -d eqy "$root/$script" > eqy.log 2>&1) &&
     grep -q 'DONE (PASS' "$proof/eqy.log"; then
     echo "$id waived, eqy proves it equivalent"
   else

@@ -19,7 +19,10 @@ prove: mode bmc
 cover: mode cover
 one: depth 30
 two: depth 34
-timeout 1200
+# A guard against a hung solver only. The limit is wall time, and make ci runs
+# the proofs at low priority beside the tests, where a task can take ten times
+# its process time.
+timeout 3600
 
 [engines]
 prove: abc bmc3
