@@ -993,7 +993,9 @@ Unit            Stimulus and checks
                 stored beats, stalls and reset. Every bit of the voted control word flipped twice. Every retire field bit of each copy
                 flipped where a TLAST beat is taken, where it is stalled and where another beat is taken, and the output register's TLAST
                 flipped on two stalled beats, each seen by ``upar``. Every bit of every slot table entry flipped once and then with a
-                second flip in the same entry. No hang and no missing, extra or reordered beat.
+                second flip in the same entry. Row 1 of 8, the only row raising ``nv``, poisoned by a flags flip and by a data
+                flip at the bypass and by a failed replay, and each time no later beat carries ``nv``. No hang and no missing,
+                extra or reordered beat.
 ``drain_wait``  Sequencer, checker, drain and registers as in ``erm_ctl``, the stage array a delay line. Phases ``orphan``, single faults
                 at the last record tap and the acceptance tap (wait within 88 cycles), ``orphan after replay``, ``lost row`` at 100% and
                 60% port ready, ``lost last row``, ``lost row at the end``, ``lost row 0 with every slot issued`` (given up, logged as
