@@ -2062,6 +2062,8 @@ BT_LP_TESTS = ("bt_equiv", "bt_b2b", "rate_bt", "bt_proto", "bt_reset_traffic", 
 BT_DP_TESTS = tuple("dp_" + test for test in BT_LP_TESTS)
 # Half the commands with c_zero, for the short reset tests
 RESET_SHORT_TESTS = ("reset_short", "dp_reset_short")
+# Sets of the fault campaigns, whose R lines end with each row's own flags
+ROW_FLAG_TESTS = FAULT_FLAG_TESTS + ("fault_kinds_dp",)
 
 
 def bt_top_items(test, seed):
@@ -2147,7 +2149,7 @@ def main(argv=None):
         write_lines(args.out, vec_lines(args.name, review_items(args.cases)))
     else:
         write_lines(args.out, vec_lines(args.test, top_items(args.test, args.seed), geometry_of(args.test),
-                                        row_flags=args.test in FAULT_FLAG_TESTS))
+                                        row_flags=args.test in ROW_FLAG_TESTS))
     return 0
 
 
