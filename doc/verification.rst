@@ -202,8 +202,8 @@ Line                                  Fields
 ``B <tlast> <tid> <data> [<tuser>]``  One B beat, 128 hex digits, TUSER in 8 hex digits
 ``C <tlast> <tid> <data>``            One C beat, 128 (LP) or 64 (DP) hex digits
 ``R <tlast> <tuser> <data> [<f>]``    One expected result beat, TUSER bits 15:0 in 4 hex digits, 128 of
-                                      data, and in ``fault_kinds_dp`` and ``fault_flags_dp`` the row's
-                                      own flags in one hex digit
+                                      data, and in the sets of the fault campaigns the row's own flags in
+                                      one hex digit
 ====================================  ====================================================================
 
 The TUSER field of an A or B line is optional and reads as zero when it is

@@ -2063,7 +2063,7 @@ BT_DP_TESTS = tuple("dp_" + test for test in BT_LP_TESTS)
 # Half the commands with c_zero, for the short reset tests
 RESET_SHORT_TESTS = ("reset_short", "dp_reset_short")
 # Sets of the fault campaigns, whose R lines end with each row's own flags
-ROW_FLAG_TESTS = FAULT_FLAG_TESTS + ("fault_kinds_dp",)
+ROW_FLAG_TESTS = FAULT_KIND_TESTS + FAULT_FLAG_TESTS + ("fault_mix_lp",)
 
 
 def bt_top_items(test, seed):
