@@ -85,9 +85,8 @@
   int                  camp_issue_rows    [$];
   int                  camp_golden_issues;
 
-  // With the row flags of the vector file, a poisoned row adds no flags to
-  // the later beats of its instruction
-  bit                  camp_row_flags;
+  // Flags of the unpoisoned rows of the instruction so far, from the row
+  // flags of the vector file
   logic [ERM_FLAG_W-1:0] camp_flags_seen;
 
   // Trials with random result backpressure, so that rows wait in the result
@@ -140,21 +139,16 @@
         tb_result_t beat;
         bit         poisoned;
         beat = camp_expected[camp_next];
-        poisoned = 1'b0;
-        if (camp_row_flags) camp_flags_beat(beat, poisoned);
+        camp_flags_beat(beat, poisoned);
         if (!u_sink.parity_ok(m_r_tdata, m_r_tuser, m_r_tlast)) begin
           camp_received_bad++;
         end else if (m_r_tdata !== beat.data || m_r_tuser[ERM_RU_META_W-1:0] !== beat.user ||
                      m_r_tlast !== beat.last) begin
-          if (m_r_tuser[CAMP_POISON_BIT] === 1'b1 && !camp_row_flags) begin
-            camp_poisoned++;
-          end else begin
-            if (camp_wrong == 0) begin
-              camp_first_row   = int'(beat.user[ERM_RU_ROW_LSB+:ERM_ROW_W]);
-              camp_first_wrong = camp_describe(beat, camp_expected_instr[camp_next]);
-            end
-            camp_wrong++;
+          if (camp_wrong == 0) begin
+            camp_first_row   = int'(beat.user[ERM_RU_ROW_LSB+:ERM_ROW_W]);
+            camp_first_wrong = camp_describe(beat, camp_expected_instr[camp_next]);
           end
+          camp_wrong++;
         end else if (poisoned) begin
           camp_poisoned++;
         end
@@ -778,8 +772,14 @@
       fail("+stallevery below 0 or +stallpct outside 1 to 90");
     if (camp_load(target_path) != 0) return;
     if (directed_path != "" && camp_load_directed(directed_path) != 0) return;
-    camp_row_flags = vectors.r_flag_lines != 0;
-    if (camp_row_flags && camp_check_row_flags(instrs) != 0) return;
+
+    // A set without row flags fails, because the beats after a poisoned row
+    // cannot be worked out without them
+    if (vectors.r_flag_lines == 0) begin
+      fail("the vector set has no row flags on its R lines");
+      return;
+    end
+    if (camp_check_row_flags(instrs) != 0) return;
 
     // Checkers assert the fault-free behaviour of every register. Their
     // assertions stay off for the campaign, their covers stay on.
