@@ -1152,11 +1152,23 @@ Outcome         Rule
 ==============  ==============================================================================================================
 No effect       Every beat exact and no restart
 Corrected       Every beat exact after a restart (``chk_restart_valid``)
-Poisoned        A beat has TUSER poison set, and every other beat is exact
+Poisoned        A beat has TUSER poison set, and no beat is wrong
 Received        A beat fails the receiver's parity check, and no beat is wrong with good parity
-Silent          A beat with wrong data, TUSER or TLAST, good parity and poison clear, a missing or extra beat, TVALID dropped
-                without a handshake, or no beat for 400 cycles
+Silent          A wrong beat with good parity, a missing or extra beat, TVALID dropped without a handshake, or no beat for
+                400 cycles
 ==============  ==============================================================================================================
+
+A beat is wrong when its data, TUSER or TLAST differ from the model's beat as
+the interface gives it after the rows poisoned so far. A poisoned row adds no
+flags (interface document, section "Result TUSER"). A poisoned beat must
+therefore have zero data, its own row, tag and TLAST and the flags of the
+unpoisoned rows before it, and every later beat of the instruction leaves out
+the flags of the poisoned rows. For example, row 1 of the third instruction of
+``fault_kinds_dp`` is the only row that raises invalid, so when it leaves
+poisoned, rows 2 to 7 must leave without invalid. The campaign works the beats
+out from the row flags at the end of the R lines. It stops before trial 0 when
+its set lacks them, or when the flags of a beat are not the OR of the row flags
+of the unpoisoned rows up to it.
 
 A beat that changes while stalled is not silent. The sink's count of parity
 errors must equal the campaign's in every trial. A flip is result-altering
@@ -1199,8 +1211,8 @@ Target                   Trials                       Fails when
                          design, by task and by VPI   seen, or a wrong target is accepted
 ``top-run-faults_``      54, seed 303, port ready     A flip is not corrected by a restart at the aimed row and tag, or poisoned and
 ``directed_lp``                                       counted in ``CNT_UNCORR``, within the replay limit
-``top-run-faults_``      64, seed 404, port ready     As above, on ``fault_flags_dp``, or a beat's flags differ from the OR of the
-``flags_dp``                                          model's row flags over its unpoisoned rows
+``top-run-faults_``      64, seed 404, port ready     As above, on ``fault_flags_dp``
+``flags_dp``
 =======================  ===========================  ================================================================================
 
 Random draws reach the registers of stochastic rounding and INT4 too rarely to
@@ -1238,10 +1250,7 @@ invalid or overflow with inexact rows, three of them with a row that raises
 nothing. Any row of the set can be the aimed row (row kind ``flags``).
 ``dv/fault/erm_directed_dp.txt`` lists the drain's arrival and accepted-beat
 registers (``drn_*_a1`` at T38, ``drn_*_a2`` at T39), the A and C hold RAM
-words of the aimed row at T0, and the flags and lane results of stage 7. The
-R lines of the set carry each row's own flags from the model, so the campaign
-can work out the beats after a poisoned row, which add no flags of that row
-(interface document, section "Result TUSER").
+words of the aimed row at T0, and the flags and lane results of stage 7.
 
 Formal proofs
 -------------
