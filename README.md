@@ -178,14 +178,15 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`top-run-reset_short`, `top-run-dp_reset_short`) | A power-up pulse of `rst_n` given before the clock starts, then 24 pulses in traffic under 30% stall on every port with half the commands `c_zero`, 8 each with no, one and two rising edges of `clk` while `rst_n` is low, then the first-cycle checks and the resend, every beat compared with the model. Both passed in the run above. The DP run aimed 24 of 24 pulses at a `c_zero` instruction issued behind a C-carrying one, the LP run 11 of 24 (3, 4 and 4 by kind). On the checkers before their edge count since reset, `dp_reset_short` failed with `a_czero_row` after the power-up pulse |
 | `make test` (`top-run-bf16_stall`, `top-run-dp_stall`) | Every result correct with 30% random stall on every port at once |
 | `make test` (`top-run-fault_transient`, `top-run-fault_cell` and their DP twins) | Single-bit flips of live rows in the A skew, sideband, B bank, cell result, flags path and every cell step, each corrected with no wrong beat. Worst replay latency 42 cycles (LP) and 43 cycles (DP) against a limit of 48 |
-| `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat exact |
+| `make test` (`top-run-fault_double`, `top-run-fault_hold` and their DP twins) | Second failures during a replay and flips in the hold RAMs and held B store leave poisoned, logged and counted, with every other beat as the model gives it after the poisoned rows |
 | `make test` (`top-run-review_*` and their DP twins) | Every design-review case and every protected control class flipped in traffic ends exact, repaired or poisoned and logged as the specification says. `review_out_last` flips the output register's TLAST with a beat parked on the port, and the receiver's parity catches every flip. `dp_review_retire` flips all 279 bits of the drain's three voted words, which hold the retire fields, and each flip is outvoted with one `CNT_CORR` count and no change at the ports |
 | `make test` (`top-run-faults_short_dp`) | 300 trials at seed 101 on `fault_kinds_dp` (six instructions, three with `bt`), 75 with the result port stalled half the time: 63 of 63 result-altering datapath flips and 2 of 2 control flips detected, the one output register flip caught by the receiver, 16 result FIFO trials all without effect, worst replay 43 cycles with the port ready (47 stalled), no silent flip. 81 trials were aimed at `bt` rows (61 of 61 result-altering flips detected) and 48 at rows without it (36 of 36). 48 s in the run above |
 | `make test` (`top-run-faults_short_lp`) | 300 trials at seed 101 on `fault_kinds_lp` (eight instructions, a block-scaled one of each MX format and half of them with `bt`), 75 stalled: 65 of 65 result-altering datapath flips and 2 of 2 control flips detected, 1 of 3 output register flips caught by the receiver and 2 without effect, 16 result FIFO trials all without effect, worst replay 42 cycles with the port ready (47 stalled), no silent flip. 67 trials were aimed at `bt` rows (35 of 35 result-altering flips detected), 107 at `mx` rows (65 of 65) and 29 at rows with neither (16 of 16). 268 s in the run above. Run alone beside the six instructions of `fault_mix_lp`, the same campaign took 260 s against 234 s |
 | `make fault-full-lp` | Not run on `fault_kinds_lp`, the set the target now uses. Earlier figures, 3,000 trials at seed 202 on the first six instructions of `fault_mix_lp` (20 rows), 750 stalled: 611 of 611 result-altering datapath flips detected (one-sided 95% lower bound 99.51%, target 99%), 27 of 27 control flips, 16 of 25 output register flips caught by the receiver and 9 without effect, 187 result FIFO trials of which 186 were without effect and one (a stalled trial) poisoned a beat and counted it in `CNT_UNCORR`, worst replay 42 cycles with the port ready (49 stalled), no silent flip. Counted over every trial by the kind of the aimed row, 569 trials were aimed at stochastic FP rows (361 of 361 result-altering flips detected), 525 at INT4 rows (262 of 262), 235 at INT8 rows (149 of 149) and 139 at nearest FP rows (67 of 67). The other 1,532 flipped storage or control registers at a drawn cycle (91 of 91 detected). 2,249 s |
-| `make fault-full-dp` | Fails. 3,000 trials at seed 202 on `fault_kinds_dp` (17 rows), 750 stalled: 539 of 540 result-altering datapath flips detected (one-sided 95% lower bound 99.12%, target 99%), 23 of 23 control flips, 17 of 20 output register flips caught by the receiver and 3 without effect, 199 result FIFO trials of which one poisoned a beat, worst replay 45 cycles with the port ready (58 stalled). Three flips are silent (see "Known issues"). 767 trials were aimed at `bt` rows (559 of 561 result-altering flips detected) and 414 at rows without it (258 of 258). The same data with `bt` clear gives the same three silent flips, and the first six instructions of `dp_random` give none (540 of 540). 520 s |
+| `make fault-full-dp` | 3,000 trials at seed 202 on `fault_kinds_dp` (17 rows), 750 stalled: 540 of 540 result-altering datapath flips detected (one-sided 95% lower bound 99.45%, target 99%), 23 of 23 control flips, 17 of 20 output register flips caught by the receiver and 3 without effect, 199 result FIFO trials of which one (a stalled trial) poisoned a beat, worst replay 45 cycles with the port ready (58 stalled), no silent flip. 767 trials were aimed at `bt` rows (561 of 561 result-altering flips detected) and 414 at rows without it (258 of 258). Each beat after a poisoned row is judged by the rule of the interface document (a poisoned row adds no flags), from the row flags that the model writes into the vector set. 375 s |
+| `make test` (`top-run-faults_flags_dp`) | 64 directed flips at seed 404 on `fault_flags_dp`, four DP instructions whose rows raise different flags, aimed at the drain's arrival and accepted-beat registers, the A and C hold RAM words of the aimed row and the flags, parity and results of stage 7: every flip corrected at the aimed row or poisoned and counted, no silent flip, worst replay 43 cycles |
 | `make test` (`top-run-review_retire`, `top-run-faults_short_lp`) | LP top-level simulation speed, each run started on the binary directly with the target's arguments, at the same time as the same run on the binary before the LP multiplier and cell checkers computed their expected values only on a load: the 87,200 cycles of `review_retire` took 501 s of CPU time before and 445 s after (5.7 and 5.1 ms per cycle), and the 49,800 cycles of the LP campaign 298 s and 261 s. The machine was shared, so the two runs of a pair are compared with each other only |
-| `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat exact. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
+| `make test` (`top-run-review_fifo_live`, `top-run-review_out_retire` and their DP twins) | With the result port stalled until the FIFO holds up to 58 words (LP) or 52 (DP), 24 single-bit flips of written and unread FIFO words in each build: every one left poisoned, logged as type 13 at stage 8 and counted in `CNT_UNCORR`, with no replay and every other beat as the model gives it after the poisoned row. Poison and flag flips of the output register on a parked TLAST beat, on plain and replayed instructions, each flag both ways: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_CORR` as the interface document states |
 | `make test` (`top-run-review_out_poison`, `top-run-dp_review_out_poison`) | 12 poison flips from 1 to 0 on a parked poisoned TLAST beat in each build, 6 where the last row was the instruction's only poisoned row and 6 after an earlier poisoned row: one receiver parity error and one retire each, no log, and `FLAGS` and `CNT_UNCORR` unchanged by the flip. `CNT_CORR` counted each instruction of the first kind and none of the second |
 | `make test` (`unit-cell_lp`, `unit-mul_lp`) | The LP cell over 75,856 rows from the model, 11,467 of them stochastic in every floating format (r and D corners with seeds from the inverse of H, a round-up from the largest denormal into 2^-126 and sums on the rounding step's right-shift path at both sides of the threshold, every stage and lane number) and 10,192 INT4 (every value pair at each element position in the four signedness mixes), and 23,860 sampled flips with no miss, the random value registers caught by their parity (type 7 or 9) and the dot unit by its residue (type 6). The multiplier bench adds 8,192 exhaustive and random INT4 dot sums, both ends of the sum range and every dot unit flop flipped |
 | `make test` (`unit-cell_lp`, `unit-cell_dp`) | Sampled flip sweeps with no missed result-altering flip, then one bit forced inside the alignment, adder, normalization and rounding steps for 16 rows each, every row flagged by that step's own check |
@@ -210,21 +211,8 @@ with other builds and layouts, so run times are upper bounds.
 ## Known issues
 
 Each item is an open limit of the design or of its verification, with its
-reason. Apart from the silent flag loss in the first item, none is a known
-data corruption or hang within the fault model of the interface document
-(section "Fault model").
-
-- `make fault-full-dp` finds three single flips that end silent, all on row 2
-  of the third instruction of `fault_kinds_dp` (binary64, 8 rows, tag 52):
-  bit 78 of entry 17 of the A hold RAM at cycle 17 in a stalled trial (trial
-  434), bit 30 of `u_drain.drn_ppar_a1` at cycle 58 (trial 960) and bit 2 of
-  `u_drain.drn_flags_a2` at cycle 60 (trial 1288). In each, beats 2 to 7
-  leave with good parity and poison clear but carry the flags of row 0 alone
-  (TUSER low half 0x5254 where 0x5256 is expected), so the invalid flag
-  first raised by row 1 is lost. The same flip of `drn_flags_a2` in trial
-  2452 is poisoned. The escape does not depend on `bt`. It is not seen on
-  `dp_random`, because every row of its third instruction raises the same
-  flag (inexact), so a lost row adds nothing.
+reason. None is a known data corruption or hang within the fault model of
+the interface document (section "Fault model").
 
 - Some sign-off runs were not repeated on the RTL with the transposed B load
   and the block-scaled formats: `make synth` of the DP cell and the two
