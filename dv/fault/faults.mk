@@ -136,30 +136,21 @@ endef
 
 $(foreach build,lp dp,$(eval $(call FAULT_RUN_RULES,$(build))))
 
-# The directed run is part of make test
+# The directed runs are part of make test. Arguments: test, build, run
+# folder and the prefix of the run's variables.
 define FAULT_DIRECTED_RULES
-TEST_NEEDS_top-run-faults_directed_lp := $(FAULT_BIN_lp) $(FAULT_DIR)/lp.targets \
-	$(FAULT_DIR)/lp.directed $(BUILD)/vectors/$(FAULT_DIRECTED_VEC).vec
+TEST_NEEDS_top-run-$(1) := $(FAULT_BIN_$(2)) $(FAULT_DIR)/$(2).targets \
+	$(FAULT_DIR)/$(2).directed $(BUILD)/vectors/$($(4)_VEC).vec
 
-top-run-faults_directed_lp: $$(TEST_NEEDS_top-run-faults_directed_lp)
-	$(call FAULT_RUN,lp,directed,$(FAULT_DIRECTED_TRIALS),$(FAULT_DIRECTED_SEED),--directed \
-		$(FAULT_DIR)/lp.directed,$(FAULT_DIRECTED_VEC),$(FAULT_DIRECTED_ARGS),0)
+top-run-$(1): $$(TEST_NEEDS_top-run-$(1))
+	$(call FAULT_RUN,$(2),$(3),$($(4)_TRIALS),$($(4)_SEED),--directed \
+		$(FAULT_DIR)/$(2).directed,$($(4)_VEC),$($(4)_ARGS),0)
+
+TOP_TESTS += $(1)
 endef
 
-$(eval $(FAULT_DIRECTED_RULES))
-TOP_TESTS += faults_directed_lp
-
-define FAULT_FLAGS_RULES
-TEST_NEEDS_top-run-faults_flags_dp := $(FAULT_BIN_dp) $(FAULT_DIR)/dp.targets \
-	$(FAULT_DIR)/dp.directed $(BUILD)/vectors/$(FAULT_FLAGS_VEC).vec
-
-top-run-faults_flags_dp: $$(TEST_NEEDS_top-run-faults_flags_dp)
-	$(call FAULT_RUN,dp,flags,$(FAULT_FLAGS_TRIALS),$(FAULT_FLAGS_SEED),--directed \
-		$(FAULT_DIR)/dp.directed,$(FAULT_FLAGS_VEC),$(FAULT_FLAGS_ARGS),0)
-endef
-
-$(eval $(FAULT_FLAGS_RULES))
-TOP_TESTS += faults_flags_dp
+$(eval $(call FAULT_DIRECTED_RULES,faults_directed_lp,lp,directed,FAULT_DIRECTED))
+$(eval $(call FAULT_DIRECTED_RULES,faults_flags_dp,dp,flags,FAULT_FLAGS))
 
 # Both builds, the second runs even when the first fails
 faults-short:
