@@ -240,7 +240,12 @@ the interface document (section "Fault model").
   per cycle, 81% of it in the code of the 128 separately generated LP cells.
   Two threads per model halve one run alone but made four runs side by side
   four times slower, and other optimization levels compiled slower for no
-  gain, so no build setting was changed.
+  gain, so no build setting was changed. Verilator generates the cell once
+  per instance because it merges only functions of identical text, and the
+  inlined submodules of every cell carry their own constants and numbered
+  temporaries. In the LP stage unit bench, keeping nine cell submodules out
+  of line (`no_inline`) with `-fno-table` halved the C++ that each further
+  lane adds, but this was not tried on the LP top level.
 - The scale registers of the A skew, the banks and the cell are found by the
   block-scaled fault test through name patterns over the flop list, and the
   stored scale bits of the A hold RAM and the held B store by their values.
