@@ -95,9 +95,11 @@ $(VENV)/.done: dv/model/requirements.txt
 -include dv/probes/probes.mk
 
 # Order of make ci. The Verilator lint and the elaboration read the whole LP
-# build in several GB each, so both wait for the Verilator steps of both
+# build, in 7 and 11 GB, so both wait for the Verilator steps of both
 # top-level builds, the largest memory peak, and then run beside the C++
 # compiles, so that the lint's 7 minutes do not come after the last test. The
+# elaboration also waits for the lint, because the two side by side with the
+# compiles needed more than the 23 GB of the build machine. The
 # proofs and the mutants only fill the cores
 # around the LP build, which is the longest chain, so make runs their recipes
 # through nice. A target-specific shell is inherited by every prerequisite,
@@ -106,7 +108,7 @@ $(VENV)/.done: dv/model/requirements.txt
 # wait for the DP Verilator step. By then the LP Verilator step, the longest
 # single step, has started, and the proofs fill the cores beside it.
 ifeq ($(CI_ORDER),1)
-elab: | $(TOP_MODEL) $(TOP_MODEL_DP)
+elab: | $(TOP_MODEL) $(TOP_MODEL_DP) lint-verilator
 lint-verilator: | $(TOP_MODEL) $(TOP_MODEL_DP)
 formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c

@@ -205,7 +205,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make pnr-dp_stage` | Not laid out on the current RTL or on the cut budgets of the current SDC (see "Known issues"). Release 1.0 figures, on that RTL and on the earlier port budget of 500 ps at every port: DP stage at 1 lane routed, 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB |
 | `make gate-reset` | On the current RTL and constraints: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
 | `make gate-ctl` | On the current RTL and constraints, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 13 minutes and 3.3 GB |
-| `make gate-ctl-lp` | Not run on the current RTL. Beside the layouts of the current constraints it found no 19 GB free: one attempt was killed for memory in its Verilator step, and the other never started. Release 1.1 figures: the LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`, 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
+| `make gate-ctl-lp` | Not run on the current RTL. Beside the layouts of the current constraints and the closing `make ci` it found no 19 GB free in three attempts: one was killed for memory in its Verilator step, one never started, and one was stopped in its Verilator step to make room for the closing `make ci`. Release 1.1 figures: the LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`, 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
 | `make gate-rows`, `make gate-rows-lp` | On the current RTL and constraints. `make gate-rows`: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0 and `bt`, every stage 0 row with its A scales equal and known in the cycle the stage reads it, and 8 of 8 held B writes (4 with `bt`, scales and their parity included) equal. `make gate-rows-lp`: the same check of the LP control netlist (16 lanes), with 16 of 16 held B writes equal, 8 of them with `bt` |
 
 ## Known issues
