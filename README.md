@@ -164,8 +164,8 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | 4,196 s (70 min) on a clean clone of this tree with an empty HOME on this 8-core machine, exit status 0, against a limit of 45 minutes and an aim of 30. The run shared the machine with other builds and simulations for most of its first hour (its LP top's C++ compile took 823 s and the DP top's 2,056 s, and the proof `bt_lp_prove` 2,781 s of wall time for 774 s of process time), so the time is an upper bound and the run's time alone is not known. 20,009 s of user CPU time. In it: `test: 109 passed, 0 failed`, coverage passed, 88 mutants killed and the 3 known survivors (two proved equivalent, one waived), every proof passed |
-| `make test` | 109 tests in the run above, all passed: the model's self-checks, 12 unit testbenches with sampled sweeps, 53 LP and 40 DP top-level tests, the two short campaigns and the directed LP campaign. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat. Run times given in the rows below are from the earlier run alone of 2,814 s |
+| `.ci/run` (`make ci`) | 2,741 s of `make ci` (2,743 s in all, 46 min) on a clean clone of this tree with an empty HOME on this 8-core machine with nothing else running, exit status 0, over the limit of 45 minutes by 41 s and against an aim of 30. 17,653 s of user CPU time. In it: `test: 110 passed, 0 failed`, coverage passed, 88 mutants killed and the 3 known survivors (two proved equivalent, one waived), every proof passed. The run before it, on the tree before the elaboration waited for the lint, ended with exit status 2 after 2,647 s of `make ci`, because the kernel killed the elaboration for memory while it ran beside the lint and the C++ compiles (every test, proof and mutant and the coverage passed in it) |
+| `make test` | 110 tests in the run above, all passed: the model's self-checks, 12 unit testbenches with sampled sweeps, 53 LP and 40 DP top-level tests, the two short campaigns and the directed LP and DP campaigns. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat. Run times given in the rows below are from the earlier run alone of 2,814 s |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
 | `make test` (`top-run-rate_bt`, `top-run-dp_rate_bt`, `top-run-rate_mx`) | 1,000 back-to-back repeat-8 instructions with no output stall, B packets of both layouts alternating at random: 99.37% of peak in the LP build (8,000 rows in 8,051 cycles, 508 with `bt`) and 99.35% in the DP build (8,052 cycles, 505 with `bt`). Over 1,000 block-scaled instructions of every MX format, MXFP4 at 1,024 MACs per cycle: 1,017.5 MACs per cycle, 99.37% of peak. Target 97% |
@@ -198,11 +198,11 @@ with other builds and layouts, so run times are upper bounds.
 | `make formal` | 88 tasks pass in the run above: the LP multiplier in four steps, the INT4 dot unit with its E2M1 conversion (depth 4, cover 5), and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the B port into the held B stores of all stages in both layouts (unbounded, 4 LP lanes and 2 DP lanes, the LP task 449 s); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies with block scales and `bt` at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies |
 | `make mutants` | 91 planted faults (deliberate test bugs on copies) in the run above: 88 killed, m18 and m69 proved equivalent by eqy, m47 waived. The rows m76 to m86 are on the `bt` and `mx` decode lines of the sequencer, m87 to m97 on the write enable and `bt` lines of the held B store and the `mx` control of the stage, and m98 to m105 on the new unpack, alignment and dot unit lines of the block-scaled LP cell. m59 and m60 were removed because the new decode rewrote their lines, and m42 earlier for INT4 |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
-| `make coverage` | On the data of the run above, after the two coverage entries named in the `.ci/run` row were fixed: 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) |
+| `make coverage` | On the data of the run above: 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) |
 | `make synth` | Each part at 2.5 ns at the slow corner with no failing endpoint, and no cut path between layout parts with negative slack. On the current RTL and constraints: `synth-ctl` control part at 16 lanes 37,049 cells, 8,106 flops and 24 macros, 644 ps, the worst path ending at a cut output (`sbuf_bwr_beat`), and 660 ps from a cut input (`stg_rec_det` into the checker). `synth-lp_stage` LP stage at 4 lanes 133,505 cells, 9,041 flops, 194 ps from the cut input `stg_sb_in` into a multiplier slice, 471 ps to a cut output. `synth-dp_stage` DP stage at 1 lane 51,207 cells, 5,372 flops, 230 ps from `stg_sb_in` into the multiplier, 521 ps to a cut output. `synth-cell_lp` LP lane cell 28,972 cells, 1,292 flops, 375 ps, the worst path in the rounding residue check. The DP cell and the full-size tops have no cut ports, so their constraints did not change, but they were not synthesized again on the current RTL, and their figures are those of release 1.1, where they met 2.5 ns with no failing endpoint: `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout |
 | `make pnr-ctl` | On the current RTL and constraints. Control part at 4 lanes routed: 37,064 cells and 11 register-file macros at 27% utilization (die 30,961 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 287 ps (WC) and 643 ps (BC), hold 25.7 ps and 2.5 ps, reset recovery 1,534 ps and 2,041 ps, removal 130 ps and 55 ps. Cut paths (634 inputs, 1,124 outputs): setup 287 ps from `stg_rec_det` into the checker and 504 ps to `rst_n_sync`, hold 25.7 ps (WC) and 11.5 ps (BC) from `drn_sb_in`, and 80.9 ps and 22.4 ps to `sbuf_bwr_data`. 47 minutes, peak 16.9 GB |
 | `make pnr-lp_stage` | On the current RTL and constraints. LP stage at 1 lane routed: 36,647 cells at 35% utilization (die 14,831 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 61 ps (WC) and 652 ps (BC), hold 0.8 ps and 5.0 ps, reset recovery 1,089 ps and 1,300 ps, removal 0.8 ps and 6.0 ps. Cut paths (1,022 inputs, 454 outputs): setup 61 ps from `stg_sb_in` into a multiplier slice and 481 ps to `stg_fpar_out`, hold 0.8 ps (WC, the removal of `rst_n`) and 5.0 ps (BC, `stg_sb_in` into its skew flop) from cut inputs, and 72.5 ps and 15.1 ps to `stg_a_out`. 48 minutes, peak 11.8 GB |
-| `make pnr-dp_stage` | Not laid out on the current RTL or on the cut budgets of the current SDC (see "Known issues"). Release 1.0 figures, on that RTL and on the earlier port budget of 500 ps at every port: DP stage at 1 lane routed, 55,014 cells at 37% utilization, 0 router DRC violations, 0 unrouted nets. Worst setup slack 252 ps (WC) and 1,201 ps (BC), hold 20 ps and 23 ps, reset recovery 1,629 ps and 1,752 ps, removal 35 ps and 38 ps. 2.0 hours, peak 17.8 GB |
+| `make pnr-dp_stage` | Fails. On the current RTL and constraints, with the setup repair aimed at zero slack: DP stage at 1 lane routed, 54,891 cells at 37% utilization (die 21,645 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack -1.0 ps (WC, from the cut input `stg_p_in` into the aligner of the lane cell) and 656 ps (BC), hold 12.3 ps and 7.8 ps (both from `stg_sb_in` into its skew flop), reset recovery 790 ps and 1,017 ps, removal 18.1 ps and 11.7 ps. Cut paths (1,346 inputs, 787 outputs): setup 490 ps to `stg_fpar_out`, hold 65.9 ps (WC) and 13.0 ps (BC) to `stg_rec_type`. 1.27 hours, peak 17.8 GB. `syn/config.mk` now aims the repair of this part at 20 ps, and that run has not been done (see "Known issues") |
 | `make gate-reset` | On the current RTL and constraints: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
 | `make gate-ctl` | On the current RTL and constraints, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 13 minutes and 3.3 GB |
 | `make gate-ctl-lp` | Not run on the current RTL. Beside the layouts of the current constraints and the closing `make ci` it found no 19 GB free in three attempts: one was killed for memory in its Verilator step, one never started, and one was stopped in its Verilator step to make room for the closing `make ci`. Release 1.1 figures: the LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`, 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
@@ -221,12 +221,13 @@ the interface document (section "Fault model").
   and say so, and no check point of the new scale and `bt` registers has a
   probe yet. `make gate-ctl-lp` needs about 19 GB and found no room beside
   the layouts.
-- The DP stage has not been laid out on the current RTL or on the cut
-  budgets of the current SDC (`make pnr-dp_stage`). It takes about 2 hours
-  at up to 17.8 GB, so it could not share the machine with the other two
-  layouts and the closing `make ci`, and its row gives the release 1.0
-  figures on the earlier budget. `make synth-dp_stage` meets the cut budgets
-  before placement (230 ps from `stg_sb_in`).
+- `make pnr-dp_stage` misses timing by 1.0 ps at WC, on the path from the
+  cut input `stg_p_in` (the partial sum from the stage before, which the
+  SDC makes arrive 1,000 ps after the clock) into the aligner register
+  `aln_addend_p1` of the lane cell. The setup repair of this part now aims
+  at 20 ps in `syn/config.mk`. A layout with that margin was started and
+  stopped before its detailed route to free the memory for the closing
+  `make ci`, so the miss stands until that run is done.
 - No run times the assembled array. The paths between layout parts are
   signed off through the cut budgets of the SDC, whose 200 ps for the wire
   and clock skew between two parts is an allowance that no layout of two
@@ -277,16 +278,14 @@ the interface document (section "Fault model").
   combinational and no check sees a wrong decision. The fault model has
   register upsets only, and every register that feeds the decision has
   parity or residue.
-- `make ci` took 4,196 s (70 min) in the clean-clone run of the measured
-  results, over the limit of 45 minutes and the aim of 30. That run shared
-  the machine with other builds for most of its first hour, so its time alone
-  is not known. Since the last run alone (2,814 s) the lane trees of
-  `erm_stage` are one variable per node for Verilator, which took the LP
-  top's C++ compile from 2,508 to 1,851 CPU-seconds and `bf16_random` from
-  10.6 to 9.5 s, a mutant run stops at the first failure its bench prints,
-  and two top-level tests were added. The LP top-level simulation still costs
-  about 5 ms per cycle, and `bt_lp_prove` runs about 13 minutes of process
-  time.
+- `make ci` took 2,741 s in the clean-clone run of the measured results, and
+  `.ci/run` 2,743 s, over the limit of 45 minutes by 41 s and the aim of 30.
+  The run is bound by CPU (17,653 s of user CPU time on 8 cores). Its largest
+  parts are the mutation campaign, whose 91 mutants each build and run a unit
+  bench, the proofs (about 3,600 s of process time, `bt_lp_prove` alone 573 s
+  in this run), the LP top-level build (a
+  630 s Verilator step and about 1,850 CPU-seconds of C++) and its 53 runs
+  (about 2,200 CPU-seconds at about 5 ms per cycle).
 - In the LP run of `reset_short` 11 of the 24 pulses land on a `c_zero`
   instruction issued behind a C-carrying one (every kind at least three
   times), because the C port runs ahead of the B port and the test looks for
