@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 
 # The lane cells are read once on their own and copied to every instance,
 # because reading the 128 LP cells in place took ten minutes and 7.5 GB
@@ -32,7 +33,7 @@ def local_flops(module_name, module):
             memories.append((parameters["MEMID"].lstrip("\\"),
                              *(int(parameters[key], 2) for key in ("OFFSET", "SIZE", "WIDTH"))))
         elif not kind.startswith("$"):
-            instances.append((cell_name, kind, parameters))
+            instances.append((cell_name, kind))
         elif "dff" in kind:
             # Named by its driver, or else by the wire most of its Q bits drive
             name = cell_name[8:] if cell_name.startswith("$driver$") else None
@@ -49,7 +50,59 @@ def local_flops(module_name, module):
     return registers, memories, instances
 
 
+def uncommented(text):
+    return re.sub(r"//[^\n]*|/\*.*?\*/", " ", text, flags=re.S)
+
+
+def port_stub(name, text):
+    """The text with the body of module name cut down to its port list, or None without it."""
+    module = re.search(rf"^\s*module\s+{name}\b", text, re.M)
+    if not module:
+        return None
+    end = re.compile(r"\bendmodule\b").search(text, module.end())
+    opening = re.compile(r"\S").search(text, module.end())
+    if opening and opening.group(0) == "#":
+        fail(f"{name} declares a parameter, so its instances cannot share one read")
+    if not end or not opening or opening.group(0) != "(":
+        fail(f"module {name} has no port list to keep")
+    depth, position = 0, opening.start()
+    for position in range(opening.start(), end.start()):
+        depth += {"(": 1, ")": -1}.get(text[position], 0)
+        if depth == 0:
+            break
+    ports = text[opening.start() + 1:position]
+    semicolon = re.compile(r"\s*;").match(text, position + 1)
+    if depth or not semicolon:
+        fail(f"module {name} has no port list to keep")
+    if ports.strip() and not re.match(r"\s*(input|output|inout)\b", ports):
+        fail(f"module {name} declares its ports in the body, so they cannot be kept alone")
+    return text[:semicolon.end()] + "\nendmodule" + text[end.end():]
+
+
 def read(top, params, blackboxes, sources, includes):
+    # Slang elaborates the body of a black box all the same, once per
+    # instance, so the black boxes are given to it as their port lists alone.
+    # With the full cells the LP flop list (build/fault/lp.flops) took 46 s
+    # and 4 GB in yosys.
+    with tempfile.TemporaryDirectory(prefix="erm_flops.") as folder:
+        stubs = {}
+        for name in blackboxes:
+            for source in sources:
+                text = stubs[source] if source in stubs else uncommented(open(source).read())
+                if (stub := port_stub(name, text)) is not None:
+                    stubs[source] = stub
+                    break
+        read_sources = []
+        for number, source in enumerate(sources):
+            if source in stubs:
+                source = os.path.join(folder, f"{number}_{os.path.basename(source)}")
+                with open(source, "w") as handle:
+                    handle.write(stubs[sources[number]])
+            read_sources.append(source)
+        return read_netlist(top, params, blackboxes, read_sources, includes)
+
+
+def read_netlist(top, params, blackboxes, sources, includes):
     script = " ".join(["read_slang --keep-hierarchy"] + [f"--blackboxed-module {name}" for name in blackboxes]
                       + [f"-I {include}" for include in includes] + [f"--top {top}"]
                       + [f"-G {param}" for param in params] + sources)
@@ -93,12 +146,10 @@ def main():
         if not re.match(r"^\w+=\S+$", param):
             fail(f"parameter {param} is not NAME=VALUE")
 
-    # Yosys lists the localparams of a black box as its parameters, so none can
-    # be passed back to a separate read. The module must declare none, and
-    # every instance must show the same set.
+    # The separate read takes no parameters, so the module must declare none
     registers, memories, separate = {}, [], {}
 
-    def separate_tables(kind, parameters):
+    def separate_tables(kind):
         if kind not in separate:
             for source in sources:
                 if body := re.search(rf"^\s*module\s+{kind}\b.*?^\s*endmodule\b",
@@ -108,10 +159,8 @@ def main():
                 fail(f"module {kind} not found in the sources")
             if re.search(r"\bparameter\b", body.group(0)):
                 fail(f"{kind} declares a parameter, so its instances cannot share one read")
-            separate[kind] = (parameters, read(kind, [], [], sources, includes))
-        if parameters != separate[kind][0]:
-            fail(f"instances of {kind} differ in their parameters")
-        return separate[kind][1]
+            separate[kind] = read(kind, [], [], sources, includes)
+        return separate[kind]
 
     def expand(tables, module_name, prefix):
         if module_name not in tables:
@@ -119,11 +168,11 @@ def main():
         local_registers, local_memories, instances = tables[module_name]
         registers.update({prefix + name: width for name, width in local_registers.items()})
         memories.extend((prefix + memid, *shape) for memid, *shape in local_memories)
-        for instance, kind, parameters in instances:
+        for instance, kind in instances:
             if kind in tables:
                 expand(tables, kind, f"{prefix}{instance}.")
             elif kind in SEPARATE:
-                expand(separate_tables(kind, parameters), kind, f"{prefix}{instance}.")
+                expand(separate_tables(kind), kind, f"{prefix}{instance}.")
             else:
                 fail(f"instance {prefix}{instance} of {kind} has no netlist")
 
