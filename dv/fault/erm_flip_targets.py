@@ -98,7 +98,8 @@ def main():
     rules = read_classes(args.classes, args.build) if args.classes else []
     skipped = set()
     for path, _, _ in flops:
-        hits = [rule for rule in rules if rule["regex"].match(re.sub(r"\[\d+\]$", "", path))]
+        array = re.sub(r"\[\d+\]$", "", path)
+        hits = [rule for rule in rules if rule["regex"].match(array)]
         if hits and all(rule["population"] == "none" for rule in hits):
             skipped.add(path)
     targets = [(path, width) for path, width, _ in flops if path not in skipped]

@@ -116,7 +116,8 @@ def main():
     used = {rule["line"]: 0 for rule in rules}
     errors, lines, totals, live = [], [], {}, 0
     for path, width, kind in read_flops(args.flops):
-        hits = [rule for rule in rules if rule["regex"].match(re.sub(r"\[\d+\]$", "", path))]
+        array = re.sub(r"\[\d+\]$", "", path)
+        hits = [rule for rule in rules if rule["regex"].match(array)]
         if len(hits) != 1:
             errors.append(f"{path} matches {', '.join(rule['pattern'] for rule in hits) or 'no pattern'}")
             continue
