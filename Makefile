@@ -57,9 +57,11 @@ RESULTS := $(BUILD)/results
 # the mutants run beside the builds and tests. The two top-level builds are
 # named first because they are the longest chain. Coverage is read as soon as
 # the test runs are done, and the test summary comes last. When a test binary
-# fails to build, coverage is read after the graph instead.
+# fails to build, coverage is read after the graph instead. The virtual
+# environment is made in the graph by the first rule that needs it, so that the
+# flop lists of the top-level builds do not wait for it.
 all: ci
-ci: venv
+ci:
 	@rm -rf $(RESULTS) $(COV_DIR); status=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) CI_ORDER=1 $(TOP_BIN) $(TOP_BIN_DP) \
 		test-results ci-coverage mutants lint elab formal || status=1; \
