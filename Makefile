@@ -105,15 +105,28 @@ $(VENV)/.done: dv/model/requirements.txt
 # proofs and the mutants only fill the cores
 # around the LP build, which is the longest chain, so make runs their recipes
 # through nice. A target-specific shell is inherited by every prerequisite,
-# the sby runs and the mutant builds included. Make starts ready recipes in
-# the order they became ready, and the 78 proofs are ready at once, so they
-# wait for the DP Verilator step. By then the LP Verilator step, the longest
-# single step, has started, and the proofs fill the cores beside it.
+# the sby runs and the mutant builds included. The 78 proofs are ready at
+# once, so they wait for the DP Verilator step. By then the LP Verilator step,
+# the longest single step, has started, and the proofs fill the cores beside
+# it.
 ifeq ($(CI_ORDER),1)
 elab: | $(TOP_MODEL) $(TOP_MODEL_DP) lint-verilator
 lint-verilator: | $(TOP_MODEL) $(TOP_MODEL_DP)
 formal mutants: SHELL := /usr/bin/nice
 formal mutants: .SHELLFLAGS := -n 10 /bin/sh -c
+endif
+
+# Make comes back to a target only after a pass over the whole graph, and in
+# that pass it waits for a free slot at every ready recipe it meets. The unit
+# builds and the vector files are ready at once, so the top-level Verilator
+# steps started only when the last unit build had found a slot. In make ci
+# the unit builds and the virtual environment, and with it the vectors, wait
+# instead for the generated includes of both top-level builds, which take
+# seconds. A failed generator then leaves the unit tests unbuilt as well.
+TOP_INCLUDES := $(TOP_CELL) $(TOP_CTL) $(TOP_MX) $(TOP_FLIP) $(TOP_CELL_DP) $(TOP_CTL_DP) \
+	$(TOP_MX_DP) $(TOP_FLIP_DP)
+ifeq ($(CI_ORDER),1)
+$(VENV)/.done $(foreach unit,$(UNIT_TESTS),$(BUILD)/unit/$(unit)/obj/tb_$(unit)): | $(TOP_INCLUDES)
 endif
 
 # The LP chain (flop list, Verilator step, C++ compile and campaign) runs at a
