@@ -18,9 +18,9 @@ else ifeq ($(ERM_PART),dp_stage)
   ERM_FILE_LIST = $(ERM_ROOT)/rtl/erm_dpas_dp.f
   ERM_WRAPPER = $(ERM_ROOT)/syn/erm_syn_stage.v
   export ERM_STA_THROUGH = u_triple
-  # With repair aimed at zero slack, the routed WC setup slack from the cut
-  # input stg_p_in into the aligner of the lane cell ended at -1 ps, so the
-  # repair after placement, clock tree and global routing aims at 20 ps
+  # The path from the cut input stg_p_in into the aligner of the lane cell
+  # loses slack in routing, so the repair after placement, clock tree and
+  # global routing aims at 20 ps
   export SETUP_SLACK_MARGIN = 20
   # Keeps the 3B adder as its own module so that its cells can be counted
   export SYNTH_MINIMUM_KEEP_SIZE = 100

@@ -202,7 +202,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make synth` | Each part at 2.5 ns at the slow corner with no failing endpoint, and no cut path between layout parts with negative slack. On the current RTL and constraints: `synth-ctl` control part at 16 lanes 37,049 cells, 8,106 flops and 24 macros, 644 ps, the worst path ending at a cut output (`sbuf_bwr_beat`), and 660 ps from a cut input (`stg_rec_det` into the checker). `synth-lp_stage` LP stage at 4 lanes 133,505 cells, 9,041 flops, 194 ps from the cut input `stg_sb_in` into a multiplier slice, 471 ps to a cut output. `synth-dp_stage` DP stage at 1 lane 51,207 cells, 5,372 flops, 230 ps from `stg_sb_in` into the multiplier, 521 ps to a cut output. `synth-cell_lp` LP lane cell 28,972 cells, 1,292 flops, 375 ps, the worst path in the rounding residue check. The DP cell and the full-size tops have no cut ports, so their constraints did not change, but they were not synthesized again on the current RTL, and their figures are those of release 1.1, where they met 2.5 ns with no failing endpoint: `synth-cell_dp` DP lane cell 38,171 cells, 1,816 flops, 268 ps. `synth-lp_top` full-size LP top 356,283 cells, 79,614 flops and 24 macros beside 128 instances of the one cell model (3,863,355 cells with the cells), 344 ps. `synth-dp_top` full-size DP top 241,226 cells, 57,606 flops and 19 macros beside 32 cell models (1,462,666 with the cells), 670 ps. Slack is on data pins, because recovery and removal on the unbuffered reset nets are left to the layout |
 | `make pnr-ctl` | On the current RTL and constraints. Control part at 4 lanes routed: 37,064 cells and 11 register-file macros at 27% utilization (die 30,961 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 287 ps (WC) and 643 ps (BC), hold 25.7 ps and 2.5 ps, reset recovery 1,534 ps and 2,041 ps, removal 130 ps and 55 ps. Cut paths (634 inputs, 1,124 outputs): setup 287 ps from `stg_rec_det` into the checker and 504 ps to `rst_n_sync`, hold 25.7 ps (WC) and 11.5 ps (BC) from `drn_sb_in`, and 80.9 ps and 22.4 ps to `sbuf_bwr_data`. 47 minutes, peak 16.9 GB |
 | `make pnr-lp_stage` | On the current RTL and constraints. LP stage at 1 lane routed: 36,647 cells at 35% utilization (die 14,831 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 61 ps (WC) and 652 ps (BC), hold 0.8 ps and 5.0 ps, reset recovery 1,089 ps and 1,300 ps, removal 0.8 ps and 6.0 ps. Cut paths (1,022 inputs, 454 outputs): setup 61 ps from `stg_sb_in` into a multiplier slice and 481 ps to `stg_fpar_out`, hold 0.8 ps (WC, the removal of `rst_n`) and 5.0 ps (BC, `stg_sb_in` into its skew flop) from cut inputs, and 72.5 ps and 15.1 ps to `stg_a_out`. 48 minutes, peak 11.8 GB |
-| `make pnr-dp_stage` | Fails. On the current RTL and constraints, with the setup repair aimed at zero slack: DP stage at 1 lane routed, 54,891 cells at 37% utilization (die 21,645 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack -1.0 ps (WC, from the cut input `stg_p_in` into the aligner of the lane cell) and 656 ps (BC), hold 12.3 ps and 7.8 ps (both from `stg_sb_in` into its skew flop), reset recovery 790 ps and 1,017 ps, removal 18.1 ps and 11.7 ps. Cut paths (1,346 inputs, 787 outputs): setup 490 ps to `stg_fpar_out`, hold 65.9 ps (WC) and 13.0 ps (BC) to `stg_rec_type`. 1.27 hours, peak 17.8 GB. `syn/config.mk` now aims the repair of this part at 20 ps, and that run has not been done (see "Known issues") |
+| `make pnr-dp_stage` | On the current RTL and constraints, with the setup repair aimed at 20 ps (`SETUP_SLACK_MARGIN` in `syn/config.mk`). DP stage at 1 lane routed: 54,907 cells at 37% utilization (die 21,645 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 31.1 ps (WC, from the cut input `stg_p_in` into the aligner of the lane cell) and 657 ps (BC), hold 12.3 ps and 7.7 ps (both from `stg_sb_in` into its skew flop), reset recovery 790 ps and 1,017 ps, removal 18.8 ps and 12.2 ps. Cut paths (1,346 inputs, 787 outputs): setup 491 ps to `stg_fpar_out`, hold 66.1 ps (WC) and 13.2 ps (BC) to `stg_rec_type`. 2.06 hours on a machine shared with other builds, peak 17.9 GB |
 | `make gate-reset` | On the current RTL and constraints: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
 | `make gate-ctl` | On the current RTL and constraints, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 13 minutes and 3.3 GB |
 | `make gate-ctl-lp` | Not run on the current RTL. Beside the layouts of the current constraints and the closing `make ci` it found no 19 GB free in three attempts: one was killed for memory in its Verilator step, one never started, and one was stopped in its Verilator step to make room for the closing `make ci`. Release 1.1 figures: the LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`, 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
@@ -221,13 +221,6 @@ the interface document (section "Fault model").
   and say so, and no check point of the new scale and `bt` registers has a
   probe yet. `make gate-ctl-lp` needs about 19 GB and found no room beside
   the layouts.
-- `make pnr-dp_stage` misses timing by 1.0 ps at WC, on the path from the
-  cut input `stg_p_in` (the partial sum from the stage before, which the
-  SDC makes arrive 1,000 ps after the clock) into the aligner register
-  `aln_addend_p1` of the lane cell. The setup repair of this part now aims
-  at 20 ps in `syn/config.mk`. A layout with that margin was started and
-  stopped before its detailed route to free the memory for the closing
-  `make ci`, so the miss stands until that run is done.
 - No run times the assembled array. The paths between layout parts are
   signed off through the cut budgets of the SDC, whose 200 ps for the wire
   and clock skew between two parts is an allowance that no layout of two
