@@ -305,6 +305,12 @@ TOP_MODEL_DP := $(TOP_DIR_DP)/obj/Verm_tb_top.mk
 TOP_VLT := dv/tb/erm_tb_top.vlt
 TOP_VFLAGS := --verilate-jobs $(JOBS) $(TOP_VLT)
 
+# The DP cell submodules stay out of line, so that the 32 lanes share their code, and case
+# statements are not turned into tables, whose numbered index temporaries would keep a copy
+# per lane. This took make top-build-dp from about 1,860 to 860 s of user CPU.
+TOP_VLT_DP := dv/tb/erm_tb_top_dp.vlt
+TOP_VFLAGS_DP := $(TOP_VLT_DP) -fno-table
+
 # The models themselves stay on one thread. An LP model built with --threads 2
 # ran 20,000 cycles of review_retire in 52 s instead of 88 s when run alone,
 # but four such runs side by side took 590 s each instead of 130 s. A thread
@@ -322,12 +328,12 @@ $(TOP_MODEL): $(TOP_SOURCES) $(TOP_CELL) $(TOP_CTL) $(TOP_FLIP) dv/fault/erm_cam
 
 # The testbench top takes the build parameters and passes them down
 $(TOP_MODEL_DP): $(TOP_SOURCES) $(TOP_CELL_DP) $(TOP_CTL_DP) $(TOP_FLIP_DP) \
-		dv/fault/erm_campaign.svh $(TOP_VLT) $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
+		dv/fault/erm_campaign.svh $(TOP_VLT) $(TOP_VLT_DP) $(filter %.vlt,$(COV_VFLAGS_TOP_DP))
 	@mkdir -p $(TOP_DIR_DP)
 	start=$$(date +%s); \
-	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(TOP_VFLAGS) $(COV_VFLAGS_TOP_DP) $(TOP_CELL_FLAGS_DP) \
-		$(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) $(addprefix -f ,$(TOP_FILE_LISTS_DP)) \
-		--top-module erm_tb_top $(DP_PARAMS)) \
+	$(call VERILATE,$(TOP_DIR_DP),erm_tb_top,$(TOP_VFLAGS) $(TOP_VFLAGS_DP) $(COV_VFLAGS_TOP_DP) \
+		$(TOP_CELL_FLAGS_DP) $(TOP_CTL_FLAGS_DP) $(TOP_FLIP_FLAGS_DP) \
+		$(addprefix -f ,$(TOP_FILE_LISTS_DP)) --top-module erm_tb_top $(DP_PARAMS)) \
 		&& echo "Verilator step $$(($$(date +%s) - start)) s" >> $(TOP_DIR_DP)/build.log \
 		|| (tail -40 $(TOP_DIR_DP)/build.log; exit 1)
 
