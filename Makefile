@@ -83,6 +83,8 @@ $(VENV)/.done: dv/model/requirements.txt
 	$(VENV)/bin/pip install --quiet -r dv/model/requirements.txt
 	touch $@
 
+# The coverage flags come first, because the top-level rules expand them as they are defined
+-include dv/coverage/coverage.mk
 -include dv/model/model.mk
 -include dv/tb/top.mk
 -include dv/unit/unit.mk
@@ -90,7 +92,6 @@ $(VENV)/.done: dv/model/requirements.txt
 -include syn/synth.mk
 -include syn/pnr.mk
 -include dv/fault/faults.mk
--include dv/coverage/coverage.mk
 -include dv/formal/sym/sym.mk
 -include dv/formal/bt/bt.mk
 -include dv/formal/dot4/dot4.mk
