@@ -38,6 +38,25 @@ VERILATE = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(3) -Mdir $(1)/obj -o
 VCOMPILE = $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk $(VMAKEFLAGS) >> $(1)/build.log 2>&1
 VBUILD = $(VERILATE) && $(VCOMPILE) || (tail -40 $(1)/build.log; exit 1)
 
+# The unit benches share the Verilator run-time library, which is a fifth of
+# their C++. It is compiled once for each set of its compile flags, by the
+# generated makefile of the first bench that needs it, and copied into the
+# object folder of every bench after its Verilator step. The copies are newer
+# than the generated makefile, so that the bench's own compile takes them as
+# built. The flags are read from the generated makefile, so a bench with other
+# flags (the VPI ones) gets a library of its own.
+UNIT_RUNTIME := $(abspath $(BUILD))/unit/runtime
+RUNTIME_MAKE = $(MAKE) --no-print-directory -I $(abspath $(1))/obj -f $(abspath $(1))/obj/V$(2).mk \
+	-f $(CURDIR)/dv/unit/compile.mk $(VMAKEFLAGS)
+RUNTIME_COPY = key=$$($(RUNTIME_MAKE) -s -C $(1)/obj runtime-key | md5sum | cut -c1-16) && \
+	mkdir -p $(UNIT_RUNTIME)/$$key && \
+	flock $(UNIT_RUNTIME)/$$key.lock $(RUNTIME_MAKE) -C $(UNIT_RUNTIME)/$$key -o V$(2).mk \
+		runtime-objects >> $(1)/build.log 2>&1 && \
+	cp $(UNIT_RUNTIME)/$$key/*.o $(1)/obj/
+UNIT_COMPILE = $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk -f $(CURDIR)/dv/unit/compile.mk \
+	$(VMAKEFLAGS) >> $(1)/build.log 2>&1
+UNIT_BUILD = $(VERILATE) && $(RUNTIME_COPY) && $(UNIT_COMPILE) || (tail -40 $(1)/build.log; exit 1)
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Verilator aborts on a failing assertion before the testbench can report, so
@@ -176,9 +195,9 @@ UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/fault/erm_flip.cpp)
 
 define UNIT_RULES
 $(BUILD)/unit/$(1)/obj/tb_$(1): $(UNIT_SOURCES) $(wildcard dv/unit/$(1)/*) \
-		$(filter %.vlt,$(COV_VFLAGS_UNIT))
+		$(filter %.vlt,$(COV_VFLAGS_UNIT)) dv/unit/compile.mk
 	@mkdir -p $(BUILD)/unit/$(1)
-	+$(call VBUILD,$(BUILD)/unit/$(1),tb_$(1),$(COV_VFLAGS_UNIT) -f dv/unit/$(1)/files.f \
+	+$$(call UNIT_BUILD,$(BUILD)/unit/$(1),tb_$(1),$(COV_VFLAGS_UNIT) -f dv/unit/$(1)/files.f \
 		--top-module tb_$(1))
 
 unit-$(1): $(BUILD)/unit/$(1)/obj/tb_$(1) venv
