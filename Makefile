@@ -190,15 +190,16 @@ elab:
 	ERM_FILES=$(DP_FILES) ERM_VARIANT=1 ERM_LANES=4 \
 		$(YOSYS) -q -l $(BUILD)/elab/dp.log -c syn/elab.tcl
 
-# Unit testbench: dv/unit/NAME/files.f with top module tb_NAME
+# Unit testbench: dv/unit/NAME/files.f with top module tb_NAME, and the
+# Verilator flags UNIT_VFLAGS_NAME of dv/unit/unit.mk
 UNIT_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv dv/fault/erm_flip.cpp)
 
 define UNIT_RULES
 $(BUILD)/unit/$(1)/obj/tb_$(1): $(UNIT_SOURCES) $(wildcard dv/unit/$(1)/*) \
-		$(filter %.vlt,$(COV_VFLAGS_UNIT)) dv/unit/compile.mk
+		$(filter %.vlt,$(COV_VFLAGS_UNIT) $(UNIT_VFLAGS_$(1))) dv/unit/compile.mk
 	@mkdir -p $(BUILD)/unit/$(1)
 	+$$(call UNIT_BUILD,$(BUILD)/unit/$(1),tb_$(1),$(COV_VFLAGS_UNIT) -f dv/unit/$(1)/files.f \
-		--top-module tb_$(1))
+		--top-module tb_$(1) $(UNIT_VFLAGS_$(1)))
 
 unit-$(1): $(BUILD)/unit/$(1)/obj/tb_$(1) venv
 	cd $(BUILD)/unit/$(1) && PY=$(PY) ROOT=$(CURDIR) \

@@ -18,6 +18,24 @@ UNIT_ARGS_mul_dp ?= +sample=100 +sample_seed=$(SAMPLE_SEED) +products=100000
 UNIT_ARGS_stage ?= +sample=100 +sample_seed=$(SAMPLE_SEED)
 UNIT_ARGS_stage_lp ?= +sample=150 +sample_seed=$(SAMPLE_SEED)
 
+# The cell, stage and symmetry benches keep the cell submodules out of line,
+# without lookup tables, and their C++ in four files of each kind. Their
+# verdicts and logs are unchanged and coverage marks the same points as hit,
+# but the counts are not all the same. Line and branch counts of the
+# combinational cell logic count evaluations, also those made while inputs
+# still settle, and the evaluation order changes. Most of them move by less
+# than 2%, and a few rare arms of erm_round_lp in unit-sym by several times.
+# A few cover properties of the cell checkers (c_wrap, c_below_grid,
+# c_tiny_on_grid and c_sr_float) gain or lose one or two hits in unit-stage
+# and unit-sym.
+UNIT_SPLIT_LP := dv/unit/cell_lp/cell_split.vlt -fno-table --output-groups 4
+UNIT_SPLIT_DP := dv/unit/cell_dp/cell_split.vlt -fno-table --output-groups 4
+UNIT_VFLAGS_cell_lp ?= $(UNIT_SPLIT_LP)
+UNIT_VFLAGS_stage_lp ?= $(UNIT_SPLIT_LP)
+UNIT_VFLAGS_sym ?= $(UNIT_SPLIT_LP)
+UNIT_VFLAGS_cell_dp ?= $(UNIT_SPLIT_DP)
+UNIT_VFLAGS_stage ?= $(UNIT_SPLIT_DP)
+
 # These units upset voted copies with their checkers on, so the checkers'
 # no-repair-without-an-upset assertions are off in them
 UNIT_ARGS_seq ?= +erm_upsets +seed=13
