@@ -5,8 +5,10 @@ MUT_BUILD = $(abspath $(BUILD)/mutants)
 # Flags of unit-% with one job and no C++ optimisation per mutant, and make
 # run apart from Verilator so that a mutant can reuse the unchanged build. The
 # sampled runs are short, so many cheap builds side by side finish first.
+# With one job Verilator would group the model into a single C++ file, so
+# grouping is off and a mutant recompiles only the files its fault changed.
 MUT_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -O1,-O0,$(subst -j $(JOBS),-j 1, \
-	$(filter-out -MAKEFLAGS OPT_FAST=%,$(VFLAGS)))))
+	$(filter-out -MAKEFLAGS OPT_FAST=%,$(VFLAGS))))) --output-groups 0
 MUT_MAKEFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # The campaign runs its own builds beside make's jobs, so it leaves make's
