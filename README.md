@@ -205,7 +205,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make pnr-dp_stage` | On the current RTL and constraints, with the setup repair aimed at 20 ps (`SETUP_SLACK_MARGIN` in `syn/config.mk`). DP stage at 1 lane routed: 54,907 cells at 37% utilization (die 21,645 um2), 0 router DRC violations, 0 unrouted nets. Worst setup slack 31.1 ps (WC, from the cut input `stg_p_in` into the aligner of the lane cell) and 657 ps (BC), hold 12.3 ps and 7.7 ps (both from `stg_sb_in` into its skew flop), reset recovery 790 ps and 1,017 ps, removal 18.8 ps and 12.2 ps. Cut paths (1,346 inputs, 787 outputs): setup 491 ps to `stg_fpar_out`, hold 66.1 ps (WC) and 13.2 ps (BC) to `stg_rec_type`. 2.06 hours on a machine shared with other builds, peak 17.9 GB |
 | `make gate-reset` | On the current RTL and constraints: the LP control part's netlist (16 lanes) started from X in Icarus leaves reset with all 28 outputs of `erm_ctl` known in each of the 32 cycles checked, the data outputs (the held B write's scales with its valid, the A row scales with the row's valid) while their valid is high. The synchronized reset was released 3 cycles after `rst_n` |
 | `make gate-ctl` | On the current RTL and constraints, built with width and port connection warnings as errors. The DP control part's netlist beside its RTL in `dp_directed`: 32 instructions, 91 beats, 318 cycles compared (91 A rows, 91 C rows, 91 beats, 128 held B writes, 8 APB reads), no mismatch and no assertion failure. 13 minutes and 3.3 GB |
-| `make gate-ctl-lp` | Not run on the current RTL. Beside the layouts of the current constraints and the closing `make ci` it found no 19 GB free in three attempts: one was killed for memory in its Verilator step, one never started, and one was stopped in its Verilator step to make room for the closing `make ci`. Release 1.1 figures: the LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`, 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 25 minutes with three compile jobs. One process at 8.1 GB and the build at up to 19 GB of summed resident memory |
+| `make gate-ctl-lp` | On the current RTL and constraints, built with width and port connection warnings as errors. The LP control part's netlist (16 lanes) beside its RTL in `bf16_directed`: 25 instructions, 54 beats, 364 cycles compared (54 A rows, 54 C rows, 54 result beats, 200 held B writes, 8 APB reads), no mismatch and no assertion failure. 34 minutes with three compile jobs (`JOBS=3`), its Verilator process at 8.4 GB |
 | `make gate-rows`, `make gate-rows-lp` | On the current RTL and constraints. `make gate-rows`: the DP control netlist (4 lanes) beside its RTL in Icarus over an instruction with C and one with C = 0 and `bt`, every stage 0 row with its A scales equal and known in the cycle the stage reads it, and 8 of 8 held B writes (4 with `bt`, scales and their parity included) equal. `make gate-rows-lp`: the same check of the LP control netlist (16 lanes), with 16 of 16 held B writes equal, 8 of them with `bt` |
 
 ## Known issues
@@ -216,11 +216,9 @@ the interface document (section "Fault model").
 
 - Some sign-off runs were not repeated on the RTL with the transposed B load
   and the block-scaled formats: `make synth` of the DP cell and the two
-  full-size tops, `make gate-ctl-lp`, `make fault-full-lp` and `make
-  probes`. Their rows under "Measured results" give the release 1.1 figures
-  and say so, and no check point of the new scale and `bt` registers has a
-  probe yet. `make gate-ctl-lp` needs about 19 GB and found no room beside
-  the layouts.
+  full-size tops, `make fault-full-lp` and `make probes`. Their rows under
+  "Measured results" give the release 1.1 figures and say so, and no check
+  point of the new scale and `bt` registers has a probe yet.
 - No run times the assembled array. The paths between layout parts are
   signed off through the cut budgets of the SDC, whose 200 ps for the wire
   and clock skew between two parts is an allowance that no layout of two
@@ -234,12 +232,26 @@ the interface document (section "Fault model").
   per cycle, 81% of it in the code of the 128 separately generated LP cells.
   Two threads per model halve one run alone but made four runs side by side
   four times slower, and other optimization levels compiled slower for no
-  gain, so no build setting was changed. Verilator generates the cell once
-  per instance because it merges only functions of identical text, and the
-  inlined submodules of every cell carry their own constants and numbered
-  temporaries. In the LP stage unit bench, keeping nine cell submodules out
-  of line (`no_inline`) with `-fno-table` halved the C++ that each further
-  lane adds, but this was not tried on the LP top level.
+  gain. Verilator generates the cell once per instance because it merges
+  only functions of identical text, and the inlined submodules of every cell
+  carry their own constants and numbered temporaries. The DP top level, the
+  cell and stage unit benches and the symmetry bench therefore keep the cell
+  submodules out of line (`no_inline`) and build without case tables. The
+  same setting on the LP top level built 784 MB of C++ and passed all 55 LP
+  runs with the same reports, but those runs took 7.4 to 10.7 ms per cycle
+  (`review_retire` 7.8 ms) on a machine loaded with a layout and proofs. No
+  LP binary of the current settings ran beside it, so the LP build keeps
+  its inlined cells until a side-by-side run shows whether the setting is
+  faster.
+- The raw counts of the unit coverage move with the inlining of the cell
+  submodules, although every log and the set of hit points stay the same.
+  Line and branch points of the combinational cell logic count evaluations,
+  so their counts follow the evaluation order. A few cover properties of the
+  cell checkers (`c_wrap`, `c_below_grid`, `c_tiny_on_grid` and `c_sr_float`
+  in `unit-stage` and `unit-sym`) also gain or lose one or two hits, which
+  points to a sampling that depends on the order of evaluation at the clock
+  edge. Its cause was not found. The coverage report counts a point as hit
+  or not, so its result does not change.
 - The scale registers of the A skew, the banks and the cell are found by the
   block-scaled fault test through name patterns over the flop list, and the
   stored scale bits of the A hold RAM and the held B store by their values.
