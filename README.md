@@ -164,7 +164,7 @@ with other builds and layouts, so run times are upper bounds.
 
 | Target | Result |
 |---|---|
-| `.ci/run` (`make ci`) | 2,741 s of `make ci` (2,743 s in all, 46 min) on a clean clone of this tree with an empty HOME on this 8-core machine with nothing else running, exit status 0, over the limit of 45 minutes by 41 s and against an aim of 30. 17,653 s of user CPU time. In it: `test: 110 passed, 0 failed`, coverage passed, 88 mutants killed and the 3 known survivors (two proved equivalent, one waived), every proof passed. The run before it, on the tree before the elaboration waited for the lint, ended with exit status 2 after 2,647 s of `make ci`, because the kernel killed the elaboration for memory while it ran beside the lint and the C++ compiles (every test, proof and mutant and the coverage passed in it) |
+| `.ci/run` (`make ci`) | 2,787 s of `make ci` (46 min 31 s for `.ci/run` in all) on a clean clone of this tree with an empty HOME on this 8-core machine, with the processes of other work held at the lowest scheduling share, exit status 0, over the limit of 45 minutes by 87 s and against an aim of 30. 17,284 s of user CPU time. In it: `test: 110 passed, 0 failed`, coverage passed, 88 mutants killed and the 3 known survivors (two proved equivalent, one waived), all 88 proof tasks passed. The LP Verilator step took 773 s and its C++ compile 658 s, the DP Verilator step 223 s and its C++ compile 669 s |
 | `make test` | 110 tests in the run above, all passed: the model's self-checks, 12 unit testbenches with sampled sweeps, 53 LP and 40 DP top-level tests, the two short campaigns and the directed LP and DP campaigns. `dv/known_failures.txt` lists no test. Every result beat of every top-level test is compared with the model and passes the receiver's check of `upar` over TUSER and TLAST and of the data byte parity, and `m_r_tuser` and `m_r_tlast` read zero from reset to the first beat. Run times given in the rows below are from the earlier run alone of 2,814 s |
 | `make test` (`top-run-rate`, `top-run-dp_rate`) | 99.37% of peak in the LP build (8,000 rows in 8,051 cycles) and 99.35% in the DP build (8,052 cycles) over 1,000 back-to-back repeat-8 instructions with no output stall, against a target of 97% |
 | `make test` (`top-run-rate_sr_int4`) | 99.37% of one row per cycle (8,000 rows in 8,051 cycles) over 1,000 back-to-back repeat-8 instructions of every LP format, stochastic and INT4 among them, against 97% |
@@ -283,14 +283,18 @@ the interface document (section "Fault model").
   combinational and no check sees a wrong decision. The fault model has
   register upsets only, and every register that feeds the decision has
   parity or residue.
-- `make ci` took 2,741 s in the clean-clone run of the measured results, and
-  `.ci/run` 2,743 s, over the limit of 45 minutes by 41 s and the aim of 30.
-  The run is bound by CPU (17,653 s of user CPU time on 8 cores). Its largest
-  parts are the mutation campaign, whose 91 mutants each build and run a unit
-  bench, the proofs (about 3,600 s of process time, `bt_lp_prove` alone 573 s
-  in this run), the LP top-level build (a
-  630 s Verilator step and about 1,850 CPU-seconds of C++) and its 53 runs
-  (about 2,200 CPU-seconds at about 5 ms per cycle).
+- `make ci` took 2,787 s in the clean-clone run of the measured results,
+  over the limit of 45 minutes by 87 s and the aim of 30. The run is bound by
+  CPU (17,284 s of user CPU time on 8 cores), and its last 7 minutes are a
+  tail: the tests and coverage had ended by 2,440 s at the latest, while the
+  elaboration, which waits for the lint and both Verilator steps and then for
+  a free job slot, and the two `bt` proofs, which ran at low priority for
+  1,614 s (DP) and 1,882 s (LP) of clock time, ended after them. Starting
+  those three earlier is the next step, and it was not tried in this run.
+  The largest parts of the CPU time are the mutation campaign (91 mutants,
+  each built and run against a unit bench), the proofs (`bt_lp_prove` alone
+  658 s of process time in this run), the LP top-level build and its 55
+  runs at about 5 ms per cycle.
 - In the LP run of `reset_short` 11 of the 24 pulses land on a `c_zero`
   instruction issued behind a C-carrying one (every kind at least three
   times), because the C port runs ahead of the B port and the test looks for
