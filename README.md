@@ -195,7 +195,7 @@ with other builds and layouts, so run times are upper bounds.
 | `make test` (`unit-sym`) | Three copies of the LP block (2 lanes, 1 stage) over 300 random instructions of every format, 49 of them INT4 and none stochastic, each beat equal to its exchanged twin |
 | `make test` (`unit-seq`, `unit-apb_regs`) | The sequencer with random `sr`, seed and formats 0 to 5, every row's sideband (replays included) against its command, and a DP sequencer beside it with bit 13, each of bits 24 to 39 and format 5 illegal. `CONFIG` of both builds against the register table |
 | `make probes` | Run on the release 1.0 RTL: 39 check points of both lane cells tied off on copies, 34 killed by a test of `make test`, 5 survive with the reason that another check always sees the same single fault. The four new rows were run alone on the current RTL: `lp_sr_par_p2` and `lp_sr_par_p3` killed by `unit-cell_lp`, `lp_dot_res` by `unit-mul_lp`, and `lp_dot_code` survives for the reason of `lp_mul_code` |
-| `make formal` | 88 tasks pass in the run above: the LP multiplier in four steps, the INT4 dot unit with its E2M1 conversion (depth 4, cover 5), and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the B port into the held B stores of all stages in both layouts (unbounded, 4 LP lanes and 2 DP lanes, the LP task 449 s); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies with block scales and `bt` at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies |
+| `make formal` | 88 tasks pass in the run above: the LP multiplier in four steps, the INT4 dot unit with its E2M1 conversion (depth 4, cover 5), and the DP multiplier's encoding, rows, compressor trees, carry-save pair and registers at reduced or full width; the operand port (unbounded); the B port into the held B stores of all stages in both layouts (unbounded, 4 LP lanes and 2 DP lanes, the LP task 658 s of process time); the drain (depth 9 to 12) and sequencer (depth 10 to 24); lane and row symmetry of two LP copies with block scales and `bt` at one stage (depth 30) and at two stages by two lanes (depth 34), with the APB inputs free and the same in both copies |
 | `make mutants` | 91 planted faults (deliberate test bugs on copies) in the run above: 88 killed, m18 and m69 proved equivalent by eqy, m47 waived. The rows m76 to m86 are on the `bt` and `mx` decode lines of the sequencer, m87 to m97 on the write enable and `bt` lines of the held B store and the `mx` control of the stage, and m98 to m105 on the new unpack, alignment and dot unit lines of the block-scaled LP cell. m59 and m60 were removed because the new decode rewrote their lines, and m42 earlier for INT4 |
 | `make elab`, `make lint` | No latch, loop, undriven or multiply driven net in either build, and slang and Verilator `-Wall` clean on both builds, in the run above |
 | `make coverage` | On the data of the run above: 100% of lines and branches in every RTL file with points (the LP top level leaves the lane cell files to the unit runs), every testbench cover point hit apart from the counts that must stay at zero, and every checker cover hit except `c_failed_dropped` (unreachable with one upset) |
